@@ -1,0 +1,319 @@
+Algorithm specification
+=======================
+
+This page fixes every decision of Paisley-VENC that changes the bitstream: the
+search, every cost and tie-break, the mode choices, quantization and the syntax
+the block writes. A bit-exact reference model can be written from it alone.
+Where a step follows the H.264 standard (ITU-T Rec. H.264), the clause is
+named and the standard's text applies unchanged. It covers the features of the
+current release: Baseline with CAVLC, Intra16x16 and chroma intra, P_L0_16x16
+and P_Skip with integer vectors on one or two references, I_PCM fallback,
+deblocking and constant QP.
+
+Notation
+--------
+
+``Clip3(a, b, x)`` limits ``x`` to ``[a, b]``. ``>>`` is an arithmetic shift
+(floor for negative values). ``median(a, b, c)`` is ``a + b + c - min - max``.
+``SAD`` sums absolute differences of samples. ``W`` and ``H`` are the coded
+luma size in samples (16 times the macroblock counts), so cropping never
+changes prediction. ``R(x, y)`` is a reference picture sample with both
+coordinates clamped into ``[0, W-1]`` and ``[0, H-1]``. ``S(x, y)`` is a source
+sample of the current macroblock, ``0 <= x, y < 16``. Source samples beyond the
+visible (cropped) picture repeat the last visible column, then the last
+visible line.
+
+``B(v)`` is the length in bits of the signed Exp-Golomb code of ``v``:
+``k = 2|v| - (v > 0)``, ``B(v) = 2 * floor(log2(k + 1)) + 1``.
+
+The motion cost factor is ``L = LAMBDA[QP]`` with this table for QP 0 to 51
+(from ``round(sqrt(0.85 * 2^((QP - 12) / 3)))``)::
+
+   0  0  0  0  0  0  0  1  1  1  1  1  1  1  1  1  1  2  2  2
+   2  3  3  3  4  4  5  5  6  7  7  8  9 10 12 13 15 17 19 21
+  23 26 30 33 37 42 47 53 59 66 74 83
+
+The QP used by S1 and S2 is the strobe's ``qp``. In constant-QP mode every
+macroblock of a picture has QP_I (IDR pictures) or QP_P (P pictures).
+
+Pictures, slices and references
+-------------------------------
+
+A picture is coded IDR, with I slices only, when any of these holds: it is the
+first picture after ENABLE is set; the count of pictures since the last IDR
+equals a non-zero IDR_PERIOD; its descriptor has FORCE_IDR set; a field carried
+in the SPS or PPS differs from the previous picture (picture size, cropping,
+profile, level, 8x8 transform, chroma QP offset); or the previous picture ended
+with an error. Every other picture is a P picture with P slices.
+
+``frame_num`` is 0 at an IDR and increases by one per picture modulo 16.
+``idr_pic_id`` increases by one per IDR picture modulo 65,536, from 0. Every
+picture is a reference (nal_ref_idc 3). A P picture uses ``min(NUM_REFS,
+pictures coded since the IDR)`` active references: reference 0 is the previous
+picture and reference 1 the one before.
+
+A picture is divided into slices of SLICE_ROWS macroblock rows (0 means one
+slice), the last slice taking the rows that remain. A macroblock's upper
+neighbours are available only when they lie in the same slice, and its left
+neighbour whenever it is not in column 0.
+
+Decimated pictures
+------------------
+
+The decimated reference ``D(x, y)``, for ``0 <= x < W/2`` and ``0 <= y < H/2``,
+is ``(P(2x, 2y) + P(2x+1, 2y) + P(2x, 2y+1) + P(2x+1, 2y+1) + 2) >> 2``
+over the reference picture ``P``. It is read with both coordinates clamped into
+its own range. The decimated source block ``Sd(x, y)``, ``0 <= x, y < 8``, is
+formed from ``S`` in the same way.
+
+Modified motion-vector predictor
+--------------------------------
+
+For each reference ``r`` the predictor ``mvp_r`` in quarter samples is the
+component-wise median of three vectors taken from the final records of the
+upper-left (D), upper (B) and upper-right (C) macroblocks: the bottom-right 4x4
+block of D, and the bottom-left 4x4 block of B and of C. A neighbour gives its
+vector when it is available, is an inter macroblock (P_Skip included) and that
+block's reference index equals ``r``. Otherwise it gives (0, 0). The same
+``mvp_r`` serves all 41 partitions.
+
+Integer search
+--------------
+
+The search runs on each active reference. ``SX`` and ``SY`` are the
+SEARCH_X and SEARCH_Y fields (4 to 93 and 4 to 45). For the macroblock at
+column ``c`` and row ``m``:
+
+Coarse search. Every decimated offset ``(dx, dy)`` with ``|dx| <= SX >> 1`` and
+``|dy| <= SY >> 1`` is given the cost
+``sum over x, y < 8 of |Sd(x, y) - D(8c + dx + x, 8m + dy + y)|``. Candidates
+are ranked by the unsigned key ``{cost, dy + 22, dx + 46}`` and the two
+smallest keys give the centers ``(2dx, 2dy)`` of the first and second coarse
+point.
+
+Fine search. The third center is ``((mvp_r.x + 2) >> 2, (mvp_r.y + 2) >> 2)``.
+Each center is clamped to ``[-SX+3, SX-3]`` by ``[-SY+3, SY-3]``. For center
+``k`` (0 first coarse, 1 second coarse, 2 predictor) and every ``(i, j)`` in
+``[-3, 3]`` squared, the vector is ``v = (cx_k + i, cy_k + j)`` in whole
+samples. For each partition ``p`` of the 41 (order in the microarchitecture
+page) with top-left corner ``(px, py)`` and size ``w`` by ``h``:
+
+``cost_p(v) = SAD_p(v) + L * (B(4 v.x - mvp_r.x) + B(4 v.y - mvp_r.y))``
+
+where ``SAD_p(v)`` sums ``|S(px+x, py+y) - R(16c + px + x + v.x, 16m + py + y + v.y)|``
+over the partition. The result of partition ``p`` is the vector with the
+smallest unsigned key ``{cost, k, j + 3, i + 3}``.
+
+Inter choice (S2)
+-----------------
+
+For each active reference, ``J_r`` is the 16x16 cost of the integer search plus
+``L`` when two references are active (the ref_idx bit). The best reference is
+the one with the smaller ``J_r``, reference 0 on a tie. Its vector is
+``4 v``.
+
+The P_Skip vector ``mv_skip`` follows the standard (clause 8.4.1.1 with the
+16x16 luma prediction of clause 8.4.1.3) on reference 0. S2 takes the left
+neighbour as S2 itself chose it and the upper neighbours from final records.
+``SAD_skip`` is the 16x16 SAD of the source against the reference 0 block at
+``mv_skip``. S2 chooses P_Skip when
+``SAD_skip <= J_best`` and ``SAD_skip <= 256 + 64 * L``. Its inter cost is then
+``SAD_skip``, otherwise ``J_best``.
+
+Luma prediction is ``R(16c + x + v.x, 16m + y + v.y)`` of the chosen reference.
+Chroma prediction follows the standard's eighth-sample interpolation (clause
+8.4.2.2.2) with the chroma vector equal to the luma vector.
+
+Intra choice (S3)
+-----------------
+
+Intra16x16 prediction follows the standard (clause 8.3.3) on unfiltered
+reconstructed neighbours, with constrained_intra_pred_flag 0. Each available
+mode (0 vertical needs the upper neighbour, 1 horizontal the left, 2 DC always,
+3 plane the upper, left and upper-left) is given the 16x16 SAD against the
+source. The smallest wins, the lower mode number on a tie.
+
+Chroma intra prediction follows clause 8.3.4. Each available mode (0 DC, 1
+horizontal, 2 vertical, 3 plane, with the same availability rules) is given the
+sum of the Cb and Cr SADs. The smallest wins, the lower mode number on a tie.
+The chroma mode is chosen for every intra macroblock.
+
+In a P picture the intra cost is ``J_intra = SAD_I16 + 8 * L`` and the
+macroblock is coded intra when ``J_intra`` is below the S2 inter cost. I
+pictures code every macroblock intra.
+
+Skip repair and skip promotion (S3)
+-----------------------------------
+
+S3 derives the exact ``mv_skip`` again from the final record of the left
+neighbour. When S2 chose P_Skip and the macroblock stays inter:
+
+- if the exact vector equals the one S2 used, the macroblock is P_Skip;
+- otherwise it is coded P_L0_16x16 on reference 0 with the vector S2 used
+  and coded_block_pattern 0. No residual is coded.
+
+When S2 chose P_L0_16x16 on reference 0 with the exact ``mv_skip`` and every
+level of the macroblock quantizes to 0, it is coded P_Skip. Both rules leave the
+reconstruction unchanged.
+
+Transform and quantization
+--------------------------
+
+The residual is source minus prediction. Each 4x4 block is transformed with the
+standard's forward core transform ``W = Cf X Cf^T``,
+``Cf = [[1,1,1,1],[2,1,-1,-2],[1,-1,-1,1],[1,-2,2,-1]]``.
+
+With ``qbits = 15 + QP / 6`` (integer division) and the multiplier ``MF`` of
+the table below, a coefficient is quantized as
+``level = sign(W) * ((|W| * MF + f) >> qbits)``,
+``f = (DZ << qbits) >> 10``. ``DZ`` is DEADZONE.INTRA for intra macroblocks
+and DEADZONE.INTER for inter macroblocks.
+
+.. list-table:: MF by QP mod 6 and position
+   :header-rows: 1
+
+   * - QP mod 6
+     - both indices even
+     - both odd
+     - other
+   * - 0
+     - 13107
+     - 5243
+     - 8066
+   * - 1
+     - 11916
+     - 4660
+     - 7490
+   * - 2
+     - 10082
+     - 4194
+     - 6554
+   * - 3
+     - 9362
+     - 3647
+     - 5825
+   * - 4
+     - 8192
+     - 3355
+     - 5243
+   * - 5
+     - 7282
+     - 2893
+     - 4559
+
+Intra16x16 luma: the 16 DC coefficients form a 4x4 array ``WD``, which is
+transformed as ``YD = (H WD H) >> 1`` with
+``H = [[1,1,1,1],[1,1,-1,-1],[1,-1,-1,1],[1,-1,1,-1]]``, and quantized as
+``sign(YD) * ((|YD| * MF0 + 2f) >> (qbits + 1))`` where ``MF0`` is the
+even-even multiplier. The AC coefficients are quantized as above.
+
+Chroma: ``QPc`` follows the standard's table from
+``Clip3(0, 51, QP + CHROMA_QP_OFFSET)``, and ``qbits`` and ``f`` are computed
+with ``QPc``. The four DC coefficients of each component form a 2x2 array
+``c``, transformed as ``[[1,1],[1,-1]] c [[1,1],[1,-1]]`` and quantized with
+``MF0``, ``2f`` and ``qbits + 1``. AC coefficients are quantized as above.
+
+Every level is clipped to ``[-2063, 2063]``, which CAVLC can always code.
+coded_block_pattern follows the levels: a luma bit is set when its 8x8 block
+holds a non-zero level (for Intra16x16, 15 when any AC level is non-zero, else
+0), and chroma is 2 when any chroma AC level is non-zero, else 1 when any
+chroma DC level is non-zero, else 0.
+
+Reconstruction scales and inverse-transforms the levels exactly as the
+standard's decoding process does (clauses 8.5.6 to 8.5.14), so it equals a
+decoder's output.
+
+I_PCM fallback
+--------------
+
+S3 bounds the coded size of each non-skipped macroblock as
+``1127 + sum over non-zero levels of (min(28, 2|level| + 7) + 3)`` bits.
+When the bound exceeds 3,200 bits (Annex A) the macroblock is coded I_PCM, its
+reconstruction is the source, and its QP for deblocking is 0.
+
+Deblocking
+----------
+
+Deblocking follows the standard (clause 8.7) for frame macroblocks, with
+disable_deblocking_filter_idc, FilterOffsetA and FilterOffsetB from the
+DEBLOCK register. Boundary strength uses the standard's rules with
+``luma_nz`` standing for the non-zero coefficients of a 4x4 block.
+
+Syntax
+------
+
+The stream is an Annex B byte stream. Every NAL unit begins with the start
+code 00 00 00 01. An IDR picture is preceded by an SPS and a PPS.
+
+.. list-table:: Sequence parameter set
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - profile_idc
+     - 66
+   * - constraint_set0_flag, constraint_set1_flag
+     - 1, 1; the other constraint flags and reserved bits 0
+   * - level_idc
+     - CODING.LEVEL_IDC
+   * - seq_parameter_set_id
+     - 0
+   * - log2_max_frame_num_minus4
+     - 0
+   * - pic_order_cnt_type
+     - 2
+   * - max_num_ref_frames
+     - 2
+   * - gaps_in_frame_num_value_allowed_flag
+     - 0
+   * - pic_width_in_mbs_minus1, pic_height_in_map_units_minus1
+     - from PIC_SIZE
+   * - frame_mbs_only_flag, direct_8x8_inference_flag
+     - 1, 1
+   * - frame_cropping_flag
+     - 1 when CROP is non-zero, with left and top offsets 0 and the right and
+       bottom offsets from CROP
+   * - vui_parameters_present_flag
+     - 0
+
+.. list-table:: Picture parameter set
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - pic_parameter_set_id, seq_parameter_set_id
+     - 0, 0
+   * - entropy_coding_mode_flag
+     - 0
+   * - bottom_field_pic_order_in_frame_present_flag, num_slice_groups_minus1
+     - 0, 0
+   * - num_ref_idx_l0_default_active_minus1, num_ref_idx_l1_default_active_minus1
+     - 0, 0
+   * - weighted_pred_flag, weighted_bipred_idc
+     - 0, 0
+   * - pic_init_qp_minus26, pic_init_qs_minus26
+     - 0, 0
+   * - chroma_qp_index_offset
+     - CODING.CHROMA_QP_OFFSET
+   * - deblocking_filter_control_present_flag
+     - 1
+   * - constrained_intra_pred_flag, redundant_pic_cnt_present_flag
+     - 0, 0
+
+Slice header: first_mb_in_slice; slice_type 7 in IDR pictures and 5 in P
+pictures; pic_parameter_set_id 0; frame_num; idr_pic_id in IDR pictures; in P
+slices num_ref_idx_active_override_flag, 1 with
+num_ref_idx_l0_active_minus1 when two references are active, else 0;
+ref_pic_list_modification_flag_l0 0; dec_ref_pic_marking with
+no_output_of_prior_pics_flag 0 and long_term_reference_flag 0 in IDR pictures,
+adaptive_ref_pic_marking_mode_flag 0 otherwise; slice_qp_delta equal to the
+picture QP minus 26; disable_deblocking_filter_idc, then unless it is 1
+slice_alpha_c0_offset_div2 and slice_beta_offset_div2. The NAL unit type is 5
+for IDR slices and 1 otherwise.
+
+Macroblock layer: P slices code runs of P_Skip macroblocks with mb_skip_run,
+including a final run before the end of the slice. mb_type, ref_idx_l0 (te(v)
+when two references are active), mvd_l0 against the exact predictor of clause
+8.4.1.3, coded_block_pattern (me(v)), mb_qp_delta 0 when present, and the
+residual in CAVLC (clause 9.2) with nC from the neighbours of the same slice.
+I_PCM is coded with pcm_alignment_zero_bit and raw samples.

@@ -1,0 +1,269 @@
+Microarchitecture
+=================
+
+This page fixes what passes between the units of Paisley-VENC: the slot strobes,
+the inter-stage buffers, the window and source read ports, the memory client
+protocol and the entropy tokens. The types named here are declared in
+``rtl/pv_pkg.sv`` and the connections are made in ``rtl/pv_top.sv``. What the
+block shows at its own ports is specified in the interface document, and the
+decisions that shape the bitstream are in the algorithm specification.
+
+Units and stages
+----------------
+
+Every macroblock spends exactly one slot of ``SLOT_CYCLES`` clocks in each stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Unit
+     - Macroblock in the slot
+     - Work
+   * - Prefetch
+     - pv_win, pv_mem
+     - n+2
+     - luma window column and source group for n+2, chroma window column for n
+   * - S1
+     - pv_ime
+     - n
+     - coarse and fine integer search, 41 partitions, both references
+   * - S2
+     - pv_fme
+     - n-1
+     - refinement, inter mode choice, P_Skip, luma compensation
+   * - S3
+     - pv_intra, pv_xfm
+     - n-2
+     - intra modes, intra or inter choice, transform, quantization,
+       reconstruction, chroma compensation
+   * - S4
+     - pv_syn, pv_dbf
+     - n-3
+     - syntax and tokens, deblocking and reconstruction writes
+   * - decoupled
+     - pv_cabac
+     - any
+     - token FIFO, coder or bit writer, NAL packer, ring writes
+
+pv_ctl holds the registers and issues frames. pv_slot counts the slot, raises the
+strobes and runs the rate control. pv_mem is the only AXI manager.
+
+Slot strobes
+------------
+
+pv_slot drives one ``pv_strobe_t`` per stage (``o_pre``, ``o_s1`` to ``o_s4``).
+``start`` is high for exactly one cycle, the first cycle of the slot. All other
+fields are valid in that cycle and are held until the next ``start``. A unit
+that needs them later registers them. ``bubble`` marks a slot that carries no
+macroblock, in which the unit does no work that is visible outside it and
+writes nothing into a buffer or neighbour row.
+
+``o_slot_cycle`` is 0 in the cycle of ``start`` and counts up to
+``SLOT_CYCLES - 1``. ``o_slot_num`` increments at every slot start and wraps.
+``o_bank`` toggles at every slot start.
+
+.. list-table:: Strobe fields
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``mb_idx``, ``mb_col``, ``mb_row``
+     - macroblock address in raster order, and its column and row
+   * - ``slice_first``
+     - first macroblock of a slice
+   * - ``slice_top``
+     - macroblock lies in the top row of its slice, so its upper neighbours are
+       unavailable. Slices start at row boundaries, so the left neighbour is
+       available whenever ``mb_col`` is not 0
+   * - ``slice_last``, ``frame_last``
+     - last macroblock of its slice, of its picture
+   * - ``close_slice``
+     - S4 only: the open slice ends before the macroblock of this slot. It is
+       raised at the slot where the next slice starts, at frame end, and when
+       an error discards the rest of the slice. pv_syn codes the end of a slice
+       only on this flag, so a slice is never closed early
+   * - ``qp``
+     - QP of the macroblock. For S1 and S2 it is the QP last issued to S3
+
+Every unit pulses ``o_done`` once per non-bubble slot when its work for the
+slot is complete. It must come before cycle ``STAGE_DONE_CYCLE`` (780). pv_slot
+flags a slot overrun if a stage has not reported by the next ``start``, and the
+units assert the same. The cycle count of every unit depends only on the
+configuration.
+
+A frame begins with ``o_frame_start``, a one-cycle pulse at the start of the
+first priming slot, in the cycle in which ``i_cfg`` and ``i_frame`` take their
+new values. They hold until the next frame start. Priming takes exactly
+``PRIME_SLOTS`` slots, then macroblock 0 is in S1. A frame ends when its last
+macroblock leaves S4, which pv_slot marks with ``o_frame_end``. The next frame
+starts no earlier than ``DRAIN_SLOTS`` slots later.
+
+Double buffers
+--------------
+
+Each buffer between two stages is double-buffered and sits in the reading
+unit. In every slot the writer writes bank ``o_bank`` and the reader reads bank
+``~o_bank``, so at each slot boundary ownership moves from writer to reader and
+no bank is ever owned by two stages. Buffers carried as a struct with a
+``valid`` pulse are captured by the reader into a next-slot register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Writer to reader
+     - Type and layout
+   * - Integer search result
+     - pv_ime to pv_fme
+     - ``pv_ime_result_t``, one ``valid`` pulse per macroblock. Partition
+       order: 0 is 16x16, 1 and 2 are 16x8 top and bottom, 3 and 4 are 8x16
+       left and right, 5 to 8 are 8x8 in raster order, 9 to 16 are 8x4 (two per
+       8x8, top first), 17 to 24 are 4x8 (two per 8x8, left first), 25 to 40 are
+       4x4 in raster order over the macroblock. ``mvp`` is the modified
+       predictor of each reference
+   * - Inter decision
+     - pv_fme to pv_intra
+     - ``pv_inter_t``, one ``valid`` pulse per macroblock
+   * - Luma prediction
+     - pv_fme to pv_xfm
+     - ``pv_pred_wr_t``, 16 rows of 16 samples
+   * - Coefficients
+     - pv_xfm to pv_syn
+     - ``pv_coef_wr_t``, 32 entries of 16 levels (see below)
+   * - Unfiltered reconstruction
+     - pv_xfm to pv_dbf
+     - ``pv_recon_wr_t``, rows 0 to 15 luma (16 samples), rows 16 to 23 chroma
+       as interleaved Cb and Cr pairs, as in the memory tile
+   * - Final macroblock record
+     - pv_intra to every unit
+     - ``pv_mb_rec_t``, one ``valid`` pulse at the end of S3. pv_syn and pv_dbf
+       use it in the next slot. pv_ime, pv_fme, pv_intra and pv_dbf update their
+       neighbour rows from it
+
+Blocks in the record are in raster order inside the macroblock (block
+``4*y + x`` for luma 4x4, Cb 0 to 3 then Cr 0 to 3 for chroma). Motion vectors
+are in quarter samples. ``luma_nz`` and ``chroma_nz`` are the CAVLC
+``TotalCoeff`` of each coded 4x4 block (AC only for Intra16x16 and chroma).
+
+Coefficient buffer entries hold levels in zig-zag scan order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Contents
+   * - 0 to 15
+     - luma 4x4 blocks in raster order. For Intra16x16 position 0 is 0 and
+       positions 1 to 15 hold the AC levels
+   * - 16
+     - Intra16x16 luma DC levels in zig-zag order
+   * - 17, 18
+     - Cb DC, Cr DC, positions 0 to 3 in raster order of the 2x2 array
+   * - 19 to 22, 23 to 26
+     - Cb AC blocks, Cr AC blocks in raster order, position 0 unused
+   * - I_PCM
+     - entries 0 to 15 hold luma rows, 16 to 23 Cb rows, 24 to 31 Cr rows,
+       one sample per position
+
+Window and source reads
+-----------------------
+
+pv_win answers every read with a fixed latency and never stalls. All
+coordinates are picture coordinates. Reads return samples of the coded
+reference picture with every coordinate clamped into the picture, which is the
+standard's edge replication. A request may touch only what the window holds for
+the requesting stage's macroblock at column ``c`` and row ``r``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Request
+     - Response
+   * - Full-resolution luma (``pv_win_req_t`` to ``pv_lwin_rsp_t``)
+     - ``x`` a multiple of 16 in ``[16c-96, 16c+80]``, ``y`` in
+       ``[16r-48, 16r+48]``; owned by pv_fme while ``o_slot_cycle`` is below
+       ``PHASE_B_CYCLE`` (610) and by pv_ime from then on. A request from the
+       other unit is an error
+     - after ``LWIN_LATENCY`` cycles, 16 rows by 32 samples, ``pix[i][j]`` is
+       the sample at ``(x+j, y+i)``
+   * - Decimated luma (``pv_win_req_t`` to ``pv_dwin_rsp_t``)
+     - ``x`` a multiple of 8 in decimated samples, in ``[8c-48, 8c+40]``,
+       ``y`` in ``[8r-24, 8r+31]``
+     - after ``DWIN_LATENCY`` cycles, one row of 32 decimated samples from
+       ``(x, y)``; the decimated picture is defined in the algorithm
+       specification
+   * - Chroma (``pv_win_req_t`` to ``pv_cwin_rsp_t``)
+     - for the S3 macroblock: ``x`` a multiple of 8 in chroma samples in
+       ``[8c-48, 8c+40]``, ``y`` in ``[8r-24, 8r+31]``
+     - after ``CWIN_LATENCY`` cycles, 16 Cb and 16 Cr samples of row ``y``
+   * - Source (``pv_src_req_t`` to ``pv_src_rsp_t``), one port each for S1,
+       S2, S3 (pv_intra) and S3 (pv_xfm)
+     - the stage's own macroblock: luma row 0 to 15, or chroma row 0 to 7
+     - after ``SRC_LATENCY`` cycles, 16 luma samples, or 8 interleaved Cb and Cr
+       pairs. Samples beyond the visible picture repeat the last visible
+       column or line
+
+The luma window holds 16 column slots of 16 by 112 samples per reference,
+allocated by a rotating base. The macroblock in S1 at column ``c`` needs
+columns ``c-6`` to ``c+6``, the one in S2 needs ``c-7`` to ``c+5``, and the
+prefetch slot fills column ``c+8``.
+
+Memory clients
+--------------
+
+Read clients are the luma window (ARID 0), the chroma window (ARID 1) and the
+source (ARID 2). Write clients are the reconstruction (AWID 0) and the
+bitstream (AWID 1).
+
+A read client raises ``pv_rd_req_t.valid`` with a 16-byte aligned address, a
+length of ``len + 1`` beats (1 to 16), the slot number by whose start the data
+must have landed (``deadline``) and the first macroblock that uses the data
+(``mb_idx``). The request is taken in a cycle with ``valid`` and ``ready``.
+A client raises a request only when it has room for every beat, so beats
+(``pv_rd_beat_t``) are delivered without back-pressure, in request order per
+client. ``err`` is set on every beat of a burst that returned SLVERR or
+DECERR. pv_mem reports a failed or late burst once on ``o_rd_err``.
+
+A write client raises ``pv_wr_req_t`` (address, ``len + 1`` beats) and then
+supplies the beats on ``pv_wr_beat_t`` with a valid and ready handshake, in
+request order, with ``last`` on the final beat. ``pv_wr_rsp_t`` pulses once per
+burst in request order, with ``err`` set for SLVERR or DECERR. No burst crosses
+a 4 KB boundary.
+
+Entropy tokens
+--------------
+
+pv_syn writes at most one ``pv_token_t`` per cycle. pv_cabac never applies
+back-pressure. If its FIFO is full the token is lost and pv_cabac abandons the
+frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Fields
+   * - ``TOK_NAL_START``
+     - ``value[6:5]`` nal_ref_idc, ``value[4:0]`` nal_unit_type. pv_cabac
+       writes the start code 00 00 00 01 and the NAL header byte
+   * - ``TOK_RAW``
+     - ``nbits`` (1 to 32) bits of ``value``, right aligned, written most
+       significant first
+   * - ``TOK_NAL_END``
+     - ``value[NAL_END_TRAILING]`` appends rbsp_trailing_bits;
+       ``value[NAL_END_SLICE]`` marks the last NAL unit of a slice and
+       ``value[NAL_END_FRAME]`` the last of a picture
+   * - ``TOK_PCM_ALIGN``
+     - zero bits up to the next byte boundary (pcm_alignment_zero_bit)
+   * - ``TOK_CABAC_*``
+     - CABAC syntax elements, specified with the CABAC coder
+   * - ``TOK_FRAME_END``
+     - end of a picture whose last NAL unit was dropped
+
+Reset
+-----
+
+Every unit resets its control state synchronously with ``i_rst_n`` low and
+depends on no initial value. RAM contents are not reset. No unit accepts a
+transfer while in reset.
