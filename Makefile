@@ -15,7 +15,7 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               -CFLAGS -O1 --Mdir
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint elab test test-unit test-top clean $(addprefix test-,$(UNIT_TESTS))
+.PHONY: all lint elab test test-unit test-top model-check clean $(addprefix test-,$(UNIT_TESTS))
 
 all: lint elab test
 
@@ -58,7 +58,21 @@ test-unit:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-test: test-unit
+# Top-level testbench against the reference model and ffmpeg
+$(BUILD)/top/obj/sim: $(shell cat $(RTL_F)) $(wildcard dv/top/*.sv) dv/top/files.f
+	@mkdir -p $(BUILD)/top
+	@echo "test-top: building the top-level testbench"
+	$(VERILATOR) $(SIM_FLAGS) $(BUILD)/top/obj -f dv/top/files.f --top-module tb_top -o sim \
+	  > $(BUILD)/top/build.log 2>&1 || { tail -40 $(BUILD)/top/build.log; exit 1; }
+
+test-top: $(BUILD)/top/obj/sim
+	$(PYTHON) dv/top/run_top.py --build $(BUILD)/top --simdir $(BUILD)/top/obj
+
+# Reference model decoded by ffmpeg against its own reconstruction
+model-check:
+	$(PYTHON) dv/model/selftest.py --build $(BUILD)/model
+
+test: test-unit test-top
 
 clean:
 	rm -rf $(BUILD)

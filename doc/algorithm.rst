@@ -317,3 +317,19 @@ when two references are active), mvd_l0 against the exact predictor of clause
 8.4.1.3, coded_block_pattern (me(v)), mb_qp_delta 0 when present, and the
 residual in CAVLC (clause 9.2) with nC from the neighbours of the same slice.
 I_PCM is coded with pcm_alignment_zero_bit and raw samples.
+
+Rules for features not built yet
+--------------------------------
+
+These rules are fixed now because they decide how later features may behave.
+
+Rate control and the I_PCM escape take their feedback by macroblock index,
+never by time. The QP of macroblock ``n`` depends on the bit counts of
+macroblocks up to ``n-2`` only, and the virtual backlog is updated once per
+macroblock that leaves S4 (``V = max(0, V + coder cycles - SLOT_CYCLES)``),
+not once per slot, so a bubble changes no decision.
+
+With rolling intra refresh, constrained_intra_pred_flag is 1, and during a
+sweep every prediction of a macroblock in a refreshed column, P_Skip and the
+interpolation support included, stays inside the refreshed area less the
+deblocking margin.

@@ -1,0 +1,136 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+Each row is a failing case they could show, the change made to the plan, and
+the test or run that covers it in this repository. "Not yet covered" means the
+feature or the test does not exist yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Priming in two slots: with two references, 300 cycles of read
+       latency and 40% of the bus taken, the 1,088 beats for macroblock 0 need
+       about 2,100 cycles, so every frame ends at macroblock 0 with a late read
+     - high
+     - Priming fetches what macroblocks 0 and 1 need in PRIME_SLOTS (5)
+       slots. Read deadlines apply from macroblock 0 on
+     - ``make test-top``, case ``qcif_two_refs_slices`` (300-cycle latency,
+       40% withheld)
+   * - The I_PCM escape and rate control follow the real FIFO level, so the
+       same input gives different streams on an idle and a stalled bus
+     - high
+     - The escape uses a virtual backlog updated once per slot from token
+       counts. Rate control uses bit counts of macroblocks that left S4
+     - Not yet covered (CABAC and rate control are not built)
+   * - The escape checked before a macroblock's tokens exist cannot bound the
+       row latency of dense last macroblocks
+     - high
+     - S3 decides the escape after its own work from the backlog, the
+       macroblock in S4 and its own bins
+     - Not yet covered (CABAC is not built)
+   * - A mode change at a non-IDR frame leaves the SPS and PPS stale
+     - high
+     - A change of any SPS or PPS field forces an IDR with new parameter sets
+     - ``make test-ctl`` (IDR flag on a changed field); top-level mode-change
+       case not yet covered
+   * - AXI responses issued before a reset match new requests with the same ID
+     - high
+     - A quiet period after reset drops every R beat and B response
+     - ``make test-mem`` (reset in mid-traffic), ``make test-top`` case
+       ``qcif_mid_reset``
+   * - A bitstream write error publishes a damaged NAL unit
+     - high
+     - The write pointer moves only when every burst of a NAL unit returned
+       OKAY; the unfinished unit is dropped and the next frame is IDR
+     - ``make test-nal`` (error injection)
+   * - pv_syn's neighbour row written from S3's record misses values that only
+       S4 knows (coded mvd, skip fallbacks)
+     - high
+     - pv_syn writes its own row from what it coded
+     - ``make test-top`` (P frames with motion); CABAC part not yet covered
+   * - One toggle per 16 lines loses the last partial row of a 1080-line
+       picture
+     - high
+     - One toggle per macroblock row including a partial last row
+     - ``make test-top`` case ``cropped_176x136``
+   * - One CABAC token per syntax element overruns S4 on dense macroblocks
+     - high
+     - One residual token per non-zero coefficient
+     - Not yet covered (CABAC is not built)
+   * - The skip repair covered only an intra left neighbour
+     - high
+     - S3 recomputes the exact skip vector from the final left record whatever
+       changed it and falls back to P_L0_16x16 with coded_block_pattern 0
+     - ``make test-top`` (P frames); forced-skip case needs rate control, not
+       yet covered
+   * - Source bursts cross 4 KB with a 176-byte stride
+     - medium
+     - Source bases and stride are multiples of 128 bytes, buffers and ring of
+       4 KB. Others are an invalid configuration
+     - ``make test-ctl`` (configuration check), 4 KB assertion in every AXI
+       model
+   * - A toggle line high at reset release gives a false credit, and nothing
+       realigns the count
+     - medium
+     - The synchronizer samples the level at reset release; software can
+       write the credit
+     - ``make test-ctl``, ``make test-top`` case ``qcif_mid_reset``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A NAL unit larger than the ring can never be committed, so software
+       frees nothing and the encoder hangs
+     - high
+     - The frame is abandoned as soon as one uncommitted NAL unit fills the
+       ring. Filler data, when rate control adds it, is split into NAL units
+       far below the smallest ring
+     - ``make test-nal`` (small ring, long NAL unit)
+   * - QP and I_PCM decisions depend on when ISP rows arrive, because a
+       bubble lets another macroblock leave S4 first
+     - high
+     - Rate-control and escape feedback are defined by macroblock index, and
+       bubbles do not update the backlog (algorithm specification)
+     - Not yet covered (rate control and CABAC are not built)
+   * - The latency from a row's arrival to its slice varies with bus load,
+       because macroblock 0 waited for priming data
+     - high
+     - Macroblock 0 enters S1 a fixed PRIME_SLOTS after the frame starts.
+       Priming data that lands later is a missed deadline. The next frame
+       does not wait for the coder to drain
+     - ``make test-top`` timing check of the frame start
+   * - Reconstruction writes stalled for several slots must either be dropped
+       silently or stretch a slot
+     - high
+     - pv_dbf has a write buffer of stated depth. A macroblock that finds no
+       room is a reconstruction write error, so the next frame is IDR
+     - ``make test-dbf`` (stalled write responder)
+   * - A CABAC slice whose last macroblock passed S4 before a row wait cannot
+       be closed after a later read error
+     - high
+     - The slice end is coded only on the S4 strobe's close_slice, raised in
+       the slot after the slice's last macroblock or on an error
+     - CABAC part not yet covered; close_slice in ``make test-slot``
+   * - Rolling intra refresh leaves decoder errors alive, because refreshed
+       columns can predict from damaged ones
+     - medium
+     - During a sweep, prediction of refreshed columns stays inside the
+       refreshed area and constrained_intra_pred_flag is set
+     - Not yet covered (intra refresh is not built)

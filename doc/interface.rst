@@ -1,0 +1,438 @@
+Interface
+=========
+
+Paisley-VENC reads 8-bit 4:2:0 pictures from memory and writes an H.264
+Annex B byte stream into a ring in memory. You configure it through APB
+registers, queue one descriptor per picture, and tell it through a toggle line
+when the ISP has written another macroblock row of source. Every macroblock
+spends exactly one slot of SLOT_CYCLES clocks in each of four pipeline stages,
+so the time from a row's arrival to its slice leaving the block does not depend
+on the picture.
+
+Ports
+-----
+
+Every port is synchronous to ``i_clk`` except ``i_isp_row_toggle``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, 400 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``i_apb_pwdata``, ``o_apb_prdata``
+     - in, out
+     - 32
+     - write and read data
+   * - ``i_apb_pstrb``
+     - in
+     - 4
+     - write byte enables
+   * - ``i_apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``o_apb_pready``, ``o_apb_pslverr``
+     - out
+     - 1
+     - ready, error
+   * - ``o_axi_aw*``, ``o_axi_w*``, ``i_axi_b*``
+     - out, in
+     - AXI4
+     - write channels: 4-bit ID, 32-bit address, 128-bit data
+   * - ``o_axi_ar*``, ``i_axi_r*``
+     - out, in
+     - AXI4
+     - read channels: 4-bit ID, 32-bit address, 128-bit data
+   * - ``i_isp_row_toggle``
+     - in
+     - 1
+     - toggles once per macroblock row written, asynchronous
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, registered
+
+The AXI4 manager drives AxSIZE 4 (16 bytes), AxBURST INCR, AxLOCK 0,
+AxCACHE 0011 and AxPROT 000, with bursts of 1 to 16 beats that never cross a
+4 KB boundary.
+
+Reset
+-----
+
+While ``i_rst_n`` is low the block accepts no transfer: ``o_apb_pready``,
+``o_axi_rready`` and ``o_axi_bready`` are low and no valid is raised. Reset
+returns every register to its reset value, empties the descriptor queue, sets
+the row credit to 0, drops any frame in progress and clears the ring write
+pointer.
+
+After reset the AXI manager keeps ARVALID and AWVALID low for a quiet period
+of 512 cycles. In it RREADY and BREADY are high and every R beat and B
+response, left over from before the reset, is accepted and dropped. Responses
+to requests issued before a reset must arrive within the quiet period. A write
+burst cut by reset leaves the interconnect waiting for W beats, so reset the
+block together with its interconnect port.
+
+The row-toggle synchronizer takes the line's level at reset release as its
+reference, so a line that is high when reset ends gives no credit. APB
+accesses are accepted from the first cycle after reset.
+
+APB
+---
+
+Every access completes with zero wait states: ``o_apb_pready`` is high in the
+access phase. ``o_apb_pslverr`` is raised for an address outside the register
+map and for a write to DESC_PUSH while the descriptor queue is full, which is
+then dropped. Writes to read-only registers are ignored without error. The byte
+enables apply to every writable register.
+
+Registers
+---------
+
+Registers marked shadowed are copied into the working configuration when a
+frame starts, so you can write them at any time and the change applies from the
+next frame on. Fields marked IDR are carried in the SPS or PPS. A frame whose
+shadowed copy differs from the previous frame's in any of them is coded as an
+IDR picture with a new SPS and PPS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x000
+     - ID
+     - RO
+     - 0x50564E43
+   * - 0x004
+     - CTRL
+     - RW
+     - [0] ENABLE (0). Setting it makes the next frame IDR, samples RING_BASE
+       and RING_SIZE and sets the ring write pointer to 0
+   * - 0x008
+     - STATUS
+     - RO
+     - [0] BUSY, a frame is in the pipeline; [6:4] DESC_LEVEL
+   * - 0x00C
+     - IRQ_STATUS
+     - W1C
+     - one bit per cause (0)
+   * - 0x010
+     - IRQ_ENABLE
+     - RW
+     - one bit per cause (0)
+   * - 0x014
+     - ROW_CREDIT
+     - RW
+     - [7:0] rows written by the ISP and not yet consumed (0)
+   * - 0x018
+     - ERROR_INFO
+     - RO
+     - [12:0] macroblock, [14:13] read client, [17:16] kind of the last read
+       error (1 SLVERR, 2 DECERR, 3 late)
+   * - 0x01C
+     - FRAME_COUNT
+     - RO
+     - frames ended, coded or not (0)
+   * - 0x020
+     - PIC_SIZE
+     - RW, shadowed, IDR
+     - [6:0] MB_COLS, 4 to 120 (11); [22:16] MB_ROWS, 1 to 68 (9)
+   * - 0x024
+     - CROP
+     - RW, shadowed, IDR
+     - [2:0] RIGHT (0), [10:8] BOTTOM (0), in units of two luma samples
+   * - 0x028
+     - CODING
+     - RW, shadowed, IDR
+     - [1:0] PROFILE, 0 Baseline (0); [15:8] LEVEL_IDC (40);
+       [16] TRANSFORM_8X8 (0); [28:24] CHROMA_QP_OFFSET, signed, -12 to 12 (0)
+   * - 0x02C
+     - SEARCH
+     - RW, shadowed
+     - [0] NUM_REFS_MINUS1 (0); [14:8] SEARCH_X, 4 to 93 (93);
+       [21:16] SEARCH_Y, 4 to 45 (45)
+   * - 0x030
+     - GOP
+     - RW, shadowed
+     - [15:0] IDR_PERIOD, 0 for none after the first (30); [16] REFRESH_EN (0);
+       [23:20] REFRESH_COLS (0)
+   * - 0x034
+     - SLICE
+     - RW, shadowed
+     - [6:0] SLICE_ROWS, 0 for one slice per picture (0)
+   * - 0x038
+     - QP
+     - RW, shadowed
+     - [5:0] QP_I (28), [13:8] QP_P (28), [16] RC_CBR (0)
+   * - 0x03C
+     - QP_LIMITS
+     - RW, shadowed
+     - [5:0] QP_MIN (0), [13:8] QP_MAX (51)
+   * - 0x040
+     - RC_TARGET
+     - RW, shadowed
+     - bits per frame (0)
+   * - 0x044
+     - RC_CPB
+     - RW, shadowed
+     - coded picture buffer size in bits (0)
+   * - 0x048
+     - SLOT
+     - RW, shadowed
+     - [15:0] SLOT_CYCLES, at least 800 (800)
+   * - 0x04C
+     - ESCAPE
+     - RW, shadowed
+     - [15:0] escape watermark in coder cycles (0)
+   * - 0x050
+     - DEBLOCK
+     - RW, shadowed
+     - [1:0] IDC (0); [11:8] ALPHA_OFFSET_DIV2 and [19:16] BETA_OFFSET_DIV2,
+       signed, -6 to 6 (0)
+   * - 0x054
+     - DEADZONE
+     - RW, shadowed
+     - [9:0] INTRA (341), [25:16] INTER (171), in 1/1024
+   * - 0x058
+     - SRC_STRIDE
+     - RW, shadowed
+     - [15:0] source line stride in bytes, a multiple of 128 (0)
+   * - 0x060, 0x064, 0x068
+     - REC_BASE0 to REC_BASE2
+     - RW, shadowed
+     - reconstruction buffer addresses, multiples of 4,096 (0)
+   * - 0x070
+     - RING_BASE
+     - RW
+     - ring address, a multiple of 4,096 (0)
+   * - 0x074
+     - RING_SIZE
+     - RW
+     - ring size in bytes, a multiple of 4,096 (0)
+   * - 0x078
+     - RING_RDPTR
+     - RW
+     - offset of the first byte software has not read (0)
+   * - 0x07C
+     - RING_WRPTR
+     - RO
+     - offset after the last committed byte (0)
+   * - 0x080
+     - RING_NEAR_FULL
+     - RW
+     - used bytes at which the ring-nearly-full cause is set, 0 disables (0)
+   * - 0x090
+     - DESC_LUMA
+     - RW
+     - source luma address of the next descriptor (0)
+   * - 0x094
+     - DESC_CHROMA
+     - RW
+     - source chroma address of the next descriptor (0)
+   * - 0x098
+     - DESC_PUSH
+     - WO
+     - a write queues DESC_LUMA, DESC_CHROMA and [0] FORCE_IDR
+   * - 0x09C
+     - DESC_LEVEL
+     - RO
+     - [2:0] descriptors queued
+   * - 0x0A0
+     - LAST_FRAME_BITS
+     - RO
+     - bits of the last committed frame (0)
+   * - 0x0A4
+     - ROW_DONE_COUNT
+     - RO
+     - slices committed to the ring (0)
+
+Interrupts
+----------
+
+IRQ_STATUS and IRQ_ENABLE share these bit positions. A cause is set by its
+event and cleared by writing 1. ``o_irq`` is the OR of the enabled set causes,
+registered. An event in the same cycle as a write of 1 to its bit leaves it
+set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - ROW_DONE
+     - a slice's last NAL unit is committed to the ring
+   * - 1
+     - FRAME_DONE
+     - a frame ends, coded, abandoned or rejected
+   * - 2
+     - RING_NEAR_FULL
+     - used ring bytes reach RING_NEAR_FULL
+   * - 3
+     - BUS_ERROR
+     - SLVERR or DECERR on any read or write
+   * - 4
+     - DEADLINE_MISS
+     - a read had not landed by its deadline
+   * - 5
+     - CONFIG_ERROR
+     - a frame's shadowed configuration or descriptor is invalid
+   * - 6
+     - FRAME_ABANDONED
+     - the bitstream path dropped a NAL unit
+   * - 7
+     - SLOT_OVERRUN
+     - a stage did not finish inside its slot, which indicates a hardware fault
+
+Frames
+------
+
+You queue a frame by writing DESC_LUMA and DESC_CHROMA and then DESC_PUSH.
+The queue holds four descriptors. A frame starts when ENABLE is set, a
+descriptor is queued, the previous frame's last macroblock has left the
+pipeline at least two slots earlier, and the row credit is at least 1. At that
+point the shadowed registers are copied and checked. A frame whose
+configuration is invalid is not coded: its descriptor is removed, its rows are
+subtracted from the credit, and CONFIG_ERROR and FRAME_DONE are set. The
+configuration is invalid when a field lies outside the range in the register
+table, when PROFILE is not 0 (the Main and High profiles are not built in this
+release), when SRC_STRIDE is below the visible width or not a multiple of 128,
+when a descriptor address is not a multiple of 128, when QP_MIN exceeds QP_MAX,
+or when a buffer address or the ring size breaks its alignment.
+
+The row credit counts source rows that the ISP has announced. Every change of
+level on ``i_isp_row_toggle`` adds one, including the last, partial row of a
+picture whose height is not a multiple of 16. When a frame's last macroblock
+leaves the pipeline, MB_ROWS is subtracted, so rows of the next picture that
+arrive early are kept. A write to ROW_CREDIT sets it, and a toggle in the same
+cycle is added to the written value. The credit saturates at 0 and 255. The
+toggle passes through a two-flop synchronizer, so a row counts three to four
+cycles after the toggle. Toggle only after the row is in memory.
+
+Slot timing
+-----------
+
+A frame's first slot starts in the cycle after the frame is accepted. Five
+priming slots fetch what macroblocks 0 and 1 need, then macroblock 0 enters the
+integer search. From then on one macroblock enters each stage per slot, except
+when the row of the macroblock due to be prefetched is not yet credited. That
+slot then carries a bubble through every stage, and the macroblock is tried
+again in the next slot. No other event changes the slot sequence. A
+macroblock therefore leaves the last stage exactly 3 slots after it entered
+the integer search, plus one slot for every bubble that was inserted after it
+entered and before the last macroblock ahead of it left.
+
+The last byte of a slice reaches the ring within 6 slots and 4,000 cycles after
+its last macroblock entered the integer search, at rates up to 60 Mb/s scaled
+to the picture size, provided the ring has room and the bus is within its
+stated load.
+
+Memory formats
+--------------
+
+Source pictures are NV12: a luma plane at DESC_LUMA and an interleaved CbCr
+plane at DESC_CHROMA, both with SRC_STRIDE bytes per line. The visible size is
+the coded size (16 times MB_COLS by 16 times MB_ROWS) less the cropping. Lines
+and columns beyond the visible size are never read, and the encoder repeats the
+last visible line and column in their place.
+
+Reconstruction buffers hold macroblock tiles in raster order. For tile ``t =
+row * MB_COLS + col`` the luma tile (16 lines of 16 bytes) is at
+``REC_BASEk + 256 t`` and the chroma tile (8 lines of 8 interleaved Cb, Cr
+pairs) at ``REC_BASEk + 256 N + 128 t``, where ``N = MB_COLS * MB_ROWS``. Frame
+``j`` after ENABLE writes buffer ``j mod 3``, counting only frames that start.
+Reference 0 is the previous frame's buffer and reference 1 the one before.
+
+The bitstream ring is byte-packed from RING_BASE over RING_SIZE bytes. The
+block writes NAL units in order and moves RING_WRPTR past a NAL unit only once
+every byte of it has been written with an OKAY response, so software never sees
+a partial or damaged NAL unit. Software reads from RING_RDPTR up to RING_WRPTR
+and then writes RING_RDPTR. The block never writes the byte before RING_RDPTR,
+so one byte of the ring always stays unused and equal pointers mean an empty
+ring. While the ring is full, bitstream writes wait.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - SLVERR or DECERR on a read
+     - Every macroblock from the first one that uses the failed burst is
+       discarded. The slice closes after the last good macroblock, the frame
+       ends, BUS_ERROR is set with ERROR_INFO, and the next frame is IDR
+   * - Read not landed by its deadline
+     - As a read error on that burst, with DEADLINE_MISS instead of BUS_ERROR
+   * - SLVERR or DECERR on a reconstruction write
+     - No new macroblock enters the pipeline. Those in it finish and the slice
+       closes after them, the frame ends, BUS_ERROR is set and the next frame
+       is IDR
+   * - Reconstruction writes held back so long that a macroblock finds no room
+     - As a reconstruction write error
+   * - SLVERR or DECERR on a bitstream write
+     - The unfinished NAL unit is dropped, so RING_WRPTR never covers it. The
+       rest of the frame's bitstream is dropped, BUS_ERROR and FRAME_ABANDONED
+       are set and the next frame is IDR
+   * - Ring full until the token FIFO overflows, or one NAL unit fills the
+       whole ring
+     - As a bitstream write error, with FRAME_ABANDONED only
+   * - Source row not credited
+     - A whole-slot wait as described under Slot timing
+   * - Descriptor pushed to a full queue
+     - The push is dropped with PSLVERR
+   * - Invalid configuration at frame start
+     - The frame is not coded, CONFIG_ERROR and FRAME_DONE are set
+
+When two read errors are reported in the same cycle, the one with the lower
+macroblock index is recorded, because it decides where the slice ends.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - A register write in the cycle a frame starts
+     - The frame takes the value from before the write
+   * - DESC_PUSH in the cycle a descriptor is taken by a starting frame
+     - Both happen. The push succeeds when the queue is full before the take
+       only if the take frees the entry first, which it does
+   * - A toggle and a ROW_CREDIT write in one cycle
+     - The written value plus one
+   * - A toggle and a frame end in one cycle
+     - Both apply
+   * - An event and a write of 1 to its IRQ_STATUS bit in one cycle
+     - The bit stays set
+   * - A RING_RDPTR write and a commit in one cycle
+     - Both take effect. The ring-nearly-full check uses the new values in the
+       next cycle
+   * - Reads of a reference buffer and writes of the frame being coded
+     - Never the same buffer, because three buffers rotate
+   * - Source reads and ISP writes
+     - Software and the ISP must not overwrite a picture until its frame has
+       ended (FRAME_DONE)
