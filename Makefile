@@ -33,10 +33,13 @@ elab:
 	@mkdir -p $(BUILD)
 	@echo "elab: yosys read_slang of $(TOP)"
 	$(YOSYS) -q -l $(BUILD)/elab.log -s syn/elab.ys
+	@# The slang front end ties an undriven net to x, so any x constant marks one
+	@if grep -nE "^ *connect .*[0-9]+'[01]*x" $(BUILD)/elab.il | head -20 | grep .; then \
+	  echo "elab: undriven nets (tied to x) found"; exit 1; fi
 	@echo "elab: passed"
 
 # Unit testbenches, one folder each under dv/unit
-test-%:
+$(addprefix test-,$(UNIT_TESTS)): test-%:
 	@mkdir -p $(BUILD)/unit/$*
 	@echo "test-$*: building"
 	@if [ -x dv/unit/$*/gen.sh ]; then dv/unit/$*/gen.sh $(BUILD)/unit/$*; fi

@@ -1,0 +1,9 @@
+rtl/pv_pkg.sv
+rtl/pv_s3_pkg.sv
+rtl/pv_ram_1r1w.sv
+rtl/pv_xfm_fdct.sv
+rtl/pv_xfm_quant.sv
+rtl/pv_xfm_inv.sv
+rtl/pv_xfm_mc.sv
+rtl/pv_xfm.sv
+dv/unit/xfm/tb_xfm.sv

@@ -1,0 +1,5 @@
+#!/bin/sh
+# Write the xfm test vectors into the build folder
+set -e
+echo "gen.sh: running the transform reference model"
+python3 "$(dirname "$0")/xfm_model.py" "$1"

@@ -1,0 +1,254 @@
+// S3 types and tables
+package pv_s3_pkg;
+
+  import pv_pkg::*;
+
+  // Residual coding of the macroblock in S3
+  typedef enum logic [1:0] {
+    RES_NONE    = 2'd0,
+    RES_INTER   = 2'd1,
+    RES_INTRA16 = 2'd2
+  } res_mode_e;
+
+  localparam int unsigned LEVEL_W = 13;
+  localparam int signed LEVEL_MAX = 2063;
+  localparam int unsigned PCM_BOUND_W = 16;
+  localparam int unsigned PCM_BOUND_BASE = 1127;
+  localparam int unsigned PCM_BOUND_LIMIT = 3200;
+
+  // Rows of one macroblock held by S3: luma 0 to 15, then chroma 16 to 23
+  localparam int unsigned S3_ROWS = 24;
+
+  // Requests from pv_intra to pv_xfm. Chroma prediction rows carry Cb in
+  // pix[7:0] and Cr in pix[15:8].
+  typedef struct packed {
+    logic mc_valid;
+    logic mc_ref;
+    mv_t mc_mv;
+    logic pred_valid;
+    logic [4:0] pred_row;
+    logic [15:0][PIX_W-1:0] pred;
+    logic code_valid;
+    res_mode_e mode;
+  } pv_s3_req_t;
+
+  // Reconstruction rows and the residual summary from pv_xfm to pv_intra.
+  // Chroma rows are interleaved Cb and Cr pairs, as on the recon buffer.
+  typedef struct packed {
+    logic recon_valid;
+    logic [4:0] recon_row;
+    logic [15:0][PIX_W-1:0] recon;
+    logic sum_valid;
+    logic pcm;
+    logic all_zero;
+    logic [5:0] cbp;
+    logic [15:0][4:0] luma_nz;
+    logic [7:0][4:0] chroma_nz;
+  } pv_s3_rsp_t;
+
+  // Slot cycles of the S3 schedule
+  localparam int unsigned INTRA_MC_CYCLE = 2;
+  localparam int unsigned INTRA_PRED_CYCLE = 110;
+  localparam int unsigned INTRA_CODE_CYCLE = 140;
+  localparam int unsigned INTRA_RECORD_CYCLE = 250;
+
+  // Cycles from code_valid to the summary, and the last cycle pv_intra may raise it
+  localparam int unsigned XFM_CODE_CYCLES = 106;
+  localparam int unsigned XFM_CODE_LATEST = 600;
+
+  // QP divided by 6 and QP modulo 6, without a divider
+  function automatic logic [3:0] qp_div6(input qp_t qp);
+    logic [3:0] result;
+    result = '0;
+    for (int i = 0; i < 52; i++) begin
+      if (32'(qp) == i) result = 4'(i / 6);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [2:0] qp_mod6(input qp_t qp);
+    logic [2:0] result;
+    result = '0;
+    for (int i = 0; i < 52; i++) begin
+      if (32'(qp) == i) result = 3'(i % 6);
+    end
+    return result;
+  endfunction
+
+  // Chroma QP from Clip3(0, 51, QP + offset)
+  function automatic qp_t chroma_qp(input qp_t qp, input logic signed [4:0] offset);
+    logic signed [7:0] index;
+    qp_t result;
+    index = $signed({2'b00, qp}) + 8'(offset);
+    if (index < 0) index = 0;
+    if (index > 51) index = 51;
+    case (index)
+      30: result = 29;
+      31: result = 30;
+      32: result = 31;
+      33: result = 32;
+      34: result = 32;
+      35: result = 33;
+      36: result = 34;
+      37: result = 34;
+      38: result = 35;
+      39: result = 35;
+      40: result = 36;
+      41: result = 36;
+      42: result = 37;
+      43: result = 37;
+      44: result = 37;
+      45: result = 38;
+      46: result = 38;
+      47: result = 38;
+      48: result = 39;
+      49: result = 39;
+      50: result = 39;
+      51: result = 39;
+      default: result = qp_t'(index);
+    endcase
+    return result;
+  endfunction
+
+  // Position class of a raster index: 0 both even, 1 both odd, 2 other
+  function automatic logic [1:0] pos_class(input int pos);
+    if ((pos % 2) == 0 && ((pos / 4) % 2) == 0) return 2'd0;
+    if ((pos % 2) == 1 && ((pos / 4) % 2) == 1) return 2'd1;
+    return 2'd2;
+  endfunction
+
+  // Quantization multiplier
+  function automatic logic [13:0] quant_mf(input logic [2:0] rem, input logic [1:0] cls);
+    logic [13:0] result;
+    case ({
+      rem, cls
+    })
+      {3'd0, 2'd0} : result = 14'd13107;
+      {3'd0, 2'd1} : result = 14'd5243;
+      {3'd0, 2'd2} : result = 14'd8066;
+      {3'd1, 2'd0} : result = 14'd11916;
+      {3'd1, 2'd1} : result = 14'd4660;
+      {3'd1, 2'd2} : result = 14'd7490;
+      {3'd2, 2'd0} : result = 14'd10082;
+      {3'd2, 2'd1} : result = 14'd4194;
+      {3'd2, 2'd2} : result = 14'd6554;
+      {3'd3, 2'd0} : result = 14'd9362;
+      {3'd3, 2'd1} : result = 14'd3647;
+      {3'd3, 2'd2} : result = 14'd5825;
+      {3'd4, 2'd0} : result = 14'd8192;
+      {3'd4, 2'd1} : result = 14'd3355;
+      {3'd4, 2'd2} : result = 14'd5243;
+      {3'd5, 2'd0} : result = 14'd7282;
+      {3'd5, 2'd1} : result = 14'd2893;
+      {3'd5, 2'd2} : result = 14'd4559;
+      default: result = '0;
+    endcase
+    return result;
+  endfunction
+
+  // Dequantization scale, normAdjust4x4 with flat weights
+  function automatic logic [4:0] dequant_scale(input logic [2:0] rem, input logic [1:0] cls);
+    logic [4:0] result;
+    case ({
+      rem, cls
+    })
+      {3'd0, 2'd0} : result = 5'd10;
+      {3'd0, 2'd1} : result = 5'd16;
+      {3'd0, 2'd2} : result = 5'd13;
+      {3'd1, 2'd0} : result = 5'd11;
+      {3'd1, 2'd1} : result = 5'd18;
+      {3'd1, 2'd2} : result = 5'd14;
+      {3'd2, 2'd0} : result = 5'd13;
+      {3'd2, 2'd1} : result = 5'd20;
+      {3'd2, 2'd2} : result = 5'd16;
+      {3'd3, 2'd0} : result = 5'd14;
+      {3'd3, 2'd1} : result = 5'd23;
+      {3'd3, 2'd2} : result = 5'd18;
+      {3'd4, 2'd0} : result = 5'd16;
+      {3'd4, 2'd1} : result = 5'd25;
+      {3'd4, 2'd2} : result = 5'd20;
+      {3'd5, 2'd0} : result = 5'd18;
+      {3'd5, 2'd1} : result = 5'd29;
+      {3'd5, 2'd2} : result = 5'd23;
+      default: result = '0;
+    endcase
+    return result;
+  endfunction
+
+  // Raster index of each zig-zag position
+  function automatic int zigzag(input int pos);
+    case (pos)
+      0: return 0;
+      1: return 1;
+      2: return 4;
+      3: return 8;
+      4: return 5;
+      5: return 2;
+      6: return 3;
+      7: return 6;
+      8: return 9;
+      9: return 12;
+      10: return 13;
+      11: return 10;
+      12: return 7;
+      13: return 11;
+      14: return 14;
+      default: return 15;
+    endcase
+  endfunction
+
+  // Motion cost factor by QP
+  function automatic logic [6:0] lambda_of(input qp_t qp);
+    logic [6:0] result;
+    case (qp)
+      7: result = 7'd1;
+      8: result = 7'd1;
+      9: result = 7'd1;
+      10: result = 7'd1;
+      11: result = 7'd1;
+      12: result = 7'd1;
+      13: result = 7'd1;
+      14: result = 7'd1;
+      15: result = 7'd1;
+      16: result = 7'd1;
+      17: result = 7'd2;
+      18: result = 7'd2;
+      19: result = 7'd2;
+      20: result = 7'd2;
+      21: result = 7'd3;
+      22: result = 7'd3;
+      23: result = 7'd3;
+      24: result = 7'd4;
+      25: result = 7'd4;
+      26: result = 7'd5;
+      27: result = 7'd5;
+      28: result = 7'd6;
+      29: result = 7'd7;
+      30: result = 7'd7;
+      31: result = 7'd8;
+      32: result = 7'd9;
+      33: result = 7'd10;
+      34: result = 7'd12;
+      35: result = 7'd13;
+      36: result = 7'd15;
+      37: result = 7'd17;
+      38: result = 7'd19;
+      39: result = 7'd21;
+      40: result = 7'd23;
+      41: result = 7'd26;
+      42: result = 7'd30;
+      43: result = 7'd33;
+      44: result = 7'd37;
+      45: result = 7'd42;
+      46: result = 7'd47;
+      47: result = 7'd53;
+      48: result = 7'd59;
+      49: result = 7'd66;
+      50: result = 7'd74;
+      51: result = 7'd83;
+      default: result = '0;
+    endcase
+    return result;
+  endfunction
+
+endpackage

@@ -1,0 +1,791 @@
+// Transform, quantization, reconstruction and chroma compensation
+module pv_xfm
+  import pv_pkg::*;
+  import pv_s3_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    // Only a few fields of the configuration and strobe are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pv_cfg_t      i_cfg,
+    input  pv_frame_t    i_frame,
+    input  logic         i_frame_start,
+    input  pv_strobe_t   i_s3,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  slot_cycle_t  i_slot_cycle,
+    input  logic         i_bank,
+    input  pv_pred_wr_t  i_pred_wr,
+    input  pv_s3_req_t   i_s3_req,
+    output pv_s3_rsp_t   o_s3_rsp,
+    output pv_win_req_t  o_cwin_req,
+    input  pv_cwin_rsp_t i_cwin_rsp,
+    output pv_src_req_t  o_src_req,
+    input  pv_src_rsp_t  i_src_rsp,
+    output pv_coef_wr_t  o_coef_wr,
+    output pv_recon_wr_t o_recon_wr,
+    output logic         o_done
+);
+
+  // Sequence steps after code_valid
+  localparam int unsigned FWD_FIRST = 1;
+  localparam int unsigned LUMA_DC_STEP = 27;
+  localparam int unsigned CHROMA_DC_STEP = 28;
+  localparam int unsigned CR_DC_STEP = 32;
+  localparam int unsigned ZERO_STEP = 33;
+  localparam int unsigned INV_READ = 36;
+  localparam int unsigned PCM_READ = 70;
+  localparam int unsigned SUM_STEP = XFM_CODE_CYCLES - 1;
+  localparam int unsigned STEP_W = 8;
+  localparam int unsigned DC_W = 28;
+  localparam int unsigned ROW_BITS = 16 * PIX_W;
+  localparam int unsigned LEVEL_ROW_BITS = 16 * LEVEL_W;
+
+  typedef logic [15:0][PIX_W-1:0] row_t;
+  typedef logic signed [15:0][LEVEL_W-1:0] levels_t;
+
+  // Slot state
+  logic          active_r;
+  mb_col_t       mb_col_r;
+  mb_row_t       mb_row_r;
+  logic    [2:0] luma_rem_r;
+  logic    [3:0] luma_div_r;
+  logic    [2:0] chroma_rem_r;
+  logic    [3:0] chroma_div_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) active_r <= 1'b0;
+    else if (i_s3.start) active_r <= !i_s3.bubble;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_s3.start) begin
+      qp_t qpc;
+      qpc = chroma_qp(i_s3.qp, i_cfg.chroma_qp_offset);
+      mb_col_r     <= i_s3.mb_col;
+      mb_row_r     <= i_s3.mb_row;
+      luma_rem_r   <= qp_mod6(i_s3.qp);
+      luma_div_r   <= qp_div6(i_s3.qp);
+      chroma_rem_r <= qp_mod6(qpc);
+      chroma_div_r <= qp_div6(qpc);
+    end
+  end
+
+  // Source fetch, 16 luma rows then 8 chroma rows
+  logic [            4:0]      fetch_r;
+  logic                        fetching_r;
+  logic [SRC_LATENCY-1:0]      src_pending_r;
+  logic [SRC_LATENCY-1:0][4:0] src_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetching_r <= 1'b0;
+      fetch_r    <= '0;
+    end else if (i_s3.start && !i_s3.bubble) begin
+      fetching_r <= 1'b1;
+      fetch_r    <= '0;
+    end else if (fetching_r) begin
+      if (fetch_r == 5'(S3_ROWS - 1)) fetching_r <= 1'b0;
+      fetch_r <= fetch_r + 5'd1;
+    end
+  end
+
+  always_comb begin
+    o_src_req        = '0;
+    o_src_req.valid  = fetching_r;
+    o_src_req.chroma = fetch_r[4];
+    o_src_req.row    = fetch_r[3:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) src_pending_r <= '0;
+    else src_pending_r <= {src_pending_r[SRC_LATENCY-2:0], fetching_r};
+    src_row_r <= {src_row_r[SRC_LATENCY-2:0], fetch_r};
+  end
+
+  // Sequencer
+  logic                   running_r;
+  logic      [STEP_W-1:0] step_r;
+  res_mode_e              mode_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+      step_r    <= '0;
+    end else if (i_s3_req.code_valid && active_r) begin
+      running_r <= 1'b1;
+      step_r    <= '0;
+    end else if (running_r) begin
+      if (step_r == STEP_W'(SUM_STEP)) running_r <= 1'b0;
+      step_r <= step_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_s3_req.code_valid) mode_r <= i_s3_req.mode;
+  end
+
+  // Step decode
+  logic              fwd_read;
+  logic              fwd_enter;
+  logic [       4:0] fwd_index;
+  logic              inv_read;
+  logic              inv_enter;
+  logic [       4:0] inv_index;
+  logic              inv_group_read;
+  logic              pcm_read;
+  logic [       4:0] pcm_entry;
+  logic [STEP_W-1:0] fwd_offset;
+  logic [STEP_W-1:0] inv_offset;
+  logic [STEP_W-1:0] pcm_offset;
+
+  assign fwd_offset = step_r - STEP_W'(FWD_FIRST);
+  assign inv_offset = step_r - STEP_W'(INV_READ);
+  assign pcm_offset = step_r - STEP_W'(PCM_READ);
+  assign fwd_read = running_r && step_r < STEP_W'(S3_ROWS) && step_r[1:0] == 2'd0;
+  assign fwd_enter = running_r && step_r >= STEP_W'(FWD_FIRST) && fwd_offset < STEP_W'(S3_ROWS);
+  assign fwd_index = fwd_offset[4:0];
+  assign inv_read = running_r && step_r >= STEP_W'(INV_READ) && inv_offset < STEP_W'(S3_ROWS);
+  assign inv_group_read = inv_read && inv_offset[1:0] == 2'd0;
+  assign inv_index = inv_offset[4:0];
+  assign pcm_read = running_r && step_r >= STEP_W'(PCM_READ) && pcm_offset < STEP_W'(32);
+  assign pcm_entry = pcm_offset[4:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) inv_enter <= 1'b0;
+    else inv_enter <= inv_read;
+  end
+
+  // Source rows of the macroblock, four RAMs by row modulo 4
+  logic       pcm_use;
+  logic [4:2] pcm_row;
+  logic [2:0] src_rd_group;
+  row_t [3:0] src_rows;
+  row_t       src_wr_row;
+  logic [4:0] src_wr_index;
+
+  // Cr entries 24 to 31 read the chroma rows again
+  assign pcm_row      = pcm_entry[4:3] == 2'b11 ? pcm_entry[4:2] - 3'd2 : pcm_entry[4:2];
+
+  assign pcm_use      = pcm_read;
+  assign src_rd_group = pcm_use ? pcm_row[4:2] : step_r[4:2];
+  assign src_wr_index = src_row_r[SRC_LATENCY-1];
+
+  // Split interleaved chroma into Cb and Cr halves
+  always_comb begin
+    src_wr_row = i_src_rsp.pix;
+    if (src_wr_index[4]) begin
+      for (int j = 0; j < 8; j++) begin
+        src_wr_row[j]   = i_src_rsp.pix[2*j];
+        src_wr_row[8+j] = i_src_rsp.pix[2*j+1];
+      end
+    end
+  end
+
+  for (genvar k = 0; k < 4; k++) begin : g_src
+    pv_ram_1r1w #(
+        .WIDTH(ROW_BITS),
+        .DEPTH(8)
+    ) u_src (
+        .i_clk    (i_clk),
+        .i_wr_en  (src_pending_r[SRC_LATENCY-1] && i_src_rsp.valid && src_wr_index[1:0] == 2'(k)),
+        .i_wr_addr(src_wr_index[4:2]),
+        .i_wr_data(src_wr_row),
+        .i_rd_en  (fwd_read || pcm_use),
+        .i_rd_addr(src_rd_group),
+        .o_rd_data(src_rows[k])
+    );
+  end
+
+  // Luma prediction from pv_fme, banked
+  row_t [3:0] fme_rows;
+  logic [2:0] pred_rd_group;
+  logic       pred_rd_en;
+
+  assign pred_rd_en    = fwd_read || inv_group_read;
+  assign pred_rd_group = inv_group_read ? inv_offset[4:2] : step_r[4:2];
+
+  for (genvar k = 0; k < 4; k++) begin : g_fme
+    pv_ram_1r1w #(
+        .WIDTH(ROW_BITS),
+        .DEPTH(8)
+    ) u_fme (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_pred_wr.valid && i_pred_wr.row[1:0] == 2'(k)),
+        .i_wr_addr({i_bank, i_pred_wr.row[3:2]}),
+        .i_wr_data(i_pred_wr.pix),
+        .i_rd_en  (pred_rd_en),
+        .i_rd_addr({~i_bank, pred_rd_group[1:0]}),
+        .o_rd_data(fme_rows[k])
+    );
+  end
+
+  // Intra and chroma prediction of this slot
+  logic       mc_row_valid;
+  logic [2:0] mc_row;
+  row_t       mc_pix;
+  logic       mc_busy;
+  logic       local_wr_en;
+  logic [4:0] local_wr_row;
+  row_t       local_wr_pix;
+  row_t [3:0] local_rows;
+  logic       use_fme_r;
+
+  pv_xfm_mc u_mc (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (i_s3_req.mc_valid && active_r),
+      .i_ref      (i_s3_req.mc_ref),
+      .i_mv       (i_s3_req.mc_mv),
+      .i_mb_col   (mb_col_r),
+      .i_mb_row   (mb_row_r),
+      .o_cwin_req (o_cwin_req),
+      .i_cwin_rsp (i_cwin_rsp),
+      .o_row_valid(mc_row_valid),
+      .o_row      (mc_row),
+      .o_pix      (mc_pix),
+      .o_busy     (mc_busy)
+  );
+
+  assign local_wr_en  = i_s3_req.pred_valid || mc_row_valid;
+  assign local_wr_row = i_s3_req.pred_valid ? i_s3_req.pred_row : {2'b10, mc_row};
+  assign local_wr_pix = i_s3_req.pred_valid ? i_s3_req.pred : mc_pix;
+
+  for (genvar k = 0; k < 4; k++) begin : g_local
+    pv_ram_1r1w #(
+        .WIDTH(ROW_BITS),
+        .DEPTH(8)
+    ) u_local (
+        .i_clk    (i_clk),
+        .i_wr_en  (local_wr_en && local_wr_row[1:0] == 2'(k)),
+        .i_wr_addr(local_wr_row[4:2]),
+        .i_wr_data(local_wr_pix),
+        .i_rd_en  (pred_rd_en),
+        .i_rd_addr(pred_rd_group),
+        .o_rd_data(local_rows[k])
+    );
+  end
+
+  // Luma comes from pv_fme for inter macroblocks
+  always_ff @(posedge i_clk) begin
+    if (pred_rd_en) use_fme_r <= mode_r != RES_INTRA16 && pred_rd_group < 3'd4;
+  end
+
+  // Block tags: 0 to 15 luma, 19 to 26 chroma AC in coefficient buffer order
+  function automatic logic [4:0] block_tag(input logic [4:0] index);
+    logic [2:0] group;
+    logic [1:0] column;
+    group  = index[4:2];
+    column = index[1:0];
+    if (group < 3'd4) return {1'b0, group[1:0], column};
+    return 5'd19 + {2'b00, column[1], 2'b00} + {3'b000, group[0], column[0]};
+  endfunction
+
+  function automatic logic [PIX_W*16-1:0] block_of(input row_t [3:0] rows,
+                                                   input logic [1:0] column);
+    logic [15:0][PIX_W-1:0] block;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) block[4*i+j] = rows[i][4*column+j];
+    end
+    return block;
+  endfunction
+
+  // Residual of the entering block
+  row_t        [ 3:0]            pred_rows;
+  logic        [15:0][PIX_W-1:0] src_block;
+  logic        [15:0][PIX_W-1:0] fwd_pred_block;
+  logic signed [15:0][      9:0] resid;
+
+  assign pred_rows      = use_fme_r ? fme_rows : local_rows;
+  assign src_block      = block_of(src_rows, fwd_index[1:0]);
+  assign fwd_pred_block = block_of(pred_rows, fwd_index[1:0]);
+
+  always_comb begin
+    for (int p = 0; p < 16; p++) begin
+      resid[p] = $signed({2'b00, src_block[p]}) - $signed({2'b00, fwd_pred_block[p]});
+    end
+  end
+
+  // Forward transform
+  logic                     fdct_valid;
+  logic        [ 4:0]       fdct_tag;
+  logic signed [15:0][15:0] fdct_coef;
+
+  pv_xfm_fdct #(
+      .IN_W (10),
+      .OUT_W(16)
+  ) u_fdct (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fwd_enter),
+      .i_tag  (block_tag(fwd_index)),
+      .i_resid(resid),
+      .o_valid(fdct_valid),
+      .o_tag  (fdct_tag),
+      .o_coef (fdct_coef)
+  );
+
+  // Collect DC coefficients
+  logic signed [15:0][15:0] luma_dc_r;
+  logic signed [ 7:0][15:0] chroma_dc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (fdct_valid) begin
+      if (fdct_tag < 5'd16) luma_dc_r[fdct_tag[3:0]] <= fdct_coef[0];
+      else chroma_dc_r[3'(fdct_tag-5'd19)] <= fdct_coef[0];
+    end
+  end
+
+  // Forward Hadamard transforms of the DC arrays
+  function automatic logic signed [3:0][19:0] hadamard4(input logic signed [3:0][19:0] v);
+    logic signed [3:0][19:0] result;
+    result[0] = v[0] + v[1] + v[2] + v[3];
+    result[1] = v[0] + v[1] - v[2] - v[3];
+    result[2] = v[0] - v[1] - v[2] + v[3];
+    result[3] = v[0] - v[1] + v[2] - v[3];
+    return result;
+  endfunction
+
+  function automatic logic signed [15:0][19:0] hadamard4x4(input logic signed [15:0][19:0] v);
+    logic signed [15:0][19:0] rows;
+    logic signed [15:0][19:0] result;
+    for (int i = 0; i < 4; i++) begin
+      logic signed [3:0][19:0] line;
+      for (int j = 0; j < 4; j++) line[j] = v[4*i+j];
+      line = hadamard4(line);
+      for (int j = 0; j < 4; j++) rows[4*i+j] = line[j];
+    end
+    for (int j = 0; j < 4; j++) begin
+      logic signed [3:0][19:0] line;
+      for (int i = 0; i < 4; i++) line[i] = rows[4*i+j];
+      line = hadamard4(line);
+      for (int i = 0; i < 4; i++) result[4*i+j] = line[i];
+    end
+    return result;
+  endfunction
+
+  function automatic logic signed [3:0][19:0] hadamard2x2(input logic signed [3:0][19:0] c);
+    logic signed [3:0][19:0] result;
+    result[0] = c[0] + c[1] + c[2] + c[3];
+    result[1] = c[0] - c[1] + c[2] - c[3];
+    result[2] = c[0] + c[1] - c[2] - c[3];
+    result[3] = c[0] - c[1] - c[2] + c[3];
+    return result;
+  endfunction
+
+  logic signed [15:0][19:0] luma_dc_wide;
+  logic signed [15:0][19:0] luma_dc_hadamard;
+  logic signed [ 3:0][19:0] cb_dc_wide;
+  logic signed [ 3:0][19:0] cr_dc_wide;
+  logic signed [ 3:0][19:0] cb_dc_hadamard;
+  logic signed [ 3:0][19:0] cr_dc_hadamard;
+
+  always_comb begin
+    for (int p = 0; p < 16; p++) luma_dc_wide[p] = 20'($signed(luma_dc_r[p]));
+    for (int p = 0; p < 4; p++) begin
+      cb_dc_wide[p] = 20'($signed(chroma_dc_r[p]));
+      cr_dc_wide[p] = 20'($signed(chroma_dc_r[4+p]));
+    end
+  end
+
+  assign luma_dc_hadamard = hadamard4x4(luma_dc_wide);
+  assign cb_dc_hadamard   = hadamard2x2(cb_dc_wide);
+  assign cr_dc_hadamard   = hadamard2x2(cr_dc_wide);
+
+  // Quantizer input, blocks then the two DC arrays
+  logic                     quant_in_valid;
+  logic        [ 4:0]       quant_in_tag;
+  logic signed [15:0][17:0] quant_in_coef;
+  logic                     quant_in_chroma;
+  logic                     quant_in_dc;
+  logic                     quant_in_skip_pos0;
+  logic                     quant_in_zero;
+  logic                     luma_dc_step;
+  logic                     chroma_dc_step;
+
+  assign luma_dc_step   = running_r && step_r == STEP_W'(LUMA_DC_STEP);
+  assign chroma_dc_step = running_r && step_r == STEP_W'(CHROMA_DC_STEP);
+
+  always_comb begin
+    quant_in_valid     = fdct_valid || luma_dc_step || chroma_dc_step;
+    quant_in_tag       = fdct_tag;
+    quant_in_chroma    = fdct_tag >= 5'd16;
+    quant_in_dc        = 1'b0;
+    quant_in_skip_pos0 = fdct_tag >= 5'd19 || mode_r == RES_INTRA16;
+    quant_in_zero      = mode_r == RES_NONE;
+    for (int p = 0; p < 16; p++) quant_in_coef[p] = 18'($signed(fdct_coef[p]));
+    if (luma_dc_step) begin
+      quant_in_tag       = 5'd16;
+      quant_in_chroma    = 1'b0;
+      quant_in_dc        = 1'b1;
+      quant_in_skip_pos0 = 1'b0;
+      quant_in_zero      = mode_r != RES_INTRA16;
+      for (int p = 0; p < 16; p++) quant_in_coef[p] = 18'($signed(luma_dc_hadamard[p]) >>> 1);
+    end else if (chroma_dc_step) begin
+      quant_in_tag       = 5'd17;
+      quant_in_chroma    = 1'b1;
+      quant_in_dc        = 1'b1;
+      quant_in_skip_pos0 = 1'b0;
+      quant_in_coef      = '0;
+      for (int p = 0; p < 4; p++) begin
+        quant_in_coef[p]   = 18'($signed(cb_dc_hadamard[p]));
+        quant_in_coef[4+p] = 18'($signed(cr_dc_hadamard[p]));
+      end
+    end
+  end
+
+  logic          quant_valid;
+  logic    [4:0] quant_tag;
+  levels_t       quant_level;
+
+  pv_xfm_quant #(
+      .IN_W(18)
+  ) u_quant (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (quant_in_valid),
+      .i_tag      (quant_in_tag),
+      .i_coef     (quant_in_coef),
+      .i_rem      (quant_in_chroma ? chroma_rem_r : luma_rem_r),
+      .i_div      (quant_in_chroma ? chroma_div_r : luma_div_r),
+      .i_deadzone (mode_r == RES_INTER ? i_cfg.deadzone_inter : i_cfg.deadzone_intra),
+      .i_dc       (quant_in_dc),
+      .i_skip_pos0(quant_in_skip_pos0),
+      .i_zero     (quant_in_zero),
+      .o_valid    (quant_valid),
+      .o_tag      (quant_tag),
+      .o_level    (quant_level)
+  );
+
+  // Keep levels for the inverse pass
+  levels_t inv_level;
+  levels_t luma_dc_level_r;
+  levels_t chroma_dc_level_r;
+
+  pv_ram_1r1w #(
+      .WIDTH(LEVEL_ROW_BITS),
+      .DEPTH(32)
+  ) u_levels (
+      .i_clk    (i_clk),
+      .i_wr_en  (quant_valid && quant_tag != 5'd16 && quant_tag != 5'd17),
+      .i_wr_addr(quant_tag),
+      .i_wr_data(quant_level),
+      .i_rd_en  (inv_read),
+      .i_rd_addr(block_tag(inv_index)),
+      .o_rd_data(inv_level)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (quant_valid && quant_tag == 5'd16) luma_dc_level_r <= quant_level;
+    if (quant_valid && quant_tag == 5'd17) chroma_dc_level_r <= quant_level;
+  end
+
+  // Scale the DC levels for reconstruction
+  logic signed [15:0][    19:0] luma_dc_level_wide;
+  logic signed [ 3:0][    19:0] cb_dc_level_wide;
+  logic signed [ 3:0][    19:0] cr_dc_level_wide;
+  logic signed [15:0][    19:0] luma_dc_inv_r;
+  logic signed [ 7:0][    19:0] chroma_dc_inv_r;
+  logic signed [15:0][DC_W-1:0] luma_dc_scaled_r;
+  logic signed [ 7:0][DC_W-1:0] chroma_dc_scaled_r;
+
+  always_comb begin
+    for (int p = 0; p < 16; p++) luma_dc_level_wide[p] = 20'($signed(luma_dc_level_r[p]));
+    for (int p = 0; p < 4; p++) begin
+      cb_dc_level_wide[p] = 20'($signed(chroma_dc_level_r[p]));
+      cr_dc_level_wide[p] = 20'($signed(chroma_dc_level_r[4+p]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic signed [3:0][19:0] cb_inv;
+    logic signed [3:0][19:0] cr_inv;
+    cb_inv = hadamard2x2(cb_dc_level_wide);
+    cr_inv = hadamard2x2(cr_dc_level_wide);
+    luma_dc_inv_r <= hadamard4x4(luma_dc_level_wide);
+    for (int p = 0; p < 4; p++) begin
+      chroma_dc_inv_r[p]   <= cb_inv[p];
+      chroma_dc_inv_r[4+p] <= cr_inv[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic signed [5:0] luma_scale;
+    logic signed [5:0] chroma_scale;
+    luma_scale   = $signed({1'b0, dequant_scale(luma_rem_r, 2'd0)});
+    chroma_scale = $signed({1'b0, dequant_scale(chroma_rem_r, 2'd0)});
+    for (int p = 0; p < 16; p++) begin
+      logic signed [47:0] product;
+      product = (48'($signed(luma_dc_inv_r[p])) * 48'(luma_scale)) <<< (luma_div_r + 4'd4);
+      luma_dc_scaled_r[p] <= DC_W'((product + 48'sd32) >>> 6);
+    end
+    for (int p = 0; p < 8; p++) begin
+      logic signed [47:0] product;
+      product = (48'($signed(chroma_dc_inv_r[p])) * 48'(chroma_scale)) <<< chroma_div_r;
+      chroma_dc_scaled_r[p] <= DC_W'(product >>> 1);
+    end
+  end
+
+  // Inverse path
+  logic        [     4:0] inv_index_r;
+  logic        [     4:0] inv_tag;
+  logic                   inv_chroma;
+  logic                   inv_use_dc;
+  logic signed [DC_W-1:0] inv_dc;
+
+  always_ff @(posedge i_clk) begin
+    inv_index_r <= inv_index;
+  end
+
+  assign inv_tag = block_tag(inv_index_r);
+  assign inv_chroma = inv_tag >= 5'd19;
+  assign inv_use_dc = inv_chroma || mode_r == RES_INTRA16;
+  assign inv_dc     = inv_chroma ? chroma_dc_scaled_r[3'(inv_tag - 5'd19)]
+                                 : luma_dc_scaled_r[inv_tag[3:0]];
+
+  logic                   recon_valid;
+  logic [ 4:0]            recon_index;
+  logic [15:0][PIX_W-1:0] recon_block;
+
+  pv_xfm_inv #(
+      .DC_W(DC_W)
+  ) u_inv (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (inv_enter),
+      .i_tag   (inv_index_r),
+      .i_level (inv_level),
+      .i_use_dc(inv_use_dc),
+      .i_dc    (inv_dc),
+      .i_rem   (inv_chroma ? chroma_rem_r : luma_rem_r),
+      .i_div   (inv_chroma ? chroma_div_r : luma_div_r),
+      .i_pred  (block_of(pred_rows, inv_index_r[1:0])),
+      .o_valid (recon_valid),
+      .o_tag   (recon_index),
+      .o_recon (recon_block)
+  );
+
+  // Assemble reconstructed blocks into rows
+  row_t [3:0] assemble_r;
+  row_t [3:0] emit_rows_r;
+  logic [2:0] emit_count_r;
+  logic [2:0] emit_group_r;
+  row_t [3:0] assembled;
+
+  always_comb begin
+    assembled = assemble_r;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) assembled[i][4*recon_index[1:0]+j] = recon_block[4*i+j];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) emit_count_r <= '0;
+    else if (recon_valid && recon_index[1:0] == 2'd3) emit_count_r <= 3'd4;
+    else if (emit_count_r != '0) emit_count_r <= emit_count_r - 3'd1;
+    if (recon_valid) assemble_r <= assembled;
+    if (recon_valid && recon_index[1:0] == 2'd3) begin
+      emit_rows_r  <= assembled;
+      emit_group_r <= recon_index[4:2];
+    end
+  end
+
+  // Residual summary
+  logic [           15:0]      level_nonzero;
+  logic [            4:0]      level_count;
+  logic [PCM_BOUND_W-1:0]      block_bound;
+  logic [PCM_BOUND_W-1:0]      bound_r;
+  logic                        pcm_r;
+  logic [            3:0]      luma_cbp_r;
+  logic                        luma_ac_any_r;
+  logic                        chroma_dc_any_r;
+  logic                        chroma_ac_any_r;
+  logic                        any_level_r;
+  logic [           15:0][4:0] luma_nz_r;
+  logic [            7:0][4:0] chroma_nz_r;
+
+  always_comb begin
+    level_count = '0;
+    block_bound = '0;
+    for (int p = 0; p < 16; p++) begin
+      logic [LEVEL_W-1:0] magnitude;
+      logic [LEVEL_W+1:0] cost;
+      magnitude = quant_level[p][LEVEL_W-1] ? LEVEL_W'(-quant_level[p]) : LEVEL_W'(quant_level[p]);
+      cost = {magnitude, 1'b0} + (LEVEL_W + 2)'(7);
+      level_nonzero[p] = quant_level[p] != '0;
+      if (level_nonzero[p]) begin
+        level_count = level_count + 5'd1;
+        block_bound = block_bound + PCM_BOUND_W'(cost > (LEVEL_W + 2)'(28) ? 28 : cost) + 3;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_s3_req.code_valid) begin
+      bound_r         <= PCM_BOUND_W'(PCM_BOUND_BASE);
+      luma_cbp_r      <= '0;
+      luma_ac_any_r   <= 1'b0;
+      chroma_dc_any_r <= 1'b0;
+      chroma_ac_any_r <= 1'b0;
+      any_level_r     <= 1'b0;
+      luma_nz_r       <= '0;
+      chroma_nz_r     <= '0;
+    end else if (quant_valid) begin
+      bound_r <= bound_r + block_bound;
+      if (|level_nonzero) any_level_r <= 1'b1;
+      if (quant_tag < 5'd16) begin
+        luma_nz_r[quant_tag[3:0]] <= level_count;
+        if (|level_nonzero) begin
+          luma_ac_any_r <= 1'b1;
+          luma_cbp_r[{quant_tag[3], quant_tag[1]}] <= 1'b1;
+        end
+      end else if (quant_tag == 5'd17) begin
+        if (|level_nonzero) chroma_dc_any_r <= 1'b1;
+      end else if (quant_tag >= 5'd19) begin
+        chroma_nz_r[3'(quant_tag-5'd19)] <= level_count;
+        if (|level_nonzero) chroma_ac_any_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pcm_r <= 1'b0;
+    else if (running_r && step_r == STEP_W'(PCM_READ - 1))
+      pcm_r <= bound_r > PCM_BOUND_W'(PCM_BOUND_LIMIT);
+  end
+
+  // Coefficient buffer writes
+  logic       pcm_fill;
+  logic [4:0] pcm_fill_entry;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pcm_fill <= 1'b0;
+    else pcm_fill <= pcm_read;
+    pcm_fill_entry <= pcm_entry;
+  end
+
+  function automatic logic [15:0][15:0] zigzag_levels(input levels_t levels);
+    logic [15:0][15:0] result;
+    for (int k = 0; k < 16; k++) result[k] = 16'($signed(levels[zigzag(k)]));
+    return result;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_coef_wr <= '0;
+    end else begin
+      o_coef_wr <= '0;
+      if (quant_valid) begin
+        o_coef_wr.valid <= 1'b1;
+        o_coef_wr.blk   <= quant_tag;
+        if (quant_tag == 5'd17) begin
+          for (int k = 0; k < 4; k++) o_coef_wr.level[k] <= 16'($signed(quant_level[k]));
+        end else begin
+          o_coef_wr.level <= zigzag_levels(quant_level);
+        end
+      end else if (running_r && step_r == STEP_W'(CR_DC_STEP)) begin
+        o_coef_wr.valid <= 1'b1;
+        o_coef_wr.blk   <= 5'd18;
+        for (int k = 0; k < 4; k++) o_coef_wr.level[k] <= 16'($signed(chroma_dc_level_r[4+k]));
+      end else if (running_r && step_r >= STEP_W'(ZERO_STEP) && step_r < STEP_W'(ZERO_STEP + 5)) begin
+        o_coef_wr.valid <= 1'b1;
+        o_coef_wr.blk   <= 5'(27 + 32'(step_r - STEP_W'(ZERO_STEP)));
+      end else if (pcm_fill && pcm_r) begin
+        o_coef_wr.valid <= 1'b1;
+        o_coef_wr.blk   <= pcm_fill_entry;
+        for (int k = 0; k < 16; k++) begin
+          logic [PIX_W-1:0] sample;
+          if (pcm_fill_entry < 5'd16) sample = src_rows[pcm_fill_entry[1:0]][k];
+          else if (pcm_fill_entry < 5'd24) sample = (k < 8) ? src_rows[pcm_fill_entry[1:0]][k] : '0;
+          else sample = (k < 8) ? src_rows[pcm_fill_entry[1:0]][8+k] : '0;
+          o_coef_wr.level[k] <= 16'(sample);
+        end
+      end
+    end
+  end
+
+  // Reconstruction rows, chroma interleaved again
+  function automatic row_t interleave(input row_t planar);
+    row_t result;
+    for (int j = 0; j < 8; j++) begin
+      result[2*j]   = planar[j];
+      result[2*j+1] = planar[8+j];
+    end
+    return result;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_recon_wr <= '0;
+    end else begin
+      o_recon_wr <= '0;
+      if (emit_count_r != '0) begin
+        logic [4:0] row;
+        row = {emit_group_r, 2'(3'd4 - emit_count_r)};
+        o_recon_wr.valid <= 1'b1;
+        o_recon_wr.row   <= row;
+        o_recon_wr.pix   <= row[4] ? interleave(emit_rows_r[row[1:0]]) : emit_rows_r[row[1:0]];
+      end else if (pcm_fill && pcm_r && pcm_fill_entry < 5'd24) begin
+        o_recon_wr.valid <= 1'b1;
+        o_recon_wr.row <= pcm_fill_entry;
+        o_recon_wr.pix <= pcm_fill_entry[4] ? interleave(
+            src_rows[pcm_fill_entry[1:0]]
+        ) : src_rows[pcm_fill_entry[1:0]];
+      end
+    end
+  end
+
+  // Summary and reconstruction rows for pv_intra
+  always_comb begin
+    o_s3_rsp             = '0;
+    o_s3_rsp.recon_valid = o_recon_wr.valid;
+    o_s3_rsp.recon_row   = o_recon_wr.row;
+    o_s3_rsp.recon       = o_recon_wr.pix;
+    o_s3_rsp.sum_valid   = o_done;
+    o_s3_rsp.pcm         = pcm_r;
+    o_s3_rsp.all_zero    = !any_level_r;
+    o_s3_rsp.cbp[5:4]    = chroma_ac_any_r ? 2'd2 : (chroma_dc_any_r ? 2'd1 : 2'd0);
+    o_s3_rsp.cbp[3:0]    = mode_r == RES_INTRA16 ? {4{luma_ac_any_r}} : luma_cbp_r;
+    o_s3_rsp.luma_nz     = luma_nz_r;
+    o_s3_rsp.chroma_nz   = chroma_nz_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_done <= 1'b0;
+    else o_done <= running_r && step_r == STEP_W'(SUM_STEP - 1);
+  end
+
+`ifndef SYNTHESIS
+  // Work ends inside the stage budget
+  a_done_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done |-> i_slot_cycle < slot_cycle_t'(STAGE_DONE_CYCLE));
+
+  // One macroblock at a time, after its source has landed
+  a_code_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s3_req.code_valid |-> !running_r && !fetching_r && src_pending_r == '0 && !mc_busy);
+
+  a_code_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s3_req.code_valid |-> i_slot_cycle <= slot_cycle_t'(XFM_CODE_LATEST));
+
+  // Prediction rows and chroma compensation never meet on the local store
+  a_local_single_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_s3_req.pred_valid && mc_row_valid));
+
+  a_mc_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s3_req.mc_valid |-> !mc_busy && !running_r);
+
+  // A new slot never finds the sequencer running
+  a_slot_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s3.start |-> !running_r && !fetching_r);
+
+  // Coefficient and reconstruction writes stay inside the layouts
+  a_recon_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_recon_wr.valid |-> o_recon_wr.row < 5'(S3_ROWS));
+`endif
+
+endmodule
