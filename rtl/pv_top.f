@@ -10,9 +10,23 @@ rtl/pv_mem.sv
 rtl/pv_win.sv
 rtl/pv_ime.sv
 rtl/pv_fme.sv
+rtl/pv_intra_pred.sv
 rtl/pv_intra.sv
+rtl/pv_xfm_fdct.sv
+rtl/pv_xfm_quant.sv
+rtl/pv_xfm_inv.sv
+rtl/pv_xfm_mc.sv
 rtl/pv_xfm.sv
+rtl/pv_syn_tables_pkg.sv
+rtl/pv_syn_cavlc.sv
 rtl/pv_syn.sv
+rtl/pv_cabac_nal.sv
+rtl/pv_cabac_ring.sv
 rtl/pv_cabac.sv
+rtl/pv_dbf_pkg.sv
+rtl/pv_dbf_filter.sv
+rtl/pv_dbf_bs.sv
+rtl/pv_dbf_store.sv
+rtl/pv_dbf_wbuf.sv
 rtl/pv_dbf.sv
 rtl/pv_top.sv

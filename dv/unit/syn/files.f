@@ -1,0 +1,6 @@
+rtl/pv_pkg.sv
+rtl/pv_syn_tables_pkg.sv
+rtl/pv_ram_1r1w.sv
+rtl/pv_syn_cavlc.sv
+rtl/pv_syn.sv
+dv/unit/syn/tb_syn.sv

@@ -1,0 +1,346 @@
+// Syntax element and CAVLC testbench
+`timescale 1ns / 1ps
+module tb_syn;
+  import pv_pkg::*;
+
+  localparam int unsigned SLOT = 800;
+  localparam int unsigned MAX_MBS = 64;
+  localparam int unsigned MAX_NALS = 32;
+  localparam int unsigned WATCHDOG = 200_000;
+
+  logic        clk = 1'b0;
+  logic        rst_n;
+  pv_cfg_t     cfg;
+  pv_frame_t   frame;
+  logic        frame_start;
+  logic        frame_end;
+  pv_strobe_t  s4;
+  slot_cycle_t slot_cycle;
+  logic        bank;
+  pv_mb_rec_t  rec;
+  pv_coef_wr_t coef_wr;
+  pv_token_t   tok;
+  logic        mb_bits_valid;
+  logic [15:0] mb_bits;
+  logic        done;
+
+  always #1 clk = !clk;
+
+  pv_syn u_dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_cfg          (cfg),
+    .i_frame        (frame),
+    .i_frame_start  (frame_start),
+    .i_frame_end    (frame_end),
+    .i_s4           (s4),
+    .i_slot_cycle   (slot_cycle),
+    .i_bank         (bank),
+    .i_rec          (rec),
+    .i_coef_wr      (coef_wr),
+    .o_tok          (tok),
+    .o_mb_bits_valid(mb_bits_valid),
+    .o_mb_bits      (mb_bits),
+    .o_done         (done)
+  );
+
+  // Stimulus from the model
+  int          cols;
+  int          rows;
+  int          slice_rows;
+  int          num_pics;
+  int          pic_idr[4];
+  int          pic_frame_num[4];
+  int          pic_idr_id[4];
+  int          pic_refs[4];
+  int          mb_kind[4][MAX_MBS];
+  int          mb_i16[4][MAX_MBS];
+  int          mb_cmode[4][MAX_MBS];
+  int          mb_ref[4][MAX_MBS];
+  int          mb_mvx[4][MAX_MBS];
+  int          mb_mvy[4][MAX_MBS];
+  int          mb_cbp[4][MAX_MBS];
+  int          mb_qp[4][MAX_MBS];
+  logic [15:0] mb_coef[4][MAX_MBS][32][16];
+  string       exp_bits[MAX_NALS];
+  int          exp_header[MAX_NALS];
+  int          exp_flags[MAX_NALS];
+  int          num_exp;
+  string       builddir;
+
+  // Collected output
+  string       got_bits;
+  int          got_header;
+  int          nal_count;
+  int          errors;
+  int          frame_end_tokens;
+  int          done_count;
+  int          done_late;
+  int          cycle;
+  int          byte_fd;
+  logic [7:0]  byte_acc;
+  int          byte_fill;
+  int          zero_run;
+
+  task automatic load();
+    int fd;
+    int code;
+    string tag;
+    int a[10];
+    int pic;
+    int mb;
+    int value;
+    fd = $fopen({builddir, "/stim.txt"}, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: cannot open stim.txt");
+      $finish;
+    end
+    pic = -1;
+    mb = 0;
+    while (!$feof(fd)) begin
+      code = $fscanf(fd, "%s", tag);
+      if (code != 1) break;
+      if (tag == "G") begin
+        code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d\n", a[0], a[1], a[2], a[3], a[4], a[5], a[6],
+                       a[7], a[8], a[9]);
+        cols = a[0];
+        rows = a[1];
+        slice_rows = a[6];
+        cfg = '0;
+        cfg.mb_cols = mb_col_t'(a[0]);
+        cfg.mb_rows = mb_row_t'(a[1]);
+        cfg.level_idc = 8'(a[2]);
+        cfg.crop_right = 3'(a[3]);
+        cfg.crop_bottom = 3'(a[4]);
+        cfg.chroma_qp_offset = 5'(a[5]);
+        cfg.slice_rows = mb_row_t'(a[6]);
+        cfg.deblock_idc = 2'(a[7]);
+        cfg.alpha_offset_div2 = 4'(a[8]);
+        cfg.beta_offset_div2 = 4'(a[9]);
+        cfg.slot_cycles = slot_cycle_t'(SLOT);
+      end else if (tag == "F") begin
+        pic++;
+        mb = 0;
+        code = $fscanf(fd, "%d %d %d %d\n", pic_idr[pic], pic_frame_num[pic], pic_idr_id[pic], pic_refs[pic]);
+      end else if (tag == "M") begin
+        code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d\n", a[0], a[1], mb_kind[pic][mb], mb_i16[pic][mb],
+                       mb_cmode[pic][mb], mb_ref[pic][mb], mb_mvx[pic][mb], mb_mvy[pic][mb], mb_cbp[pic][mb],
+                       mb_qp[pic][mb]);
+      end else if (tag == "C") begin
+        for (int e = 0; e < 32; e++) begin
+          for (int k = 0; k < 16; k++) begin
+            code = $fscanf(fd, "%h", value);
+            mb_coef[pic][mb][e][k] = 16'(value);
+          end
+        end
+        mb++;
+      end
+    end
+    num_pics = pic + 1;
+    $fclose(fd);
+    fd = $fopen({builddir, "/expected.txt"}, "r");
+    num_exp = 0;
+    while (!$feof(fd)) begin
+      code = $fscanf(fd, "%h %d %d %s\n", exp_header[num_exp], exp_flags[num_exp], value, exp_bits[num_exp]);
+      if (code != 4) break;
+      num_exp++;
+    end
+    $fclose(fd);
+    $display("tb_syn: %0dx%0d macroblocks, %0d pictures, %0d expected NAL units", cols, rows, num_pics, num_exp);
+  endtask
+
+  // Write one byte of the Annex B file with emulation prevention
+  task automatic put_byte(logic [7:0] value, bit raw);
+    if (!raw && zero_run >= 2 && value <= 8'd3) begin
+      $fwrite(byte_fd, "%c", 8'd3);
+      zero_run = 0;
+    end
+    $fwrite(byte_fd, "%c", value);
+    zero_run = (value == 0 && !raw) ? zero_run + 1 : 0;
+  endtask
+
+  task automatic put_bit(bit value);
+    got_bits = {got_bits, value ? "1" : "0"};
+    byte_acc = {byte_acc[6:0], value};
+    byte_fill++;
+    if (byte_fill == 8) begin
+      put_byte(byte_acc, 1'b0);
+      byte_fill = 0;
+    end
+  endtask
+
+  // Check each NAL unit as it ends
+  always_ff @(posedge clk) begin
+    if (rst_n && tok.valid) begin
+      case (tok.kind)
+        TOK_NAL_START: begin
+          got_bits = "";
+          got_header = int'(tok.value[7:0]);
+          byte_fill = 0;
+          zero_run = 0;
+          put_byte(8'h00, 1'b1);
+          put_byte(8'h00, 1'b1);
+          put_byte(8'h00, 1'b1);
+          put_byte(8'h01, 1'b1);
+          put_byte(tok.value[7:0], 1'b1);
+        end
+        TOK_RAW: for (int i = int'(tok.nbits) - 1; i >= 0; i--) put_bit(tok.value[i]);
+        TOK_PCM_ALIGN: while (byte_fill != 0) put_bit(1'b0);
+        TOK_NAL_END: begin
+          if (tok.value[NAL_END_TRAILING]) put_bit(1'b1);
+          while (byte_fill != 0) put_bit(1'b0);
+          if (nal_count >= num_exp) begin
+            $display("tb_syn: unexpected NAL unit %0d", nal_count);
+            errors++;
+          end else if (got_header != exp_header[nal_count] || got_bits != exp_bits[nal_count]
+                       || int'(tok.value[2:0]) != exp_flags[nal_count]) begin
+            $display("tb_syn: NAL unit %0d header %h/%h flags %0d/%0d differs", nal_count, got_header,
+                     exp_header[nal_count], tok.value[2:0], exp_flags[nal_count]);
+            for (int i = 0; i < got_bits.len() && i < exp_bits[nal_count].len(); i++) begin
+              if (got_bits[i] != exp_bits[nal_count][i]) begin
+                $display("tb_syn: first bit difference at %0d of %0d/%0d", i, got_bits.len(),
+                         exp_bits[nal_count].len());
+                break;
+              end
+            end
+            errors++;
+          end else begin
+            $display("tb_syn: NAL unit %0d (type %0d, %0d bits) matches", nal_count, got_header & 31,
+                     got_bits.len());
+          end
+          nal_count++;
+        end
+        TOK_FRAME_END: frame_end_tokens++;
+        default: begin
+          $display("tb_syn: unexpected token kind %0d", tok.kind);
+          errors++;
+        end
+      endcase
+    end
+  end
+
+  // Slot schedule: S3 writes macroblock n while S4 codes macroblock n-1
+  task automatic run_picture(int pic);
+    int total;
+    total = cols * rows;
+    frame = '0;
+    frame.idr = pic_idr[pic][0];
+    frame.frame_num = 4'(pic_frame_num[pic]);
+    frame.idr_pic_id = 16'(pic_idr_id[pic]);
+    frame.num_refs_active = 2'(pic_refs[pic]);
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    for (int slot = 0; slot <= total + 2; slot++) begin
+      int s3_mb;
+      int s4_mb;
+      s3_mb = slot - 1;
+      s4_mb = slot - 2;
+      for (int c = 0; c < SLOT; c++) begin
+        slot_cycle <= slot_cycle_t'(c);
+        s4.start <= (c == 0);
+        rec <= '0;
+        coef_wr <= '0;
+        if (c == 0) begin
+          bank <= !bank;
+          s4 <= '0;
+          s4.start <= 1'b1;
+          s4.bubble <= !(s4_mb >= 0 && s4_mb < total);
+          if (s4_mb >= 0 && s4_mb < total) begin
+            s4.mb_idx <= mb_idx_t'(s4_mb);
+            s4.mb_col <= mb_col_t'(s4_mb % cols);
+            s4.mb_row <= mb_row_t'(s4_mb / cols);
+            s4.slice_first <= (s4_mb % cols == 0) && ((s4_mb / cols) % slice_rows == 0);
+            s4.slice_top <= ((s4_mb / cols) % slice_rows == 0);
+            s4.slice_last <= (s4_mb % cols == cols - 1)
+                             && (((s4_mb / cols) % slice_rows == slice_rows - 1) || (s4_mb / cols == rows - 1));
+            s4.frame_last <= (s4_mb == total - 1);
+            s4.qp <= qp_t'(mb_qp[pic][s4_mb]);
+          end
+          s4.close_slice <= (s4_mb >= 1 && s4_mb <= total) && ((s4_mb - 1) % cols == cols - 1)
+                            && ((((s4_mb - 1) / cols) % slice_rows == slice_rows - 1) || (s4_mb == total));
+          frame_end <= (s4_mb == total);
+        end else begin
+          frame_end <= 1'b0;
+        end
+        if (s3_mb >= 0 && s3_mb < total && c >= 20 && c < 52) begin
+          coef_wr.valid <= 1'b1;
+          coef_wr.blk <= 5'(c - 20);
+          for (int k = 0; k < 16; k++) coef_wr.level[k] <= mb_coef[pic][s3_mb][c-20][k];
+        end
+        if (s3_mb >= 0 && s3_mb < total && c == 700) begin
+          rec.valid <= 1'b1;
+          rec.mb_idx <= mb_idx_t'(s3_mb);
+          rec.kind <= mb_kind_e'(mb_kind[pic][s3_mb]);
+          rec.i16_mode <= 2'(mb_i16[pic][s3_mb]);
+          rec.chroma_mode <= 2'(mb_cmode[pic][s3_mb]);
+          rec.ref_idx <= {4{mb_ref[pic][s3_mb][0]}};
+          for (int b = 0; b < 16; b++) begin
+            rec.mv[b].x <= MV_W'(mb_mvx[pic][s3_mb]);
+            rec.mv[b].y <= MV_W'(mb_mvy[pic][s3_mb]);
+          end
+          rec.qp <= qp_t'(mb_qp[pic][s3_mb]);
+          rec.cbp <= 6'(mb_cbp[pic][s3_mb]);
+        end
+        @(posedge clk);
+      end
+    end
+    repeat (SLOT) @(posedge clk);
+  endtask
+
+  // Count done pulses and their position in the slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (cycle >= WATCHDOG) begin
+        $display("TEST FAILED: watchdog at cycle %0d", cycle);
+        $finish;
+      end
+      if (done) begin
+        done_count++;
+        if (32'(slot_cycle) >= STAGE_DONE_CYCLE) done_late++;
+      end
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("builddir=%s", builddir)) builddir = ".";
+    errors = 0;
+    nal_count = 0;
+    frame_end_tokens = 0;
+    done_count = 0;
+    done_late = 0;
+    load();
+    byte_fd = $fopen({builddir, "/rtl.264"}, "wb");
+    frame = '0;
+    frame_start = 1'b0;
+    frame_end = 1'b0;
+    s4 = '0;
+    slot_cycle = '0;
+    bank = 1'b0;
+    rec = '0;
+    coef_wr = '0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    for (int pic = 0; pic < num_pics; pic++) begin
+      $display("tb_syn: picture %0d (%s)", pic, pic_idr[pic] != 0 ? "IDR" : "P");
+      run_picture(pic);
+    end
+    $fclose(byte_fd);
+    $display("tb_syn: %0d NAL units, %0d done pulses, %0d late", nal_count, done_count, done_late);
+    if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
+    else if (nal_count != num_exp) $display("TEST FAILED: %0d of %0d NAL units", nal_count, num_exp);
+    else if (done_count != num_pics * cols * rows || done_late != 0)
+      $display("TEST FAILED: %0d done pulses, %0d late", done_count, done_late);
+    else if ($system({"ffmpeg -v error -err_detect explode -i ", builddir, "/rtl.264 -f null - 2>",
+                      builddir, "/ffmpeg.log"}) != 0 || $system({"test ! -s ", builddir, "/ffmpeg.log"}) != 0)
+      $display("TEST FAILED: ffmpeg could not decode rtl.264 cleanly, see ffmpeg.log");
+    else $display("TEST PASSED: %0d NAL units match the model and ffmpeg decodes the stream", nal_count);
+    $finish;
+  end
+
+endmodule
