@@ -1,0 +1,10 @@
+rtl/pv_pkg.sv
+rtl/pv_dbf_pkg.sv
+rtl/pv_ram_1r1w.sv
+rtl/pv_fifo.sv
+rtl/pv_dbf_filter.sv
+rtl/pv_dbf_bs.sv
+rtl/pv_dbf_store.sv
+rtl/pv_dbf_wbuf.sv
+rtl/pv_dbf.sv
+dv/unit/dbf/tb_dbf.sv
