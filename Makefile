@@ -15,7 +15,9 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               -CFLAGS -O1 --Mdir
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint elab test test-unit test-top model-check clean $(addprefix test-,$(UNIT_TESTS))
+FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+
+.PHONY: all lint elab test test-unit test-top model-check formal clean $(addprefix test-,$(UNIT_TESTS))
 
 all: lint elab test
 
@@ -71,11 +73,51 @@ $(BUILD)/top/obj/sim: $(shell cat $(RTL_F)) $(wildcard dv/top/*.sv) dv/top/files
 test-top: $(BUILD)/top/obj/sim
 	$(PYTHON) dv/top/run_top.py --build $(BUILD)/top --simdir $(BUILD)/top/obj
 
+# SymbiYosys proofs, one .sby file each under dv/formal; an undecided proof counts as failed
+formal:
+	@mkdir -p $(BUILD)/formal
+	@pass=0; fail=0; failed=""; \
+	for job in $(FORMAL_JOBS); do \
+	  echo "formal: $$job"; \
+	  if (cd dv/formal && TMPDIR=/tmp TERM=$${TERM:-xterm} sby -f -d $(CURDIR)/$(BUILD)/formal/$$job $$job.sby \
+	      > $(CURDIR)/$(BUILD)/formal/$$job.log 2>&1); then \
+	    pass=$$((pass+1)); echo "formal: $$job passed"; \
+	  else \
+	    fail=$$((fail+1)); failed="$$failed $$job"; echo "formal: $$job failed"; \
+	    grep -E "summary|DONE" $(BUILD)/formal/$$job.log | tail -8; \
+	  fi; \
+	done; \
+	echo "formal proofs failed:$${failed:- none}"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
 # Reference model decoded by ffmpeg against its own reconstruction
 model-check:
 	$(PYTHON) dv/model/selftest.py --build $(BUILD)/model
 
 test: test-unit test-top
+
+# Synthesis on ASAP7 and slow-corner timing of the netlist, one unit with UNIT=<module>
+UNIT      ?= $(TOP)
+SYN_CORES ?= 2
+SYN_WORK  := $(CURDIR)/$(BUILD)/syn/$(UNIT)$(if $(filter 1,$(SYN_MOCK_MEMORIES)),-mock)
+SYN_FLOW  := $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) UNIT=$(UNIT) \
+             NUM_CORES=$(SYN_CORES)
+
+.PHONY: synth
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	@echo "synth: $(UNIT) on ASAP7 into $(SYN_WORK)"
+	@if [ "$(SYN_MOCK_MEMORIES)" = 1 ]; then \
+	  echo "synth: trial run, arrays over 4096 bits cut to one row"; fi
+	TMPDIR=/tmp $(SYN_FLOW) synth
+	@echo "synth: timing $(UNIT) at the slow corner"
+	TMPDIR=/tmp SYN_TOP=$(UNIT) SYN_WORK=$(SYN_WORK) \
+	  SYN_LIBS="$$($(SYN_FLOW) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
+	  sta -no_splash -exit syn/timing.tcl 2>&1 | tee $(SYN_WORK)/timing.rpt
+	@grep -q "^worst setup slack" $(SYN_WORK)/timing.rpt
 
 clean:
 	rm -rf $(BUILD)

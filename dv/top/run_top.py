@@ -51,6 +51,7 @@ CASES = [
      "regs": {}, "reset_at": 30000, "toggle_high": 1},
 ]
 
+PRIME_SLOTS = 5
 LATENCY_LIMIT_CYCLES = 4000
 LATENCY_LIMIT_SLOTS = 6
 
@@ -163,7 +164,15 @@ def check_timing(path, slot_cycles, slices, reasons):
             for t_a, t_b in zip(times, later):
                 if t_b - t_a != slot_cycles:
                     bad += 1
-    gaps = {b - a for a, b in zip(slots, slots[1:])}
+    # Macroblock 0 enters S1 a fixed number of slots after its frame starts
+    for start, first in zip(frame_starts, entries["S1"].get(0, [])):
+        if first - start != PRIME_SLOTS * slot_cycles:
+            reasons.append(f"timing: macroblock 0 entered S1 {first - start} cycles after frame start")
+            break
+    gaps = set()
+    for a, b in zip(slots, slots[1:]):
+        if not any(a < start <= b for start in frame_starts):
+            gaps.add(b - a)
     if gaps - {slot_cycles}:
         reasons.append(f"timing: slot lengths {sorted(gaps)[:5]} differ from {slot_cycles}")
     if bad:
