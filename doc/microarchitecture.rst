@@ -193,7 +193,7 @@ the requesting stage's macroblock at column ``c`` and row ``r``.
        ``y`` in ``[8r-24, 8r+31]``
      - after ``DWIN_LATENCY`` cycles, one row of 32 decimated samples from
        ``(x, y)``; the decimated picture is defined in the algorithm
-       specification
+       specification. Samples right of ``8c+55`` are undefined
    * - Chroma (``pv_win_req_t`` to ``pv_cwin_rsp_t``)
      - for the S3 macroblock: ``x`` a multiple of 8 in chroma samples in
        ``[8c-48, 8c+40]``, ``y`` in ``[8r-24, 8r+31]``
@@ -260,6 +260,41 @@ frame.
      - CABAC syntax elements, specified with the CABAC coder
    * - ``TOK_FRAME_END``
      - end of a picture whose last NAL unit was dropped
+
+Unit schedules
+--------------
+
+Each unit's cycle count depends only on the configuration, and its testbench
+checks it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Schedule in a slot
+   * - pv_win
+     - The window column of macroblock row ``r`` and column ``c`` sits in column
+       slot ``(r * MB_COLS + c) mod 16``. The prefetch macroblock ``p`` fetches
+       luma column ``p+6``, the S1 macroblock ``n`` fetches chroma column
+       ``n+6``, and priming fetches columns 0 to 7. The source store holds 16
+       macroblocks, and the next 8-macroblock group is fetched when the prefetch
+       macroblock is within 4 of its first macroblock, never before the prefetch
+       stage enters its row
+   * - pv_fme
+     - ``o_inter`` and ``o_done`` at cycle 58
+   * - pv_intra, pv_xfm
+     - chroma compensation request at cycle 2, prediction rows from cycle 110,
+       code request at cycle 140, transform and quantization in 106 cycles,
+       final record and done at cycle 250
+   * - pv_syn
+     - done at cycle 776 for every macroblock
+   * - pv_dbf
+     - one line filtered per cycle, 192 lines per macroblock, done at cycle
+       266. 24 beats in 4 bursts per macroblock through a write buffer of 128
+       beats and 32 requests
+   * - pv_cabac
+     - token FIFO of 1,024 entries of 50 bits, one byte per cycle through the
+       NAL packer
 
 Reset
 -----
