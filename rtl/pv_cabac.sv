@@ -2,77 +2,83 @@
 module pv_cabac
   import pv_pkg::*;
 #(
-  parameter int unsigned TOKEN_DEPTH = 1024
+    parameter int unsigned TOKEN_DEPTH = 1024
 ) (
-  input  logic         i_clk,
-  input  logic         i_rst_n,
-  input  pv_cfg_t      i_cfg,
-  input  logic         i_enable,
-  input  pv_token_t    i_tok,
-  output pv_wr_req_t   o_bs_req,
-  input  logic         i_bs_ready,
-  output pv_wr_beat_t  o_bs_beat,
-  input  logic         i_bs_beat_ready,
-  input  pv_wr_rsp_t   i_bs_rsp,
-  input  logic [31:0]  i_ring_rdptr,
-  output logic [31:0]  o_ring_wrptr,
-  output logic         o_row_done,
-  output logic         o_frame_done,
-  output logic         o_abort
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    // Only the ring fields of the configuration are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pv_cfg_t            i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               i_enable,
+    input  pv_token_t          i_tok,
+    output pv_wr_req_t         o_bs_req,
+    input  logic               i_bs_ready,
+    output pv_wr_beat_t        o_bs_beat,
+    input  logic               i_bs_beat_ready,
+    input  pv_wr_rsp_t         i_bs_rsp,
+    input  logic        [31:0] i_ring_rdptr,
+    output logic        [31:0] o_ring_wrptr,
+    output logic               o_row_done,
+    output logic               o_frame_done,
+    output logic               o_abort
 );
 
   localparam int unsigned TOK_W = $bits(pv_token_t) - 1;
   localparam int unsigned COUNT_W = $clog2(TOKEN_DEPTH + 1);
   localparam int unsigned AUX_ABANDON = 0;
 
-  logic               enable_r;
-  logic               reset_offset;
+  logic                    enable_r;
+  logic                    reset_offset;
 
   // Token FIFO
-  logic               fifo_push;
-  logic [TOK_W-1:0]   fifo_wdata;
-  logic               fifo_full;
-  logic               fifo_pop;
-  logic [TOK_W-1:0]   fifo_rdata;
-  logic               fifo_empty;
-  logic [COUNT_W-1:0] fifo_count;
-  pv_token_t          head;
-  pv_token_t          marker_tok;
+  logic                    fifo_push;
+  logic      [  TOK_W-1:0] fifo_wdata;
+  logic                    fifo_full;
+  logic                    fifo_pop;
+  logic      [  TOK_W-1:0] fifo_rdata;
+  logic                    fifo_empty;
+  // The fill level is read only by the formal checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [COUNT_W-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pv_token_t               head;
+  pv_token_t               marker_tok;
 
   // Overflow handling at the input
-  logic               in_drop_r;
-  logic               marker_pending_r;
-  logic               in_frame_end;
-  logic               overflow;
+  logic                    in_drop_r;
+  logic                    marker_pending_r;
+  logic                    in_frame_end;
+  logic                    overflow;
 
   // Consumer
-  logic               drop_r;
-  logic               drop_marker_r;
-  logic               in_picture_r;
-  logic               head_frame_end;
-  logic               head_is_marker;
-  logic               dropping;
-  logic               nal_tok_valid;
-  pv_token_t          nal_tok;
-  logic               nal_tok_ready;
-  logic               nal_flush;
+  logic                    drop_r;
+  logic                    drop_marker_r;
+  logic                    in_picture_r;
+  logic                    head_frame_end;
+  logic                    head_is_marker;
+  logic                    dropping;
+  logic                    nal_tok_valid;
+  pv_token_t               nal_tok;
+  logic                    nal_tok_ready;
+  logic                    nal_flush;
 
   // Abandon control
-  logic               ring_error;
-  logic               ring_too_big;
-  logic               ring_busy;
-  logic               abandon_start;
-  logic               abandon_r;
+  logic                    ring_error;
+  logic                    ring_too_big;
+  logic                    ring_busy;
+  logic                    abandon_start;
+  logic                    abandon_r;
 
   // Byte stream between packer and ring writer
-  logic               byte_valid;
-  logic               byte_ready;
-  logic               byte_en;
-  logic [7:0]         byte_data;
-  logic               byte_last;
-  logic               byte_slice;
-  logic               byte_frame;
-  logic               byte_marker;
+  logic                    byte_valid;
+  logic                    byte_ready;
+  logic                    byte_en;
+  logic      [        7:0] byte_data;
+  logic                    byte_last;
+  logic                    byte_slice;
+  logic                    byte_frame;
+  logic                    byte_marker;
 
   // Detect enable rising
   always_ff @(posedge i_clk) begin
@@ -96,16 +102,16 @@ module pv_cabac
 
   // Push tokens, or the abandon marker that replaces the dropped frame end
   always_comb begin
-    fifo_push = 1'b0;
+    fifo_push  = 1'b0;
     fifo_wdata = i_tok[TOK_W-1:0];
     if (marker_pending_r && !fifo_full) begin
-      fifo_push = 1'b1;
+      fifo_push  = 1'b1;
       fifo_wdata = marker_tok[TOK_W-1:0];
     end else if (i_tok.valid && !fifo_full) begin
       if (!in_drop_r) begin
         fifo_push = 1'b1;
       end else if (in_frame_end) begin
-        fifo_push = 1'b1;
+        fifo_push  = 1'b1;
         fifo_wdata = marker_tok[TOK_W-1:0];
       end
     end
@@ -129,18 +135,18 @@ module pv_cabac
   end
 
   pv_fifo #(
-    .WIDTH(TOK_W),
-    .DEPTH(TOKEN_DEPTH)
+      .WIDTH(TOK_W),
+      .DEPTH(TOKEN_DEPTH)
   ) u_token_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (fifo_push),
-    .i_data (fifo_wdata),
-    .o_full (fifo_full),
-    .i_pop  (fifo_pop),
-    .o_data (fifo_rdata),
-    .o_empty(fifo_empty),
-    .o_count(fifo_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (fifo_push),
+      .i_data (fifo_wdata),
+      .o_full (fifo_full),
+      .i_pop  (fifo_pop),
+      .o_data (fifo_rdata),
+      .o_empty(fifo_empty),
+      .o_count(fifo_count)
   );
 
   // Consume tokens, dropping up to the end of an abandoned picture
@@ -200,49 +206,49 @@ module pv_cabac
   end
 
   pv_cabac_nal u_nal (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_flush      (nal_flush),
-    .i_tok_valid  (nal_tok_valid),
-    .i_tok        (nal_tok),
-    .o_tok_ready  (nal_tok_ready),
-    .o_byte_valid (byte_valid),
-    .i_byte_ready (byte_ready),
-    .o_byte_en    (byte_en),
-    .o_byte       (byte_data),
-    .o_byte_last  (byte_last),
-    .o_byte_slice (byte_slice),
-    .o_byte_frame (byte_frame),
-    .o_byte_marker(byte_marker)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (nal_flush),
+      .i_tok_valid  (nal_tok_valid),
+      .i_tok        (nal_tok),
+      .o_tok_ready  (nal_tok_ready),
+      .o_byte_valid (byte_valid),
+      .i_byte_ready (byte_ready),
+      .o_byte_en    (byte_en),
+      .o_byte       (byte_data),
+      .o_byte_last  (byte_last),
+      .o_byte_slice (byte_slice),
+      .o_byte_frame (byte_frame),
+      .o_byte_marker(byte_marker)
   );
 
   pv_cabac_ring u_ring (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_ring_base    (i_cfg.ring_base),
-    .i_ring_size    (i_cfg.ring_size),
-    .i_ring_rdptr   (i_ring_rdptr),
-    .i_reset_offset (reset_offset),
-    .i_abandon      (abandon_start),
-    .i_byte_valid   (byte_valid),
-    .o_byte_ready   (byte_ready),
-    .i_byte_en      (byte_en),
-    .i_byte         (byte_data),
-    .i_byte_last    (byte_last),
-    .i_byte_slice   (byte_slice),
-    .i_byte_frame   (byte_frame),
-    .i_byte_marker  (byte_marker),
-    .o_bs_req       (o_bs_req),
-    .i_bs_ready     (i_bs_ready),
-    .o_bs_beat      (o_bs_beat),
-    .i_bs_beat_ready(i_bs_beat_ready),
-    .i_bs_rsp       (i_bs_rsp),
-    .o_ring_wrptr   (o_ring_wrptr),
-    .o_row_done     (o_row_done),
-    .o_frame_done   (o_frame_done),
-    .o_error        (ring_error),
-    .o_too_big      (ring_too_big),
-    .o_busy         (ring_busy)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ring_base    (i_cfg.ring_base),
+      .i_ring_size    (i_cfg.ring_size),
+      .i_ring_rdptr   (i_ring_rdptr),
+      .i_reset_offset (reset_offset),
+      .i_abandon      (abandon_start),
+      .i_byte_valid   (byte_valid),
+      .o_byte_ready   (byte_ready),
+      .i_byte_en      (byte_en),
+      .i_byte         (byte_data),
+      .i_byte_last    (byte_last),
+      .i_byte_slice   (byte_slice),
+      .i_byte_frame   (byte_frame),
+      .i_byte_marker  (byte_marker),
+      .o_bs_req       (o_bs_req),
+      .i_bs_ready     (i_bs_ready),
+      .o_bs_beat      (o_bs_beat),
+      .i_bs_beat_ready(i_bs_beat_ready),
+      .i_bs_rsp       (i_bs_rsp),
+      .o_ring_wrptr   (o_ring_wrptr),
+      .o_row_done     (o_row_done),
+      .o_frame_done   (o_frame_done),
+      .o_error        (ring_error),
+      .o_too_big      (ring_too_big),
+      .o_busy         (ring_busy)
   );
 
 `ifdef FORMAL

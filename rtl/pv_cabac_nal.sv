@@ -2,20 +2,23 @@
 module pv_cabac_nal
   import pv_pkg::*;
 (
-  input  logic            i_clk,
-  input  logic            i_rst_n,
-  input  logic            i_flush,
-  input  logic            i_tok_valid,
-  input  pv_token_t       i_tok,
-  output logic            o_tok_ready,
-  output logic            o_byte_valid,
-  input  logic            i_byte_ready,
-  output logic            o_byte_en,
-  output logic [7:0]      o_byte,
-  output logic            o_byte_last,
-  output logic            o_byte_slice,
-  output logic            o_byte_frame,
-  output logic            o_byte_marker
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_flush,
+    input  logic            i_tok_valid,
+    // The token valid bit travels on i_tok_valid, and aux is not used by the packer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pv_token_t       i_tok,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic            o_tok_ready,
+    output logic            o_byte_valid,
+    input  logic            i_byte_ready,
+    output logic            o_byte_en,
+    output logic      [7:0] o_byte,
+    output logic            o_byte_last,
+    output logic            o_byte_slice,
+    output logic            o_byte_frame,
+    output logic            o_byte_marker
 );
 
   localparam int unsigned BUF_W = 40;
@@ -27,8 +30,8 @@ module pv_cabac_nal
   logic [BUF_W-1:0] bit_buf_nxt;
   logic [CNT_W-1:0] bit_cnt_r;
   logic [CNT_W-1:0] bit_cnt_nxt;
-  logic [2:0]       raw_bytes_r;
-  logic [2:0]       raw_bytes_nxt;
+  logic [      2:0] raw_bytes_r;
+  logic [      2:0] raw_bytes_nxt;
   logic             end_pending_r;
   logic             end_pending_nxt;
   logic             end_slice_r;
@@ -43,8 +46,8 @@ module pv_cabac_nal
   logic             mid_valid_nxt;
   logic             mid_en_r;
   logic             mid_en_nxt;
-  logic [7:0]       mid_byte_r;
-  logic [7:0]       mid_byte_nxt;
+  logic [      7:0] mid_byte_r;
+  logic [      7:0] mid_byte_nxt;
   logic             mid_raw_r;
   logic             mid_raw_nxt;
   logic             mid_last_r;
@@ -62,8 +65,8 @@ module pv_cabac_nal
   logic             out_valid_nxt;
   logic             out_en_r;
   logic             out_en_nxt;
-  logic [7:0]       out_byte_r;
-  logic [7:0]       out_byte_nxt;
+  logic [      7:0] out_byte_r;
+  logic [      7:0] out_byte_nxt;
   logic             out_last_r;
   logic             out_last_nxt;
   logic             out_slice_r;
@@ -74,8 +77,8 @@ module pv_cabac_nal
   logic             out_marker_nxt;
   logic             out_raw_r;
   logic             out_raw_nxt;
-  logic [1:0]       zero_run_r;
-  logic [1:0]       zero_run_nxt;
+  logic [      1:0] zero_run_r;
+  logic [      1:0] zero_run_nxt;
   logic             out_free;
 
   logic             emit_byte;
@@ -83,7 +86,7 @@ module pv_cabac_nal
   logic [CNT_W-1:0] cnt_after;
   logic [BUF_W-1:0] buf_after;
   logic             tok_take;
-  logic [31:0]      raw_aligned;
+  logic [     31:0] raw_aligned;
   logic [CNT_W-1:0] cnt_round;
   logic             need_escape;
 
@@ -293,7 +296,7 @@ module pv_cabac_nal
   assign o_byte_frame = out_frame_r;
   assign o_byte_marker = out_marker_r;
 
-  // Payload history for the start code check
+  // Payload history for the start code checks
   logic [1:0] hist_zero_r;
   logic       hist_open_r;
 
@@ -301,19 +304,65 @@ module pv_cabac_nal
     if (!i_rst_n || i_flush) begin
       hist_zero_r <= '0;
       hist_open_r <= 1'b0;
-    end else if (out_valid_r && i_byte_ready && out_en_r) begin
-      hist_open_r <= !out_last_r && !out_raw_r;
-      if (out_last_r || out_raw_r || (out_byte_r != '0)) hist_zero_r <= '0;
-      else if (hist_zero_r != 2'd2) hist_zero_r <= hist_zero_r + 1'b1;
+    end else if (out_valid_r && i_byte_ready) begin
+      if (out_last_r || out_en_r) hist_open_r <= !out_last_r && !out_raw_r;
+      if (out_last_r || (out_en_r && (out_raw_r || (out_byte_r != '0)))) hist_zero_r <= '0;
+      else if (out_en_r && hist_zero_r != 2'd2) hist_zero_r <= hist_zero_r + 1'b1;
     end
   end
 
 `ifdef FORMAL
+  // Check only after the first reset, because the checker registers start undefined
+  logic       checks_on_r = 1'b0;
+  logic [2:0] hist_raw_r;
+  logic       hist_hold_r;
+  logic [7:0] hist_byte_r;
+  logic       hist_last_r;
+  logic       hist_en_r;
+
   always @(posedge i_clk) begin
-    if (i_rst_n && out_valid_r && out_en_r && !out_raw_r && hist_open_r && hist_zero_r == 2'd2) begin
-      assert (out_byte_r > 8'd2);
+    if (!i_rst_n) checks_on_r <= 1'b1;
+  end
+
+  // Count start code bytes and hold the last byte offered
+  always @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      hist_raw_r <= '0;
+    end else if (out_valid_r && i_byte_ready) begin
+      if (out_last_r || (out_en_r && !out_raw_r)) hist_raw_r <= '0;
+      else if (out_en_r && hist_raw_r != 3'd7) hist_raw_r <= hist_raw_r + 3'd1;
     end
-    if (i_rst_n) assert (bit_cnt_r <= CNT_W'(BUF_W));
+    if (!i_rst_n) hist_hold_r <= 1'b0;
+    else hist_hold_r <= out_valid_r && !i_byte_ready && !i_flush;
+    hist_byte_r <= out_byte_r;
+    hist_last_r <= out_last_r;
+    hist_en_r   <= out_en_r;
+  end
+
+  always @(posedge i_clk) begin
+    if (checks_on_r && i_rst_n) begin
+      // No 00 00 00, 00 00 01 or 00 00 02 inside a NAL unit
+      if (out_valid_r && out_en_r && !out_raw_r && hist_open_r && hist_zero_r == 2'd2) begin
+        assert (out_byte_r > 8'd2);
+      end
+
+      // Unescaped bytes are exactly a start code and a header byte
+      if (out_valid_r && out_en_r && out_raw_r) begin
+        assert (hist_raw_r <= 3'd4);
+        if (hist_raw_r <= 3'd2) assert (out_byte_r == 8'h00);
+        if (hist_raw_r == 3'd3) assert (out_byte_r == 8'h01);
+      end
+
+      // A byte that was not taken is held
+      if (hist_hold_r) begin
+        assert (out_valid_r);
+        assert (out_byte_r == hist_byte_r);
+        assert (out_last_r == hist_last_r);
+        assert (out_en_r == hist_en_r);
+      end
+
+      assert (bit_cnt_r <= CNT_W'(BUF_W));
+    end
   end
 `endif
 
@@ -332,7 +381,11 @@ module pv_cabac_nal
 
   property p_output_held;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (out_valid_r && !i_byte_ready) |=> (out_valid_r && $stable(out_byte_r) && $stable(out_last_r));
+      (out_valid_r && !i_byte_ready) |=> (out_valid_r && $stable(
+        out_byte_r
+    ) && $stable(
+        out_last_r
+    ));
   endproperty
   assert property (p_output_held);
 `endif

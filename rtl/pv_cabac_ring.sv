@@ -2,38 +2,37 @@
 module pv_cabac_ring
   import pv_pkg::*;
 #(
-  parameter int unsigned BEAT_DEPTH = 32,
-  parameter int unsigned NAL_DEPTH = 32
+    parameter int unsigned BEAT_DEPTH = 32,
+    parameter int unsigned NAL_DEPTH  = 32
 ) (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
-  input  logic [31:0]       i_ring_base,
-  input  logic [31:0]       i_ring_size,
-  input  logic [31:0]       i_ring_rdptr,
-  input  logic              i_reset_offset,
-  input  logic              i_abandon,
-  input  logic              i_byte_valid,
-  output logic              o_byte_ready,
-  input  logic              i_byte_en,
-  input  logic [7:0]        i_byte,
-  input  logic              i_byte_last,
-  input  logic              i_byte_slice,
-  input  logic              i_byte_frame,
-  input  logic              i_byte_marker,
-  output pv_wr_req_t        o_bs_req,
-  input  logic              i_bs_ready,
-  output pv_wr_beat_t       o_bs_beat,
-  input  logic              i_bs_beat_ready,
-  input  pv_wr_rsp_t        i_bs_rsp,
-  output logic [31:0]       o_ring_wrptr,
-  output logic              o_row_done,
-  output logic              o_frame_done,
-  output logic              o_error,
-  output logic              o_too_big,
-  output logic              o_busy
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic        [31:0] i_ring_base,
+    input  logic        [31:0] i_ring_size,
+    input  logic        [31:0] i_ring_rdptr,
+    input  logic               i_reset_offset,
+    input  logic               i_abandon,
+    input  logic               i_byte_valid,
+    output logic               o_byte_ready,
+    input  logic               i_byte_en,
+    input  logic        [ 7:0] i_byte,
+    input  logic               i_byte_last,
+    input  logic               i_byte_slice,
+    input  logic               i_byte_frame,
+    input  logic               i_byte_marker,
+    output pv_wr_req_t         o_bs_req,
+    input  logic               i_bs_ready,
+    output pv_wr_beat_t        o_bs_beat,
+    input  logic               i_bs_beat_ready,
+    input  pv_wr_rsp_t         i_bs_rsp,
+    output logic        [31:0] o_ring_wrptr,
+    output logic               o_row_done,
+    output logic               o_frame_done,
+    output logic               o_error,
+    output logic               o_too_big,
+    output logic               o_busy
 );
 
-  localparam int unsigned LANES = AXI_STRB_W;
   localparam int unsigned MAX_BEATS = 16;
   localparam int unsigned BYTES_W = 9;
   localparam int unsigned BURSTS_W = 28;
@@ -57,74 +56,74 @@ module pv_cabac_ring
   } nal_t;
 
   // Forming side
-  logic [31:0]             cur_off_r;
-  logic [31:0]             cur_off_inc;
-  logic [AXI_DATA_W-1:0]   beat_data_r;
-  logic [AXI_STRB_W-1:0]   beat_strb_r;
-  logic [31:0]             burst_off_r;
-  logic [4:0]              burst_beats_r;
-  logic [BYTES_W-1:0]      burst_bytes_r;
-  logic [BURSTS_W-1:0]     nal_bursts_r;
-  logic [31:0]             nal_bytes_r;
+  logic   [                    31:0] cur_off_r;
+  logic   [                    31:0] cur_off_inc;
+  logic   [          AXI_DATA_W-1:0] beat_data_r;
+  logic   [          AXI_STRB_W-1:0] beat_strb_r;
+  logic   [                    31:0] burst_off_r;
+  logic   [                     4:0] burst_beats_r;
+  logic   [             BYTES_W-1:0] burst_bytes_r;
+  logic   [            BURSTS_W-1:0] nal_bursts_r;
+  logic   [                    31:0] nal_bytes_r;
 
   // Issue side
-  logic [31:0]             issued_off_r;
-  logic [31:0]             issued_sum;
-  logic [31:0]             rdptr_r;
-  logic [32:0]             free_diff;
-  logic [31:0]             free_r;
-  logic                    issue_gap_r;
-  logic                    req_hold_r;
-  logic [8:0]              owed_r;
-  logic [OUTSTANDING_W-1:0] outstanding_r;
+  logic   [                    31:0] issued_off_r;
+  logic   [                    31:0] issued_sum;
+  logic   [                    31:0] rdptr_r;
+  logic   [                    32:0] free_diff;
+  logic   [                    31:0] free_r;
+  logic                              issue_gap_r;
+  logic                              req_hold_r;
+  logic   [                     8:0] owed_r;
+  logic   [       OUTSTANDING_W-1:0] outstanding_r;
 
   // Commit side
-  logic [31:0]             wrptr_r;
-  logic [BURSTS_W-1:0]     resp_cnt_r;
-  logic [BURSTS_W-1:0]     resp_total;
-  logic                    err_seen_r;
-  logic                    abandon_r;
-  logic                    drain_r;
+  logic   [                    31:0] wrptr_r;
+  logic   [            BURSTS_W-1:0] resp_cnt_r;
+  logic   [            BURSTS_W-1:0] resp_total;
+  logic                              err_seen_r;
+  logic                              abandon_r;
+  logic                              drain_r;
 
   // Queues
-  logic                    beat_push;
-  logic [BEAT_W-1:0]       beat_wdata;
-  logic                    beat_full;
-  logic                    beat_pop;
-  logic [BEAT_W-1:0]       beat_rdata;
-  logic                    beat_empty;
-  logic [$clog2(BEAT_DEPTH+1)-1:0] beat_count;
-  logic                    req_push;
-  burst_t                  req_wdata;
-  logic                    req_full;
-  logic                    req_pop;
-  burst_t                  req_head;
-  logic                    req_empty;
-  logic [$clog2(BEAT_DEPTH+1)-1:0] req_count;
-  logic                    nal_push;
-  nal_t                    nal_wdata;
-  logic                    nal_full;
-  logic                    nal_pop;
-  nal_t                    nal_head;
-  logic                    nal_empty;
-  logic [$clog2(NAL_DEPTH+1)-1:0] nal_count;
+  logic                              beat_push;
+  logic   [              BEAT_W-1:0] beat_wdata;
+  logic                              beat_full;
+  logic                              beat_pop;
+  logic   [              BEAT_W-1:0] beat_rdata;
+  logic                              beat_empty;
+  logic   [$clog2(BEAT_DEPTH+1)-1:0] beat_count;
+  logic                              req_push;
+  burst_t                            req_wdata;
+  logic                              req_full;
+  logic                              req_pop;
+  burst_t                            req_head;
+  logic                              req_empty;
+  logic   [$clog2(BEAT_DEPTH+1)-1:0] req_count;
+  logic                              nal_push;
+  nal_t                              nal_wdata;
+  logic                              nal_full;
+  logic                              nal_pop;
+  nal_t                              nal_head;
+  logic                              nal_empty;
+  logic   [ $clog2(NAL_DEPTH+1)-1:0] nal_count;
 
-  logic                    take;
-  logic [3:0]              lane;
-  logic                    close_beat;
-  logic                    form_burst;
-  logic                    page_end;
-  logic                    too_big;
-  logic                    req_fire;
-  logic                    beat_fire;
-  logic                    commit;
-  logic                    settle;
-  logic                    drain_done;
-  logic [AXI_DATA_W-1:0]   beat_data_next;
-  logic [AXI_STRB_W-1:0]   beat_strb_next;
-  logic [BYTES_W-1:0]      burst_bytes_next;
-  logic                    burst_first;
-  logic [31:0]             burst_off_now;
+  logic                              take;
+  logic   [                     3:0] lane;
+  logic                              close_beat;
+  logic                              form_burst;
+  logic                              page_end;
+  logic                              too_big;
+  logic                              req_fire;
+  logic                              beat_fire;
+  logic                              commit;
+  logic                              settle;
+  logic                              drain_done;
+  logic   [          AXI_DATA_W-1:0] beat_data_next;
+  logic   [          AXI_STRB_W-1:0] beat_strb_next;
+  logic   [             BYTES_W-1:0] burst_bytes_next;
+  logic                              burst_first;
+  logic   [                    31:0] burst_off_now;
 
   // Input acceptance
   assign lane = cur_off_r[3:0];
@@ -156,7 +155,7 @@ module pv_cabac_ring
 
   always_comb begin
     req_wdata = '0;
-    req_wdata.addr = i_ring_base + {burst_off_now[31:4], 4'd0};
+    req_wdata.addr = i_ring_base + (burst_off_now & ~32'hF);
     req_wdata.len = BURST_LEN_W'(burst_beats_r);
     req_wdata.bytes = burst_bytes_next;
   end
@@ -226,48 +225,48 @@ module pv_cabac_ring
   end
 
   pv_fifo #(
-    .WIDTH(BEAT_W),
-    .DEPTH(BEAT_DEPTH)
+      .WIDTH(BEAT_W),
+      .DEPTH(BEAT_DEPTH)
   ) u_beat_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (beat_push),
-    .i_data (beat_wdata),
-    .o_full (beat_full),
-    .i_pop  (beat_pop),
-    .o_data (beat_rdata),
-    .o_empty(beat_empty),
-    .o_count(beat_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (beat_push),
+      .i_data (beat_wdata),
+      .o_full (beat_full),
+      .i_pop  (beat_pop),
+      .o_data (beat_rdata),
+      .o_empty(beat_empty),
+      .o_count(beat_count)
   );
 
   pv_fifo #(
-    .WIDTH(REQ_W),
-    .DEPTH(BEAT_DEPTH)
+      .WIDTH(REQ_W),
+      .DEPTH(BEAT_DEPTH)
   ) u_req_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (req_push),
-    .i_data (req_wdata),
-    .o_full (req_full),
-    .i_pop  (req_pop),
-    .o_data (req_head),
-    .o_empty(req_empty),
-    .o_count(req_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (req_push),
+      .i_data (req_wdata),
+      .o_full (req_full),
+      .i_pop  (req_pop),
+      .o_data (req_head),
+      .o_empty(req_empty),
+      .o_count(req_count)
   );
 
   pv_fifo #(
-    .WIDTH(NAL_W),
-    .DEPTH(NAL_DEPTH)
+      .WIDTH(NAL_W),
+      .DEPTH(NAL_DEPTH)
   ) u_nal_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (nal_push),
-    .i_data (nal_wdata),
-    .o_full (nal_full),
-    .i_pop  (nal_pop),
-    .o_data (nal_head),
-    .o_empty(nal_empty),
-    .o_count(nal_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (nal_push),
+      .i_data (nal_wdata),
+      .o_full (nal_full),
+      .i_pop  (nal_pop),
+      .o_data (nal_head),
+      .o_empty(nal_empty),
+      .o_count(nal_count)
   );
 
   // Free space, one cycle behind the issue offset, so an issue is followed by a gap cycle
@@ -289,7 +288,7 @@ module pv_cabac_ring
                              && (outstanding_r < OUTSTANDING_W'(MAX_BEATS))));
   end
 
-  assign req_fire = o_bs_req.valid && i_bs_ready;
+  assign req_fire   = o_bs_req.valid && i_bs_ready;
   assign issued_sum = issued_off_r + 32'(req_head.bytes);
 
   // Write beats of accepted bursts
@@ -329,7 +328,7 @@ module pv_cabac_ring
       drain_r       <= 1'b0;
     end else begin
       issue_gap_r <= req_fire;
-      req_hold_r  <= o_bs_req.valid && !i_bs_ready;
+      req_hold_r <= o_bs_req.valid && !i_bs_ready;
       owed_r <= owed_r + (req_fire ? 9'(req_head.len) + 9'd1 : 9'd0) - 9'(beat_fire);
       outstanding_r <= outstanding_r + OUTSTANDING_W'(req_fire) - OUTSTANDING_W'(i_bs_rsp.valid);
       if (req_fire) begin
@@ -369,16 +368,52 @@ module pv_cabac_ring
       o_error      <= 1'b0;
       o_too_big    <= 1'b0;
     end else begin
-      o_row_done   <= commit && nal_head.slice && !nal_head.marker;
+      o_row_done <= commit && nal_head.slice && !nal_head.marker;
       o_frame_done <= (commit && (nal_head.frame || nal_head.marker))
                       || (drain_r && !nal_empty && (nal_head.frame || nal_head.marker));
-      o_error      <= i_bs_rsp.valid && i_bs_rsp.err && !err_seen_r;
-      o_too_big    <= too_big && !abandon_r && !i_abandon;
+      o_error <= i_bs_rsp.valid && i_bs_rsp.err && !err_seen_r;
+      o_too_big <= too_big && !abandon_r && !i_abandon;
     end
   end
 
   assign o_ring_wrptr = wrptr_r;
   assign o_busy = abandon_r;
+
+`ifdef FORMAL
+  // Check only after the first reset, because the checker registers start undefined
+  logic        checks_on_r = 1'b0;
+  logic        fv_err_r;
+  logic [31:0] fv_wrptr_r;
+  logic [31:0] fv_ok_r;
+  logic [31:0] fv_committed_r;
+
+  // Count OK responses and committed bursts since the last flush
+  always @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b1;
+    if (!i_rst_n || drain_done) begin
+      fv_err_r       <= 1'b0;
+      fv_ok_r        <= '0;
+      fv_committed_r <= '0;
+    end else begin
+      if (i_bs_rsp.valid && i_bs_rsp.err && !fv_err_r) begin
+        fv_err_r   <= 1'b1;
+        fv_wrptr_r <= wrptr_r;
+      end
+      fv_ok_r <= fv_ok_r + 32'(i_bs_rsp.valid && !i_bs_rsp.err);
+      if (commit) fv_committed_r <= fv_committed_r + 32'(nal_head.bursts);
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (checks_on_r && i_rst_n) begin
+      // Every burst under the committed pointer returned OKAY
+      assert (fv_committed_r <= fv_ok_r);
+
+      // After a failed burst the pointer holds until the unfinished NAL unit is flushed
+      if (fv_err_r) assert (wrptr_r == fv_wrptr_r);
+    end
+  end
+`endif
 
 `ifndef SYNTHESIS
   // Handshake and bookkeeping checks
@@ -388,8 +423,11 @@ module pv_cabac_ring
   assert property (p_req_held);
 
   property p_req_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_bs_req.valid && !i_bs_ready) |=> ($stable(o_bs_req.addr) && $stable(o_bs_req.len));
+    @(posedge i_clk) disable iff (!i_rst_n) (o_bs_req.valid && !i_bs_ready) |=> ($stable(
+        o_bs_req.addr
+    ) && $stable(
+        o_bs_req.len
+    ));
   endproperty
   assert property (p_req_stable);
 

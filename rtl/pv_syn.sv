@@ -2,21 +2,24 @@
 module pv_syn
   import pv_pkg::*;
 (
-  input  logic         i_clk,
-  input  logic         i_rst_n,
-  input  pv_cfg_t      i_cfg,
-  input  pv_frame_t    i_frame,
-  input  logic         i_frame_start,
-  input  logic         i_frame_end,
-  input  pv_strobe_t   i_s4,
-  input  slot_cycle_t  i_slot_cycle,
-  input  logic         i_bank,
-  input  pv_mb_rec_t   i_rec,
-  input  pv_coef_wr_t  i_coef_wr,
-  output pv_token_t    o_tok,
-  output logic         o_mb_bits_valid,
-  output logic [15:0]  o_mb_bits,
-  output logic         o_done
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    // Only the picture, slice and header fields of the shared structs are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pv_cfg_t            i_cfg,
+    input  pv_frame_t          i_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               i_frame_start,
+    input  logic               i_frame_end,
+    input  pv_strobe_t         i_s4,
+    input  slot_cycle_t        i_slot_cycle,
+    input  logic               i_bank,
+    input  pv_mb_rec_t         i_rec,
+    input  pv_coef_wr_t        i_coef_wr,
+    output pv_token_t          o_tok,
+    output logic               o_mb_bits_valid,
+    output logic        [15:0] o_mb_bits,
+    output logic               o_done
 );
 
   localparam slot_cycle_t DONE_CYCLE = slot_cycle_t'(STAGE_DONE_CYCLE - 4);
@@ -24,12 +27,12 @@ module pv_syn
   localparam int unsigned NB_DEPTH = 128;
 
   typedef struct packed {
-    logic                  intra;
-    logic                  ref_idx;
-    mv_t                   mv_left;
-    mv_t                   mv_right;
-    logic [3:0][4:0]       tc_luma;
-    logic [1:0][1:0][4:0]  tc_chroma;
+    logic                 intra;
+    logic                 ref_idx;
+    mv_t                  mv_left;
+    mv_t                  mv_right;
+    logic [3:0][4:0]      tc_luma;
+    logic [1:0][1:0][4:0] tc_chroma;
   } neighbour_t;
 
   localparam int unsigned NB_W = $bits(neighbour_t);
@@ -85,7 +88,7 @@ module pv_syn
   // Exp-Golomb codes
   function automatic logic [38:0] ue_code(input logic [16:0] value);
     logic [17:0] code_num;
-    logic [5:0]  len;
+    logic [ 5:0] len;
     code_num = 18'(value) + 18'd1;
     len = 6'd1;
     for (int i = 1; i < 18; i++) begin
@@ -102,28 +105,31 @@ module pv_syn
   endfunction
 
   // Slot and record capture
-  pv_strobe_t  s4_r;
-  pv_mb_rec_t  rec_next_r;
-  pv_mb_rec_t  rec_r;
-  logic        read_bank_r;
-  state_e      state_r;
-  logic        pend_sps_r;
-  logic        pend_close_r;
-  logic        pend_header_r;
-  logic        pend_mb_r;
-  logic        pend_frame_end_r;
-  logic        slice_open_r;
-  logic        frame_flag_sent_r;
-  logic        last_frame_last_r;
-  logic [12:0] skip_run_r;
-  qp_t         qp_prev_r;
-  logic [2:0]  bit_pos_r;
-  logic [15:0] mb_bits_r;
-  logic [4:0]  pcm_entry_r;
-  logic [1:0]  pcm_part_r;
-  logic [15:0][15:0] pcm_row_r;
-  logic        mb_active_r;
-  logic        mb_finished_r;
+  // The strobe and record are kept whole, though only the fields that reach the syntax are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  pv_strobe_t              s4_r;
+  pv_mb_rec_t              rec_next_r;
+  pv_mb_rec_t              rec_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    read_bank_r;
+  state_e                  state_r;
+  logic                    pend_sps_r;
+  logic                    pend_close_r;
+  logic                    pend_header_r;
+  logic                    pend_mb_r;
+  logic                    pend_frame_end_r;
+  logic                    slice_open_r;
+  logic                    frame_flag_sent_r;
+  logic                    last_frame_last_r;
+  logic       [12:0]       skip_run_r;
+  qp_t                     qp_prev_r;
+  logic       [ 2:0]       bit_pos_r;
+  logic       [15:0]       mb_bits_r;
+  logic       [ 4:0]       pcm_entry_r;
+  logic       [ 1:0]       pcm_part_r;
+  logic       [15:0][15:0] pcm_row_r;
+  logic                    mb_active_r;
+  logic                    mb_finished_r;
 
   always_ff @(posedge i_clk) begin
     if (i_s4.start) s4_r <= i_s4;
@@ -136,55 +142,58 @@ module pv_syn
 
   // Coefficient double buffer
   logic              coef_rd_en;
-  logic [4:0]        coef_rd_entry;
+  logic [       4:0] coef_rd_entry;
   logic [COEF_W-1:0] coef_rd_data;
   logic              cavlc_rd_en;
-  logic [4:0]        cavlc_rd_entry;
+  logic [       4:0] cavlc_rd_entry;
 
   assign coef_rd_en = cavlc_rd_en || (state_r == ST_PCM_READ);
   assign coef_rd_entry = (state_r == ST_PCM_READ) ? pcm_entry_r : cavlc_rd_entry;
 
   pv_ram_1r1w #(
-    .WIDTH(COEF_W),
-    .DEPTH(64)
+      .WIDTH(COEF_W),
+      .DEPTH(64)
   ) u_coef_ram (
-    .i_clk    (i_clk),
-    .i_wr_en  (i_coef_wr.valid),
-    .i_wr_addr({i_bank, i_coef_wr.blk}),
-    .i_wr_data(i_coef_wr.level),
-    .i_rd_en  (coef_rd_en),
-    .i_rd_addr({read_bank_r, coef_rd_entry}),
-    .o_rd_data(coef_rd_data)
+      .i_clk    (i_clk),
+      .i_wr_en  (i_coef_wr.valid),
+      .i_wr_addr({i_bank, i_coef_wr.blk}),
+      .i_wr_data(i_coef_wr.level),
+      .i_rd_en  (coef_rd_en),
+      .i_rd_addr({read_bank_r, coef_rd_entry}),
+      .o_rd_data(coef_rd_data)
   );
 
   // Upper neighbour row
-  logic       nb_rd_en;
-  logic [6:0] nb_rd_addr;
-  logic [NB_W-1:0] nb_rd_data;
-  logic       nb_wr_en;
-  neighbour_t nb_wr_data;
-  logic [1:0] nb_step_r;
-  logic       nb_ready_r;
-  neighbour_t up_r;
-  neighbour_t up_right_r;
-  neighbour_t up_left_r;
-  neighbour_t left_r;
-  logic       left_intra_r;
+  logic                  nb_rd_en;
+  logic       [     6:0] nb_rd_addr;
+  logic       [NB_W-1:0] nb_rd_data;
+  logic                  nb_wr_en;
+  neighbour_t            nb_wr_data;
+  logic       [     1:0] nb_step_r;
+  logic                  nb_ready_r;
+  neighbour_t            up_r;
+  // Each neighbour position reads only the edge of the entry that touches this macroblock
+  /* verilator lint_off UNUSEDSIGNAL */
+  neighbour_t            up_right_r;
+  neighbour_t            up_left_r;
+  neighbour_t            left_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  left_intra_r;
 
-  assign nb_rd_en = (nb_step_r == 2'd1) || (nb_step_r == 2'd2);
+  assign nb_rd_en   = (nb_step_r == 2'd1) || (nb_step_r == 2'd2);
   assign nb_rd_addr = (nb_step_r == 2'd1) ? 7'(s4_r.mb_col) : 7'(s4_r.mb_col) + 7'd1;
 
   pv_ram_1r1w #(
-    .WIDTH(NB_W),
-    .DEPTH(NB_DEPTH)
+      .WIDTH(NB_W),
+      .DEPTH(NB_DEPTH)
   ) u_nb_ram (
-    .i_clk    (i_clk),
-    .i_wr_en  (nb_wr_en),
-    .i_wr_addr(7'(s4_r.mb_col)),
-    .i_wr_data(nb_wr_data),
-    .i_rd_en  (nb_rd_en),
-    .i_rd_addr(nb_rd_addr),
-    .o_rd_data(nb_rd_data)
+      .i_clk    (i_clk),
+      .i_wr_en  (nb_wr_en),
+      .i_wr_addr(7'(s4_r.mb_col)),
+      .i_wr_data(nb_wr_data),
+      .i_rd_en  (nb_rd_en),
+      .i_rd_addr(nb_rd_addr),
+      .o_rd_data(nb_rd_data)
   );
 
   // Read the upper and upper-right entries at slot start
@@ -228,7 +237,7 @@ module pv_syn
   assign two_refs = (i_frame.num_refs_active == 2'd2);
 
   // Motion vector predictor for a 16x16 partition
-  mv_t               mvp;
+  mv_t                mvp;
   logic signed [15:0] mvd_x;
   logic signed [15:0] mvd_y;
 
@@ -250,26 +259,26 @@ module pv_syn
     ref_c = 2'b11;
     ref_cur = {1'b0, rec_r.ref_idx[0]};
     if (avail_left && !left_intra_r) begin
-      mv_a = left_r.mv_right;
+      mv_a  = left_r.mv_right;
       ref_a = {1'b0, left_r.ref_idx};
     end
     if (avail_up && !up_r.intra) begin
-      mv_b = up_r.mv_left;
+      mv_b  = up_r.mv_left;
       ref_b = {1'b0, up_r.ref_idx};
     end
     have_c = avail_up_right || avail_up_left;
     if (avail_up_right) begin
       if (!up_right_r.intra) begin
-        mv_c = up_right_r.mv_left;
+        mv_c  = up_right_r.mv_left;
         ref_c = {1'b0, up_right_r.ref_idx};
       end
     end else if (avail_up_left && !up_left_r.intra) begin
-      mv_c = up_left_r.mv_right;
+      mv_c  = up_left_r.mv_right;
       ref_c = {1'b0, up_left_r.ref_idx};
     end
     if (!avail_up && !have_c && avail_left) begin
-      mv_b = mv_a;
-      mv_c = mv_a;
+      mv_b  = mv_a;
+      mv_c  = mv_a;
       ref_b = ref_a;
       ref_c = ref_a;
     end
@@ -294,58 +303,58 @@ module pv_syn
   end
 
   // Residual coder
-  logic        cavlc_start;
-  logic        cavlc_code_valid;
-  logic [5:0]  cavlc_code_len;
-  logic [32:0] cavlc_code_value;
-  logic        cavlc_busy;
+  logic                  cavlc_start;
+  logic                  cavlc_code_valid;
+  logic [ 5:0]           cavlc_code_len;
+  logic [32:0]           cavlc_code_value;
+  logic                  cavlc_busy;
   logic [15:0][4:0]      tc_luma;
-  logic [1:0][3:0][4:0]  tc_chroma;
-  logic [1:0][1:0][4:0]  left_tc_chroma;
-  logic [3:0][4:0]       left_tc_luma;
-  logic        code_ready;
-  logic        residual_started_r;
+  logic [ 1:0][3:0][4:0] tc_chroma;
+  logic [ 1:0][1:0][4:0] left_tc_chroma;
+  logic [ 3:0][4:0]      left_tc_luma;
+  logic                  code_ready;
+  logic                  residual_started_r;
 
   assign cavlc_start = (state_r == ST_MB_RESIDUAL) && !residual_started_r;
 
   pv_syn_cavlc u_cavlc (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_start         (cavlc_start),
-    .i_intra16       (rec_r.kind == MB_I16),
-    .i_cbp           (rec_r.cbp),
-    .i_left_avail    (avail_left),
-    .i_left_tc_luma  (left_tc_luma),
-    .i_left_tc_chroma(left_tc_chroma),
-    .i_up_avail      (avail_up),
-    .i_up_tc_luma    (up_r.tc_luma),
-    .i_up_tc_chroma  (up_r.tc_chroma),
-    .o_rd_en         (cavlc_rd_en),
-    .o_rd_entry      (cavlc_rd_entry),
-    .i_rd_data       (coef_rd_data),
-    .o_code_valid    (cavlc_code_valid),
-    .o_code_len      (cavlc_code_len),
-    .o_code_value    (cavlc_code_value),
-    .i_code_ready    (code_ready),
-    .o_busy          (cavlc_busy),
-    .o_tc_luma       (tc_luma),
-    .o_tc_chroma     (tc_chroma)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (cavlc_start),
+      .i_intra16       (rec_r.kind == MB_I16),
+      .i_cbp           (rec_r.cbp),
+      .i_left_avail    (avail_left),
+      .i_left_tc_luma  (left_tc_luma),
+      .i_left_tc_chroma(left_tc_chroma),
+      .i_up_avail      (avail_up),
+      .i_up_tc_luma    (up_r.tc_luma),
+      .i_up_tc_chroma  (up_r.tc_chroma),
+      .o_rd_en         (cavlc_rd_en),
+      .o_rd_entry      (cavlc_rd_entry),
+      .i_rd_data       (coef_rd_data),
+      .o_code_valid    (cavlc_code_valid),
+      .o_code_len      (cavlc_code_len),
+      .o_code_value    (cavlc_code_value),
+      .i_code_ready    (code_ready),
+      .o_busy          (cavlc_busy),
+      .o_tc_luma       (tc_luma),
+      .o_tc_chroma     (tc_chroma)
   );
 
-  assign left_tc_luma = left_r.tc_luma;
+  assign left_tc_luma   = left_r.tc_luma;
   assign left_tc_chroma = left_r.tc_chroma;
 
   // Code of the current state
-  logic        code_valid;
-  logic        code_ctrl;
-  tok_kind_e   ctrl_kind;
-  logic [7:0]  ctrl_value;
-  logic [5:0]  code_len;
-  logic [32:0] code_value;
-  logic [38:0] eg;
-  logic [6:0]  mb_type;
-  logic signed [6:0] qp_delta;
-  logic [2:0]  end_flags;
+  logic               code_valid;
+  logic               code_ctrl;
+  tok_kind_e          ctrl_kind;
+  logic        [ 7:0] ctrl_value;
+  logic        [ 5:0] code_len;
+  logic        [32:0] code_value;
+  logic        [38:0] eg;
+  logic        [ 6:0] mb_type;
+  logic signed [ 6:0] qp_delta;
+  logic        [ 2:0] end_flags;
 
   always_comb begin
     logic signed [7:0] diff;
@@ -374,22 +383,22 @@ module pv_syn
     eg = '0;
     case (state_r)
       ST_SPS_NAL: begin
-        code_ctrl = 1'b1;
-        ctrl_kind = TOK_NAL_START;
+        code_ctrl  = 1'b1;
+        ctrl_kind  = TOK_NAL_START;
         ctrl_value = 8'h67;
       end
       ST_SPS_FIXED: begin
-        code_len = 6'd24;
+        code_len   = 6'd24;
         code_value = {9'd0, 8'd66, 8'hC0, i_cfg.level_idc};
       end
       ST_SPS_IDS: begin
-        code_len = 6'd9;
+        code_len   = 6'd9;
         code_value = 33'b1_1_011_011_0;
       end
       ST_SPS_WIDTH: eg = ue_code(17'(i_cfg.mb_cols) - 17'd1);
       ST_SPS_HEIGHT: eg = ue_code(17'(i_cfg.mb_rows) - 17'd1);
       ST_SPS_FLAGS: begin
-        code_len = (i_cfg.crop_right != '0 || i_cfg.crop_bottom != '0) ? 6'd4 : 6'd3;
+        code_len   = (i_cfg.crop_right != '0 || i_cfg.crop_bottom != '0) ? 6'd4 : 6'd3;
         code_value = (i_cfg.crop_right != '0 || i_cfg.crop_bottom != '0) ? 33'b1111 : 33'b110;
       end
       ST_SPS_CROP_RIGHT: begin
@@ -399,32 +408,32 @@ module pv_syn
         eg = ue_code(17'(i_cfg.crop_bottom));
       end
       ST_SPS_VUI: begin
-        code_len = 6'd1;
+        code_len   = 6'd1;
         code_value = '0;
       end
       ST_SPS_END, ST_PPS_END: begin
-        code_ctrl = 1'b1;
-        ctrl_kind = TOK_NAL_END;
+        code_ctrl  = 1'b1;
+        ctrl_kind  = TOK_NAL_END;
         ctrl_value = 8'(1 << NAL_END_TRAILING);
       end
       ST_PPS_NAL: begin
-        code_ctrl = 1'b1;
-        ctrl_kind = TOK_NAL_START;
+        code_ctrl  = 1'b1;
+        ctrl_kind  = TOK_NAL_START;
         ctrl_value = 8'h68;
       end
       ST_PPS_FIXED: begin
-        code_len = 6'd12;
+        code_len   = 6'd12;
         code_value = 33'b1_1_0_0_1_1_1_0_00_1_1;
       end
       ST_PPS_CHROMA_QP: eg = se_code(16'(i_cfg.chroma_qp_offset));
       ST_PPS_TAIL: begin
-        code_len = 6'd3;
+        code_len   = 6'd3;
         code_value = 33'b100;
       end
       ST_CLOSE_RUN: eg = ue_code(17'(skip_run_r));
       ST_CLOSE_END: begin
-        code_ctrl = 1'b1;
-        ctrl_kind = TOK_NAL_END;
+        code_ctrl  = 1'b1;
+        ctrl_kind  = TOK_NAL_END;
         ctrl_value = 8'(end_flags);
       end
       ST_FRAME_END: begin
@@ -432,26 +441,26 @@ module pv_syn
         ctrl_kind = TOK_FRAME_END;
       end
       ST_SH_NAL: begin
-        code_ctrl = 1'b1;
-        ctrl_kind = TOK_NAL_START;
+        code_ctrl  = 1'b1;
+        ctrl_kind  = TOK_NAL_START;
         ctrl_value = i_frame.idr ? 8'h65 : 8'h61;
       end
       ST_SH_FIRST_MB: eg = ue_code(17'(s4_r.mb_idx));
       ST_SH_TYPE: begin
-        code_len = i_frame.idr ? 6'd8 : 6'd6;
+        code_len   = i_frame.idr ? 6'd8 : 6'd6;
         code_value = i_frame.idr ? 33'b0001000_1 : 33'b00110_1;
       end
       ST_SH_FRAME_NUM: begin
-        code_len = 6'd4;
+        code_len   = 6'd4;
         code_value = 33'(i_frame.frame_num);
       end
       ST_SH_IDR_ID: eg = ue_code(17'(i_frame.idr_pic_id));
       ST_SH_REFS: begin
-        code_len = two_refs ? 6'd5 : 6'd2;
+        code_len   = two_refs ? 6'd5 : 6'd2;
         code_value = two_refs ? 33'b1010_0 : 33'b0_0;
       end
       ST_SH_MARKING: begin
-        code_len = i_frame.idr ? 6'd2 : 6'd1;
+        code_len   = i_frame.idr ? 6'd2 : 6'd1;
         code_value = '0;
       end
       ST_SH_QP: eg = se_code(16'(s4_r.qp) - 16'sd26);
@@ -462,7 +471,7 @@ module pv_syn
       ST_MB_TYPE: eg = ue_code(17'(mb_type));
       ST_MB_CHROMA: eg = ue_code(17'(rec_r.chroma_mode));
       ST_MB_REF: begin
-        code_len = 6'd1;
+        code_len   = 6'd1;
         code_value = 33'(!rec_r.ref_idx[0]);
       end
       ST_MB_MVD_X: eg = se_code(mvd_x);
@@ -471,7 +480,7 @@ module pv_syn
       ST_MB_QP: eg = se_code(16'(qp_delta));
       ST_MB_RESIDUAL: begin
         code_valid = cavlc_code_valid;
-        code_len = cavlc_code_len;
+        code_len   = cavlc_code_len;
         code_value = cavlc_code_value;
       end
       ST_PCM_ALIGN: begin
@@ -480,25 +489,30 @@ module pv_syn
       end
       ST_PCM_DATA: begin
         code_len = 6'd32;
-        code_value = {1'b0, pcm_row_r[4*pcm_part_r][7:0], pcm_row_r[4*pcm_part_r+1][7:0],
-                      pcm_row_r[4*pcm_part_r+2][7:0], pcm_row_r[4*pcm_part_r+3][7:0]};
+        code_value = {
+          1'b0,
+          pcm_row_r[4*pcm_part_r][7:0],
+          pcm_row_r[4*pcm_part_r+1][7:0],
+          pcm_row_r[4*pcm_part_r+2][7:0],
+          pcm_row_r[4*pcm_part_r+3][7:0]
+        };
       end
       default: code_valid = 1'b0;
     endcase
     if (eg != '0) begin
-      code_len = eg[38:33];
+      code_len   = eg[38:33];
       code_value = eg[32:0];
     end
 
     // Put frame_crop_top_offset, always 0, ahead of the bottom offset
     if (state_r == ST_SPS_CROP_BOTTOM) begin
       code_value = code_value | (33'd1 << code_len);
-      code_len = code_len + 6'd1;
+      code_len   = code_len + 6'd1;
     end
   end
 
   // Sequencer
-  logic   advance;
+  logic advance;
 
   assign advance = code_valid && code_ready;
 
@@ -547,14 +561,19 @@ module pv_syn
             state_r <= ST_SH_NAL;
           end else if (pend_mb_r && !i_s4.start) begin
             pend_mb_r <= 1'b0;
-            state_r <= ST_MB_WAIT;
+            state_r   <= ST_MB_WAIT;
           end else if (pend_frame_end_r && !i_s4.start && !i_frame_end) begin
-            pend_frame_end_r <= 1'b0;
-            if (slice_open_r) state_r <= (skip_run_r != '0) ? ST_CLOSE_RUN : ST_CLOSE_END;
-            else if (!frame_flag_sent_r) state_r <= ST_FRAME_END;
+            // Keep the frame end pending through a close so that the slice carries the frame flag
+            if (slice_open_r) begin
+              state_r <= (skip_run_r != '0) ? ST_CLOSE_RUN : ST_CLOSE_END;
+            end else begin
+              pend_frame_end_r <= 1'b0;
+              if (!frame_flag_sent_r) state_r <= ST_FRAME_END;
+            end
           end
         end
-        ST_MB_WAIT: if (nb_ready_r) state_r <= p_slice ? (skip_mb ? ST_MB_DONE : ST_MB_RUN) : ST_MB_TYPE;
+        ST_MB_WAIT:
+        if (nb_ready_r) state_r <= p_slice ? (skip_mb ? ST_MB_DONE : ST_MB_RUN) : ST_MB_TYPE;
         ST_MB_RESIDUAL: begin
           residual_started_r <= 1'b1;
           if (residual_started_r && !cavlc_busy) begin
@@ -658,10 +677,10 @@ module pv_syn
   always_ff @(posedge i_clk) begin
     if (state_r == ST_MB_TYPE) begin
       pcm_entry_r <= '0;
-      pcm_part_r <= '0;
+      pcm_part_r  <= '0;
     end
     if (state_r == ST_PCM_WAIT) begin
-      pcm_row_r <= coef_rd_data;
+      pcm_row_r  <= coef_rd_data;
       pcm_part_r <= '0;
     end
     if (state_r == ST_PCM_DATA && advance) begin
@@ -730,21 +749,21 @@ module pv_syn
   end
 
   // Token packer
-  logic [63:0] acc_r;
-  logic [6:0]  fill_r;
-  logic        ctrl_pend_r;
-  tok_kind_e   ctrl_kind_r;
-  logic [7:0]  ctrl_value_r;
-  pv_token_t   tok_nxt;
-  logic [63:0] acc_nxt;
-  logic [6:0]  fill_nxt;
+  logic      [63:0] acc_r;
+  logic      [ 6:0] fill_r;
+  logic             ctrl_pend_r;
+  tok_kind_e        ctrl_kind_r;
+  logic      [ 7:0] ctrl_value_r;
+  pv_token_t        tok_nxt;
+  logic      [63:0] acc_nxt;
+  logic      [ 6:0] fill_nxt;
 
   assign code_ready = !ctrl_pend_r;
 
   always_comb begin
     logic [6:0] fill_left;
-    tok_nxt = '0;
-    acc_nxt = acc_r;
+    tok_nxt  = '0;
+    acc_nxt  = acc_r;
     fill_nxt = fill_r;
     if (fill_r >= 7'd32) begin
       tok_nxt.valid = 1'b1;
@@ -762,12 +781,12 @@ module pv_syn
       fill_nxt = '0;
     end else if (ctrl_pend_r) begin
       tok_nxt.valid = 1'b1;
-      tok_nxt.kind = ctrl_kind_r;
+      tok_nxt.kind  = ctrl_kind_r;
       tok_nxt.value = 32'(ctrl_value_r);
     end
     fill_left = fill_nxt;
     if (code_valid && code_ready && !code_ctrl) begin
-      acc_nxt = acc_nxt | ({31'd0, code_value} << (7'd64 - fill_left - 7'(code_len)));
+      acc_nxt  = acc_nxt | ({31'd0, code_value} << (7'd64 - fill_left - 7'(code_len)));
       fill_nxt = fill_left + 7'(code_len);
     end
   end
@@ -779,9 +798,9 @@ module pv_syn
       ctrl_pend_r <= 1'b0;
       o_tok <= '0;
     end else begin
-      acc_r <= acc_nxt;
+      acc_r  <= acc_nxt;
       fill_r <= fill_nxt;
-      o_tok <= tok_nxt;
+      o_tok  <= tok_nxt;
       if (ctrl_pend_r && fill_r == '0) ctrl_pend_r <= 1'b0;
       if (code_valid && code_ready && code_ctrl) ctrl_pend_r <= 1'b1;
     end
@@ -789,7 +808,7 @@ module pv_syn
 
   always_ff @(posedge i_clk) begin
     if (code_valid && code_ready && code_ctrl) begin
-      ctrl_kind_r <= ctrl_kind;
+      ctrl_kind_r  <= ctrl_kind;
       ctrl_value_r <= ctrl_value;
     end
   end

@@ -3,27 +3,27 @@ module pv_syn_cavlc
   import pv_pkg::*;
   import pv_syn_tables_pkg::*;
 (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic               i_start,
-  input  logic               i_intra16,
-  input  logic [5:0]         i_cbp,
-  input  logic               i_left_avail,
-  input  logic [3:0][4:0]    i_left_tc_luma,
-  input  logic [1:0][1:0][4:0] i_left_tc_chroma,
-  input  logic               i_up_avail,
-  input  logic [3:0][4:0]    i_up_tc_luma,
-  input  logic [1:0][1:0][4:0] i_up_tc_chroma,
-  output logic               o_rd_en,
-  output logic [4:0]         o_rd_entry,
-  input  logic [15:0][15:0]  i_rd_data,
-  output logic               o_code_valid,
-  output logic [5:0]         o_code_len,
-  output logic [32:0]        o_code_value,
-  input  logic               i_code_ready,
-  output logic               o_busy,
-  output logic [15:0][4:0]   o_tc_luma,
-  output logic [1:0][3:0][4:0] o_tc_chroma
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_start,
+    input  logic                   i_intra16,
+    input  logic [ 5:0]            i_cbp,
+    input  logic                   i_left_avail,
+    input  logic [ 3:0][ 4:0]      i_left_tc_luma,
+    input  logic [ 1:0][ 1:0][4:0] i_left_tc_chroma,
+    input  logic                   i_up_avail,
+    input  logic [ 3:0][ 4:0]      i_up_tc_luma,
+    input  logic [ 1:0][ 1:0][4:0] i_up_tc_chroma,
+    output logic                   o_rd_en,
+    output logic [ 4:0]            o_rd_entry,
+    input  logic [15:0][15:0]      i_rd_data,
+    output logic                   o_code_valid,
+    output logic [ 5:0]            o_code_len,
+    output logic [32:0]            o_code_value,
+    input  logic                   i_code_ready,
+    output logic                   o_busy,
+    output logic [15:0][ 4:0]      o_tc_luma,
+    output logic [ 1:0][ 3:0][4:0] o_tc_chroma
 );
 
   localparam int unsigned NUM_JOBS = 27;
@@ -48,57 +48,57 @@ module pv_syn_cavlc
   } emi_state_e;
 
   // Analysis
-  ana_state_e            ana_state_r;
-  logic [4:0]            job_r;
-  logic [3:0]            pos_r;
-  logic [3:0]            pos_end_r;
-  logic [15:0][15:0]     levels_r;
-  logic [4:0]            a_total_r;
-  logic [1:0]            a_ones_r;
-  logic                  a_ones_open_r;
-  logic [3:0]            a_run_r;
-  logic [4:0]            a_zeros_r;
-  logic [15:0][15:0]     a_level_r;
-  logic [15:0][3:0]      a_runs_r;
-  logic [15:0][4:0]      tc_luma_r;
-  logic [1:0][3:0][4:0]  tc_chroma_r;
+  ana_state_e                   ana_state_r;
+  logic       [ 4:0]            job_r;
+  logic       [ 3:0]            pos_r;
+  logic       [ 3:0]            pos_end_r;
+  logic       [15:0][15:0]      levels_r;
+  logic       [ 4:0]            a_total_r;
+  logic       [ 1:0]            a_ones_r;
+  logic                         a_ones_open_r;
+  logic       [ 3:0]            a_run_r;
+  logic       [ 4:0]            a_zeros_r;
+  logic       [15:0][15:0]      a_level_r;
+  logic       [15:0][ 3:0]      a_runs_r;
+  logic       [15:0][ 4:0]      tc_luma_r;
+  logic       [ 1:0][ 3:0][4:0] tc_chroma_r;
 
   // Emission
-  emi_state_e            emi_state_r;
-  logic [4:0]            e_total_r;
-  logic [1:0]            e_ones_r;
-  logic [4:0]            e_zeros_r;
-  logic [4:0]            e_max_r;
-  logic [2:0]            e_table_r;
-  logic [15:0][15:0]     e_level_r;
-  logic [15:0][3:0]      e_runs_r;
-  logic [4:0]            e_index_r;
-  logic [2:0]            e_suffix_r;
-  logic [3:0]            e_left_r;
+  emi_state_e                   emi_state_r;
+  logic       [ 4:0]            e_total_r;
+  logic       [ 1:0]            e_ones_r;
+  logic       [ 4:0]            e_zeros_r;
+  logic       [ 4:0]            e_max_r;
+  logic       [ 2:0]            e_table_r;
+  logic       [15:0][15:0]      e_level_r;
+  logic       [15:0][ 3:0]      e_runs_r;
+  logic       [ 4:0]            e_index_r;
+  logic       [ 2:0]            e_suffix_r;
+  logic       [ 3:0]            e_left_r;
 
   // Job decode
-  logic                  job_coded;
-  logic [4:0]            job_entry;
-  logic [3:0]            job_first_pos;
-  logic [3:0]            job_last_pos;
-  logic [4:0]            job_max;
-  logic [3:0]            job_raster;
-  logic                  job_is_luma;
-  logic                  job_is_chroma_ac;
-  logic                  job_comp;
-  logic [1:0]            job_blk;
-  logic [15:0]           scan_level;
-  logic                  scan_nonzero;
-  logic                  scan_one;
-  logic                  scan_last;
-  logic                  transfer;
-  logic [5:0]            nc;
-  logic [2:0]            table_sel;
+  logic                         job_coded;
+  logic       [ 4:0]            job_entry;
+  logic       [ 3:0]            job_first_pos;
+  logic       [ 3:0]            job_last_pos;
+  logic       [ 4:0]            job_max;
+  logic       [ 3:0]            job_raster;
+  logic                         job_is_luma;
+  logic                         job_is_chroma_ac;
+  logic                         job_comp;
+  logic       [ 1:0]            job_blk;
+  logic       [15:0]            scan_level;
+  logic                         scan_nonzero;
+  logic                         scan_one;
+  logic                         scan_last;
+  logic                         transfer;
+  logic       [ 5:0]            nc;
+  logic       [ 2:0]            table_sel;
 
   always_comb begin
     logic [3:0] blk_idx;
     blk_idx = 4'(job_r - 5'd1);
-    job_is_luma = (job_r <= 5'd16);
+    job_is_luma = (job_r < JOB_CHROMA_DC);
     job_is_chroma_ac = (job_r >= JOB_CHROMA_AC);
     job_comp = job_is_chroma_ac ? (job_r >= 5'd23) : (job_r == 5'd18);
     job_blk = 2'(job_r - JOB_CHROMA_AC);
@@ -111,7 +111,7 @@ module pv_syn_cavlc
     if (job_r == JOB_LUMA_DC) begin
       job_coded = i_intra16;
     end else if (job_is_luma) begin
-      job_coded = i_cbp[blk_idx[3:2]];
+      job_coded = i_cbp[{1'b0, blk_idx[3:2]}];
       if (i_intra16) begin
         job_first_pos = 4'd1;
         job_max = 5'd15;
@@ -152,7 +152,7 @@ module pv_syn_cavlc
       count_b = (y != 2'd0) ? tc_luma_r[job_raster-4'd4] : i_up_tc_luma[x];
     end
     sum = 6'(count_a) + 6'(count_b) + 6'd1;
-    if (avail_a && avail_b) nc = {1'b0, sum[5:1]};
+    if (avail_a && avail_b) nc = sum >> 1;
     else if (avail_a) nc = 6'(count_a);
     else if (avail_b) nc = 6'(count_b);
     else nc = '0;
@@ -205,7 +205,7 @@ module pv_syn_cavlc
             end
           end
         end
-        default: ana_state_r <= ANA_IDLE;
+        default:  ana_state_r <= ANA_IDLE;
       endcase
     end
   end
@@ -227,11 +227,11 @@ module pv_syn_cavlc
         a_level_r[a_total_r[3:0]] <= scan_level;
         if (a_total_r != '0) a_runs_r[a_total_r[3:0]-4'd1] <= a_run_r;
         a_total_r <= a_total_r + 5'd1;
-        a_run_r <= '0;
+        a_run_r   <= '0;
         if (a_ones_open_r && scan_one && a_ones_r != 2'd3) a_ones_r <= a_ones_r + 2'd1;
         else a_ones_open_r <= 1'b0;
       end else if (a_total_r != '0) begin
-        a_run_r <= a_run_r + 4'd1;
+        a_run_r   <= a_run_r + 4'd1;
         a_zeros_r <= a_zeros_r + 5'd1;
       end
     end
@@ -240,7 +240,7 @@ module pv_syn_cavlc
   // Per-block coefficient counts for nC
   always_ff @(posedge i_clk) begin
     if (ana_state_r == ANA_IDLE && i_start) begin
-      tc_luma_r <= '0;
+      tc_luma_r   <= '0;
       tc_chroma_r <= '0;
     end else if (transfer) begin
       if (job_is_chroma_ac) tc_chroma_r[job_comp][job_blk] <= a_total_r;
@@ -248,22 +248,22 @@ module pv_syn_cavlc
     end
   end
 
-  assign o_tc_luma = tc_luma_r;
+  assign o_tc_luma   = tc_luma_r;
   assign o_tc_chroma = tc_chroma_r;
 
   // Code of the current level
   logic [15:0] level_cur;
   logic [15:0] level_abs;
   logic [12:0] level_code;
-  logic [4:0]  prefix;
-  logic [3:0]  suffix_len;
+  logic [ 4:0] prefix;
+  logic [ 3:0] suffix_len;
   logic [11:0] suffix;
-  logic [2:0]  suffix_next;
+  logic [ 2:0] suffix_next;
   logic [12:0] escape_base;
 
   always_comb begin
-    level_cur = e_level_r[e_index_r[3:0]];
-    level_abs = level_cur[15] ? -level_cur : level_cur;
+    level_cur  = e_level_r[e_index_r[3:0]];
+    level_abs  = level_cur[15] ? -level_cur : level_cur;
     level_code = level_cur[15] ? 13'(2 * level_abs - 1) : 13'(2 * level_abs - 2);
     if (e_index_r == 5'(e_ones_r) && e_ones_r != 2'd3) level_code = level_code - 13'd2;
     escape_base = 13'd15 << e_suffix_r;
@@ -320,31 +320,31 @@ module pv_syn_cavlc
 
   always_comb begin
     o_code_valid = 1'b0;
-    o_code_len = '0;
+    o_code_len   = '0;
     o_code_value = '0;
     case (emi_state_r)
       EMI_TOKEN: begin
         o_code_valid = 1'b1;
-        o_code_len = 6'(token_vlc.len) + 6'(e_ones_r);
+        o_code_len   = 6'(token_vlc.len) + 6'(e_ones_r);
         o_code_value = (33'(token_vlc.code) << e_ones_r) | 33'(ones_signs >> (3 - e_ones_r));
       end
       EMI_LEVEL: begin
         o_code_valid = 1'b1;
-        o_code_len = 6'(prefix) + 6'd1 + 6'(suffix_len);
+        o_code_len   = 6'(prefix) + 6'd1 + 6'(suffix_len);
         o_code_value = (33'd1 << suffix_len) | 33'(suffix);
       end
       EMI_ZEROS: begin
         o_code_valid = 1'b1;
-        o_code_len = 6'(zeros_vlc.len);
+        o_code_len   = 6'(zeros_vlc.len);
         o_code_value = 33'(zeros_vlc.code);
       end
       EMI_RUN: begin
         o_code_valid = 1'b1;
         if (second_run) begin
-          o_code_len = 6'(run_vlc.len) + 6'(run2_vlc.len);
+          o_code_len   = 6'(run_vlc.len) + 6'(run2_vlc.len);
           o_code_value = (33'(run_vlc.code) << run2_vlc.len) | 33'(run2_vlc.code);
         end else begin
-          o_code_len = 6'(run_vlc.len);
+          o_code_len   = 6'(run_vlc.len);
           o_code_value = 33'(run_vlc.code);
         end
       end
@@ -388,7 +388,7 @@ module pv_syn_cavlc
             end
           end
         end
-        default: emi_state_r <= EMI_IDLE;
+        default:  emi_state_r <= EMI_IDLE;
       endcase
     end
   end
@@ -408,18 +408,18 @@ module pv_syn_cavlc
       case (emi_state_r)
         EMI_LEVEL: begin
           if (i_code_ready) begin
-            e_index_r <= e_index_r + 5'd1;
+            e_index_r  <= e_index_r + 5'd1;
             e_suffix_r <= suffix_next;
           end
         end
         EMI_ZEROS: begin
           e_index_r <= '0;
-          e_left_r <= e_zeros_r[3:0];
+          e_left_r  <= e_zeros_r[3:0];
         end
         EMI_RUN: begin
           if (i_code_ready) begin
             e_index_r <= e_index_r + 5'd2;
-            e_left_r <= left_after - e_runs_r[e_index_r[3:0]+4'd1];
+            e_left_r  <= left_after - e_runs_r[e_index_r[3:0]+4'd1];
           end
         end
         default: ;

@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
 """Write rtl/pv_syn_tables_pkg.sv, the CAVLC code tables of H.264 clause 9.2."""
+import shutil
+import subprocess
 from pathlib import Path
 
 # Table 9-5, coeff_token lengths and codes by nC class, index 4 * TotalCoeff + TrailingOnes
@@ -122,6 +124,12 @@ def main():
     out = Path(__file__).resolve().parents[1] / "pv_syn_tables_pkg.sv"
     out.write_text("\n".join(lines))
     print(f"wrote {out}")
+
+    # Format the package the same way as the hand-written RTL
+    formatter = shutil.which("verible-verilog-format")
+    if formatter:
+        subprocess.run([formatter, "--inplace", str(out)], check=True)
+        print(f"formatted {out}")
 
 
 if __name__ == "__main__":

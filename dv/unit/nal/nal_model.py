@@ -52,10 +52,10 @@ def random_value(rng, nbits):
     return rng.getrandbits(nbits)
 
 
-def make_stream(rng, pictures, huge_picture):
+def make_stream(rng, pictures, huge_picture, first_picture=0):
     tokens = []
     nals = []
-    for pic in range(pictures):
+    for pic in range(first_picture, first_picture + pictures):
         nal_count = rng.randint(1, 4)
         if pic % 5 == 0:
             nal_count += 2
@@ -95,17 +95,22 @@ def main():
     parser.add_argument("--pictures", type=int, default=40)
     args = parser.parse_args()
     rng = random.Random(args.seed)
-    tokens, nals = make_stream(rng, args.pictures, huge_picture=7)
+    # Phase 0 is the main run, phase 1 the traffic cut by a reset, phase 2 the pictures after it
+    phases = [make_stream(rng, args.pictures, huge_picture=7),
+              make_stream(rng, 4, huge_picture=-1, first_picture=args.pictures),
+              make_stream(rng, 2, huge_picture=-1, first_picture=args.pictures + 4)]
     out = Path(args.out)
     with open(out / "tokens.txt", "w") as f:
-        for kind, nbits, value, aux in tokens:
-            f.write(f"{kind:x} {nbits:x} {value:08x} {aux:02x}\n")
+        for phase, (tokens, _) in enumerate(phases):
+            for kind, nbits, value, aux in tokens:
+                f.write(f"{kind:x} {nbits:x} {value:08x} {aux:02x} {phase}\n")
     with open(out / "nals.txt", "w") as f:
-        for pic, slice_flag, data in nals:
-            f.write(f"{pic} {slice_flag} {len(data)} {data.hex()}\n")
-    total = sum(len(d) for _, _, d in nals)
-    print(f"gen: {len(tokens)} tokens, {len(nals)} NAL units, {total} bytes, "
-          f"{args.pictures} pictures")
+        for phase, (_, nals) in enumerate(phases):
+            for pic, slice_flag, data in nals:
+                f.write(f"{pic} {slice_flag} {len(data)} {data.hex()} {phase}\n")
+    for phase, (tokens, nals) in enumerate(phases):
+        total = sum(len(d) for _, _, d in nals)
+        print(f"gen: phase {phase}, {len(tokens)} tokens, {len(nals)} NAL units, {total} bytes")
 
 
 if __name__ == "__main__":

@@ -12,84 +12,89 @@ module tb_nal;
   localparam int unsigned STALL_FROM = 40_000;
   localparam int unsigned STALL_TO = 70_000;
 
-  logic        clk = 1'b0;
-  logic        rst_n;
-  pv_cfg_t     cfg;
-  logic        enable;
-  pv_token_t   tok;
-  pv_wr_req_t  bs_req;
-  logic        bs_ready;
-  pv_wr_beat_t bs_beat;
-  logic        bs_beat_ready;
-  pv_wr_rsp_t  bs_rsp;
-  logic [31:0] rdptr;
-  logic [31:0] wrptr;
-  logic        row_done;
-  logic        frame_done;
-  logic        abort;
+  logic               clk = 1'b0;
+  logic               rst_n;
+  pv_cfg_t            cfg;
+  logic               enable;
+  pv_token_t          tok;
+  pv_wr_req_t         bs_req;
+  logic               bs_ready;
+  pv_wr_beat_t        bs_beat;
+  logic               bs_beat_ready;
+  pv_wr_rsp_t         bs_rsp;
+  logic        [31:0] rdptr;
+  logic        [31:0] wrptr;
+  logic               row_done;
+  logic               frame_done;
+  logic               abort;
 
   always #1 clk = !clk;
 
   pv_cabac u_dut (
-    .i_clk          (clk),
-    .i_rst_n        (rst_n),
-    .i_cfg          (cfg),
-    .i_enable       (enable),
-    .i_tok          (tok),
-    .o_bs_req       (bs_req),
-    .i_bs_ready     (bs_ready),
-    .o_bs_beat      (bs_beat),
-    .i_bs_beat_ready(bs_beat_ready),
-    .i_bs_rsp       (bs_rsp),
-    .i_ring_rdptr   (rdptr),
-    .o_ring_wrptr   (wrptr),
-    .o_row_done     (row_done),
-    .o_frame_done   (frame_done),
-    .o_abort        (abort)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_enable       (enable),
+      .i_tok          (tok),
+      .o_bs_req       (bs_req),
+      .i_bs_ready     (bs_ready),
+      .o_bs_beat      (bs_beat),
+      .i_bs_beat_ready(bs_beat_ready),
+      .i_bs_rsp       (bs_rsp),
+      .i_ring_rdptr   (rdptr),
+      .o_ring_wrptr   (wrptr),
+      .o_row_done     (row_done),
+      .o_frame_done   (frame_done),
+      .o_abort        (abort)
   );
 
   // Stimulus and expectations from the model
-  logic [3:0]  tok_kind[MAX_TOKENS];
-  logic [5:0]  tok_nbits[MAX_TOKENS];
-  logic [31:0] tok_value[MAX_TOKENS];
-  logic [7:0]  tok_aux[MAX_TOKENS];
-  int          num_tokens;
-  int          nal_pic[MAX_NALS];
-  int          nal_slice[MAX_NALS];
-  int          nal_len[MAX_NALS];
-  byte         nal_data[MAX_NALS][];
-  int          num_nals;
-  int          num_pictures;
+  logic  [ 3:0] tok_kind        [MAX_TOKENS];
+  logic  [ 5:0] tok_nbits       [MAX_TOKENS];
+  logic  [31:0] tok_value       [MAX_TOKENS];
+  logic  [ 7:0] tok_aux         [MAX_TOKENS];
+  int           num_tokens;
+  int           tok_phase_end   [         3];
+  int           nal_phase_end   [         3];
+  int           pic_phase_end   [         3];
+  int           phase_first;
+  int           phase_end;
+  int           nal_pic         [  MAX_NALS];
+  int           nal_slice       [  MAX_NALS];
+  int           nal_len         [  MAX_NALS];
+  byte          nal_data        [  MAX_NALS] [];
+  int           num_nals;
+  int           num_pictures;
 
   // Memory and software state
-  byte         mem[RING_SIZE];
-  int          cycle;
-  int          errors;
-  int          next_token;
-  int          exp_idx;
-  int          aborts;
-  int          aborts_at_match;
-  int          frames_done;
-  int          rows_done;
-  int          slices_seen;
-  int          nals_seen;
-  int          skipped;
-  int          bursts;
-  int          beats;
-  int          err_bursts;
-  int          cause_overflow;
-  int          cause_error;
-  int          cause_too_big;
-  logic [31:0] seen_wrptr;
-  int          rdptr_delay;
-  string       builddir;
+  byte          mem             [ RING_SIZE];
+  int           cycle;
+  int           errors;
+  int           next_token;
+  int           exp_idx;
+  int           aborts;
+  int           aborts_at_match;
+  int           frames_done;
+  int           rows_done;
+  int           slices_seen;
+  int           nals_seen;
+  int           skipped;
+  int           bursts;
+  int           beats;
+  int           err_bursts;
+  int           cause_overflow;
+  int           cause_error;
+  int           cause_too_big;
+  logic  [31:0] seen_wrptr;
+  int           rdptr_delay;
+  string        builddir;
 
   // Write channel model
-  logic [31:0] aw_addr_q[$];
-  int          aw_len_q[$];
-  int          b_due_q[$];
-  logic        b_err_q[$];
-  int          beat_idx;
+  logic  [31:0] aw_addr_q       [         $];
+  int           aw_len_q        [         $];
+  int           b_due_q         [         $];
+  logic         b_err_q         [         $];
+  int           beat_idx;
 
   function automatic int hex_nibble(byte c);
     if (c >= "0" && c <= "9") return int'(c - "0");
@@ -106,6 +111,7 @@ module tb_nal;
     int pic;
     int slice_flag;
     int len;
+    int phase;
     string hex;
     fd = $fopen({builddir, "/tokens.txt"}, "r");
     if (fd == 0) begin
@@ -113,14 +119,17 @@ module tb_nal;
       $finish;
     end
     num_tokens = 0;
-    while (!$feof(fd)) begin
-      code = $fscanf(fd, "%h %h %h %h\n", kind, nbits, value, aux);
-      if (code != 4) break;
-      tok_kind[num_tokens] = 4'(kind);
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%h %h %h %h %d\n", kind, nbits, value, aux, phase);
+      if (code != 5) break;
+      tok_kind[num_tokens]  = 4'(kind);
       tok_nbits[num_tokens] = 6'(nbits);
       tok_value[num_tokens] = 32'(value);
-      tok_aux[num_tokens] = 8'(aux);
+      tok_aux[num_tokens]   = 8'(aux);
       num_tokens++;
+      tok_phase_end[phase] = num_tokens;
     end
     $fclose(fd);
     fd = $fopen({builddir, "/nals.txt"}, "r");
@@ -130,27 +139,32 @@ module tb_nal;
     end
     num_nals = 0;
     num_pictures = 0;
-    while (!$feof(fd)) begin
-      code = $fscanf(fd, "%d %d %d %s\n", pic, slice_flag, len, hex);
-      if (code != 4) break;
-      nal_pic[num_nals] = pic;
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%d %d %d %s %d\n", pic, slice_flag, len, hex, phase);
+      if (code != 5) break;
+      nal_pic[num_nals]   = pic;
       nal_slice[num_nals] = slice_flag;
-      nal_len[num_nals] = len;
-      nal_data[num_nals] = new[len];
+      nal_len[num_nals]   = len;
+      nal_data[num_nals]  = new[len];
       for (int i = 0; i < len; i++) begin
         nal_data[num_nals][i] = byte'(hex_nibble(hex[2*i]) * 16 + hex_nibble(hex[2*i+1]));
       end
       if (pic + 1 > num_pictures) num_pictures = pic + 1;
       num_nals++;
+      nal_phase_end[phase] = num_nals;
+      pic_phase_end[phase] = num_pictures;
     end
     $fclose(fd);
-    $display("tb_nal: %0d tokens, %0d NAL units, %0d pictures", num_tokens, num_nals, num_pictures);
+    $display("tb_nal: %0d tokens, %0d NAL units, %0d pictures, main run %0d pictures", num_tokens,
+             num_nals, num_pictures, pic_phase_end[0]);
   endtask
 
   function automatic bit nal_matches(int index, int start, int len);
     if (nal_len[index] != len) return 1'b0;
     for (int i = 0; i < len; i++) begin
-      if (mem[(start + i) % RING_SIZE] != nal_data[index][i]) return 1'b0;
+      if (mem[(start+i)%RING_SIZE] != nal_data[index][i]) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -172,8 +186,8 @@ module tb_nal;
       end
     end
     if (found < 0) begin
-      $display("tb_nal: cycle %0d committed NAL of %0d bytes at %0d does not match NAL %0d",
-               cycle, len, start, exp_idx);
+      $display("tb_nal: cycle %0d committed NAL of %0d bytes at %0d does not match NAL %0d", cycle,
+               len, start, exp_idx);
       errors++;
       return;
     end
@@ -183,10 +197,23 @@ module tb_nal;
     aborts_at_match = aborts;
   endtask
 
+  int frames_base;
+  int rows_base;
+  int slices_base;
+  int aborts_base;
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: %s", reason);
+    $finish;
+  endtask
+
   // Reset and run
   initial begin
     if (!$value$plusargs("builddir=%s", builddir)) builddir = ".";
+    cycle = 0;
     load_files();
+    phase_first = 0;
+    phase_end = tok_phase_end[0];
     cfg = '0;
     cfg.ring_base = RING_BASE;
     cfg.ring_size = RING_SIZE;
@@ -203,10 +230,10 @@ module tb_nal;
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
       tok <= '0;
-      next_token <= 0;
+      next_token <= phase_first;
     end else begin
       tok <= '0;
-      if (next_token < num_tokens && ($urandom_range(99) < 12)) begin
+      if (next_token < phase_end && ($urandom_range(99) < 12)) begin
         tok.valid <= 1'b1;
         tok.kind <= tok_kind_e'(tok_kind[next_token]);
         tok.nbits <= tok_nbits[next_token];
@@ -224,6 +251,10 @@ module tb_nal;
       bs_beat_ready <= 1'b0;
       bs_rsp <= '0;
       beat_idx <= 0;
+      aw_addr_q.delete();
+      aw_len_q.delete();
+      b_due_q.delete();
+      b_err_q.delete();
     end else begin
       bs_ready <= ($urandom_range(99) < 60);
       bs_beat_ready <= ($urandom_range(99) < 75);
@@ -248,7 +279,7 @@ module tb_nal;
         end else begin
           for (int lane = 0; lane < 16; lane++) begin
             if (bs_beat.strb[lane]) begin
-              mem[(aw_addr_q[0] - RING_BASE + 16 * beat_idx + lane) % RING_SIZE] = bs_beat.data[8*lane+:8];
+              mem[(aw_addr_q[0]-RING_BASE+16*beat_idx+lane)%RING_SIZE] = bs_beat.data[8*lane+:8];
             end
           end
           beats++;
@@ -269,7 +300,7 @@ module tb_nal;
       end
       if (b_due_q.size() != 0 && b_due_q[0] <= cycle) begin
         bs_rsp.valid <= 1'b1;
-        bs_rsp.err <= b_err_q[0];
+        bs_rsp.err   <= b_err_q[0];
         if (b_err_q[0]) err_bursts++;
         void'(b_due_q.pop_front());
         void'(b_err_q.pop_front());
@@ -286,7 +317,7 @@ module tb_nal;
     end else begin
       if (wrptr != seen_wrptr) begin
         check_commit(int'(seen_wrptr), int'((wrptr + RING_SIZE - seen_wrptr) % RING_SIZE));
-        seen_wrptr <= wrptr;
+        seen_wrptr  <= wrptr;
         rdptr_delay <= int'($urandom_range(300));
       end else if (rdptr != seen_wrptr && !(cycle >= STALL_FROM && cycle < STALL_TO)) begin
         if (rdptr_delay == 0) rdptr <= seen_wrptr;
@@ -297,10 +328,8 @@ module tb_nal;
 
   // Events
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cycle <= 0;
-    end else begin
-      cycle <= cycle + 1;
+    cycle <= cycle + 1;
+    if (rst_n) begin
       if (u_dut.abandon_start) begin
         if (u_dut.overflow) cause_overflow++;
         if (u_dut.ring_error) cause_error++;
@@ -336,29 +365,81 @@ module tb_nal;
     cause_error = 0;
     cause_too_big = 0;
     wait (rst_n === 1'b1);
-    wait (frames_done == num_pictures || cycle >= WATCHDOG);
+    wait (frames_done == pic_phase_end[0] || cycle >= WATCHDOG);
     repeat (2000) @(posedge clk);
-    $display("tb_nal: %0d NAL units committed, %0d skipped, %0d aborts, %0d error bursts",
+    $display("tb_nal: main run, %0d NAL units committed, %0d skipped, %0d aborts, %0d error bursts",
              nals_seen, skipped, aborts, err_bursts);
-    $display("tb_nal: %0d bursts, %0d beats, %0d frames done, %0d rows done", bursts, beats,
-             frames_done, rows_done);
+    $display("tb_nal: main run, %0d bursts, %0d beats, %0d frames done, %0d rows done", bursts,
+             beats, frames_done, rows_done);
     if (cycle >= WATCHDOG) begin
-      $display("TEST FAILED: watchdog at cycle %0d, %0d of %0d frames done", cycle, frames_done,
-               num_pictures);
+      fail($sformatf(
+           "watchdog at cycle %0d, %0d of %0d frames done", cycle, frames_done, pic_phase_end[0]));
     end else if (errors != 0) begin
-      $display("TEST FAILED: %0d mismatches", errors);
-    end else if (frames_done != num_pictures) begin
-      $display("TEST FAILED: %0d frame done pulses for %0d pictures", frames_done, num_pictures);
+      fail($sformatf("%0d mismatches", errors));
+    end else if (frames_done != pic_phase_end[0]) begin
+      fail($sformatf("%0d frame done pulses for %0d pictures", frames_done, pic_phase_end[0]));
     end else if (rows_done != slices_seen) begin
-      $display("TEST FAILED: %0d row done pulses for %0d slice NAL units", rows_done, slices_seen);
-    end else if (exp_idx != num_nals && aborts == aborts_at_match) begin
-      $display("TEST FAILED: stream ended at NAL %0d of %0d without an abort", exp_idx, num_nals);
+      fail($sformatf("%0d row done pulses for %0d slice NAL units", rows_done, slices_seen));
+    end else if (exp_idx != nal_phase_end[0] && aborts == aborts_at_match) begin
+      fail($sformatf("stream ended at NAL %0d of %0d without an abort", exp_idx, nal_phase_end[0]));
     end else if (cause_overflow == 0 || cause_error == 0 || cause_too_big == 0) begin
-      $display("TEST FAILED: abandon causes not all exercised (overflow %0d, bus error %0d, too big %0d)",
-               cause_overflow, cause_error, cause_too_big);
-    end else begin
-      $display("TEST PASSED: %0d NAL units matched the model, %0d pictures", nals_seen, num_pictures);
+      fail($sformatf(
+           "abandon causes not all exercised (overflow %0d, bus error %0d, too big %0d)",
+           cause_overflow,
+           cause_error,
+           cause_too_big
+           ));
     end
+    $display("tb_nal: main run passed, %0d NAL units matched the model", nals_seen);
+
+    // Reset in mid-traffic, with a NAL unit open and bursts in flight
+    exp_idx = nal_phase_end[0];
+    aborts_at_match = aborts;
+    phase_end = tok_phase_end[1];
+    wait ((next_token >= (tok_phase_end[0] + tok_phase_end[1]) / 2 && u_dut.u_ring.outstanding_r != '0)
+          || cycle >= WATCHDOG);
+    $display(
+        "tb_nal: cycle %0d reset with token %0d of %0d sent, %0d bursts outstanding, %0d NAL units committed",
+        cycle, next_token, tok_phase_end[1], u_dut.u_ring.outstanding_r,
+        exp_idx - nal_phase_end[0]);
+    if (exp_idx >= nal_phase_end[1]) fail("the traffic before the reset ended too early");
+    phase_first = tok_phase_end[1];
+    phase_end   = tok_phase_end[2];
+    rst_n  <= 1'b0;
+    enable <= 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    enable <= 1'b1;
+
+    // Clean pictures after the reset, every NAL unit in order from ring offset 0
+    exp_idx = nal_phase_end[1];
+    aborts_at_match = aborts;
+    skipped = 0;
+    frames_base = frames_done;
+    rows_base = rows_done;
+    slices_base = slices_seen;
+    aborts_base = aborts;
+    wait (frames_done - frames_base == pic_phase_end[2] - pic_phase_end[1] || cycle >= WATCHDOG);
+    repeat (2000) @(posedge clk);
+    $display(
+        "tb_nal: after reset, %0d of %0d NAL units, %0d frames done, %0d rows done, %0d aborts",
+        exp_idx - nal_phase_end[1], nal_phase_end[2] - nal_phase_end[1], frames_done - frames_base,
+        rows_done - rows_base, aborts - aborts_base);
+    if (cycle >= WATCHDOG) begin
+      fail($sformatf("watchdog at cycle %0d after the reset", cycle));
+    end else if (errors != 0) begin
+      fail($sformatf("%0d mismatches", errors));
+    end else if (exp_idx != nal_phase_end[2] || skipped != 0 || aborts != aborts_base) begin
+      fail("the pictures after the reset did not all commit in order");
+    end else if (frames_done - frames_base != pic_phase_end[2] - pic_phase_end[1]) begin
+      fail("frame done count after the reset");
+    end else if (rows_done - rows_base != slices_seen - slices_base) begin
+      fail("row done count after the reset");
+    end
+    $display(
+        "TEST PASSED: %0d NAL units matched the model, %0d pictures, reset in mid-traffic recovered",
+        nals_seen, num_pictures);
     $finish;
   end
 

@@ -177,7 +177,12 @@ class Picture:
 
 
 def code_picture(pic_cfg, mbs, cfg):
-    """Return the NAL units of one picture as (type, bits, end flags)."""
+    """Return the NAL units of one picture as (type, bits, end flags), and None for TOK_FRAME_END.
+
+    Only the first pic_cfg["coded"] macroblocks reach the coder. With close mode 2 the slice is
+    closed before the picture ends, so the picture ends with a frame-end marker instead of the
+    frame flag."""
+    mbs = mbs[:pic_cfg["coded"]]
     cols = cfg["cols"]
     nals = []
     idr = pic_cfg["idr"]
@@ -359,10 +364,17 @@ def code_picture(pic_cfg, mbs, cfg):
                                     bs, mb["coef"][19 + 4 * comp + blk][1:], nc_chroma(comp, blk), 15)
         coded[addr] = {"slice": slice_id, "intra": kind in (MB_I16, MB_PCM), "ref": mb["ref"],
                        "mv": (mb["mvx"], mb["mvy"]), "tc": tc}
+    if bs is None:
+        nals.append(None)
+        return nals
     if skip_run:
         bs.ue(skip_run)
     bs.trailing()
-    nals.append((0x65 if idr else 0x61, bs.bits, 7))
+    if pic_cfg["close"] == 2:
+        nals.append((0x65 if idr else 0x61, bs.bits, 3))
+        nals.append(None)
+    else:
+        nals.append((0x65 if idr else 0x61, bs.bits, 7))
     return nals
 
 
@@ -383,6 +395,40 @@ def random_level(rng):
     if pick < 0.9:
         return rng.randint(-12, 12) or 2
     return rng.choice([-1, 1]) * rng.randint(13, 2063)
+
+
+def worst_level(rng):
+    # Magnitudes that take the 28-bit escape code at every suffix length
+    return rng.choice([-1, 1]) * rng.randint(1000, 2063)
+
+
+def worst_mb(rng, kind, col, row, qp, runs):
+    """Every one of the 384 coded coefficients non-zero, with the longest level codes.
+
+    With runs set, the first coded position of every block is zero instead, so every block also
+    codes total_zeros and the longest chain of run_before codes, which takes the most cycles."""
+    coef = [[0] * 16 for _ in range(32)]
+    first = 1 if kind == MB_I16 else 0
+    for e in range(16):
+        for k in range(first, 16):
+            coef[e][k] = worst_level(rng)
+    if kind == MB_I16:
+        coef[16] = [worst_level(rng) for _ in range(16)]
+    for e in (17, 18):
+        for k in range(4):
+            coef[e][k] = worst_level(rng)
+    for e in range(19, 27):
+        for k in range(1, 16):
+            coef[e][k] = worst_level(rng)
+    if runs:
+        for e in range(27):
+            coef[e][1 if (e < 16 and kind == MB_I16) or e >= 19 else 0] = 0
+    mb = {"kind": kind, "col": col, "row": row, "i16": 2, "cmode": 0, "ref": 0,
+          "mvx": rng.randint(-375, 375), "mvy": rng.randint(-183, 183), "cbp": 47, "qp": qp,
+          "coef": coef}
+    if kind == MB_I16:
+        mb["mvx"], mb["mvy"] = 0, 0
+    return mb
 
 
 def random_mb(rng, kind, col, row, qp, dense=False):
@@ -444,9 +490,20 @@ def main():
     cfg = {"cols": 5, "rows": 3, "level": 40, "crop_right": 0, "crop_bottom": 4,
            "chroma_qp_offset": -2, "slice_rows": 2, "deblock_idc": 0, "alpha": -1, "beta": 2}
     pictures = []
-    # IDR picture, then P pictures with one and two references
-    plan = [(True, 0, 0, 1, 28), (False, 1, 0, 1, 30), (False, 2, 0, 2, 26)]
-    for idr, frame_num, idr_pic_id, refs, qp in plan:
+    total = cfg["cols"] * cfg["rows"]
+    # IDR picture, P pictures with one and two references, then pictures cut short by an error.
+    # Fields: idr, frame_num, idr_pic_id, refs, qp, coded macroblocks, close mode, worst-case
+    # macroblocks. Close mode 0 is a normal end, 1 closes the slice at frame end after an error,
+    # 2 closes the slice a slot before frame end, 3 ends the frame with the slice still open.
+    plan = [(True, 0, 0, 1, 28, total, 0, {(2, 0): False, (0, 3): True}),
+            (False, 1, 0, 1, 30, total, 0, {}),
+            (False, 2, 0, 2, 26, total, 0, {}),
+            (False, 3, 0, 1, 30, total, 0, {(2, 0): True}),
+            (False, 4, 0, 1, 27, 7, 1, {(1, 0): False}),
+            (True, 0, 1, 1, 28, 0, 1, {}),
+            (False, 1, 0, 2, 29, 10, 2, {}),
+            (False, 2, 0, 1, 31, 12, 3, {})]
+    for idr, frame_num, idr_pic_id, refs, qp, coded, close, worst in plan:
         mbs = []
         for row in range(cfg["rows"]):
             for col in range(cfg["cols"]):
@@ -458,25 +515,35 @@ def main():
                         kind = MB_PCM
                     if row == 2 and col >= 3:
                         kind = MB_P_SKIP
+                    # Leave a skip run open where a slice or picture is cut
+                    if (row, col) in ((1, 3), (1, 4), (1, 1)):
+                        kind = MB_P_SKIP
                 dense = (not idr and (row, col) == (0, 1)) or (idr and (row, col) == (0, 3))
-                mb = random_mb(rng, kind, col, row, qp, dense)
+                if (row, col) in worst:
+                    kind = MB_I16 if idr else MB_P_16X16
+                    mb = worst_mb(rng, kind, col, row, qp, worst[(row, col)])
+                else:
+                    mb = random_mb(rng, kind, col, row, qp, dense)
                 has_up = row % cfg["slice_rows"] != 0
                 has_left = col > 0
                 luma_modes = [2] + [0] * has_up + [1] * has_left + [3] * (has_up and has_left)
                 chroma_modes = [0] + [1] * has_left + [2] * has_up + [3] * (has_up and has_left)
-                mb["i16"] = rng.choice(luma_modes)
-                mb["cmode"] = rng.choice(chroma_modes)
+                if (row, col) not in worst:
+                    mb["i16"] = rng.choice(luma_modes)
+                    mb["cmode"] = rng.choice(chroma_modes)
                 if refs == 2 and kind in (MB_P_16X16, MB_P_SKIP):
                     mb["ref"] = rng.randrange(2) if kind == MB_P_16X16 else 0
                 mbs.append(mb)
-        pic = {"idr": idr, "frame_num": frame_num, "idr_pic_id": idr_pic_id, "num_refs": refs}
+        pic = {"idr": idr, "frame_num": frame_num, "idr_pic_id": idr_pic_id, "num_refs": refs,
+               "coded": coded, "close": close}
         pictures.append((pic, mbs, code_picture(pic, mbs, cfg)))
     out = Path(args.out)
     with open(out / "stim.txt", "w") as f:
         f.write("G {cols} {rows} {level} {crop_right} {crop_bottom} {chroma_qp_offset} {slice_rows} "
                 "{deblock_idc} {alpha} {beta}\n".format(**cfg))
         for pic, mbs, _ in pictures:
-            f.write(f"F {int(pic['idr'])} {pic['frame_num']} {pic['idr_pic_id']} {pic['num_refs']}\n")
+            f.write(f"F {int(pic['idr'])} {pic['frame_num']} {pic['idr_pic_id']} {pic['num_refs']} "
+                    f"{pic['coded']} {pic['close']}\n")
             for mb in mbs:
                 f.write(f"M {mb['col']} {mb['row']} {mb['kind']} {mb['i16']} {mb['cmode']} {mb['ref']} "
                         f"{mb['mvx']} {mb['mvy']} {mb['cbp']} {mb['qp']}\n")
@@ -484,11 +551,18 @@ def main():
     with open(out / "expected.txt", "w") as f:
         count = 0
         for _, _, nals in pictures:
-            for header, bits, flags in nals:
-                f.write(f"{header:02x} {flags} {len(bits)} {''.join(map(str, bits))}\n")
+            for nal in nals:
+                if nal is None:
+                    f.write("E 0 0 0 -\n")
+                    continue
+                header, bits, flags = nal
+                f.write(f"N {header:02x} {flags} {len(bits)} {''.join(map(str, bits))}\n")
                 count += 1
+    # Only pictures coded to the end go into the reference Annex B file
     with open(out / "expected.264", "wb") as f:
-        for _, _, nals in pictures:
+        for pic, _, nals in pictures:
+            if pic["close"] != 0:
+                continue
             for header, bits, flags in nals:
                 rbsp = bytes(int("".join(map(str, bits[i:i + 8])), 2) for i in range(0, len(bits), 8))
                 payload = bytearray()

@@ -5,82 +5,92 @@ module tb_syn;
 
   localparam int unsigned SLOT = 800;
   localparam int unsigned MAX_MBS = 64;
+  localparam int unsigned MAX_PICS = 8;
   localparam int unsigned MAX_NALS = 32;
   localparam int unsigned WATCHDOG = 200_000;
 
-  logic        clk = 1'b0;
-  logic        rst_n;
-  pv_cfg_t     cfg;
-  pv_frame_t   frame;
-  logic        frame_start;
-  logic        frame_end;
-  pv_strobe_t  s4;
-  slot_cycle_t slot_cycle;
-  logic        bank;
-  pv_mb_rec_t  rec;
-  pv_coef_wr_t coef_wr;
-  pv_token_t   tok;
-  logic        mb_bits_valid;
-  logic [15:0] mb_bits;
-  logic        done;
+  logic               clk = 1'b0;
+  logic               rst_n;
+  pv_cfg_t            cfg;
+  pv_frame_t          frame;
+  logic               frame_start;
+  logic               frame_end;
+  pv_strobe_t         s4;
+  slot_cycle_t        slot_cycle;
+  logic               bank;
+  pv_mb_rec_t         rec;
+  pv_coef_wr_t        coef_wr;
+  pv_token_t          tok;
+  logic               mb_bits_valid;
+  logic        [15:0] mb_bits;
+  logic               done;
 
   always #1 clk = !clk;
 
   pv_syn u_dut (
-    .i_clk          (clk),
-    .i_rst_n        (rst_n),
-    .i_cfg          (cfg),
-    .i_frame        (frame),
-    .i_frame_start  (frame_start),
-    .i_frame_end    (frame_end),
-    .i_s4           (s4),
-    .i_slot_cycle   (slot_cycle),
-    .i_bank         (bank),
-    .i_rec          (rec),
-    .i_coef_wr      (coef_wr),
-    .o_tok          (tok),
-    .o_mb_bits_valid(mb_bits_valid),
-    .o_mb_bits      (mb_bits),
-    .o_done         (done)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_frame        (frame),
+      .i_frame_start  (frame_start),
+      .i_frame_end    (frame_end),
+      .i_s4           (s4),
+      .i_slot_cycle   (slot_cycle),
+      .i_bank         (bank),
+      .i_rec          (rec),
+      .i_coef_wr      (coef_wr),
+      .o_tok          (tok),
+      .o_mb_bits_valid(mb_bits_valid),
+      .o_mb_bits      (mb_bits),
+      .o_done         (done)
   );
 
   // Stimulus from the model
-  int          cols;
-  int          rows;
-  int          slice_rows;
-  int          num_pics;
-  int          pic_idr[4];
-  int          pic_frame_num[4];
-  int          pic_idr_id[4];
-  int          pic_refs[4];
-  int          mb_kind[4][MAX_MBS];
-  int          mb_i16[4][MAX_MBS];
-  int          mb_cmode[4][MAX_MBS];
-  int          mb_ref[4][MAX_MBS];
-  int          mb_mvx[4][MAX_MBS];
-  int          mb_mvy[4][MAX_MBS];
-  int          mb_cbp[4][MAX_MBS];
-  int          mb_qp[4][MAX_MBS];
-  logic [15:0] mb_coef[4][MAX_MBS][32][16];
-  string       exp_bits[MAX_NALS];
-  int          exp_header[MAX_NALS];
-  int          exp_flags[MAX_NALS];
-  int          num_exp;
-  string       builddir;
+  int           cols;
+  int           rows;
+  int           slice_rows;
+  int           num_pics;
+  int           pic_idr          [MAX_PICS];
+  int           pic_frame_num    [MAX_PICS];
+  int           pic_idr_id       [MAX_PICS];
+  int           pic_refs         [MAX_PICS];
+  int           pic_coded        [MAX_PICS];
+  int           pic_close        [MAX_PICS];
+  int           mb_kind          [MAX_PICS] [MAX_MBS];
+  int           mb_i16           [MAX_PICS] [MAX_MBS];
+  int           mb_cmode         [MAX_PICS] [MAX_MBS];
+  int           mb_ref           [MAX_PICS] [MAX_MBS];
+  int           mb_mvx           [MAX_PICS] [MAX_MBS];
+  int           mb_mvy           [MAX_PICS] [MAX_MBS];
+  int           mb_cbp           [MAX_PICS] [MAX_MBS];
+  int           mb_qp            [MAX_PICS] [MAX_MBS];
+  logic  [15:0] mb_coef          [MAX_PICS] [MAX_MBS] [32][16];
+  string        exp_kind         [MAX_NALS];
+  string        exp_bits         [MAX_NALS];
+  int           exp_header       [MAX_NALS];
+  int           exp_flags        [MAX_NALS];
+  int           num_exp;
+  string        builddir;
 
   // Collected output
-  string       got_bits;
-  int          got_header;
-  int          nal_count;
-  int          errors;
-  int          frame_end_tokens;
-  int          done_count;
-  int          done_late;
-  int          cycle;
-  int          byte_fd;
-  logic [7:0]  byte_acc;
-  int          byte_fill;
-  int          zero_run;
+  string        got_bits;
+  int           got_header;
+  int           nal_count;
+  int           errors;
+  int           frame_end_tokens;
+  int           pic_now;
+  int           finish_worst;
+  int           finish_worst_pic;
+  int           finish_worst_mb;
+  logic         finished_q;
+  int           done_count;
+  int           coded_total;
+  int           done_late;
+  int           cycle;
+  int           byte_fd;
+  logic  [ 7:0] byte_acc;
+  int           byte_fill;
+  int           zero_run;
 
   task automatic load();
     int fd;
@@ -96,13 +106,27 @@ module tb_syn;
       $finish;
     end
     pic = -1;
-    mb = 0;
-    while (!$feof(fd)) begin
+    mb  = 0;
+    while (!$feof(
+        fd
+    )) begin
       code = $fscanf(fd, "%s", tag);
       if (code != 1) break;
       if (tag == "G") begin
-        code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d\n", a[0], a[1], a[2], a[3], a[4], a[5], a[6],
-                       a[7], a[8], a[9]);
+        code = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %d %d\n",
+            a[0],
+            a[1],
+            a[2],
+            a[3],
+            a[4],
+            a[5],
+            a[6],
+            a[7],
+            a[8],
+            a[9]
+        );
         cols = a[0];
         rows = a[1];
         slice_rows = a[6];
@@ -121,11 +145,31 @@ module tb_syn;
       end else if (tag == "F") begin
         pic++;
         mb = 0;
-        code = $fscanf(fd, "%d %d %d %d\n", pic_idr[pic], pic_frame_num[pic], pic_idr_id[pic], pic_refs[pic]);
+        code = $fscanf(
+            fd,
+            "%d %d %d %d %d %d\n",
+            pic_idr[pic],
+            pic_frame_num[pic],
+            pic_idr_id[pic],
+            pic_refs[pic],
+            pic_coded[pic],
+            pic_close[pic]
+        );
       end else if (tag == "M") begin
-        code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d\n", a[0], a[1], mb_kind[pic][mb], mb_i16[pic][mb],
-                       mb_cmode[pic][mb], mb_ref[pic][mb], mb_mvx[pic][mb], mb_mvy[pic][mb], mb_cbp[pic][mb],
-                       mb_qp[pic][mb]);
+        code = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %d %d\n",
+            a[0],
+            a[1],
+            mb_kind[pic][mb],
+            mb_i16[pic][mb],
+            mb_cmode[pic][mb],
+            mb_ref[pic][mb],
+            mb_mvx[pic][mb],
+            mb_mvy[pic][mb],
+            mb_cbp[pic][mb],
+            mb_qp[pic][mb]
+        );
       end else if (tag == "C") begin
         for (int e = 0; e < 32; e++) begin
           for (int k = 0; k < 16; k++) begin
@@ -140,17 +184,29 @@ module tb_syn;
     $fclose(fd);
     fd = $fopen({builddir, "/expected.txt"}, "r");
     num_exp = 0;
-    while (!$feof(fd)) begin
-      code = $fscanf(fd, "%h %d %d %s\n", exp_header[num_exp], exp_flags[num_exp], value, exp_bits[num_exp]);
-      if (code != 4) break;
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(
+          fd,
+          "%s %h %d %d %s\n",
+          exp_kind[num_exp],
+          exp_header[num_exp],
+          exp_flags[num_exp],
+          value,
+          exp_bits[num_exp]
+      );
+      if (code != 5) break;
       num_exp++;
     end
     $fclose(fd);
-    $display("tb_syn: %0dx%0d macroblocks, %0d pictures, %0d expected NAL units", cols, rows, num_pics, num_exp);
+    $display("tb_syn: %0dx%0d macroblocks, %0d pictures, %0d expected NAL units and frame ends",
+             cols, rows, num_pics, num_exp);
   endtask
 
   // Write one byte of the Annex B file with emulation prevention
   task automatic put_byte(logic [7:0] value, bit raw);
+    if (pic_close[pic_now] != 0) return;
     if (!raw && zero_run >= 2 && value <= 8'd3) begin
       $fwrite(byte_fd, "%c", 8'd3);
       zero_run = 0;
@@ -174,10 +230,10 @@ module tb_syn;
     if (rst_n && tok.valid) begin
       case (tok.kind)
         TOK_NAL_START: begin
-          got_bits = "";
+          got_bits   = "";
           got_header = int'(tok.value[7:0]);
-          byte_fill = 0;
-          zero_run = 0;
+          byte_fill  = 0;
+          zero_run   = 0;
           put_byte(8'h00, 1'b1);
           put_byte(8'h00, 1'b1);
           put_byte(8'h00, 1'b1);
@@ -189,13 +245,13 @@ module tb_syn;
         TOK_NAL_END: begin
           if (tok.value[NAL_END_TRAILING]) put_bit(1'b1);
           while (byte_fill != 0) put_bit(1'b0);
-          if (nal_count >= num_exp) begin
-            $display("tb_syn: unexpected NAL unit %0d", nal_count);
+          if (nal_count >= num_exp || exp_kind[nal_count] != "N") begin
+            $display("tb_syn: unexpected NAL unit at entry %0d", nal_count);
             errors++;
           end else if (got_header != exp_header[nal_count] || got_bits != exp_bits[nal_count]
                        || int'(tok.value[2:0]) != exp_flags[nal_count]) begin
-            $display("tb_syn: NAL unit %0d header %h/%h flags %0d/%0d differs", nal_count, got_header,
-                     exp_header[nal_count], tok.value[2:0], exp_flags[nal_count]);
+            $display("tb_syn: NAL unit %0d header %h/%h flags %0d/%0d differs", nal_count,
+                     got_header, exp_header[nal_count], tok.value[2:0], exp_flags[nal_count]);
             for (int i = 0; i < got_bits.len() && i < exp_bits[nal_count].len(); i++) begin
               if (got_bits[i] != exp_bits[nal_count][i]) begin
                 $display("tb_syn: first bit difference at %0d of %0d/%0d", i, got_bits.len(),
@@ -205,12 +261,21 @@ module tb_syn;
             end
             errors++;
           end else begin
-            $display("tb_syn: NAL unit %0d (type %0d, %0d bits) matches", nal_count, got_header & 31,
-                     got_bits.len());
+            $display("tb_syn: NAL unit %0d (type %0d, %0d bits) matches", nal_count,
+                     got_header & 31, got_bits.len());
           end
           nal_count++;
         end
-        TOK_FRAME_END: frame_end_tokens++;
+        TOK_FRAME_END: begin
+          frame_end_tokens++;
+          if (nal_count >= num_exp || exp_kind[nal_count] != "E") begin
+            $display("tb_syn: unexpected frame end token at entry %0d", nal_count);
+            errors++;
+          end else begin
+            $display("tb_syn: frame end token %0d matches", nal_count);
+          end
+          nal_count++;
+        end
         default: begin
           $display("tb_syn: unexpected token kind %0d", tok.kind);
           errors++;
@@ -220,9 +285,15 @@ module tb_syn;
   end
 
   // Slot schedule: S3 writes macroblock n while S4 codes macroblock n-1
+  // An error cuts the picture after pic_coded macroblocks. The slice is then closed at frame end
+  // (close mode 1), a slot before it (2) or left to the frame end alone (3).
   task automatic run_picture(int pic);
     int total;
+    int coded;
+    int end_slot;
     total = cols * rows;
+    coded = pic_coded[pic];
+    end_slot = coded + ((pic_close[pic] == 2) ? 1 : 0);
     frame = '0;
     frame.idr = pic_idr[pic][0];
     frame.frame_num = 4'(pic_frame_num[pic]);
@@ -231,7 +302,7 @@ module tb_syn;
     frame_start <= 1'b1;
     @(posedge clk);
     frame_start <= 1'b0;
-    for (int slot = 0; slot <= total + 2; slot++) begin
+    for (int slot = 0; slot <= end_slot + 2; slot++) begin
       int s3_mb;
       int s4_mb;
       s3_mb = slot - 1;
@@ -245,8 +316,8 @@ module tb_syn;
           bank <= !bank;
           s4 <= '0;
           s4.start <= 1'b1;
-          s4.bubble <= !(s4_mb >= 0 && s4_mb < total);
-          if (s4_mb >= 0 && s4_mb < total) begin
+          s4.bubble <= !(s4_mb >= 0 && s4_mb < coded);
+          if (s4_mb >= 0 && s4_mb < coded) begin
             s4.mb_idx <= mb_idx_t'(s4_mb);
             s4.mb_col <= mb_col_t'(s4_mb % cols);
             s4.mb_row <= mb_row_t'(s4_mb / cols);
@@ -257,18 +328,19 @@ module tb_syn;
             s4.frame_last <= (s4_mb == total - 1);
             s4.qp <= qp_t'(mb_qp[pic][s4_mb]);
           end
-          s4.close_slice <= (s4_mb >= 1 && s4_mb <= total) && ((s4_mb - 1) % cols == cols - 1)
-                            && ((((s4_mb - 1) / cols) % slice_rows == slice_rows - 1) || (s4_mb == total));
-          frame_end <= (s4_mb == total);
+          s4.close_slice <= ((s4_mb >= 1 && s4_mb < coded) && ((s4_mb - 1) % cols == cols - 1)
+                             && (((s4_mb - 1) / cols) % slice_rows == slice_rows - 1))
+                            || (s4_mb == coded && coded > 0 && pic_close[pic] != 3);
+          frame_end <= (s4_mb == end_slot);
         end else begin
           frame_end <= 1'b0;
         end
-        if (s3_mb >= 0 && s3_mb < total && c >= 20 && c < 52) begin
+        if (s3_mb >= 0 && s3_mb < coded && c >= 20 && c < 52) begin
           coef_wr.valid <= 1'b1;
-          coef_wr.blk <= 5'(c - 20);
+          coef_wr.blk   <= 5'(c - 20);
           for (int k = 0; k < 16; k++) coef_wr.level[k] <= mb_coef[pic][s3_mb][c-20][k];
         end
-        if (s3_mb >= 0 && s3_mb < total && c == 700) begin
+        if (s3_mb >= 0 && s3_mb < coded && c == 700) begin
           rec.valid <= 1'b1;
           rec.mb_idx <= mb_idx_t'(s3_mb);
           rec.kind <= mb_kind_e'(mb_kind[pic][s3_mb]);
@@ -279,7 +351,7 @@ module tb_syn;
             rec.mv[b].x <= MV_W'(mb_mvx[pic][s3_mb]);
             rec.mv[b].y <= MV_W'(mb_mvy[pic][s3_mb]);
           end
-          rec.qp <= qp_t'(mb_qp[pic][s3_mb]);
+          rec.qp  <= qp_t'(mb_qp[pic][s3_mb]);
           rec.cbp <= 6'(mb_cbp[pic][s3_mb]);
         end
         @(posedge clk);
@@ -287,6 +359,26 @@ module tb_syn;
     end
     repeat (SLOT) @(posedge clk);
   endtask
+
+  // Record the slot cycle at which each macroblock's syntax is complete
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finished_q <= 1'b0;
+    end else begin
+      finished_q <= u_dut.mb_finished_r;
+      if (u_dut.mb_finished_r && !finished_q) begin
+        if (32'(slot_cycle) > finish_worst) begin
+          finish_worst <= 32'(slot_cycle);
+          finish_worst_pic <= pic_now;
+          finish_worst_mb <= int'(u_dut.s4_r.mb_idx);
+        end
+        if (32'(slot_cycle) >= STAGE_DONE_CYCLE) begin
+          $display("tb_syn: picture %0d macroblock %0d finished at slot cycle %0d", pic_now,
+                   u_dut.s4_r.mb_idx, slot_cycle);
+        end
+      end
+    end
+  end
 
   // Count done pulses and their position in the slot
   always_ff @(posedge clk) begin
@@ -311,7 +403,12 @@ module tb_syn;
     nal_count = 0;
     frame_end_tokens = 0;
     done_count = 0;
+    coded_total = 0;
     done_late = 0;
+    finish_worst = 0;
+    finish_worst_pic = 0;
+    finish_worst_mb = 0;
+    pic_now = 0;
     load();
     byte_fd = $fopen({builddir, "/rtl.264"}, "wb");
     frame = '0;
@@ -327,19 +424,42 @@ module tb_syn;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
     for (int pic = 0; pic < num_pics; pic++) begin
-      $display("tb_syn: picture %0d (%s)", pic, pic_idr[pic] != 0 ? "IDR" : "P");
+      pic_now = pic;
+      $display("tb_syn: picture %0d (%s, %0d of %0d macroblocks, close mode %0d)", pic,
+               pic_idr[pic] != 0 ? "IDR" : "P", pic_coded[pic], cols * rows, pic_close[pic]);
       run_picture(pic);
     end
     $fclose(byte_fd);
-    $display("tb_syn: %0d NAL units, %0d done pulses, %0d late", nal_count, done_count, done_late);
+    $display("tb_syn: %0d NAL units and frame ends, %0d done pulses, %0d late", nal_count,
+             done_count, done_late);
+    $display(
+        "tb_syn: latest macroblock finish at slot cycle %0d (picture %0d, macroblock %0d), limit %0d",
+        finish_worst, finish_worst_pic, finish_worst_mb, STAGE_DONE_CYCLE);
+    for (int pic = 0; pic < num_pics; pic++) coded_total += pic_coded[pic];
     if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
-    else if (nal_count != num_exp) $display("TEST FAILED: %0d of %0d NAL units", nal_count, num_exp);
-    else if (done_count != num_pics * cols * rows || done_late != 0)
-      $display("TEST FAILED: %0d done pulses, %0d late", done_count, done_late);
-    else if ($system({"ffmpeg -v error -err_detect explode -i ", builddir, "/rtl.264 -f null - 2>",
-                      builddir, "/ffmpeg.log"}) != 0 || $system({"test ! -s ", builddir, "/ffmpeg.log"}) != 0)
+    else if (nal_count != num_exp)
+      $display("TEST FAILED: %0d of %0d NAL units and frame ends", nal_count, num_exp);
+    else if (done_count != coded_total || done_late != 0)
+      $display(
+          "TEST FAILED: %0d done pulses for %0d macroblocks, %0d late",
+          done_count,
+          coded_total,
+          done_late
+      );
+    else if (finish_worst >= STAGE_DONE_CYCLE)
+      $display("TEST FAILED: a macroblock finished at slot cycle %0d", finish_worst);
+    else if ($system(
+            {"ffmpeg -v error -err_detect explode -i ", builddir, "/rtl.264 -f null - 2>",
+                      builddir, "/ffmpeg.log"}
+        ) != 0 || $system(
+            {"test ! -s ", builddir, "/ffmpeg.log"}
+        ) != 0)
       $display("TEST FAILED: ffmpeg could not decode rtl.264 cleanly, see ffmpeg.log");
-    else $display("TEST PASSED: %0d NAL units match the model and ffmpeg decodes the stream", nal_count);
+    else
+      $display(
+          "TEST PASSED: %0d NAL units and frame ends match the model, ffmpeg decodes the complete pictures",
+          nal_count
+      );
     $finish;
   end
 
