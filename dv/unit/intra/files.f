@@ -1,0 +1,11 @@
+rtl/pv_pkg.sv
+rtl/pv_s3_pkg.sv
+rtl/pv_ram_1r1w.sv
+rtl/pv_intra_pred.sv
+rtl/pv_intra.sv
+rtl/pv_xfm_fdct.sv
+rtl/pv_xfm_quant.sv
+rtl/pv_xfm_inv.sv
+rtl/pv_xfm_mc.sv
+rtl/pv_xfm.sv
+dv/unit/intra/tb_intra.sv

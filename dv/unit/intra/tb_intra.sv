@@ -1,0 +1,614 @@
+// S3 testbench, pv_intra with pv_xfm
+
+module tb_intra;
+  import pv_pkg::*;
+  import pv_s3_pkg::*;
+
+  localparam int SLOT = 800;
+  localparam int MAX_PICS = 32;
+  localparam int MAX_MBS = 1024;
+  localparam int MAX_SLOTS = 2048;
+  localparam int MB_WORDS = 1632;
+  localparam int PARAM_BASE = 0;
+  localparam int SRC_BASE = 32;
+  localparam int FME_BASE = SRC_BASE + 384;
+  localparam int COEF_BASE = FME_BASE + 256;
+  localparam int RECON_BASE = COEF_BASE + 512;
+  localparam int RECORD_BASE = RECON_BASE + 384;
+  localparam int FRAME_WORDS = 16;
+  localparam int CHROMA_W = 88;
+  localparam int CHROMA_H = 72;
+  localparam int PLANE = CHROMA_W * CHROMA_H;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1 clk = ~clk;
+
+  logic [31:0] mbs[MAX_MBS*MB_WORDS];
+  logic [31:0] frames[MAX_PICS*FRAME_WORDS];
+  logic [7:0] refs[MAX_PICS*4*PLANE];
+  logic [31:0] slots[MAX_SLOTS];
+  int num_pics;
+  int num_mbs;
+  int num_slots;
+
+  function automatic int mb_word(int index, int offset);
+    return int'(mbs[index*MB_WORDS+offset]);
+  endfunction
+
+  function automatic int frame_word(int pic, int offset);
+    return int'(frames[pic*FRAME_WORDS+offset]);
+  endfunction
+
+  function automatic int signed_mv(int value);
+    return int'($signed(12'(value)));
+  endfunction
+
+  // Slot entries: macroblock entering S1 or -1, picture, frame start
+  function automatic int slot_mb(int slot);
+    logic [19:0] entry;
+    if (slot < 0 || slot >= num_slots) return -1;
+    entry = slots[slot][19:0];
+    return entry == 20'hFFFFF ? -1 : int'(entry);
+  endfunction
+
+  function automatic int slot_pic(int slot);
+    if (slot < 0 || slot >= num_slots) return 0;
+    return int'(slots[slot][31:24]);
+  endfunction
+
+  // Slot sequencer with the bank toggling at every start
+  int   slot_r;
+  int   cyc_r;
+  logic bank_r;
+  logic running;
+  int   s2_mb;
+  int   s3_mb;
+  int   pic;
+
+  assign s2_mb = slot_mb(slot_r - 1);
+  assign s3_mb = slot_mb(slot_r - 2);
+  assign pic   = slot_pic(slot_r);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_r  <= 0;
+      cyc_r   <= 0;
+      bank_r  <= 1'b0;
+      running <= 1'b0;
+    end else if (!running) begin
+      running <= 1'b1;
+      bank_r  <= ~bank_r;
+    end else if (cyc_r == SLOT - 1) begin
+      cyc_r  <= 0;
+      slot_r <= slot_r + 1;
+      bank_r <= ~bank_r;
+    end else begin
+      cyc_r <= cyc_r + 1;
+    end
+  end
+
+  // Configuration, frame and strobe
+  pv_cfg_t cfg;
+  pv_frame_t frame;
+  pv_strobe_t s3;
+  logic frame_start;
+
+  always_comb begin
+    cfg                   = '0;
+    frame                 = '0;
+    s3                    = '0;
+    cfg.mb_cols           = mb_col_t'(frame_word(pic, 0));
+    cfg.mb_rows           = mb_row_t'(frame_word(pic, 1));
+    cfg.slice_rows        = mb_row_t'(frame_word(pic, 2));
+    cfg.chroma_qp_offset  = 5'(frame_word(pic, 4));
+    cfg.deadzone_intra    = 10'(frame_word(pic, 5));
+    cfg.deadzone_inter    = 10'(frame_word(pic, 6));
+    cfg.num_refs_minus1   = frame_word(pic, 9) == 2;
+    cfg.slot_cycles       = slot_cycle_t'(SLOT);
+    frame.idr             = frame_word(pic, 3) != 0;
+    frame.num_refs_active = 2'(frame_word(pic, 9));
+    frame_start           = running && cyc_r == 0 && slot_r < num_slots && slots[slot_r][20];
+    s3.start              = running && cyc_r == 0;
+    s3.bubble             = s3_mb < 0;
+    if (s3_mb >= 0) begin
+      s3.mb_idx      = mb_idx_t'(mb_word(s3_mb, PARAM_BASE + 1));
+      s3.mb_col      = mb_col_t'(mb_word(s3_mb, PARAM_BASE + 2));
+      s3.mb_row      = mb_row_t'(mb_word(s3_mb, PARAM_BASE + 3));
+      s3.slice_top   = mb_word(s3_mb, PARAM_BASE + 4) != 0;
+      s3.slice_first = mb_word(s3_mb, PARAM_BASE + 5) != 0;
+      s3.qp          = qp_t'(mb_word(s3_mb, PARAM_BASE + 6));
+      s3.frame_last  = mb_word(s3_mb, PARAM_BASE + 15) != 0;
+    end
+  end
+
+  // S2 side: luma prediction rows and the inter decision of the next macroblock
+  pv_pred_wr_t pred_wr;
+  pv_inter_t inter;
+
+  // Spread the S2 outputs over the slot, the decision anywhere before cycle 780
+  int fme_cycle;
+  int inter_cycle;
+
+  assign fme_cycle   = (s2_mb * 97) % (int'(STAGE_DONE_CYCLE) - 16);
+  assign inter_cycle = (s2_mb * 61) % int'(STAGE_DONE_CYCLE);
+
+  always_comb begin
+    pred_wr = '0;
+    inter   = '0;
+
+    // Send a placeholder decision in IDR pictures, which S3 must ignore
+    if (running && s2_mb >= 0 && mb_word(s2_mb, PARAM_BASE + 7) == 0 && cyc_r == inter_cycle) begin
+      inter.valid  = 1'b1;
+      inter.mb_idx = mb_idx_t'(mb_word(s2_mb, PARAM_BASE + 1));
+      inter.kind   = MB_P_16X16;
+      inter.cost   = '1;
+    end
+
+    if (running && s2_mb >= 0 && mb_word(s2_mb, PARAM_BASE + 7) != 0) begin
+      if (cyc_r >= fme_cycle && cyc_r < fme_cycle + 16) begin
+        pred_wr.valid = 1'b1;
+        pred_wr.row   = 4'(cyc_r - fme_cycle);
+        for (int j = 0; j < 16; j++) begin
+          pred_wr.pix[j] = 8'(mb_word(s2_mb, FME_BASE + 16 * (cyc_r - fme_cycle) + j));
+        end
+      end
+      if (cyc_r == inter_cycle) begin
+        inter.valid     = 1'b1;
+        inter.mb_idx    = mb_idx_t'(mb_word(s2_mb, PARAM_BASE + 1));
+        inter.kind      = mb_kind_e'(mb_word(s2_mb, PARAM_BASE + 8));
+        inter.ref_idx   = {4{mb_word(s2_mb, PARAM_BASE + 9) != 0}};
+        inter.skip_mv.x = MV_W'(mb_word(s2_mb, PARAM_BASE + 12));
+        inter.skip_mv.y = MV_W'(mb_word(s2_mb, PARAM_BASE + 13));
+        inter.cost      = cost_t'(mb_word(s2_mb, PARAM_BASE + 14));
+        for (int b = 0; b < 16; b++) begin
+          inter.mv[b].x = MV_W'(mb_word(s2_mb, PARAM_BASE + 10));
+          inter.mv[b].y = MV_W'(mb_word(s2_mb, PARAM_BASE + 11));
+        end
+      end
+    end
+  end
+
+  // Units under test, connected as in the top level
+  pv_src_req_t src_intra_req;
+  pv_src_rsp_t src_intra_rsp;
+  pv_src_req_t src_xfm_req;
+  pv_src_rsp_t src_xfm_rsp;
+  pv_s3_req_t s3_req;
+  pv_s3_rsp_t s3_rsp;
+  pv_mb_rec_t rec;
+  logic intra_done;
+  pv_win_req_t cwin_req;
+  pv_cwin_rsp_t cwin_rsp;
+  pv_coef_wr_t coef_wr;
+  pv_recon_wr_t recon_wr;
+  logic xfm_done;
+
+  pv_intra u_intra (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (cfg),
+      .i_frame      (frame),
+      .i_frame_start(frame_start),
+      .i_s3         (s3),
+      .i_slot_cycle (slot_cycle_t'(cyc_r)),
+      .i_bank       (bank_r),
+      .i_inter      (inter),
+      .o_src_req    (src_intra_req),
+      .i_src_rsp    (src_intra_rsp),
+      .o_s3_req     (s3_req),
+      .i_s3_rsp     (s3_rsp),
+      .o_rec        (rec),
+      .o_done       (intra_done)
+  );
+
+  pv_xfm u_xfm (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (cfg),
+      .i_frame      (frame),
+      .i_frame_start(frame_start),
+      .i_s3         (s3),
+      .i_slot_cycle (slot_cycle_t'(cyc_r)),
+      .i_bank       (bank_r),
+      .i_pred_wr    (pred_wr),
+      .i_s3_req     (s3_req),
+      .o_s3_rsp     (s3_rsp),
+      .o_cwin_req   (cwin_req),
+      .i_cwin_rsp   (cwin_rsp),
+      .o_src_req    (src_xfm_req),
+      .i_src_rsp    (src_xfm_rsp),
+      .o_coef_wr    (coef_wr),
+      .o_recon_wr   (recon_wr),
+      .o_done       (xfm_done)
+  );
+
+  // Source ports, fixed latency, rows of the S3 macroblock at request time
+  pv_src_req_t [SRC_LATENCY-1:0] src_intra_pipe_r;
+  pv_src_req_t [SRC_LATENCY-1:0] src_xfm_pipe_r;
+  int src_intra_mb_r[SRC_LATENCY];
+  int src_xfm_mb_r[SRC_LATENCY];
+
+  always_ff @(posedge clk) begin
+    src_intra_pipe_r <= {src_intra_pipe_r[SRC_LATENCY-2:0], src_intra_req};
+    src_xfm_pipe_r   <= {src_xfm_pipe_r[SRC_LATENCY-2:0], src_xfm_req};
+    for (int k = SRC_LATENCY - 1; k > 0; k--) begin
+      src_intra_mb_r[k] <= src_intra_mb_r[k-1];
+      src_xfm_mb_r[k]   <= src_xfm_mb_r[k-1];
+    end
+    src_intra_mb_r[0] <= s3_mb;
+    src_xfm_mb_r[0]   <= s3_mb;
+  end
+
+  function automatic pv_src_rsp_t source_row(pv_src_req_t req, int index);
+    pv_src_rsp_t rsp;
+    int row;
+    rsp = '0;
+    if (req.valid && index >= 0) begin
+      row       = req.chroma ? 16 + int'(req.row[2:0]) : int'(req.row);
+      rsp.valid = 1'b1;
+      for (int j = 0; j < 16; j++) rsp.pix[j] = 8'(mb_word(index, SRC_BASE + 16 * row + j));
+    end
+    return rsp;
+  endfunction
+
+  assign src_intra_rsp = source_row(src_intra_pipe_r[SRC_LATENCY-1], src_intra_mb_r[SRC_LATENCY-1]);
+  assign src_xfm_rsp = source_row(src_xfm_pipe_r[SRC_LATENCY-1], src_xfm_mb_r[SRC_LATENCY-1]);
+
+  // Chroma window port, reference samples clamped into the picture
+  pv_win_req_t [CWIN_LATENCY-1:0] cwin_pipe_r;
+  int cwin_errors;
+
+  always_ff @(posedge clk) begin
+    cwin_pipe_r <= {cwin_pipe_r[CWIN_LATENCY-2:0], cwin_req};
+  end
+
+  function automatic logic [7:0] ref_sample(int ref_index, int comp, int x, int y);
+    int width;
+    int height;
+    int cx;
+    int cy;
+    width  = 8 * frame_word(pic, 0);
+    height = 8 * frame_word(pic, 1);
+    cx     = x < 0 ? 0 : (x >= width ? width - 1 : x);
+    cy     = y < 0 ? 0 : (y >= height ? height - 1 : y);
+    return refs[((pic*2+ref_index)*2+comp)*PLANE+cy*CHROMA_W+cx];
+  endfunction
+
+  always_comb begin
+    pv_win_req_t req;
+    req      = cwin_pipe_r[CWIN_LATENCY-1];
+    cwin_rsp = '0;
+    if (req.valid) begin
+      cwin_rsp.valid = 1'b1;
+      for (int j = 0; j < 16; j++) begin
+        cwin_rsp.cb[j] = ref_sample(int'(req.ref_sel), 0, int'(req.x) + j, int'(req.y));
+        cwin_rsp.cr[j] = ref_sample(int'(req.ref_sel), 1, int'(req.x) + j, int'(req.y));
+      end
+    end
+  end
+
+  // Check window requests against the port rules
+  always @(posedge clk) begin
+    if (!rst_n) cwin_errors = 0;
+    else if (cwin_req.valid) begin
+      int col;
+      int row;
+      col = s3_mb >= 0 ? mb_word(s3_mb, PARAM_BASE + 2) : -100;
+      row = s3_mb >= 0 ? mb_word(s3_mb, PARAM_BASE + 3) : -100;
+      if (int'(cwin_req.x) % 8 != 0 || int'(cwin_req.x) < 8 * col - 48
+          || int'(cwin_req.x) > 8 * col + 40 || int'(cwin_req.y) < 8 * row - 24
+          || int'(cwin_req.y) > 8 * row + 31) begin
+        cwin_errors++;
+        if (cwin_errors < 6)
+          $display(
+              "  chroma window request x %0d y %0d out of range for column %0d row %0d",
+              cwin_req.x,
+              cwin_req.y,
+              col,
+              row
+          );
+      end
+    end
+  end
+
+  // Outputs collected over one S3 slot
+  logic [15:0] got_coef[32][16];
+  logic got_coef_seen[32];
+  logic [7:0] got_recon[24][16];
+  logic got_recon_seen[24];
+  pv_mb_rec_t got_rec;
+  int rec_count;
+  int rec_cycle;
+  int intra_done_count;
+  int xfm_done_count;
+  int stray_writes;
+
+  function automatic void clear_slot();
+    for (int e = 0; e < 32; e++) got_coef_seen[e] = 1'b0;
+    for (int r = 0; r < 24; r++) got_recon_seen[r] = 1'b0;
+    got_rec          = '0;
+    rec_count        = 0;
+    rec_cycle        = -1;
+    intra_done_count = 0;
+    xfm_done_count   = 0;
+  endfunction
+
+  // Compare one macroblock with the model
+  int failures;
+  int checked;
+  int kind_seen[9];
+  int repaired;
+  int promoted;
+  string kind_name[9] = '{"P_Skip", "P_L0_16x16", "", "", "", "", "", "I16", "I_PCM"};
+
+  task automatic report(int index, inout int errors, input string text);
+    errors++;
+    if (errors < 8) $display("  macroblock %0d: %s", index, text);
+  endtask
+
+  task automatic check_mb(int index);
+    int errors;
+    int kind;
+    int base;
+    errors = 0;
+    base   = RECORD_BASE;
+    kind   = mb_word(index, base);
+
+    // Record
+    if (rec_count != 1 || rec_cycle >= int'(STAGE_DONE_CYCLE))
+      report(index, errors, $sformatf(
+             "record valid %0d times, last at cycle %0d", rec_count, rec_cycle));
+    if (intra_done_count != 1 || xfm_done_count != 1)
+      report(index, errors, $sformatf(
+             "done pulses intra %0d xfm %0d", intra_done_count, xfm_done_count));
+    if (int'(got_rec.mb_idx) != mb_word(
+            index, PARAM_BASE + 1
+        ) || int'(got_rec.mb_col) != mb_word(
+            index, PARAM_BASE + 2
+        ) || int'(got_rec.mb_row) != mb_word(
+            index, PARAM_BASE + 3
+        ))
+      report(index, errors, $sformatf(
+             "record address %0d (%0d, %0d)", got_rec.mb_idx, got_rec.mb_col, got_rec.mb_row));
+    if (int'(got_rec.kind) != kind)
+      report(index, errors, $sformatf("kind %0d, expected %0d", got_rec.kind, kind));
+    if (int'(got_rec.qp) != mb_word(index, base + 6))
+      report(index, errors, $sformatf("qp %0d, expected %0d", got_rec.qp, mb_word(index, base + 6)
+             ));
+    if (got_rec.transform_8x8 !== 1'b0) report(index, errors, "transform_8x8 set");
+    if (kind != int'(MB_PCM) && int'(got_rec.cbp) != mb_word(index, base + 7))
+      report(index, errors, $sformatf("cbp %0d, expected %0d", got_rec.cbp, mb_word(index, base + 7)
+             ));
+    if (kind == int'(MB_I16) && (int'(got_rec.i16_mode) != mb_word(
+            index, base + 1
+        ) || int'(got_rec.chroma_mode) != mb_word(
+            index, base + 2
+        )))
+      report(index, errors, $sformatf(
+             "modes %0d/%0d, expected %0d/%0d",
+             got_rec.i16_mode,
+             got_rec.chroma_mode,
+             mb_word(
+                 index, base + 1
+             ),
+             mb_word(
+                 index, base + 2
+             )
+             ));
+    if ((kind == int'(MB_P_SKIP) || kind == int'(MB_P_16X16)) && got_rec.ref_idx != {4{mb_word(
+            index, base + 3
+        ) != 0}})
+      report(index, errors, $sformatf(
+             "ref_idx %b, expected %0d", got_rec.ref_idx, mb_word(index, base + 3)));
+    for (int b = 0; b < 16; b++) begin
+      if (int'(got_rec.mv[b].x) != signed_mv(
+              mb_word(index, base + 4)
+          ) || int'(got_rec.mv[b].y) != signed_mv(
+              mb_word(index, base + 5)
+          ))
+        report(index, errors, $sformatf(
+               "mv[%0d] (%0d, %0d), expected (%0d, %0d)",
+               b,
+               got_rec.mv[b].x,
+               got_rec.mv[b].y,
+               signed_mv(
+                   mb_word(index, base + 4)
+               ),
+               signed_mv(
+                   mb_word(index, base + 5)
+               )
+               ));
+    end
+    for (int b = 0; b < 16; b++) begin
+      if (int'(got_rec.luma_nz[b]) != mb_word(index, base + 8 + b))
+        report(index, errors, $sformatf(
+               "luma_nz[%0d] %0d, expected %0d", b, got_rec.luma_nz[b], mb_word(index, base + 8 + b)
+               ));
+    end
+    for (int b = 0; b < 8; b++) begin
+      if (int'(got_rec.chroma_nz[b]) != mb_word(index, base + 24 + b))
+        report(index, errors, $sformatf(
+               "chroma_nz[%0d] %0d, expected %0d",
+               b,
+               got_rec.chroma_nz[b],
+               mb_word(
+                   index, base + 24 + b
+               )
+               ));
+    end
+
+    // Coefficient entries
+    for (int e = 0; e < 32; e++) begin
+      if (!got_coef_seen[e])
+        report(index, errors, $sformatf("coefficient entry %0d not written", e));
+      else begin
+        for (int k = 0; k < 16; k++) begin
+          logic [15:0] expected;
+          expected = 16'(mb_word(index, COEF_BASE + 16 * e + k));
+          if (got_coef[e][k] !== expected)
+            report(index, errors, $sformatf(
+                   "entry %0d position %0d is %0d, expected %0d",
+                   e,
+                   k,
+                   $signed(
+                       got_coef[e][k]
+                   ),
+                   $signed(
+                       expected
+                   )
+                   ));
+        end
+      end
+    end
+
+    // Reconstruction rows
+    for (int r = 0; r < 24; r++) begin
+      if (!got_recon_seen[r])
+        report(index, errors, $sformatf("reconstruction row %0d not written", r));
+      else begin
+        for (int k = 0; k < 16; k++) begin
+          logic [7:0] expected;
+          expected = 8'(mb_word(index, RECON_BASE + 16 * r + k));
+          if (got_recon[r][k] !== expected)
+            report(index, errors, $sformatf(
+                   "reconstruction row %0d sample %0d is %0d, expected %0d",
+                   r,
+                   k,
+                   got_recon[r][k],
+                   expected
+                   ));
+        end
+      end
+    end
+
+    // Count skip repairs and promotions
+    if (mb_word(index, PARAM_BASE + 7) != 0) begin
+      if (mb_word(index, PARAM_BASE + 8) == int'(MB_P_SKIP) && kind == int'(MB_P_16X16)) repaired++;
+      if (mb_word(index, PARAM_BASE + 8) == int'(MB_P_16X16) && kind == int'(MB_P_SKIP)) promoted++;
+    end
+
+    checked++;
+    kind_seen[kind]++;
+    if (errors != 0) begin
+      failures++;
+      $display(
+          "  macroblock %0d FAILED (picture %0d, address %0d, column %0d, row %0d, %s): %0d mismatches",
+          index, mb_word(index, PARAM_BASE), mb_word(index, PARAM_BASE + 1), mb_word(
+          index, PARAM_BASE + 2), mb_word(index, PARAM_BASE + 3), kind_name[kind], errors);
+    end
+  endtask
+
+  // Collect and check at every slot end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      failures     = 0;
+      checked      = 0;
+      stray_writes = 0;
+      repaired     = 0;
+      promoted     = 0;
+      for (int k = 0; k < 9; k++) kind_seen[k] = 0;
+      clear_slot();
+    end else if (running) begin
+      if (coef_wr.valid) begin
+        got_coef_seen[coef_wr.blk] = 1'b1;
+        for (int k = 0; k < 16; k++) got_coef[coef_wr.blk][k] = coef_wr.level[k];
+      end
+      if (recon_wr.valid && recon_wr.row < 5'd24) begin
+        got_recon_seen[recon_wr.row] = 1'b1;
+        for (int k = 0; k < 16; k++) got_recon[recon_wr.row][k] = recon_wr.pix[k];
+      end
+      if (rec.valid) begin
+        rec_count++;
+        rec_cycle = cyc_r;
+        got_rec   = rec;
+      end
+      if (intra_done) intra_done_count++;
+      if (xfm_done) xfm_done_count++;
+      if (s3_mb < 0 && (coef_wr.valid || recon_wr.valid || rec.valid || intra_done || xfm_done)) begin
+        stray_writes++;
+        if (stray_writes < 6) $display("  output in a bubble slot %0d at cycle %0d", slot_r, cyc_r);
+      end
+      if (cyc_r == SLOT - 1) begin
+        if (s3_mb >= 0) begin
+          check_mb(s3_mb);
+          if (mb_word(s3_mb, PARAM_BASE + 15) != 0)
+            $display(
+                "tb_intra: picture %0d done, %0d macroblocks checked, %0d failing",
+                mb_word(
+                    s3_mb, PARAM_BASE
+                ),
+                checked,
+                failures
+            );
+        end
+        clear_slot();
+      end
+    end
+  end
+
+  // Test sequence
+  initial begin
+    string builddir;
+    int fd;
+    int count;
+    if (!$value$plusargs("builddir=%s", builddir)) builddir = ".";
+    $display("tb_intra: loading vectors from %s", builddir);
+    fd = $fopen({builddir, "/sizes.txt"}, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: no vectors in %s", builddir);
+      $finish;
+    end
+    count = $fscanf(fd, "%d %d %d", num_pics, num_mbs, num_slots);
+    $fclose(fd);
+    if (count != 3 || num_pics > MAX_PICS || num_mbs > MAX_MBS || num_slots > MAX_SLOTS) begin
+      $display("TEST FAILED: bad vector sizes %0d %0d %0d", num_pics, num_mbs, num_slots);
+      $finish;
+    end
+    $readmemh({builddir, "/mbs.hex"}, mbs, 0, num_mbs * MB_WORDS - 1);
+    $readmemh({builddir, "/frames.hex"}, frames, 0, num_pics * FRAME_WORDS - 1);
+    $readmemh({builddir, "/refs.hex"}, refs, 0, num_pics * 4 * PLANE - 1);
+    $readmemh({builddir, "/slots.hex"}, slots, 0, num_slots - 1);
+    if ($isunknown(
+            mbs[num_mbs*MB_WORDS-1]
+        ) || $isunknown(
+            slots[num_slots-1]
+        ) || $isunknown(
+            refs[num_pics*4*PLANE-1]
+        )) begin
+      $display("TEST FAILED: vectors incomplete in %s", builddir);
+      $finish;
+    end
+    rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    $display("tb_intra: reset released, %0d pictures, %0d macroblocks in %0d slots", num_pics,
+             num_mbs, num_slots);
+    wait (slot_r == num_slots + 2);
+    @(posedge clk);
+    $display("tb_intra: %0d checked: P_Skip %0d, P_L0_16x16 %0d, I16 %0d, I_PCM %0d", checked,
+             kind_seen[MB_P_SKIP], kind_seen[MB_P_16X16], kind_seen[MB_I16], kind_seen[MB_PCM]);
+    $display("tb_intra: %0d skip repairs, %0d skip promotions", repaired, promoted);
+    if (checked != num_mbs)
+      $display("TEST FAILED: only %0d of %0d macroblocks checked", checked, num_mbs);
+    else if (failures != 0)
+      $display("TEST FAILED: %0d of %0d macroblocks mismatched", failures, checked);
+    else if (cwin_errors != 0)
+      $display("TEST FAILED: %0d chroma window requests out of range", cwin_errors);
+    else if (stray_writes != 0) $display("TEST FAILED: %0d outputs in bubble slots", stray_writes);
+    else if (kind_seen[MB_P_SKIP] == 0 || kind_seen[MB_P_16X16] == 0 || kind_seen[MB_I16] == 0
+             || kind_seen[MB_PCM] == 0 || repaired == 0 || promoted == 0)
+      $display("TEST FAILED: vectors miss a macroblock kind, a skip repair or a promotion");
+    else $display("TEST PASSED");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    wait (rst_n === 1'b1);
+    repeat ((num_slots + 8) * SLOT) @(posedge clk);
+    $display("TEST FAILED: watchdog expired at slot %0d", slot_r);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,567 @@
+// Intra prediction, intra or inter choice and the final macroblock record
+module pv_intra
+  import pv_pkg::*;
+  import pv_s3_pkg::*;
+(
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    // Only a few fields of the configuration, frame and strobe are used here,
+    // and the prediction buffer banks are mapped inside pv_xfm
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pv_cfg_t     i_cfg,
+    input  pv_frame_t   i_frame,
+    input  logic        i_frame_start,
+    input  pv_strobe_t  i_s3,
+    input  logic        i_bank,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  slot_cycle_t i_slot_cycle,
+    input  pv_inter_t   i_inter,
+    output pv_src_req_t o_src_req,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pv_src_rsp_t i_src_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output pv_s3_req_t  o_s3_req,
+    input  pv_s3_rsp_t  i_s3_rsp,
+    output pv_mb_rec_t  o_rec,
+    output logic        o_done
+);
+
+  // Schedule inside the slot
+  localparam int unsigned LUMA_SAD_CYCLE = 4;
+  localparam int unsigned CHROMA_SAD_CYCLE = LUMA_SAD_CYCLE + 64;
+  localparam int unsigned SAD_END_CYCLE = CHROMA_SAD_CYCLE + 32;
+  localparam int unsigned DECIDE_CYCLE = SAD_END_CYCLE + SRC_LATENCY + 2;
+  localparam int unsigned SAD_W = 16;
+  localparam int unsigned LINE_BITS = 32 * PIX_W;
+  localparam int unsigned NEIGHBOUR_BITS = 3 + 2 * 2 * MV_W;
+
+  typedef logic [15:0][PIX_W-1:0] row_t;
+
+  // Neighbour motion kept per column: inter flag, reference bits of the
+  // lower 8x8 blocks, and vectors of blocks 12 and 15
+  typedef struct packed {
+    logic inter;
+    logic ref_low_left;
+    logic ref_low_right;
+    mv_t  mv_low_left;
+    mv_t  mv_low_right;
+  } neighbour_t;
+
+  typedef struct packed {
+    logic avail;
+    logic ref0;
+    mv_t  mv;
+  } candidate_t;
+
+  // Slot state
+  logic      active_r;
+  mb_idx_t   mb_idx_r;
+  mb_col_t   mb_col_r;
+  mb_row_t   mb_row_r;
+  qp_t       qp_r;
+  logic      top_avail_r;
+  logic      left_avail_r;
+  logic      right_avail_r;
+  logic      idr_r;
+  pv_inter_t inter_next_r;
+  // The S2 cost and block vectors beyond block 0 are only partly used
+  /* verilator lint_off UNUSEDSIGNAL */
+  pv_inter_t inter_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      cycle_active;
+
+  assign cycle_active = active_r && !i_s3.start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) active_r <= 1'b0;
+    else if (i_s3.start) active_r <= !i_s3.bubble;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_s3.start) begin
+      mb_idx_r      <= i_s3.mb_idx;
+      mb_col_r      <= i_s3.mb_col;
+      mb_row_r      <= i_s3.mb_row;
+      qp_r          <= i_s3.qp;
+      top_avail_r   <= !i_s3.slice_top;
+      left_avail_r  <= i_s3.mb_col != '0;
+      right_avail_r <= !i_s3.slice_top && (i_s3.mb_col + 1'b1) < i_cfg.mb_cols;
+      idr_r         <= i_frame.idr;
+    end
+  end
+
+  // Capture the inter decision in S2 for the next slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inter_next_r <= '0;
+      inter_r      <= '0;
+    end else begin
+      if (i_s3.start) begin
+        inter_r            <= inter_next_r;
+        inter_next_r.valid <= 1'b0;
+      end
+      if (i_inter.valid) inter_next_r <= i_inter;
+    end
+  end
+
+  // Unfiltered bottom row of every column, luma then Cb then Cr
+  logic    [LINE_BITS-1:0]            line_rd;
+  logic    [LINE_BITS-1:0]            line_wr_r;
+  logic                               record_write;
+  row_t                               top_luma;
+  logic    [          7:0][PIX_W-1:0] top_cb;
+  logic    [          7:0][PIX_W-1:0] top_cr;
+  logic                               neighbour_rd_en;
+  mb_col_t                            neighbour_rd_col;
+
+  assign record_write = cycle_active && i_slot_cycle == slot_cycle_t'(INTRA_RECORD_CYCLE);
+
+  pv_ram_1r1w #(
+      .WIDTH(LINE_BITS),
+      .DEPTH(MAX_MB_COLS)
+  ) u_line (
+      .i_clk    (i_clk),
+      .i_wr_en  (record_write),
+      .i_wr_addr(mb_col_r),
+      .i_wr_data(line_wr_r),
+      .i_rd_en  (i_s3.start && !i_s3.bubble),
+      .i_rd_addr(i_s3.mb_col),
+      .o_rd_data(line_rd)
+  );
+
+  assign top_luma = line_rd[16*PIX_W-1:0];
+  assign top_cb   = line_rd[24*PIX_W-1:16*PIX_W];
+  assign top_cr   = line_rd[32*PIX_W-1:24*PIX_W];
+
+  // Final motion of every column, read for the upper and upper-right neighbours
+  neighbour_t             neighbour_rd;
+  neighbour_t             neighbour_wr;
+  // Each neighbour position reads only its own block of the stored pair
+  /* verilator lint_off UNUSEDSIGNAL */
+  neighbour_t             above_r;
+  neighbour_t             above_right_r;
+  neighbour_t             above_left_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [PIX_W-1:0] corner_r;
+  logic       [PIX_W-1:0] corner_cb_r;
+  logic       [PIX_W-1:0] corner_cr_r;
+  logic       [PIX_W-1:0] corner_next_r;
+  logic       [PIX_W-1:0] corner_cb_next_r;
+  logic       [PIX_W-1:0] corner_cr_next_r;
+  neighbour_t             above_left_next_r;
+
+  assign neighbour_rd_en  = (i_s3.start && !i_s3.bubble)
+                            || (cycle_active && i_slot_cycle == 1 && right_avail_r);
+  assign neighbour_rd_col = i_s3.start ? i_s3.mb_col : mb_col_r + 1'b1;
+
+  pv_ram_1r1w #(
+      .WIDTH(NEIGHBOUR_BITS),
+      .DEPTH(MAX_MB_COLS)
+  ) u_motion (
+      .i_clk    (i_clk),
+      .i_wr_en  (record_write),
+      .i_wr_addr(mb_col_r),
+      .i_wr_data(neighbour_wr),
+      .i_rd_en  (neighbour_rd_en),
+      .i_rd_addr(neighbour_rd_col),
+      .o_rd_data(neighbour_rd)
+  );
+
+  // Keep what the next column needs before this column is overwritten
+  always_ff @(posedge i_clk) begin
+    if (cycle_active && i_slot_cycle == 1) begin
+      above_r           <= neighbour_rd;
+      above_left_r      <= above_left_next_r;
+      corner_r          <= corner_next_r;
+      corner_cb_r       <= corner_cb_next_r;
+      corner_cr_r       <= corner_cr_next_r;
+      above_left_next_r <= neighbour_rd;
+      corner_next_r     <= top_luma[15];
+      corner_cb_next_r  <= top_cb[7];
+      corner_cr_next_r  <= top_cr[7];
+    end
+    if (cycle_active && i_slot_cycle == 2) above_right_r <= neighbour_rd;
+  end
+
+  // Left column from the previous macroblock
+  row_t                        left_luma_r;
+  logic       [7:0][PIX_W-1:0] left_cb_r;
+  logic       [7:0][PIX_W-1:0] left_cr_r;
+  row_t                        left_luma_next_r;
+  logic       [7:0][PIX_W-1:0] left_cb_next_r;
+  logic       [7:0][PIX_W-1:0] left_cr_next_r;
+  // Only block 3 of the left record matters for the skip vector
+  /* verilator lint_off UNUSEDSIGNAL */
+  pv_mb_rec_t                  left_rec_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (i_s3_rsp.recon_valid && cycle_active) begin
+      if (!i_s3_rsp.recon_row[4]) begin
+        left_luma_next_r[i_s3_rsp.recon_row[3:0]] <= i_s3_rsp.recon[15];
+        if (i_s3_rsp.recon_row[3:0] == 4'd15) line_wr_r[16*PIX_W-1:0] <= i_s3_rsp.recon;
+      end else begin
+        left_cb_next_r[i_s3_rsp.recon_row[2:0]] <= i_s3_rsp.recon[14];
+        left_cr_next_r[i_s3_rsp.recon_row[2:0]] <= i_s3_rsp.recon[15];
+        if (i_s3_rsp.recon_row[2:0] == 3'd7) begin
+          for (int j = 0; j < 8; j++) begin
+            line_wr_r[(16+j)*PIX_W+:PIX_W] <= i_s3_rsp.recon[2*j];
+            line_wr_r[(24+j)*PIX_W+:PIX_W] <= i_s3_rsp.recon[2*j+1];
+          end
+        end
+      end
+    end
+    if (record_write) begin
+      left_luma_r <= left_luma_next_r;
+      left_cb_r   <= left_cb_next_r;
+      left_cr_r   <= left_cr_next_r;
+    end
+  end
+
+  // Prediction generator
+  logic       gen_chroma;
+  logic [1:0] gen_mode;
+  logic [3:0] gen_row;
+  row_t       gen_pred;
+
+  pv_intra_pred u_pred (
+      .i_clk       (i_clk),
+      .i_top_avail (top_avail_r),
+      .i_left_avail(left_avail_r),
+      .i_top       (top_luma),
+      .i_left      (left_luma_r),
+      .i_corner    (corner_r),
+      .i_top_cb    (top_cb),
+      .i_left_cb   (left_cb_r),
+      .i_corner_cb (corner_cb_r),
+      .i_top_cr    (top_cr),
+      .i_left_cr   (left_cr_r),
+      .i_corner_cr (corner_cr_r),
+      .i_chroma    (gen_chroma),
+      .i_mode      (gen_mode),
+      .i_row       (gen_row),
+      .o_pred      (gen_pred)
+  );
+
+  // Walk every mode against the source, luma then chroma
+  logic                        sad_issue;
+  logic                        pred_issue;
+  logic [            6:0]      sad_step;
+  logic [            4:0]      pred_step;
+  logic [SRC_LATENCY-1:0]      src_pending_r;
+  logic [SRC_LATENCY-1:0][6:0] src_step_r;
+  logic [            6:0]      rsp_step;
+  logic [            1:0]      luma_mode_r;
+  logic [            1:0]      chroma_mode_r;
+
+  assign sad_issue  = cycle_active && i_slot_cycle >= slot_cycle_t'(LUMA_SAD_CYCLE)
+                      && i_slot_cycle < slot_cycle_t'(SAD_END_CYCLE);
+  assign sad_step = 7'(i_slot_cycle - slot_cycle_t'(LUMA_SAD_CYCLE));
+  assign pred_issue = cycle_active && i_slot_cycle >= slot_cycle_t'(INTRA_PRED_CYCLE)
+                      && i_slot_cycle < slot_cycle_t'(INTRA_PRED_CYCLE + S3_ROWS);
+  assign pred_step = 5'(i_slot_cycle - slot_cycle_t'(INTRA_PRED_CYCLE));
+  assign rsp_step = src_step_r[SRC_LATENCY-1];
+
+  always_comb begin
+    o_src_req       = '0;
+    o_src_req.valid = sad_issue;
+    if (sad_step < 7'd64) begin
+      o_src_req.row = sad_step[3:0];
+    end else begin
+      o_src_req.chroma = 1'b1;
+      o_src_req.row    = {1'b0, sad_step[2:0]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) src_pending_r <= '0;
+    else src_pending_r <= {src_pending_r[SRC_LATENCY-2:0], sad_issue};
+    src_step_r <= {src_step_r[SRC_LATENCY-2:0], sad_step};
+  end
+
+  // The generator serves the SAD walk, then the chosen modes
+  always_comb begin
+    if (pred_issue) begin
+      gen_chroma = pred_step >= 5'd16;
+      gen_mode   = gen_chroma ? chroma_mode_r : luma_mode_r;
+      gen_row    = gen_chroma ? {1'b0, pred_step[2:0]} : pred_step[3:0];
+    end else if (rsp_step < 7'd64) begin
+      gen_chroma = 1'b0;
+      gen_mode   = rsp_step[5:4];
+      gen_row    = rsp_step[3:0];
+    end else begin
+      gen_chroma = 1'b1;
+      gen_mode   = rsp_step[4:3];
+      gen_row    = {1'b0, rsp_step[2:0]};
+    end
+  end
+
+  // Chroma source rows arrive interleaved
+  row_t src_planar;
+
+  always_comb begin
+    src_planar = i_src_rsp.pix;
+    if (rsp_step >= 7'd64) begin
+      for (int j = 0; j < 8; j++) begin
+        src_planar[j]   = i_src_rsp.pix[2*j];
+        src_planar[8+j] = i_src_rsp.pix[2*j+1];
+      end
+    end
+  end
+
+  // Accumulate SADs per mode
+  logic [ 3:0][SAD_W-1:0] luma_sad_r;
+  logic [ 3:0][SAD_W-1:0] chroma_sad_r;
+  logic [12:0]            row_sad_r;
+  logic                   row_sad_valid_r;
+  logic [ 6:0]            row_sad_step_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [12:0] sum;
+    sum = '0;
+    for (int j = 0; j < 16; j++) begin
+      logic [PIX_W-1:0] difference;
+      difference = src_planar[j] > gen_pred[j] ? src_planar[j] - gen_pred[j]
+                                               : gen_pred[j] - src_planar[j];
+      sum = sum + 13'(difference);
+    end
+    if (!i_rst_n) row_sad_valid_r <= 1'b0;
+    else row_sad_valid_r <= src_pending_r[SRC_LATENCY-1] && !pred_issue;
+    row_sad_r      <= sum;
+    row_sad_step_r <= rsp_step;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_s3.start) begin
+      luma_sad_r   <= '0;
+      chroma_sad_r <= '0;
+    end else if (row_sad_valid_r) begin
+      if (row_sad_step_r < 7'd64)
+        luma_sad_r[row_sad_step_r[5:4]] <= luma_sad_r[row_sad_step_r[5:4]] + SAD_W'(row_sad_r);
+      else
+        chroma_sad_r[row_sad_step_r[4:3]] <= chroma_sad_r[row_sad_step_r[4:3]] + SAD_W'(row_sad_r);
+    end
+  end
+
+  // Choose the luma and chroma modes, lower number on a tie
+  logic [3:0] luma_allowed;
+  logic [3:0] chroma_allowed;
+  logic [1:0] luma_best;
+  logic [1:0] chroma_best;
+
+  assign luma_allowed   = {top_avail_r && left_avail_r, 1'b1, left_avail_r, top_avail_r};
+  assign chroma_allowed = {top_avail_r && left_avail_r, top_avail_r, left_avail_r, 1'b1};
+
+  always_comb begin
+    luma_best   = 2'd2;
+    chroma_best = 2'd0;
+    for (int m = 3; m >= 0; m--) begin
+      if (luma_allowed[m] && luma_sad_r[m] <= luma_sad_r[luma_best]) luma_best = 2'(m);
+      if (chroma_allowed[m] && chroma_sad_r[m] <= chroma_sad_r[chroma_best]) chroma_best = 2'(m);
+    end
+  end
+
+  // Exact P_Skip vector from the final neighbour records
+  candidate_t cand_a;
+  candidate_t cand_b;
+  // Availability of C only matters when B is missing, which already forces a zero vector
+  /* verilator lint_off UNUSEDSIGNAL */
+  candidate_t cand_c;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mv_t        skip_mv;
+
+  always_comb begin
+    cand_a       = '0;
+    cand_a.avail = left_avail_r;
+    if (left_avail_r && left_rec_r.kind <= MB_P_8X8) begin
+      cand_a.ref0 = !left_rec_r.ref_idx[1];
+      cand_a.mv   = left_rec_r.mv[3];
+    end
+    cand_b       = '0;
+    cand_b.avail = top_avail_r;
+    if (top_avail_r && above_r.inter) begin
+      cand_b.ref0 = !above_r.ref_low_left;
+      cand_b.mv   = above_r.mv_low_left;
+    end
+    cand_c = '0;
+    if (right_avail_r) begin
+      cand_c.avail = 1'b1;
+      if (above_right_r.inter) begin
+        cand_c.ref0 = !above_right_r.ref_low_left;
+        cand_c.mv   = above_right_r.mv_low_left;
+      end
+    end else if (top_avail_r && left_avail_r) begin
+      cand_c.avail = 1'b1;
+      if (above_left_r.inter) begin
+        cand_c.ref0 = !above_left_r.ref_low_right;
+        cand_c.mv   = above_left_r.mv_low_right;
+      end
+    end
+  end
+
+  function automatic logic signed [MV_W-1:0] median3(input logic signed [MV_W-1:0] a,
+                                                     input logic signed [MV_W-1:0] b,
+                                                     input logic signed [MV_W-1:0] c);
+    logic signed [MV_W-1:0] low;
+    logic signed [MV_W-1:0] high;
+    low  = (a < b) ? a : b;
+    high = (a < b) ? b : a;
+    if (c < low) return low;
+    if (c > high) return high;
+    return c;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    mv_t predictor;
+    logic [1:0] ref_matches;
+    ref_matches = 2'(cand_a.ref0) + 2'(cand_b.ref0) + 2'(cand_c.ref0);
+    predictor.x = median3(cand_a.mv.x, cand_b.mv.x, cand_c.mv.x);
+    predictor.y = median3(cand_a.mv.y, cand_b.mv.y, cand_c.mv.y);
+    if (ref_matches == 2'd1) begin
+      if (cand_a.ref0) predictor = cand_a.mv;
+      else if (cand_b.ref0) predictor = cand_b.mv;
+      else predictor = cand_c.mv;
+    end
+    if (!cand_a.avail || !cand_b.avail || (cand_a.ref0 && cand_a.mv == '0)
+        || (cand_b.ref0 && cand_b.mv == '0))
+      skip_mv <= '0;
+    else skip_mv <= predictor;
+  end
+
+  // Intra or inter, skip repair, and the residual mode for pv_xfm
+  logic              intra_r;
+  logic              no_residual_r;
+  logic              skip_kept_r;
+  logic              promotable_r;
+  logic [SAD_W+10:0] intra_cost;
+
+  assign intra_cost = (SAD_W + 11)'(luma_sad_r[luma_best]) + (SAD_W + 11)'({lambda_of(
+      qp_r
+  ), 3'b000});
+
+  always_ff @(posedge i_clk) begin
+    if (cycle_active && i_slot_cycle == slot_cycle_t'(DECIDE_CYCLE)) begin
+      luma_mode_r <= luma_best;
+      chroma_mode_r <= chroma_best;
+      intra_r <= idr_r || !inter_r.valid || intra_cost < (SAD_W + 11)'(inter_r.cost);
+      no_residual_r <= inter_r.kind == MB_P_SKIP;
+      skip_kept_r <= inter_r.skip_mv == skip_mv;
+      promotable_r  <= inter_r.kind == MB_P_16X16 && inter_r.ref_idx == '0 && inter_r.mv[0] == skip_mv;
+    end
+  end
+
+  // Requests to pv_xfm
+  always_comb begin
+    o_s3_req = '0;
+    if (cycle_active && i_slot_cycle == slot_cycle_t'(INTRA_MC_CYCLE) && !idr_r && inter_r.valid) begin
+      o_s3_req.mc_valid = 1'b1;
+      o_s3_req.mc_ref   = inter_r.kind != MB_P_SKIP && inter_r.ref_idx[0];
+      o_s3_req.mc_mv    = inter_r.kind == MB_P_SKIP ? inter_r.skip_mv : inter_r.mv[0];
+    end
+    if (pred_issue && intra_r) begin
+      o_s3_req.pred_valid = 1'b1;
+      o_s3_req.pred_row   = pred_step;
+      o_s3_req.pred       = gen_pred;
+    end
+    if (cycle_active && i_slot_cycle == slot_cycle_t'(INTRA_CODE_CYCLE)) begin
+      o_s3_req.code_valid = 1'b1;
+      o_s3_req.mode       = intra_r ? RES_INTRA16 : (no_residual_r ? RES_NONE : RES_INTER);
+    end
+  end
+
+  // Residual summary
+  // The reconstruction fields of the captured summary are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  pv_s3_rsp_t summary_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (i_s3_rsp.sum_valid) summary_r <= i_s3_rsp;
+  end
+
+  // Final record
+  pv_mb_rec_t record;
+
+  always_comb begin
+    record             = '0;
+    record.valid       = 1'b1;
+    record.mb_idx      = mb_idx_r;
+    record.mb_col      = mb_col_r;
+    record.mb_row      = mb_row_r;
+    record.qp          = qp_r;
+    record.i16_mode    = luma_mode_r;
+    record.chroma_mode = chroma_mode_r;
+    if (summary_r.pcm) begin
+      record.kind      = MB_PCM;
+      record.qp        = '0;
+      record.luma_nz   = {16{5'd16}};
+      record.chroma_nz = {8{5'd16}};
+    end else if (intra_r) begin
+      record.kind      = MB_I16;
+      record.cbp       = summary_r.cbp;
+      record.luma_nz   = summary_r.luma_nz;
+      record.chroma_nz = summary_r.chroma_nz;
+    end else if (no_residual_r) begin
+      record.kind = skip_kept_r ? MB_P_SKIP : MB_P_16X16;
+      for (int b = 0; b < 16; b++) record.mv[b] = inter_r.skip_mv;
+    end else if (promotable_r && summary_r.all_zero) begin
+      record.kind = MB_P_SKIP;
+      for (int b = 0; b < 16; b++) record.mv[b] = skip_mv;
+    end else begin
+      record.kind      = MB_P_16X16;
+      record.ref_idx   = inter_r.ref_idx;
+      record.mv        = inter_r.mv;
+      record.cbp       = summary_r.cbp;
+      record.luma_nz   = summary_r.luma_nz;
+      record.chroma_nz = summary_r.chroma_nz;
+    end
+  end
+
+  always_comb begin
+    neighbour_wr               = '0;
+    neighbour_wr.inter         = record.kind <= MB_P_8X8;
+    neighbour_wr.ref_low_left  = record.ref_idx[2];
+    neighbour_wr.ref_low_right = record.ref_idx[3];
+    neighbour_wr.mv_low_left   = record.mv[12];
+    neighbour_wr.mv_low_right  = record.mv[15];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rec  <= '0;
+      o_done <= 1'b0;
+    end else begin
+      o_rec.valid <= 1'b0;
+      o_done      <= record_write;
+      if (record_write) o_rec <= record;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (record_write) left_rec_r <= record;
+  end
+
+`ifndef SYNTHESIS
+  // Record and done come once per macroblock, inside the stage budget
+  a_record_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rec.valid |-> o_done && i_slot_cycle < slot_cycle_t'(STAGE_DONE_CYCLE));
+
+  // The summary lands before the record is built
+  a_summary_before_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s3_rsp.sum_valid |-> i_slot_cycle < slot_cycle_t'(INTRA_RECORD_CYCLE));
+
+  // The generator is never shared between the SAD walk and the prediction rows
+  a_generator_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pred_issue |-> !src_pending_r[SRC_LATENCY-1]);
+
+  // The S2 decision arrives once per slot. In the start cycle the previous
+  // decision is still held while it moves on, so a pulse there is legal.
+  a_inter_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_inter.valid && !i_s3.start |-> !inter_next_r.valid);
+`endif
+
+endmodule
