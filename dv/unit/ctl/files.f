@@ -1,0 +1,6 @@
+rtl/pv_pkg.sv
+rtl/pv_ram_1r1w.sv
+rtl/pv_fifo.sv
+rtl/pv_sync.sv
+rtl/pv_ctl.sv
+dv/unit/ctl/tb_ctl.sv

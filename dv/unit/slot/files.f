@@ -1,0 +1,3 @@
+rtl/pv_pkg.sv
+rtl/pv_slot.sv
+dv/unit/slot/tb_slot.sv

@@ -1,0 +1,645 @@
+// pv_slot unit testbench
+`timescale 1ns / 1ps
+
+module tb_slot;
+  import pv_pkg::*;
+
+  localparam int MAX_MB = 8192;
+  localparam int NEVER = 1 << 30;
+  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int PRIME = PRIME_SLOTS;
+  localparam int DRAIN = DRAIN_SLOTS;
+
+  typedef enum int {
+    ACT_ROWS,
+    ACT_RD_ERR,
+    ACT_REC_ERR,
+    ACT_REC_OVERFLOW,
+    ACT_SKIP_DONE,
+    ACT_ROW_DONE,
+    ACT_FRAME_DONE,
+    ACT_ABORT,
+    ACT_REC_BUSY
+  } action_kind_e;
+
+  typedef struct {
+    int           slot;
+    int           slot_cycle;
+    action_kind_e kind;
+    int           value;
+    err_kind_e    err_kind;
+  } action_t;
+
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  pv_cfg_t                  cfg;
+  pv_frame_t                frame;
+  logic                     frame_req;
+  logic                     frame_go = 1'b0;
+  logic        [MB_ROW_W:0] rows_ready = '0;
+  logic                     frame_end;
+  logic                     force_idr;
+  logic                     frame_start;
+  pv_strobe_t               pre;
+  pv_strobe_t               s1;
+  pv_strobe_t               s2;
+  pv_strobe_t               s3;
+  pv_strobe_t               s4;
+  slot_cycle_t              slot_cycle;
+  slot_num_t                slot_num;
+  logic                     bank;
+  logic        [       3:0] done = '0;
+  pv_rd_err_t               rd_err = '0;
+  logic                     rec_wr_err = 1'b0;
+  logic                     rec_overflow = 1'b0;
+  logic                     rec_idle = 1'b1;
+  logic                     bs_abort = 1'b0;
+  logic                     bs_row_done = 1'b0;
+  logic                     bs_frame_done = 1'b0;
+  pv_events_t               events;
+
+  longint                   cycle = 0;
+  int                       errors = 0;
+  int                       checks = 0;
+
+  // Frame under test
+  int                       cols;
+  int                       rows;
+  int                       slice_rows;
+  int                       slot_cycles;
+  int                       frame_qp;
+  action_t                  actions                 [     $];
+  logic                     in_frame = 1'b0;
+  int                       frame_slot = -1;
+  int                       end_slot = NEVER;
+  logic                     frame_had_error;
+
+  // Reference schedule
+  int                       entry_slot              [MAX_MB];
+  int                       kill_after              [MAX_MB];
+  int                       stop_slot;
+  int                       next_mb;
+  logic                     slice_open;
+  logic                     prev_s4_valid;
+  int                       prev_s4_mb;
+  int                       bubble_slots;
+
+  // Stage done model
+  int                       done_due                [     4];
+  logic                     skip_done               [     4];
+  logic                     stage_busy              [     4];
+  logic                     stage_reported          [     4];
+  logic                     overrun_expected;
+  logic                     frame_done_checked;
+  int                       injected_force = 0;
+
+  // Slot counter history
+  logic                     started = 1'b0;
+  int                       last_slot_cycle;
+  slot_num_t                last_slot_num;
+  logic                     last_bank;
+  int                       slot_length;
+  longint                   req_rise_cycle;
+  longint                   end_start_cycle;
+  longint                   rec_idle_rise_cycle = 0;
+  logic                     req_q = 1'b0;
+
+  // One-cycle event expectations
+  logic                     exp_force_q = 1'b0;
+  logic                     exp_bus_q = 1'b0;
+  logic                     exp_late_q = 1'b0;
+  logic                     exp_abort_q = 1'b0;
+  logic                     exp_row_q = 1'b0;
+  logic                     exp_bs_done_q = 1'b0;
+  int                       count_force = 0;
+  int                       count_overrun = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  pv_slot dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_frame        (frame),
+      .o_frame_req    (frame_req),
+      .i_frame_go     (frame_go),
+      .i_rows_ready   (rows_ready),
+      .o_frame_end    (frame_end),
+      .o_force_idr    (force_idr),
+      .o_frame_start  (frame_start),
+      .o_pre          (pre),
+      .o_s1           (s1),
+      .o_s2           (s2),
+      .o_s3           (s3),
+      .o_s4           (s4),
+      .o_slot_cycle   (slot_cycle),
+      .o_slot_num     (slot_num),
+      .o_bank         (bank),
+      .i_s1_done      (done[0]),
+      .i_s2_done      (done[1]),
+      .i_s3_done      (done[2]),
+      .i_s4_done      (done[3]),
+      .i_rd_err       (rd_err),
+      .i_rec_wr_err   (rec_wr_err),
+      .i_rec_overflow (rec_overflow),
+      .i_rec_idle     (rec_idle),
+      .i_bs_abort     (bs_abort),
+      .i_bs_row_done  (bs_row_done),
+      .i_bs_frame_done(bs_frame_done),
+      .i_mb_bits_valid(1'b0),
+      .i_mb_bits      (16'd0),
+      .o_events       (events)
+  );
+
+  // Stop a hung run
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST FAILED: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+  task automatic check(input logic condition, input string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors < 40) $display("[%0d] ERROR: %s", cycle, message);
+    end
+  endtask
+
+  // Macroblock geometry from the frame size and slice height
+  function automatic int mb_row(input int mb);
+    return mb / cols;
+  endfunction
+
+  function automatic int mb_col(input int mb);
+    return mb % cols;
+  endfunction
+
+  function automatic int slice_height();
+    return (slice_rows == 0) ? rows : slice_rows;
+  endfunction
+
+  function automatic logic is_slice_last(input int mb);
+    return mb_col(mb) == cols - 1 &&
+        (mb_row(mb) == rows - 1 || mb_row(mb) % slice_height() == slice_height() - 1);
+  endfunction
+
+  // A macroblock holds position 0 (prefetch), 1 (between) or 2 to 5 (S1 to S4)
+  function automatic logic alive(input int mb, input int position, input int slot);
+    if (entry_slot[mb] < 0 || entry_slot[mb] + position != slot) return 1'b0;
+    if (kill_after[mb] < slot) return 1'b0;
+    if (stop_slot < slot && entry_slot[mb] + 2 > stop_slot) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic int find_mb(input int position, input int slot);
+    for (int mb = 0; mb < next_mb; mb++) if (alive(mb, position, slot)) return mb;
+    return -1;
+  endfunction
+
+  function automatic logic may_enter(input int slot);
+    return next_mb < cols * rows && kill_after[next_mb] >= slot && stop_slot >= slot;
+  endfunction
+
+  task automatic check_strobe(input pv_strobe_t strobe, input int mb, input string stage);
+    if (mb < 0) begin
+      check(strobe.bubble, $sformatf(
+            "slot %0d %s: macroblock %0d, expected a bubble", frame_slot, stage, strobe.mb_idx));
+      return;
+    end
+    check(!strobe.bubble, $sformatf(
+          "slot %0d %s: bubble, expected macroblock %0d", frame_slot, stage, mb));
+    if (strobe.bubble) return;
+    check(int'(strobe.mb_idx) == mb && int'(strobe.mb_col) == mb_col(mb
+          ) && int'(strobe.mb_row) == mb_row(mb), $sformatf(
+          "slot %0d %s: macroblock %0d (%0d,%0d), expected %0d",
+          frame_slot,
+          stage,
+          strobe.mb_idx,
+          strobe.mb_col,
+          strobe.mb_row,
+          mb
+          ));
+    check(strobe.slice_first == (mb_col(mb) == 0 && mb_row(mb) % slice_height() == 0), $sformatf(
+          "slot %0d %s: slice_first of %0d", frame_slot, stage, mb));
+    check(strobe.slice_top == (mb_row(mb) % slice_height() == 0), $sformatf(
+          "slot %0d %s: slice_top of %0d", frame_slot, stage, mb));
+    check(strobe.slice_last == is_slice_last(mb), $sformatf(
+          "slot %0d %s: slice_last of %0d", frame_slot, stage, mb));
+    check(strobe.frame_last == (mb == cols * rows - 1), $sformatf(
+          "slot %0d %s: frame_last of %0d", frame_slot, stage, mb));
+    check(int'(strobe.qp) == frame_qp, $sformatf(
+          "slot %0d %s: qp %0d, expected %0d", frame_slot, stage, strobe.qp, frame_qp));
+  endtask
+
+  // Step the reference schedule at each slot start of a frame
+  task automatic model_slot();
+    int expected[6];
+    logic any_alive;
+    logic close_expected;
+    logic is_end;
+
+    // Enter the next macroblock into prefetch
+    if (may_enter(frame_slot)) begin
+      if ((frame_slot == PRIME - 2 && next_mb == 0) ||
+          (frame_slot == PRIME - 1 && next_mb == 1) ||
+          (frame_slot >= PRIME && mb_row(
+              next_mb
+          ) < int'(rows_ready))) begin
+        entry_slot[next_mb] = frame_slot;
+        next_mb++;
+      end else if (frame_slot >= PRIME) begin
+        bubble_slots++;
+      end
+    end
+
+    any_alive = 1'b0;
+    for (int position = 0; position < 6; position++) begin
+      expected[position] = find_mb(position, frame_slot);
+      if (expected[position] >= 0) any_alive = 1'b1;
+    end
+    is_end = frame_slot >= PRIME && !any_alive && !may_enter(frame_slot);
+
+    check_strobe(pre, (frame_slot >= PRIME) ? expected[0] : -1, "pre");
+    check_strobe(s1, expected[2], "S1");
+    check_strobe(s2, expected[3], "S2");
+    check_strobe(s3, expected[4], "S3");
+    check_strobe(s4, expected[5], "S4");
+
+    // Close the slice after its last macroblock or at frame end
+    close_expected = slice_open && ((prev_s4_valid && is_slice_last(prev_s4_mb)) || is_end);
+    check(s4.close_slice == close_expected, $sformatf(
+          "slot %0d: close_slice %0b, expected %0b", frame_slot, s4.close_slice, close_expected));
+    if (close_expected) slice_open = 1'b0;
+    if (expected[5] >= 0 && mb_col(
+            expected[5]
+        ) == 0 && mb_row(
+            expected[5]
+        ) % slice_height() == 0) begin
+      slice_open = 1'b1;
+    end
+    prev_s4_valid = expected[5] >= 0;
+    prev_s4_mb = expected[5];
+
+    check(frame_end == is_end, $sformatf(
+          "slot %0d: frame_end %0b, expected %0b", frame_slot, frame_end, is_end));
+    check(events.frame_done == ((is_end && frame_had_error) || exp_bs_done_q), $sformatf(
+          "slot %0d: frame_done event %0b", frame_slot, events.frame_done));
+    frame_done_checked = 1'b1;
+    if (is_end) begin
+      end_slot = frame_slot;
+      end_start_cycle = cycle;
+      in_frame = 1'b0;
+      $display("[%0d] frame ends at slot %0d with %0d waiting slots", cycle, frame_slot,
+               bubble_slots);
+    end
+  endtask
+
+  // Check every cycle on the falling edge, after the outputs settle
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // Slot counter
+      check(
+          pre.start == s1.start && s1.start == s2.start && s2.start == s3.start &&
+            s3.start == s4.start,
+          "strobes do not start together");
+      if (s1.start) begin
+        check(slot_cycle == '0, "start with slot_cycle not 0");
+        if (started) begin
+          check(slot_num == last_slot_num + 1'b1, "slot_num did not increment");
+          check(bank != last_bank, "bank did not toggle");
+          if (!frame_start) begin
+            check(slot_length == slot_cycles, $sformatf(
+                  "slot of %0d cycles, expected %0d", slot_length, slot_cycles));
+          end
+        end
+        started = 1'b1;
+        slot_length = 1;
+        last_slot_num = slot_num;
+        last_bank = bank;
+
+        // Every stage that carried a macroblock must have reported done
+        overrun_expected = 1'b0;
+        for (int k = 0; k < 4; k++) begin
+          if (stage_busy[k] && !stage_reported[k]) overrun_expected = 1'b1;
+        end
+        check(events.slot_overrun == overrun_expected, $sformatf(
+              "slot_overrun event %0b, expected %0b", events.slot_overrun, overrun_expected));
+        if (events.slot_overrun) count_overrun++;
+        begin
+          pv_strobe_t stage[4];
+          stage = '{s1, s2, s3, s4};
+          for (int k = 0; k < 4; k++) begin
+            stage_busy[k] = !stage[k].bubble;
+            stage_reported[k] = 1'b0;
+            skip_done[k] = 1'b0;
+            done_due[k] = stage[k].bubble ? -1 : 150 * (k + 1) + 100;
+          end
+        end
+      end else if (started) begin
+        check(int'(slot_cycle) == last_slot_cycle + 1, "slot_cycle did not count");
+        check(slot_num == last_slot_num && bank == last_bank, "slot_num or bank moved in a slot");
+        check(!events.slot_overrun, "slot_overrun outside a slot start");
+        slot_length++;
+      end
+      last_slot_cycle = int'(slot_cycle);
+
+      // Frame sequence
+      check(!frame_start || s1.start, "frame_start without a slot start");
+      if (frame_start) begin
+        frame_slot = 0;
+        in_frame   = 1'b1;
+      end else if (s1.start && frame_slot >= 0) begin
+        frame_slot++;
+      end
+      frame_done_checked = 1'b0;
+      if (s1.start && in_frame) model_slot();
+      else check(!frame_end, "frame_end outside the expected slot");
+      if (!frame_done_checked) begin
+        check(events.frame_done == exp_bs_done_q, "frame_done event without a cause");
+      end
+
+      // Frame request after the drain slots
+      if (frame_req && !req_q) req_rise_cycle = cycle;
+      req_q = frame_req;
+      if (in_frame) check(!frame_req, "frame_req high during a frame");
+
+      // Events one cycle after their cause
+      check(force_idr == exp_force_q, "force_idr mismatch");
+      check(events.bus_error == exp_bus_q, "bus_error event mismatch");
+      check(events.deadline_miss == exp_late_q, "deadline_miss event mismatch");
+      check(events.frame_abandoned == exp_abort_q, "frame_abandoned event mismatch");
+      check(events.row_done == exp_row_q, "row_done event mismatch");
+      check(!events.config_error, "config_error event from pv_slot");
+      if (force_idr) count_force++;
+
+      // Stage done pulses
+      done = '0;
+      for (int k = 0; k < 4; k++) begin
+        if (done_due[k] == int'(slot_cycle) && !skip_done[k]) begin
+          done[k] = 1'b1;
+          stage_reported[k] = 1'b1;
+        end
+      end
+
+      // Scripted actions of this cycle
+      rd_err = '0;
+      rec_wr_err = 1'b0;
+      rec_overflow = 1'b0;
+      bs_abort = 1'b0;
+      bs_row_done = 1'b0;
+      bs_frame_done = 1'b0;
+      if (frame_slot >= 0) begin
+        foreach (actions[i]) begin
+          if (actions[i].slot == frame_slot && actions[i].slot_cycle == int'(slot_cycle)) begin
+            apply_action(actions[i]);
+          end
+        end
+      end
+    end
+  end
+
+  task automatic apply_action(input action_t action);
+    case (action.kind)
+      ACT_ROWS: rows_ready = (MB_ROW_W + 1)'(action.value);
+      ACT_RD_ERR: begin
+        rd_err.valid = 1'b1;
+        rd_err.kind = action.err_kind;
+        rd_err.client = 2'd1;
+        rd_err.mb_idx = mb_idx_t'(action.value);
+        frame_had_error = 1'b1;
+        injected_force++;
+        for (int mb = action.value; mb < cols * rows; mb++) begin
+          if (kill_after[mb] > frame_slot) kill_after[mb] = frame_slot;
+        end
+        $display("[%0d] read error for macroblock %0d in slot %0d", cycle, action.value,
+                 frame_slot);
+      end
+      ACT_REC_ERR, ACT_REC_OVERFLOW: begin
+        if (action.kind == ACT_REC_ERR) rec_wr_err = 1'b1;
+        else rec_overflow = 1'b1;
+        frame_had_error = 1'b1;
+        injected_force++;
+        if (stop_slot > frame_slot) stop_slot = frame_slot;
+        $display("[%0d] reconstruction error in slot %0d", cycle, frame_slot);
+      end
+      ACT_SKIP_DONE: begin
+        skip_done[action.value] = 1'b1;
+        $display("[%0d] stage %0d done withheld in slot %0d", cycle, action.value + 1, frame_slot);
+      end
+      ACT_ROW_DONE: bs_row_done = 1'b1;
+      ACT_FRAME_DONE: bs_frame_done = 1'b1;
+      ACT_REC_BUSY: begin
+        rec_idle = 1'b0;
+        fork
+          begin
+            repeat (action.value) @(negedge clk);
+            rec_idle = 1'b1;
+            rec_idle_rise_cycle = cycle;
+          end
+        join_none
+      end
+      ACT_ABORT: begin
+        bs_abort = 1'b1;
+        injected_force++;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Expected one-cycle events from the inputs of the previous cycle
+  always @(posedge clk) begin
+    exp_force_q <= rst_n && (rd_err.valid || rec_wr_err || rec_overflow || bs_abort);
+    exp_bus_q <= rst_n && ((rd_err.valid && rd_err.kind != ERR_LATE) || rec_wr_err || rec_overflow);
+    exp_late_q <= rst_n && rd_err.valid && rd_err.kind == ERR_LATE;
+    exp_abort_q <= rst_n && bs_abort;
+    exp_row_q <= rst_n && bs_row_done;
+    exp_bs_done_q <= rst_n && bs_frame_done;
+  end
+
+  // Run one frame to its end and through the drain slots
+  task automatic run_frame(input string name, input int frame_cols, input int frame_rows,
+                           input int frame_slices, input int frame_slot_cycles, input logic idr,
+                           input int initial_rows);
+    pv_cfg_t next_cfg;
+    pv_frame_t next_frame;
+    longint go_cycle;
+    int limit;
+    $display("[%0d] %s: %0dx%0d macroblocks, slice rows %0d, %0d cycles per slot", cycle, name,
+             frame_cols, frame_rows, frame_slices, frame_slot_cycles);
+
+    // Wait for the request
+    limit = 0;
+    while (!frame_req && limit < 20 * 65536) begin
+      @(negedge clk);
+      #1;
+      limit++;
+    end
+    check(frame_req, $sformatf("%s: no frame request", name));
+    if (end_slot != NEVER) begin
+      longint expected_rise;
+      expected_rise = end_start_cycle + longint'(DRAIN * slot_cycles);
+      if (rec_idle_rise_cycle + 1 > expected_rise) expected_rise = rec_idle_rise_cycle + 1;
+      check(req_rise_cycle == expected_rise, $sformatf(
+            "%s: request rose %0d cycles after the last frame end, expected %0d",
+            name,
+            req_rise_cycle - end_start_cycle,
+            expected_rise - end_start_cycle
+            ));
+    end
+
+    // Issue the frame, the configuration follows one cycle later
+    @(negedge clk);
+    #1;
+    frame_go = 1'b1;
+    go_cycle = cycle;
+    rows_ready = (MB_ROW_W + 1)'(initial_rows);
+    cols = frame_cols;
+    rows = frame_rows;
+    slice_rows = frame_slices;
+    for (int mb = 0; mb < MAX_MB; mb++) begin
+      entry_slot[mb] = -1;
+      kill_after[mb] = NEVER;
+    end
+    stop_slot = NEVER;
+    next_mb = 0;
+    slice_open = 1'b0;
+    prev_s4_valid = 1'b0;
+    bubble_slots = 0;
+    end_slot = NEVER;
+    frame_had_error = 1'b0;
+    @(negedge clk);
+    #1;
+    frame_go = 1'b0;
+    next_cfg = cfg;
+    next_cfg.mb_cols = mb_col_t'(frame_cols);
+    next_cfg.mb_rows = mb_row_t'(frame_rows);
+    next_cfg.slice_rows = mb_row_t'(frame_slices);
+    next_cfg.slot_cycles = slot_cycle_t'(frame_slot_cycles);
+    next_cfg.qp_i = 6'd30;
+    next_cfg.qp_p = 6'd34;
+    next_frame = '0;
+    next_frame.idr = idr;
+    cfg = next_cfg;
+    frame = next_frame;
+    slot_cycles = frame_slot_cycles;
+    frame_qp = idr ? 30 : 34;
+    check(frame_start && cycle == go_cycle + 1, $sformatf(
+          "%s: frame_start not in the cycle after go", name));
+
+    // Wait for the end and the drain
+    limit = 0;
+    while ((in_frame || frame_slot < end_slot + DRAIN) && limit < 20000) begin
+      @(negedge clk);
+      if (s1.start) limit++;
+    end
+    check(!in_frame, $sformatf("%s: frame did not end", name));
+    actions.delete();
+  endtask
+
+  function automatic action_t make_action(input int slot, input int slot_cycle,
+                                          input action_kind_e kind, input int value,
+                                          input err_kind_e err_kind = ERR_NONE);
+    action_t action;
+    action.slot = slot;
+    action.slot_cycle = slot_cycle;
+    action.kind = kind;
+    action.value = value;
+    action.err_kind = err_kind;
+    return action;
+  endfunction
+
+  initial begin
+    cfg = '0;
+    cfg.mb_cols = 7'd11;
+    cfg.mb_rows = 7'd9;
+    cfg.slot_cycles = 16'd800;
+    cfg.qp_i = 6'd28;
+    cfg.qp_p = 6'd28;
+    frame = '0;
+    slot_cycles = 800;
+    for (int k = 0; k < 4; k++) begin
+      done_due[k] = -1;
+      skip_done[k] = 1'b0;
+      stage_busy[k] = 1'b0;
+      stage_reported[k] = 1'b0;
+    end
+    $display("[%0d] tb_slot starting", cycle);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Small picture, every row ready
+    run_frame("4x2 all rows", 4, 2, 0, 800, 1'b1, 2);
+    check(end_slot == PRIME + 8 + 3, $sformatf("4x2 frame took %0d slots", end_slot));
+
+    // Small picture, second row late
+    actions.push_back(make_action(9, 400, ACT_ROWS, 2));
+    run_frame("4x2 late row", 4, 2, 0, 800, 1'b0, 1);
+    check(bubble_slots == 3, $sformatf("4x2 late row waited %0d slots, expected 3", bubble_slots));
+
+    // Larger picture with slices and rows arriving slower than the encoder
+    for (int r = 2; r <= 9; r++) actions.push_back(make_action(13 * (r - 1), 400, ACT_ROWS, r));
+    actions.push_back(make_action(40, 10, ACT_ROW_DONE, 0));
+    actions.push_back(make_action(41, 799, ACT_FRAME_DONE, 0));
+    actions.push_back(make_action(60, 0, ACT_ABORT, 0));
+    run_frame("11x9 slices of 2, late rows", 11, 9, 2, 800, 1'b1, 1);
+
+    // Read error in the middle of a slice
+    actions.push_back(make_action(30, 250, ACT_RD_ERR, 25, ERR_SLVERR));
+    actions.push_back(make_action(31, 250, ACT_RD_ERR, 40, ERR_DECERR));
+    run_frame("11x9 read error", 11, 9, 0, 800, 1'b0, 9);
+
+    // Late read at a slot boundary, slices of 3
+    actions.push_back(make_action(50, 799, ACT_RD_ERR, 44, ERR_LATE));
+    run_frame("11x9 late read", 11, 9, 3, 800, 1'b1, 9);
+
+    // Error that falls on the first macroblock of a slice
+    actions.push_back(make_action(40, 100, ACT_RD_ERR, 33, ERR_SLVERR));
+    run_frame("11x9 error at slice start", 11, 9, 3, 800, 1'b1, 9);
+
+    // Reconstruction write error and overflow stop S1 entry
+    actions.push_back(make_action(8, 300, ACT_REC_ERR, 0));
+    run_frame("4x2 reconstruction error", 4, 2, 0, 800, 1'b1, 2);
+    actions.push_back(make_action(20, 5, ACT_REC_OVERFLOW, 0));
+    run_frame("11x9 reconstruction overflow", 11, 9, 1, 800, 1'b1, 9);
+
+    // Error during priming ends the frame without a macroblock
+    actions.push_back(make_action(1, 100, ACT_RD_ERR, 0, ERR_DECERR));
+    run_frame("4x2 error in priming", 4, 2, 0, 800, 1'b1, 2);
+
+    // Error for macroblock 1 during priming
+    actions.push_back(make_action(4, 700, ACT_RD_ERR, 1, ERR_LATE));
+    run_frame("4x2 error for macroblock 1", 4, 2, 0, 800, 1'b1, 2);
+
+    // A stage that misses its done pulse
+    $assertoff(0, tb_slot.dut.a_done_s2);
+    $assertoff(0, tb_slot.dut.a_done_s4);
+    actions.push_back(make_action(7, 10, ACT_SKIP_DONE, 1));
+    actions.push_back(make_action(12, 10, ACT_SKIP_DONE, 3));
+    run_frame("4x2 overrun", 4, 2, 0, 800, 1'b0, 2);
+    check(count_overrun == 2, $sformatf("%0d overrun events, expected 2", count_overrun));
+    $asserton(0, tb_slot.dut.a_done_s2);
+    $asserton(0, tb_slot.dut.a_done_s4);
+
+    // Pending reconstruction writes hold off the next request
+    actions.push_back(make_action(14, 300, ACT_REC_BUSY, 4000));
+    run_frame("4x2 reconstruction writes pending", 4, 2, 0, 800, 1'b0, 2);
+
+    // Longer slot
+    run_frame("4x2 longer slot", 4, 2, 1, 1000, 1'b0, 2);
+    actions.push_back(make_action(2, 400, ACT_ROWS, 1));
+    for (int r = 2; r <= 9; r++) actions.push_back(make_action(4 + 12 * r, 400, ACT_ROWS, r));
+    run_frame("11x9 longer slot, rows late", 11, 9, 4, 1000, 1'b0, 0);
+
+    repeat (10) @(negedge clk);
+    check(count_force == injected_force, $sformatf(
+          "%0d force_idr pulses, expected %0d", count_force, injected_force));
+    $display("[%0d] %0d checks, %0d errors", cycle, checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,509 @@
+// Slot counter, stage strobes and rate control
+module pv_slot
+  import pv_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    // Only the schedule fields are read here, the rest configure the stages
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pv_cfg_t                  i_cfg,
+    input  pv_frame_t                i_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Frame issue from pv_ctl
+    output logic                     o_frame_req,
+    input  logic                     i_frame_go,
+    input  logic        [MB_ROW_W:0] i_rows_ready,
+    output logic                     o_frame_end,
+    output logic                     o_force_idr,
+    // Slot timing
+    output logic                     o_frame_start,
+    output pv_strobe_t               o_pre,
+    output pv_strobe_t               o_s1,
+    output pv_strobe_t               o_s2,
+    output pv_strobe_t               o_s3,
+    output pv_strobe_t               o_s4,
+    output slot_cycle_t              o_slot_cycle,
+    output slot_num_t                o_slot_num,
+    output logic                     o_bank,
+    // Stage completion
+    input  logic                     i_s1_done,
+    input  logic                     i_s2_done,
+    input  logic                     i_s3_done,
+    input  logic                     i_s4_done,
+    // Errors and bitstream progress
+    input  pv_rd_err_t               i_rd_err,
+    input  logic                     i_rec_wr_err,
+    input  logic                     i_rec_overflow,
+    input  logic                     i_rec_idle,
+    input  logic                     i_bs_abort,
+    input  logic                     i_bs_row_done,
+    input  logic                     i_bs_frame_done,
+    // Macroblock sizes are for the CBR rate control, which is not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                     i_mb_bits_valid,
+    input  logic        [      15:0] i_mb_bits,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output pv_events_t               o_events
+);
+
+  // Position 1 holds the macroblock between its prefetch slot and S1
+  localparam int unsigned POS_PRE = 0;
+  localparam int unsigned POS_S1 = 2;
+  localparam int unsigned POS_S2 = 3;
+  localparam int unsigned POS_S3 = 4;
+  localparam int unsigned POS_S4 = 5;
+  localparam int unsigned NUM_POS = 6;
+  localparam int unsigned NUM_STAGES = 4;
+  localparam int unsigned FRAME_SLOT_W = $clog2(PRIME_SLOTS + 1);
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_SLOTS + 1);
+
+  typedef struct packed {
+    logic    valid;
+    mb_idx_t mb_idx;
+    mb_col_t mb_col;
+    mb_row_t mb_row;
+    logic    slice_first;
+    logic    slice_top;
+    logic    slice_last;
+    logic    frame_last;
+  } mb_pos_t;
+
+  // Build a strobe from a pipeline position
+  function automatic pv_strobe_t make_strobe(input mb_pos_t pos, input logic show, input qp_t qp);
+    pv_strobe_t strobe;
+    strobe = '0;
+    strobe.start = 1'b1;
+    strobe.bubble = !(pos.valid && show);
+    strobe.mb_idx = pos.mb_idx;
+    strobe.mb_col = pos.mb_col;
+    strobe.mb_row = pos.mb_row;
+    strobe.slice_first = pos.slice_first;
+    strobe.slice_top = pos.slice_top;
+    strobe.slice_last = pos.slice_last;
+    strobe.frame_last = pos.frame_last;
+    strobe.qp = qp;
+    return strobe;
+  endfunction
+
+  // Slot counter
+  slot_cycle_t                    cycle_r;
+  slot_cycle_t                    slot_last_r;
+  slot_num_t                      slot_num_r;
+  logic                           bank_r;
+  logic                           boundary;
+
+  // Frame sequence
+  logic                           active_r;
+  logic                           active_nxt;
+  logic        [FRAME_SLOT_W-1:0] frame_slot_r;
+  logic        [FRAME_SLOT_W-1:0] frame_slot_nxt;
+  logic                           priming_nxt;
+  logic        [     DRAIN_W-1:0] drain_r;
+  logic        [     DRAIN_W-1:0] drain_nxt;
+  logic                           frame_req_r;
+  logic                           frame_start_r;
+  logic                           frame_end_r;
+  logic                           frame_end;
+
+  // Macroblock pipeline and the next macroblock to enter
+  mb_pos_t     [     NUM_POS-1:0] pos_r;
+  mb_pos_t     [     NUM_POS-1:0] pos_nxt;
+  mb_pos_t                        entry;
+  logic                           enter;
+  logic                           more_to_enter;
+  logic                           pipe_empty;
+  mb_idx_t                        next_idx_r;
+  mb_col_t                        next_col_r;
+  mb_row_t                        next_row_r;
+  mb_row_t                        next_slice_row_r;
+  logic                           issued_all_r;
+  logic                           last_col;
+  logic                           last_row;
+  logic                           slice_wrap;
+
+  // Errors
+  logic                           discard_r;
+  mb_idx_t                        discard_idx_r;
+  logic                           discard_now;
+  mb_idx_t                        discard_idx_now;
+  logic                           stop_r;
+  logic                           stop_now;
+
+  // Slices, QP and stage completion
+  logic                           slice_open_r;
+  logic                           close_slice;
+  qp_t                            qp_frame_r;
+  qp_t                            qp_last_r;
+  qp_t                            qp_issue;
+  logic        [  NUM_STAGES-1:0] expect_r;
+  logic        [  NUM_STAGES-1:0] stage_done;
+  logic                           overrun;
+
+  pv_strobe_t                     pre_r;
+  pv_strobe_t                     s1_r;
+  pv_strobe_t                     s2_r;
+  pv_strobe_t                     s3_r;
+  pv_strobe_t                     s4_r;
+  pv_events_t                     events_r;
+  logic                           force_idr_r;
+
+  assign stage_done = {i_s4_done, i_s3_done, i_s2_done, i_s1_done};
+
+  // Find the slot boundary
+  assign boundary   = cycle_r >= slot_last_r || i_frame_go;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r     <= slot_cycle_t'(MIN_SLOT_CYCLES - 1);
+      slot_last_r <= slot_cycle_t'(MIN_SLOT_CYCLES - 1);
+      slot_num_r  <= '0;
+      bank_r      <= 1'b0;
+    end else begin
+      slot_last_r <= i_cfg.slot_cycles - slot_cycle_t'(1);
+      if (boundary) begin
+        cycle_r <= '0;
+        slot_num_r <= slot_num_r + slot_num_t'(1);
+        bank_r <= !bank_r;
+      end else begin
+        cycle_r <= cycle_r + slot_cycle_t'(1);
+      end
+    end
+  end
+
+  // Merge errors that arrive in the boundary cycle
+  always_comb begin
+    discard_now = discard_r;
+    discard_idx_now = discard_idx_r;
+    if (active_r && i_rd_err.valid && (!discard_r || i_rd_err.mb_idx < discard_idx_r)) begin
+      discard_now = 1'b1;
+      discard_idx_now = i_rd_err.mb_idx;
+    end
+    stop_now = stop_r || (active_r && (i_rec_wr_err || i_rec_overflow));
+  end
+
+  // Describe the next macroblock to enter prefetch
+  assign last_col = next_col_r == i_cfg.mb_cols - mb_col_t'(1);
+  assign last_row = next_row_r == i_cfg.mb_rows - mb_row_t'(1);
+  assign slice_wrap = i_cfg.slice_rows != '0 && next_slice_row_r == i_cfg.slice_rows - mb_row_t'(1);
+
+  always_comb begin
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.mb_idx = next_idx_r;
+    entry.mb_col = next_col_r;
+    entry.mb_row = next_row_r;
+    entry.slice_first = next_col_r == '0 && next_slice_row_r == '0;
+    entry.slice_top = next_slice_row_r == '0;
+    entry.slice_last = last_col && (last_row || slice_wrap);
+    entry.frame_last = last_col && last_row;
+  end
+
+  // Advance the frame one slot
+  always_comb begin
+    active_nxt = active_r;
+    frame_slot_nxt = frame_slot_r;
+    if (i_frame_go) begin
+      active_nxt = 1'b1;
+      frame_slot_nxt = '0;
+    end else if (frame_slot_r != FRAME_SLOT_W'(PRIME_SLOTS)) begin
+      frame_slot_nxt = frame_slot_r + FRAME_SLOT_W'(1);
+    end
+    priming_nxt = frame_slot_nxt < FRAME_SLOT_W'(PRIME_SLOTS);
+
+    // Macroblocks 0 and 1 enter during the last two priming slots whatever the credit,
+    // because a frame is only issued once row 0 is there.
+    more_to_enter = active_r && !i_frame_go && !issued_all_r && !stop_now &&
+                    !(discard_now && next_idx_r >= discard_idx_now);
+    if (priming_nxt) begin
+      enter = more_to_enter && frame_slot_nxt >= FRAME_SLOT_W'(PRIME_SLOTS - 2);
+    end else begin
+      enter = more_to_enter && {1'b0, next_row_r} < i_rows_ready;
+    end
+
+    // Shift every position by one stage and drop what an error discards
+    pos_nxt[POS_PRE] = enter ? entry : '0;
+    for (int k = 1; k < NUM_POS; k++) pos_nxt[k] = pos_r[k-1];
+    for (int k = 0; k < NUM_POS; k++) begin
+      if (i_frame_go || (discard_now && pos_nxt[k].mb_idx >= discard_idx_now)) begin
+        pos_nxt[k].valid = 1'b0;
+      end
+      if (stop_now && k <= POS_S1) pos_nxt[k].valid = 1'b0;
+    end
+
+    pipe_empty = 1'b1;
+    for (int k = 0; k < NUM_POS; k++) begin
+      if (pos_nxt[k].valid) pipe_empty = 1'b0;
+    end
+    frame_end = active_r && !i_frame_go && !priming_nxt && pipe_empty && !more_to_enter;
+    if (frame_end) active_nxt = 1'b0;
+
+    // A slice closes in the slot after its last macroblock leaves S4, or at frame end
+    close_slice = slice_open_r && ((pos_r[POS_S4].valid && pos_r[POS_S4].slice_last) || frame_end);
+
+    drain_nxt   = drain_r;
+    if (frame_end) drain_nxt = '0;
+    else if (!active_r && drain_r != DRAIN_W'(DRAIN_SLOTS)) drain_nxt = drain_r + DRAIN_W'(1);
+
+    qp_issue = pos_nxt[POS_S3].valid ? qp_frame_r : qp_last_r;
+  end
+
+  // Register pipeline state at each boundary
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r         <= 1'b0;
+      frame_slot_r     <= FRAME_SLOT_W'(PRIME_SLOTS);
+      drain_r          <= DRAIN_W'(DRAIN_SLOTS);
+      pos_r            <= '0;
+      next_idx_r       <= '0;
+      next_col_r       <= '0;
+      next_row_r       <= '0;
+      next_slice_row_r <= '0;
+      issued_all_r     <= 1'b0;
+      discard_r        <= 1'b0;
+      discard_idx_r    <= '0;
+      stop_r           <= 1'b0;
+      slice_open_r     <= 1'b0;
+      qp_last_r        <= '0;
+    end else begin
+      if (active_r) begin
+        discard_r <= discard_now;
+        discard_idx_r <= discard_idx_now;
+        stop_r <= stop_now;
+      end
+
+      if (boundary) begin
+        active_r <= active_nxt;
+        frame_slot_r <= frame_slot_nxt;
+        drain_r <= drain_nxt;
+        pos_r <= pos_nxt;
+        slice_open_r <= (slice_open_r && !close_slice) ||
+                        (pos_nxt[POS_S4].valid && pos_nxt[POS_S4].slice_first);
+        qp_last_r <= qp_issue;
+        if (enter) begin
+          next_idx_r   <= next_idx_r + mb_idx_t'(1);
+          issued_all_r <= entry.frame_last;
+          if (last_col) begin
+            next_col_r <= '0;
+            next_row_r <= next_row_r + mb_row_t'(1);
+            next_slice_row_r <= slice_wrap ? '0 : next_slice_row_r + mb_row_t'(1);
+          end else begin
+            next_col_r <= next_col_r + mb_col_t'(1);
+          end
+        end
+      end
+
+      // Start the new frame from macroblock 0
+      if (i_frame_go) begin
+        next_idx_r <= '0;
+        next_col_r <= '0;
+        next_row_r <= '0;
+        next_slice_row_r <= '0;
+        issued_all_r <= 1'b0;
+        discard_r <= 1'b0;
+        stop_r <= 1'b0;
+        slice_open_r <= 1'b0;
+      end
+
+      // Take the new frame's QP once its configuration is out
+      if (frame_start_r) qp_last_r <= i_frame.idr ? i_cfg.qp_i : i_cfg.qp_p;
+    end
+  end
+
+  // Hold the constant QP of the frame
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qp_frame_r <= '0;
+    end else if (frame_start_r) begin
+      qp_frame_r <= i_frame.idr ? i_cfg.qp_i : i_cfg.qp_p;
+    end
+  end
+
+  // Drive the strobes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pre_r <= '0;
+      s1_r  <= '0;
+      s2_r  <= '0;
+      s3_r  <= '0;
+      s4_r  <= '0;
+    end else if (boundary) begin
+      pre_r <= make_strobe(pos_nxt[POS_PRE], !priming_nxt, qp_issue);
+      s1_r <= make_strobe(pos_nxt[POS_S1], 1'b1, qp_issue);
+      s2_r <= make_strobe(pos_nxt[POS_S2], 1'b1, qp_issue);
+      s3_r <= make_strobe(pos_nxt[POS_S3], 1'b1, qp_frame_r);
+      s4_r <= make_strobe(pos_nxt[POS_S4], 1'b1, s3_r.qp);
+      s4_r.close_slice <= close_slice;
+    end else begin
+      pre_r.start <= 1'b0;
+      s1_r.start  <= 1'b0;
+      s2_r.start  <= 1'b0;
+      s3_r.start  <= 1'b0;
+      s4_r.start  <= 1'b0;
+    end
+  end
+
+  // Check that every busy stage reported done
+  assign overrun = boundary && |(expect_r & ~stage_done);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expect_r <= '0;
+    end else if (boundary) begin
+      expect_r <= {
+        pos_nxt[POS_S4].valid, pos_nxt[POS_S3].valid, pos_nxt[POS_S2].valid, pos_nxt[POS_S1].valid
+      };
+    end else begin
+      expect_r <= expect_r & ~stage_done;
+    end
+  end
+
+  // Request the next frame after the drain slots
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_req_r   <= 1'b0;
+      frame_start_r <= 1'b0;
+      frame_end_r   <= 1'b0;
+    end else begin
+      frame_req_r <= !(boundary ? active_nxt : active_r) && !i_frame_go && i_rec_idle &&
+                     (boundary ? drain_nxt : drain_r) == DRAIN_W'(DRAIN_SLOTS);
+      frame_start_r <= i_frame_go;
+      frame_end_r <= boundary && frame_end;
+    end
+  end
+
+  // Report events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events_r    <= '0;
+      force_idr_r <= 1'b0;
+    end else begin
+      events_r <= '0;
+      events_r.row_done <= i_bs_row_done;
+      events_r.frame_done <= i_bs_frame_done || (boundary && frame_end && (discard_now || stop_now));
+      events_r.bus_error <= (i_rd_err.valid && i_rd_err.kind != ERR_LATE) || i_rec_wr_err ||
+                            i_rec_overflow;
+      events_r.deadline_miss <= i_rd_err.valid && i_rd_err.kind == ERR_LATE;
+      events_r.frame_abandoned <= i_bs_abort;
+      events_r.slot_overrun <= overrun;
+      events_r.rd_err <= i_rd_err;
+      force_idr_r <= i_rd_err.valid || i_rec_wr_err || i_rec_overflow || i_bs_abort;
+    end
+  end
+
+  assign o_frame_req = frame_req_r;
+  assign o_frame_start = frame_start_r;
+  assign o_frame_end = frame_end_r;
+  assign o_force_idr = force_idr_r;
+  assign o_pre = pre_r;
+  assign o_s1 = s1_r;
+  assign o_s2 = s2_r;
+  assign o_s3 = s3_r;
+  assign o_s4 = s4_r;
+  assign o_slot_cycle = cycle_r;
+  assign o_slot_num = slot_num_r;
+  assign o_bank = bank_r;
+  assign o_events = events_r;
+
+  // Schedule checks, as immediate assertions over registered history for the formal
+  // proof and as concurrent properties in simulation
+`ifndef SYNTHESIS
+  `define PV_SLOT_CHECKS
+`endif
+`ifdef FORMAL
+  `define PV_SLOT_CHECKS
+`endif
+
+`ifdef PV_SLOT_CHECKS
+  pv_strobe_t [NUM_STAGES:1] chk_stage;
+  logic                      chk_past_r;
+  logic                      chk_bank_r;
+  logic       [NUM_STAGES:1] chk_pending_r;
+  logic       [NUM_STAGES:1] chk_prev_valid_r;
+  mb_idx_t    [NUM_STAGES:1] chk_prev_idx_r;
+  mb_idx_t    [NUM_STAGES:1] chk_next_idx_r;
+  logic       [NUM_STAGES:1] chk_in_order;
+  logic       [NUM_STAGES:1] chk_follows;
+  logic                      chk_together;
+  logic                      chk_bank_ok;
+
+  assign chk_stage = {o_s4, o_s3, o_s2, o_s1};
+
+  // Record the schedule history
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_past_r       <= 1'b0;
+      chk_bank_r       <= 1'b0;
+      chk_pending_r    <= '0;
+      chk_prev_valid_r <= '0;
+      chk_prev_idx_r   <= '0;
+      chk_next_idx_r   <= '0;
+    end else begin
+      chk_past_r <= 1'b1;
+      chk_bank_r <= o_bank;
+      for (int k = 1; k <= NUM_STAGES; k++) begin
+        if (chk_stage[k].start) begin
+          chk_pending_r[k] <= !chk_stage[k].bubble && !stage_done[k-1];
+          chk_prev_valid_r[k] <= !chk_stage[k].bubble;
+          chk_prev_idx_r[k] <= chk_stage[k].mb_idx;
+          if (!chk_stage[k].bubble) chk_next_idx_r[k] <= chk_stage[k].mb_idx + mb_idx_t'(1);
+        end else if (stage_done[k-1]) begin
+          chk_pending_r[k] <= 1'b0;
+        end
+        if (o_frame_start) chk_next_idx_r[k] <= '0;
+      end
+    end
+  end
+
+  // Derive the properties
+  always_comb begin
+    for (int k = 1; k <= NUM_STAGES; k++) begin
+      chk_in_order[k] = !chk_stage[k].start || chk_stage[k].bubble ||
+                        chk_stage[k].mb_idx == chk_next_idx_r[k];
+      chk_follows[k] = 1'b1;
+      if (k > 1) begin
+        chk_follows[k] = !chk_stage[k].start || chk_stage[k].bubble ||
+                         (chk_prev_valid_r[k-1] && chk_prev_idx_r[k-1] == chk_stage[k].mb_idx);
+      end
+    end
+    chk_together = o_pre.start == o_s1.start && o_s1.start == o_s2.start &&
+                   o_s2.start == o_s3.start && o_s3.start == o_s4.start &&
+                   o_s1.start == (o_slot_cycle == '0);
+    chk_bank_ok = !chk_past_r || ((o_bank != chk_bank_r) == o_s1.start);
+  end
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && chk_past_r) begin
+      for (int k = 1; k <= NUM_STAGES; k++) begin
+        if (chk_stage[k].start) assert (!chk_pending_r[k]);
+        assert (chk_in_order[k]);
+        assert (chk_follows[k]);
+      end
+      assert (chk_together);
+      assert (chk_bank_ok);
+    end
+  end
+`else
+  a_done_s1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s1.start |-> !chk_pending_r[1]);
+  a_done_s2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s2.start |-> !chk_pending_r[2]);
+  a_done_s3 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s3.start |-> !chk_pending_r[3]);
+  a_done_s4 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s4.start |-> !chk_pending_r[4]);
+  a_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &chk_in_order);
+  a_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &chk_follows);
+  a_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_together);
+  a_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_bank_ok);
+  a_go_when_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_go |-> o_frame_req);
+`endif
+`endif
+  `undef PV_SLOT_CHECKS
+
+endmodule
