@@ -1,0 +1,10 @@
+rtl/pv_pkg.sv
+rtl/pv_ram_1r1w.sv
+rtl/pv_fifo.sv
+rtl/pv_mem_stage.sv
+rtl/pv_mem_rd.sv
+rtl/pv_mem_wr.sv
+rtl/pv_mem.sv
+dv/unit/mem/tb_mem_pkg.sv
+dv/unit/mem/tb_mem_axi.sv
+dv/unit/mem/tb_mem.sv
