@@ -1,0 +1,8 @@
+rtl/pv_pkg.sv
+rtl/pv_ram_1r1w.sv
+rtl/pv_ime_sad41.sv
+rtl/pv_ime_pred.sv
+rtl/pv_ime_coarse.sv
+rtl/pv_ime_fine.sv
+rtl/pv_ime.sv
+dv/unit/ime/tb_ime.sv
