@@ -1,0 +1,519 @@
+#!/usr/bin/env python3
+"""Scalar cross-check of the model's decisions"""
+
+import json
+import math
+import sys
+
+import numpy as np
+
+from pv_encoder import REGISTER_RESET
+from pv_model import read_yuv
+from pv_tables import chroma_qp
+
+PARTITIONS = (
+    [(0, 0, 16, 16), (0, 0, 16, 8), (0, 8, 16, 8), (0, 0, 8, 16), (8, 0, 8, 16)]
+    + [(8 * (q % 2), 8 * (q // 2), 8, 8) for q in range(4)]
+    + [(8 * (q % 2), 8 * (q // 2) + 4 * half, 8, 4) for q in range(4) for half in range(2)]
+    + [(8 * (q % 2) + 4 * half, 8 * (q // 2), 4, 8) for q in range(4) for half in range(2)]
+    + [(4 * (b % 4), 4 * (b // 4), 4, 4) for b in range(16)]
+)
+
+# Quantizer multipliers by position class (both even, both odd, other) and QP mod 6
+MULTIPLIER = ((13107, 11916, 10082, 9362, 8192, 7282),
+              (5243, 4660, 4194, 3647, 3355, 2893),
+              (8066, 7490, 6554, 5825, 5243, 4559))
+CORE = ((1, 1, 1, 1), (2, 1, -1, -2), (1, -1, -1, 1), (1, -2, 2, -1))
+HADAMARD = ((1, 1, 1, 1), (1, 1, -1, -1), (1, -1, -1, 1), (1, -1, 1, -1))
+LEVEL_LIMIT = 2063
+
+
+def motion_lambda(qp):
+    return int(math.floor(math.sqrt(0.85 * 2 ** ((qp - 12) / 3)) + 0.5))
+
+
+def zigzag():
+    order = []
+    for diagonal in range(7):
+        cells = [(r, diagonal - r) for r in range(4) if 0 <= diagonal - r < 4]
+        if diagonal % 2 == 0:
+            cells.reverse()
+        order += [4 * r + c for r, c in cells]
+    return order
+
+
+ZIGZAG = zigzag()
+
+
+def se_length(value):
+    code = 2 * abs(value) - (1 if value > 0 else 0)
+    return 2 * (code + 1).bit_length() - 1
+
+
+def block_at(plane, x, y, width, height):
+    rows = np.clip(np.arange(y, y + height), 0, plane.shape[0] - 1)
+    cols = np.clip(np.arange(x, x + width), 0, plane.shape[1] - 1)
+    return plane[np.ix_(rows, cols)].astype(np.int64)
+
+
+def median(a, b, c):
+    return sorted((a, b, c))[1]
+
+
+def sad(a, b):
+    return int(np.abs(np.asarray(a, dtype=np.int64) - np.asarray(b, dtype=np.int64)).sum())
+
+
+def position_class(r, c):
+    if r % 2 == 0 and c % 2 == 0:
+        return 0
+    return 1 if r % 2 and c % 2 else 2
+
+
+def quantize(value, qp, deadzone, multiplier, dc=False):
+    qbits = 15 + qp // 6
+    offset = (deadzone << qbits) >> 10
+    if dc:
+        magnitude = (abs(value) * multiplier + 2 * offset) >> (qbits + 1)
+    else:
+        magnitude = (abs(value) * multiplier + offset) >> qbits
+    level = magnitude if value >= 0 else -magnitude
+    return max(-LEVEL_LIMIT, min(LEVEL_LIMIT, level))
+
+
+def forward(block):
+    return [[sum(CORE[i][k] * int(block[k][l]) * CORE[j][l] for k in range(4) for l in range(4))
+             for j in range(4)] for i in range(4)]
+
+
+def residual_levels(residual, qp, deadzone, dc_mode):
+    """Levels of a 16x16 (luma) or 8x8 (chroma) residual in coefficient buffer order"""
+    size = len(residual)
+    count = size // 4
+    coeffs = [[forward([row[4 * bx:4 * bx + 4] for row in residual[4 * by:4 * by + 4]])
+               for bx in range(count)] for by in range(count)]
+    blocks = []
+    for by in range(count):
+        for bx in range(count):
+            w = coeffs[by][bx]
+            levels = [quantize(w[p // 4][p % 4], qp, deadzone,
+                               MULTIPLIER[position_class(p // 4, p % 4)][qp % 6])
+                      for p in ZIGZAG]
+            if dc_mode:
+                levels[0] = 0
+            blocks.append(levels)
+    if not dc_mode:
+        return blocks, None
+
+    # Transform and quantize the DC array
+    dc = [[coeffs[by][bx][0][0] for bx in range(count)] for by in range(count)]
+    if count == 4:
+        transformed = [[sum(HADAMARD[i][k] * dc[k][l] * HADAMARD[l][j]
+                            for k in range(4) for l in range(4)) >> 1 for j in range(4)]
+                       for i in range(4)]
+        order = ZIGZAG
+    else:
+        transformed = [[dc[0][0] + dc[0][1] + dc[1][0] + dc[1][1],
+                        dc[0][0] - dc[0][1] + dc[1][0] - dc[1][1]],
+                       [dc[0][0] + dc[0][1] - dc[1][0] - dc[1][1],
+                        dc[0][0] - dc[0][1] - dc[1][0] + dc[1][1]]]
+        order = [0, 1, 2, 3]
+    dc_levels = [quantize(transformed[p // count][p % count], qp, deadzone, MULTIPLIER[0][qp % 6],
+                          dc=True) for p in order]
+    return blocks, dc_levels
+
+
+def intra16_candidates(top, left, corner):
+    preds = {}
+    if top is not None:
+        preds[0] = [[int(top[x]) for x in range(16)] for _ in range(16)]
+    if left is not None:
+        preds[1] = [[int(left[y])] * 16 for y in range(16)]
+    if top is not None and left is not None:
+        dc = (sum(int(v) for v in top) + sum(int(v) for v in left) + 16) >> 5
+    elif top is not None or left is not None:
+        dc = (sum(int(v) for v in (top if top is not None else left)) + 8) >> 4
+    else:
+        dc = 128
+    preds[2] = [[dc] * 16 for _ in range(16)]
+    if top is not None and left is not None and corner is not None:
+        above = lambda x: int(corner) if x < 0 else int(top[x])
+        beside = lambda y: int(corner) if y < 0 else int(left[y])
+        grad_h = sum((x + 1) * (above(8 + x) - above(6 - x)) for x in range(8))
+        grad_v = sum((y + 1) * (beside(8 + y) - beside(6 - y)) for y in range(8))
+        a = 16 * (int(left[15]) + int(top[15]))
+        b = (5 * grad_h + 32) >> 6
+        c = (5 * grad_v + 32) >> 6
+        preds[3] = [[max(0, min(255, (a + b * (x - 7) + c * (y - 7) + 16) >> 5)) for x in range(16)]
+                    for y in range(16)]
+    return preds
+
+
+def chroma_candidates(top, left, corner):
+    def mean(values, shift):
+        return (sum(int(v) for v in values) + (1 << (shift - 1))) >> shift
+
+    dc = [[0] * 8 for _ in range(8)]
+    for by in range(2):
+        for bx in range(2):
+            t = top[4 * bx:4 * bx + 4] if top is not None else None
+            s = left[4 * by:4 * by + 4] if left is not None else None
+            if (bx, by) in ((0, 0), (1, 1)) and t is not None and s is not None:
+                value = mean(list(t) + list(s), 3)
+            elif (bx, by) == (1, 0) and t is not None:
+                value = mean(t, 2)
+            elif s is not None:
+                value = mean(s, 2)
+            elif t is not None:
+                value = mean(t, 2)
+            else:
+                value = 128
+            for y in range(4):
+                for x in range(4):
+                    dc[4 * by + y][4 * bx + x] = value
+    preds = {0: dc}
+    if left is not None:
+        preds[1] = [[int(left[y])] * 8 for y in range(8)]
+    if top is not None:
+        preds[2] = [[int(top[x]) for x in range(8)] for _ in range(8)]
+    if top is not None and left is not None and corner is not None:
+        above = lambda x: int(corner) if x < 0 else int(top[x])
+        beside = lambda y: int(corner) if y < 0 else int(left[y])
+        grad_h = sum((x + 1) * (above(4 + x) - above(2 - x)) for x in range(4))
+        grad_v = sum((y + 1) * (beside(4 + y) - beside(2 - y)) for y in range(4))
+        a = 16 * (int(left[7]) + int(top[7]))
+        b = (34 * grad_h + 32) >> 6
+        c = (34 * grad_v + 32) >> 6
+        preds[3] = [[max(0, min(255, (a + b * (x - 3) + c * (y - 3) + 16) >> 5)) for x in range(8)]
+                    for y in range(8)]
+    return preds
+
+
+def chroma_motion(plane, col, row, mv):
+    out = [[0] * 8 for _ in range(8)]
+    height, width = plane.shape
+    for y in range(8):
+        for x in range(8):
+            xi = 8 * col + (mv[0] >> 3) + x
+            yi = 8 * row + (mv[1] >> 3) + y
+            fx, fy = mv[0] & 7, mv[1] & 7
+
+            def at(px, py):
+                return int(plane[min(max(py, 0), height - 1), min(max(px, 0), width - 1)])
+            out[y][x] = ((8 - fx) * (8 - fy) * at(xi, yi) + fx * (8 - fy) * at(xi + 1, yi)
+                         + (8 - fx) * fy * at(xi, yi + 1) + fx * fy * at(xi + 1, yi + 1) + 32) >> 6
+    return out
+
+
+class Checker:
+    def __init__(self, regs, frames, recon, trace, unfiltered=None):
+        self.regs = dict(REGISTER_RESET)
+        self.regs.update(regs)
+        self.cols = self.regs['MB_COLS']
+        self.rows = self.regs['MB_ROWS']
+        self.slice_rows = self.regs['SLICE_ROWS'] or self.rows
+        self.frames = frames
+        self.recon = recon
+        self.unfiltered = unfiltered
+        self.by_frame = {}
+        for entry in trace:
+            self.by_frame.setdefault(entry['frame'], {})[(entry['col'], entry['row'])] = entry
+        self.errors = []
+        self.counts = {'searches': 0, 'residuals': 0, 'intra': 0}
+
+    def neighbour(self, frame, col, row, cur_row):
+        if col < 0 or col >= self.cols or row < 0:
+            return None
+        if row // self.slice_rows != cur_row // self.slice_rows:
+            return None
+        return self.by_frame[frame][(col, row)]
+
+    @staticmethod
+    def inter(entry):
+        return entry is not None and entry['kind'] in ('P_SKIP', 'P_16X16')
+
+    def source_planes(self, frame):
+        planes = []
+        for index, plane in enumerate(self.frames[frame]):
+            scale = 1 if index == 0 else 2
+            rows = np.minimum(np.arange(16 * self.rows // scale), plane.shape[0] - 1)
+            cols = np.minimum(np.arange(16 * self.cols // scale), plane.shape[1] - 1)
+            planes.append(plane.astype(np.int64)[np.ix_(rows, cols)])
+        return planes
+
+    def fail(self, frame, col, row, what, model, expected):
+        self.errors.append('frame %d mb (%d, %d) %s: model %s, cross-check %s'
+                           % (frame, col, row, what, model, expected))
+
+    @staticmethod
+    def decimate(picture):
+        height, width = picture.shape
+        out = np.zeros((height // 2, width // 2), dtype=np.int64)
+        for y in range(height // 2):
+            for x in range(width // 2):
+                out[y, x] = (picture[2 * y, 2 * x] + picture[2 * y, 2 * x + 1]
+                             + picture[2 * y + 1, 2 * x] + picture[2 * y + 1, 2 * x + 1] + 2) >> 2
+        return out
+
+    def check_search(self, frame, col, row, entry, source, references, decimated):
+        lam = motion_lambda(entry['qp'])
+        sx, sy = self.regs['SEARCH_X'], self.regs['SEARCH_Y']
+        block = source[16 * row:16 * row + 16, 16 * col:16 * col + 16]
+        small = self.decimate(block)
+        for ref_idx, reference in enumerate(references):
+            found = entry['search'][ref_idx]
+
+            # Form the modified predictor
+            vectors = []
+            for dcol in (-1, 0, 1):
+                other = self.neighbour(frame, col + dcol, row - 1, row)
+                use = self.inter(other) and other['ref'] == ref_idx
+                vectors.append(other['mv'] if use else [0, 0])
+            mvp = [median(*(vector[axis] for vector in vectors)) for axis in range(2)]
+            if mvp != found['mvp']:
+                self.fail(frame, col, row, 'mvp ref %d' % ref_idx, found['mvp'], mvp)
+
+            # Rank every decimated offset
+            keys = []
+            for dy in range(-(sy >> 1), (sy >> 1) + 1):
+                for dx in range(-(sx >> 1), (sx >> 1) + 1):
+                    area = block_at(decimated[ref_idx], 8 * col + dx, 8 * row + dy, 8, 8)
+                    keys.append((sad(small, area), dy + 22, dx + 46))
+            keys.sort()
+            coarse = [{'dx': key[2] - 46, 'dy': key[1] - 22, 'cost': key[0]} for key in keys[:2]]
+            if coarse != found['coarse']:
+                self.fail(frame, col, row, 'coarse ref %d' % ref_idx, found['coarse'], coarse)
+
+            # Search around the clamped centers
+            centers = [(2 * point['dx'], 2 * point['dy']) for point in coarse]
+            centers.append(((mvp[0] + 2) >> 2, (mvp[1] + 2) >> 2))
+            centers = [[min(max(cx, -sx + 3), sx - 3), min(max(cy, -sy + 3), sy - 3)]
+                       for cx, cy in centers]
+            best = [None] * 41
+            for k, (cx, cy) in enumerate(centers):
+                for j in range(-3, 4):
+                    for i in range(-3, 4):
+                        vx, vy = cx + i, cy + j
+                        area = block_at(reference, 16 * col + vx, 16 * row + vy, 16, 16)
+                        diff = np.abs(block - area)
+                        rate = lam * (se_length(4 * vx - mvp[0]) + se_length(4 * vy - mvp[1]))
+                        for part, (px, py, pw, ph) in enumerate(PARTITIONS):
+                            cost = int(diff[py:py + ph, px:px + pw].sum()) + rate
+                            key = (cost, k, j + 3, i + 3)
+                            if best[part] is None or key < best[part][0]:
+                                best[part] = (key, [vx, vy, cost])
+            if centers != found['centers']:
+                self.fail(frame, col, row, 'centers ref %d' % ref_idx, found['centers'], centers)
+            for part in range(41):
+                if best[part][1] != found['parts'][part]:
+                    self.fail(frame, col, row, 'partition %d ref %d' % (part, ref_idx),
+                              found['parts'][part], best[part][1])
+        self.counts['searches'] += 1
+
+    def check_decisions(self, frame, col, row, entry, source, references):
+        lam = motion_lambda(entry['qp'])
+        block = source[16 * row:16 * row + 16, 16 * col:16 * col + 16]
+        searches = entry['search']
+
+        # Repeat the S2 choice
+        costs = [search['parts'][0][2] + (lam if len(searches) == 2 else 0) for search in searches]
+        best_ref = 0 if len(costs) == 1 or costs[0] <= costs[1] else 1
+        left_s2 = self.by_frame[frame][(col - 1, row)]['s2'] if col > 0 else None
+        up = self.neighbour(frame, col, row - 1, row)
+        up_right = self.neighbour(frame, col + 1, row - 1, row)
+        up_left = self.neighbour(frame, col - 1, row - 1, row)
+        skip_mv = self.skip(left_s2, up, up_right, up_left)
+        prediction = block_at(references[0], 16 * col + skip_mv[0] // 4,
+                              16 * row + skip_mv[1] // 4, 16, 16)
+        sad_skip = sad(block, prediction)
+        if sad_skip <= costs[best_ref] and sad_skip <= 256 + 64 * lam:
+            expected = {'kind': 'P_SKIP', 'ref': 0, 'mv': skip_mv, 'cost': sad_skip}
+        else:
+            part = searches[best_ref]['parts'][0]
+            expected = {'kind': 'P_16X16', 'ref': best_ref, 'mv': [4 * part[0], 4 * part[1]],
+                        'cost': costs[best_ref]}
+        expected['skip_mv'] = skip_mv
+        if expected != entry['s2']:
+            self.fail(frame, col, row, 'S2 choice', entry['s2'], expected)
+
+        # Derive the allowed final kinds
+        left = self.neighbour(frame, col - 1, row, row)
+        exact = self.skip(left, up, up_right, up_left)
+        s2 = entry['s2']
+        if entry['j_intra'] < s2['cost']:
+            kinds = ('I16', 'PCM')
+        elif s2['kind'] == 'P_SKIP':
+            kinds = ('P_SKIP',) if exact == s2['mv'] else ('P_16X16',)
+        elif s2['ref'] == 0 and s2['mv'] == exact and entry['nonzero_levels'] == 0:
+            kinds = ('P_SKIP',)
+        else:
+            kinds = ('P_16X16', 'PCM')
+        if entry['kind'] not in kinds:
+            self.fail(frame, col, row, 'final kind', entry['kind'], kinds)
+        if self.inter(entry) and (entry['mv'] != s2['mv'] or entry['ref'] != s2['ref']):
+            self.fail(frame, col, row, 'final vector', entry['mv'], s2['mv'])
+
+    def skip(self, left, up, up_right, up_left):
+        if left is None or up is None:
+            return [0, 0]
+        for other in (left, up):
+            if self.inter(other) and other['ref'] == 0 and other['mv'] == [0, 0]:
+                return [0, 0]
+        if up_right is None:
+            up_right = up_left
+        entries = []
+        for other in (left, up, up_right):
+            if self.inter(other):
+                entries.append((True, other['ref'], other['mv']))
+            else:
+                entries.append((other is not None, -1, [0, 0]))
+        if not entries[1][0] and not entries[2][0] and entries[0][0]:
+            entries = [entries[0]] * 3
+        same = [item for item in entries if item[1] == 0]
+        if len(same) == 1:
+            return list(same[0][2])
+        return [median(*(item[2][axis] for item in entries)) for axis in range(2)]
+
+    def intra_prediction(self, frame, col, row):
+        pictures = self.unfiltered if self.unfiltered is not None else self.recon
+        unfiltered = [plane.astype(np.int64) for plane in pictures[frame]]
+        top_ok = row > 0 and (row - 1) // self.slice_rows == row // self.slice_rows
+        left_ok = col > 0
+        preds = []
+        for index, plane in enumerate(unfiltered):
+            size = 16 if index == 0 else 8
+            x0, y0 = size * col, size * row
+            top = plane[y0 - 1, x0:x0 + size] if top_ok else None
+            left = plane[y0:y0 + size, x0 - 1] if left_ok else None
+            corner = plane[y0 - 1, x0 - 1] if top_ok and left_ok else None
+            preds.append(intra16_candidates(top, left, corner) if index == 0
+                         else chroma_candidates(top, left, corner))
+        return preds
+
+    def check_residual(self, frame, col, row, entry, source, references, intra_ok):
+        kind = entry['kind']
+        coefficients = entry.get('coefficients')
+        if coefficients is None:
+            return
+        luma = source[0][16 * row:16 * row + 16, 16 * col:16 * col + 16]
+        chroma = [plane[8 * row:8 * row + 8, 8 * col:8 * col + 8] for plane in source[1:]]
+        s2 = entry.get('s2')
+        intra = entry['idr'] or entry['j_intra'] < s2['cost']
+
+        # Find the prediction the residual was taken from
+        if intra:
+            if not intra_ok:
+                return
+            luma_preds, cb_preds, cr_preds = self.intra_prediction(frame, col, row)
+            luma_sads = {mode: sad(luma, pred) for mode, pred in luma_preds.items()}
+            chroma_sads = {mode: sad(chroma[0], cb_preds[mode]) + sad(chroma[1], cr_preds[mode])
+                           for mode in cb_preds}
+            i16_mode = min(luma_sads, key=lambda mode: (luma_sads[mode], mode))
+            chroma_mode = min(chroma_sads, key=lambda mode: (chroma_sads[mode], mode))
+            if ({str(mode): value for mode, value in luma_sads.items()} != entry['i16_sads']
+                    or {str(mode): value for mode, value in chroma_sads.items()}
+                    != entry['chroma_sads']):
+                self.fail(frame, col, row, 'intra SADs', (entry['i16_sads'], entry['chroma_sads']),
+                          (luma_sads, chroma_sads))
+            if entry['j_intra'] != luma_sads[i16_mode] + 8 * motion_lambda(entry['qp']):
+                self.fail(frame, col, row, 'J_intra', entry['j_intra'], luma_sads[i16_mode])
+            if kind == 'I16' and (entry['i16_mode'], entry['chroma_mode']) != (i16_mode,
+                                                                              chroma_mode):
+                self.fail(frame, col, row, 'intra modes', (entry['i16_mode'], entry['chroma_mode']),
+                          (i16_mode, chroma_mode))
+            luma_pred = luma_preds[i16_mode]
+            chroma_pred = [cb_preds[chroma_mode], cr_preds[chroma_mode]]
+            deadzone = self.regs['DEADZONE_INTRA']
+            self.counts['intra'] += 1
+        elif s2['kind'] == 'P_SKIP':
+            if kind != 'PCM' and any(any(values) for values in coefficients):
+                self.fail(frame, col, row, 'levels of a skipped residual', 'non-zero', 'zero')
+            return
+        else:
+            ref = references[s2['ref']]
+            luma_pred = block_at(ref[0], 16 * col + s2['mv'][0] // 4, 16 * row + s2['mv'][1] // 4,
+                                 16, 16)
+            chroma_pred = [chroma_motion(plane, col, row, s2['mv']) for plane in ref[1:]]
+            deadzone = self.regs['DEADZONE_INTER']
+
+        # Quantize the residual again
+        qp = entry['qp']
+        qpc = chroma_qp(qp, self.regs['CHROMA_QP_OFFSET'])
+        residual = (np.asarray(luma) - np.asarray(luma_pred)).tolist()
+        luma_blocks, luma_dc = residual_levels(residual, qp, deadzone, intra)
+        expected = [[0] * 16 for _ in range(32)]
+        expected[0:16] = luma_blocks
+        if intra:
+            expected[16] = luma_dc
+        for component in range(2):
+            residual = (np.asarray(chroma[component]) - np.asarray(chroma_pred[component])).tolist()
+            blocks, dc = residual_levels(residual, qpc, deadzone, True)
+            expected[17 + component][0:4] = dc
+            expected[19 + 4 * component:23 + 4 * component] = blocks
+        levels = [value for values in expected for value in values if value]
+        bound = 1127 + sum(min(28, 2 * abs(value) + 7) + 3 for value in levels)
+        if kind == 'PCM':
+            samples = ([list(line) for line in luma]
+                       + [list(line) + [0] * 8 for plane in chroma for line in plane])
+            if bound <= 3200:
+                self.fail(frame, col, row, 'I_PCM fallback', kind, bound)
+            elif coefficients != samples:
+                self.fail(frame, col, row, 'I_PCM samples', coefficients, samples)
+        elif expected != coefficients:
+            self.fail(frame, col, row, 'levels', coefficients, expected)
+        elif bound > 3200 or len(levels) != entry['nonzero_levels']:
+            self.fail(frame, col, row, 'size bound', entry['pcm_bound'], bound)
+        self.counts['residuals'] += 1
+
+    def run(self, search_stride):
+        intra_ok = self.unfiltered is not None or self.regs['DEBLOCK_IDC'] == 1
+        for frame in sorted(self.by_frame):
+            entries = self.by_frame[frame]
+            source = self.source_planes(frame)
+            if entries[(0, 0)]['idr']:
+                for row in range(self.rows):
+                    for col in range(self.cols):
+                        self.check_residual(frame, col, row, entries[(col, row)], source, [],
+                                            intra_ok)
+                continue
+
+            active = len(entries[(0, 0)]['search'])
+            references = [[plane.astype(np.int64) for plane in self.recon[frame - 1 - index]]
+                          for index in range(active)]
+            luma_refs = [reference[0] for reference in references]
+            decimated = [self.decimate(reference) for reference in luma_refs]
+            for row in range(self.rows):
+                for col in range(self.cols):
+                    entry = entries[(col, row)]
+                    if (row * self.cols + col) % search_stride == frame % search_stride:
+                        self.check_search(frame, col, row, entry, source[0], luma_refs, decimated)
+                    self.check_decisions(frame, col, row, entry, source[0], luma_refs)
+                    self.check_residual(frame, col, row, entry, source, references, intra_ok)
+        return self.counts
+
+
+def crosscheck(regs_path, input_path, recon_path, trace_path, width, height, frames, stride=7,
+               unfiltered_path=None):
+    with open(regs_path) as handle:
+        regs = json.load(handle)
+    source = read_yuv(input_path, width, height, frames)
+    coded = (16 * regs['MB_COLS'], 16 * regs['MB_ROWS'])
+    recon = read_yuv(recon_path, *coded, frames)
+    unfiltered = read_yuv(unfiltered_path, *coded, frames) if unfiltered_path else None
+    with open(trace_path) as handle:
+        trace = [json.loads(line) for line in handle]
+    checker = Checker(regs, source, recon, trace, unfiltered)
+    counts = checker.run(stride)
+    return counts, checker.errors
+
+
+if __name__ == '__main__':
+    if len(sys.argv) not in (8, 9):
+        sys.exit('usage: crosscheck.py REGS IN.yuv REC.yuv TRACE W H FRAMES [UNFILTERED.yuv]')
+    counts, errors = crosscheck(*sys.argv[1:5], *(int(value) for value in sys.argv[5:8]),
+                                unfiltered_path=sys.argv[8] if len(sys.argv) == 9 else None)
+    for line in errors[:20]:
+        print(line)
+    print('crosscheck: %(searches)d searches, %(residuals)d residuals, %(intra)d intra' % counts)
+    print('crosscheck: %d mismatches' % len(errors))
+    sys.exit(1 if errors else 0)

@@ -1,0 +1,147 @@
+"""Deblocking filter"""
+
+import numpy as np
+
+from pv_tables import ALPHA, BETA, TC0, chroma_qp
+
+INTRA_KINDS = ('I16', 'PCM')
+
+
+def _filter_lines(p, q, strength, index_a, index_b, chroma):
+    """Filter the lines of one edge in place, with p[:, 0] as p0 and q[:, 0] as q0"""
+    alpha = ALPHA[index_a]
+    beta = BETA[index_b]
+    p0, p1, p2, p3 = (p[:, k].copy() for k in range(4))
+    q0, q1, q2, q3 = (q[:, k].copy() for k in range(4))
+    active = ((strength > 0) & (np.abs(p0 - q0) < alpha) & (np.abs(p1 - p0) < beta)
+              & (np.abs(q1 - q0) < beta))
+    if not active.any():
+        return
+    ap = np.abs(p2 - p0)
+    aq = np.abs(q2 - q0)
+
+    # Apply the normal filter
+    normal = active & (strength < 4)
+    if normal.any():
+        tc0 = np.array([TC0[index_a][s - 1] if 0 < s < 4 else 0 for s in strength])
+        if chroma:
+            tc = tc0 + 1
+        else:
+            tc = tc0 + (ap < beta) + (aq < beta)
+        delta = np.clip((((q0 - p0) << 2) + (p1 - q1) + 4) >> 3, -tc, tc)
+        p[normal, 0] = np.clip(p0 + delta, 0, 255)[normal]
+        q[normal, 0] = np.clip(q0 - delta, 0, 255)[normal]
+        if not chroma:
+            p1_new = p1 + np.clip((p2 + ((p0 + q0 + 1) >> 1) - (p1 << 1)) >> 1, -tc0, tc0)
+            q1_new = q1 + np.clip((q2 + ((p0 + q0 + 1) >> 1) - (q1 << 1)) >> 1, -tc0, tc0)
+            p_side = normal & (ap < beta)
+            q_side = normal & (aq < beta)
+            p[p_side, 1] = p1_new[p_side]
+            q[q_side, 1] = q1_new[q_side]
+
+    # Apply the strong filter
+    strong = active & (strength == 4)
+    if strong.any():
+        if chroma:
+            p[strong, 0] = ((2 * p1 + p0 + q1 + 2) >> 2)[strong]
+            q[strong, 0] = ((2 * q1 + q0 + p1 + 2) >> 2)[strong]
+        else:
+            near = np.abs(p0 - q0) < ((alpha >> 2) + 2)
+            p_full = strong & near & (ap < beta)
+            q_full = strong & near & (aq < beta)
+            p_weak = strong & ~p_full
+            q_weak = strong & ~q_full
+            p[p_full, 0] = ((p2 + 2 * p1 + 2 * p0 + 2 * q0 + q1 + 4) >> 3)[p_full]
+            p[p_full, 1] = ((p2 + p1 + p0 + q0 + 2) >> 2)[p_full]
+            p[p_full, 2] = ((2 * p3 + 3 * p2 + p1 + p0 + q0 + 4) >> 3)[p_full]
+            p[p_weak, 0] = ((2 * p1 + p0 + q1 + 2) >> 2)[p_weak]
+            q[q_full, 0] = ((p1 + 2 * p0 + 2 * q0 + 2 * q1 + q2 + 4) >> 3)[q_full]
+            q[q_full, 1] = ((p0 + q0 + q1 + q2 + 2) >> 2)[q_full]
+            q[q_full, 2] = ((2 * q3 + 3 * q2 + q1 + q0 + p0 + 4) >> 3)[q_full]
+            q[q_weak, 0] = ((2 * q1 + q0 + p1 + 2) >> 2)[q_weak]
+
+
+def _edge(plane, x0, y0, length, vertical, strength, index_a, index_b, chroma):
+    if vertical:
+        rows = slice(y0, y0 + length)
+        p = plane[rows, x0 - 4:x0][:, ::-1].copy()
+        q = plane[rows, x0:x0 + 4].copy()
+        _filter_lines(p, q, strength, index_a, index_b, chroma)
+        plane[rows, x0 - 4:x0] = p[:, ::-1]
+        plane[rows, x0:x0 + 4] = q
+    else:
+        cols = slice(x0, x0 + length)
+        p = plane[y0 - 4:y0, cols][::-1, :].T.copy()
+        q = plane[y0:y0 + 4, cols].T.copy()
+        _filter_lines(p, q, strength, index_a, index_b, chroma)
+        plane[y0 - 4:y0, cols] = p.T[::-1, :]
+        plane[y0:y0 + 4, cols] = q.T
+
+
+def _strength(rec_p, blk_p, rec_q, blk_q, mb_edge):
+    if rec_p['kind'] in INTRA_KINDS or rec_q['kind'] in INTRA_KINDS:
+        return 4 if mb_edge else 3
+    if rec_p['luma_nz'][blk_p] or rec_q['luma_nz'][blk_q]:
+        return 2
+    if rec_p['ref'] != rec_q['ref']:
+        return 1
+    if abs(rec_p['mv'][0] - rec_q['mv'][0]) >= 4 or abs(rec_p['mv'][1] - rec_q['mv'][1]) >= 4:
+        return 1
+    return 0
+
+
+def deblock_picture(planes, records, slice_of_row, idc, offset_a, offset_b, chroma_offset):
+    """Filter planes (int arrays, modified in place) with the final records"""
+    if idc == 1:
+        return
+    luma, cb, cr = planes
+    mb_rows = len(records)
+    mb_cols = len(records[0])
+    for row in range(mb_rows):
+        for col in range(mb_cols):
+            rec = records[row][col]
+            left = records[row][col - 1] if col > 0 else None
+            up = records[row - 1][col] if row > 0 else None
+            if up is not None and idc == 2 and slice_of_row[row - 1] != slice_of_row[row]:
+                up = None
+            qp = rec['qp']
+
+            for vertical in (True, False):
+                neighbour = left if vertical else up
+                for edge in range(4):
+                    if edge == 0 and neighbour is None:
+                        continue
+                    other = neighbour if edge == 0 else rec
+                    strength = np.zeros(16, dtype=np.int64)
+                    for seg in range(4):
+                        if vertical:
+                            blk_q = 4 * seg + edge
+                            blk_p = 4 * seg + (3 if edge == 0 else edge - 1)
+                        else:
+                            blk_q = 4 * edge + seg
+                            blk_p = 4 * (3 if edge == 0 else edge - 1) + seg
+                        strength[4 * seg:4 * seg + 4] = _strength(other, blk_p, rec, blk_q,
+                                                                  edge == 0)
+                    if not strength.any():
+                        continue
+
+                    # Filter the luma edge
+                    qp_av = (other['qp'] + qp + 1) >> 1
+                    index_a = min(max(qp_av + offset_a, 0), 51)
+                    index_b = min(max(qp_av + offset_b, 0), 51)
+                    x0 = 16 * col + (4 * edge if vertical else 0)
+                    y0 = 16 * row + (0 if vertical else 4 * edge)
+                    _edge(luma, x0, y0, 16, vertical, strength, index_a, index_b, False)
+
+                    # Filter chroma at luma edges 0 and 2
+                    if edge % 2 == 0:
+                        qpc_av = (chroma_qp(other['qp'], chroma_offset)
+                                  + chroma_qp(qp, chroma_offset) + 1) >> 1
+                        index_a = min(max(qpc_av + offset_a, 0), 51)
+                        index_b = min(max(qpc_av + offset_b, 0), 51)
+                        chroma_strength = strength[::2]
+                        cx0 = 8 * col + (2 * edge if vertical else 0)
+                        cy0 = 8 * row + (0 if vertical else 2 * edge)
+                        for plane in (cb, cr):
+                            _edge(plane, cx0, cy0, 8, vertical, chroma_strength, index_a, index_b,
+                                  True)

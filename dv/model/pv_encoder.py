@@ -1,0 +1,694 @@
+"""Paisley-VENC picture encoder"""
+
+import numpy as np
+
+import pv_cavlc
+import pv_intra
+import pv_search
+import pv_xform
+from pv_bits import BitWriter, nal_unit
+from pv_deblock import deblock_picture
+from pv_tables import INTER_CODE_BY_CBP, LAMBDA, LUMA_CODING_ORDER, ZIGZAG, chroma_qp
+
+REGISTER_RESET = {
+    'MB_COLS': 11, 'MB_ROWS': 9, 'CROP_RIGHT': 0, 'CROP_BOTTOM': 0, 'PROFILE': 0,
+    'LEVEL_IDC': 40, 'TRANSFORM_8X8': 0, 'CHROMA_QP_OFFSET': 0, 'NUM_REFS_MINUS1': 0,
+    'SEARCH_X': 93, 'SEARCH_Y': 45, 'IDR_PERIOD': 30, 'REFRESH_EN': 0, 'REFRESH_COLS': 0,
+    'SLICE_ROWS': 0, 'QP_I': 28, 'QP_P': 28, 'RC_CBR': 0, 'QP_MIN': 0, 'QP_MAX': 51,
+    'SLOT_CYCLES': 800, 'DEBLOCK_IDC': 0, 'ALPHA_OFFSET_DIV2': 0, 'BETA_OFFSET_DIV2': 0,
+    'DEADZONE_INTRA': 341, 'DEADZONE_INTER': 171,
+}
+
+REGISTER_LIMITS = {
+    'MB_COLS': (4, 120), 'MB_ROWS': (1, 68), 'CROP_RIGHT': (0, 7), 'CROP_BOTTOM': (0, 7),
+    'PROFILE': (0, 2), 'LEVEL_IDC': (0, 255), 'TRANSFORM_8X8': (0, 1),
+    'CHROMA_QP_OFFSET': (-12, 12), 'NUM_REFS_MINUS1': (0, 1), 'SEARCH_X': (4, 93),
+    'SEARCH_Y': (4, 45), 'IDR_PERIOD': (0, 65535), 'REFRESH_EN': (0, 1),
+    'REFRESH_COLS': (0, 15), 'SLICE_ROWS': (0, 127), 'QP_I': (0, 51), 'QP_P': (0, 51),
+    'RC_CBR': (0, 1), 'QP_MIN': (0, 51), 'QP_MAX': (0, 51), 'SLOT_CYCLES': (800, 65535),
+    'DEBLOCK_IDC': (0, 2), 'ALPHA_OFFSET_DIV2': (-6, 6), 'BETA_OFFSET_DIV2': (-6, 6),
+    'DEADZONE_INTRA': (0, 1023), 'DEADZONE_INTER': (0, 1023),
+}
+
+PCM_BOUND_BASE = 1127
+PCM_BOUND_LIMIT = 3200
+SKIP_SAD_BASE = 256
+SKIP_SAD_LAMBDA = 64
+INTRA_LAMBDA = 8
+CHROMA_PAD = 64
+
+INTER_KINDS = ('P_SKIP', 'P_16X16')
+
+
+def resolve_registers(regs):
+    values = dict(REGISTER_RESET)
+    for name, value in regs.items():
+        if name not in REGISTER_RESET:
+            raise KeyError('unknown register field %s' % name)
+        values[name] = int(value)
+    for name, (low, high) in REGISTER_LIMITS.items():
+        if not low <= values[name] <= high:
+            raise ValueError('%s = %d is outside [%d, %d]' % (name, values[name], low, high))
+
+    # Refuse modes the model does not cover rather than code something else
+    for name in ('PROFILE', 'TRANSFORM_8X8', 'RC_CBR', 'REFRESH_EN'):
+        if values[name]:
+            raise NotImplementedError('%s = %d is not modelled' % (name, values[name]))
+    return values
+
+
+def visible_size(regs):
+    return (16 * regs['MB_COLS'] - 2 * regs['CROP_RIGHT'],
+            16 * regs['MB_ROWS'] - 2 * regs['CROP_BOTTOM'])
+
+
+def pad_planes(planes, width, height):
+    padded = []
+    for index, plane in enumerate(planes):
+        scale = 1 if index == 0 else 2
+        plane = np.asarray(plane, dtype=np.int64)
+        extra_rows = height // scale - plane.shape[0]
+        extra_cols = width // scale - plane.shape[1]
+        padded.append(np.pad(plane, ((0, extra_rows), (0, extra_cols)), mode='edge'))
+    return padded
+
+
+def median3(a, b, c):
+    return a + b + c - min(a, b, c) - max(a, b, c)
+
+
+def median_vector(vectors):
+    return tuple(median3(*(vector[axis] for vector in vectors)) for axis in range(2))
+
+
+def is_inter(rec):
+    return rec is not None and rec['kind'] in INTER_KINDS
+
+
+def exact_predictor(left, up, up_right, up_left, ref_idx):
+    """16x16 vector predictor of the H.264 standard, clause 8.4.1.3"""
+    if up_right is None:
+        up_right = up_left
+    neighbours = []
+    for rec in (left, up, up_right):
+        if is_inter(rec):
+            neighbours.append((True, rec['ref'], tuple(rec['mv'])))
+        else:
+            neighbours.append((rec is not None, -1, (0, 0)))
+    if not neighbours[1][0] and not neighbours[2][0] and neighbours[0][0]:
+        neighbours = [neighbours[0]] * 3
+    matches = [entry for entry in neighbours if entry[1] == ref_idx]
+    if len(matches) == 1:
+        return matches[0][2]
+    return median_vector([entry[2] for entry in neighbours])
+
+
+def skip_vector(left, up, up_right, up_left):
+    """P_Skip vector of the H.264 standard, clause 8.4.1.1"""
+    if left is None or up is None:
+        return (0, 0)
+    for rec in (left, up):
+        if is_inter(rec) and rec['ref'] == 0 and tuple(rec['mv']) == (0, 0):
+            return (0, 0)
+    return exact_predictor(left, up, up_right, up_left, 0)
+
+
+def modified_predictor(up, up_right, up_left, ref_idx):
+    vectors = []
+    for rec in (up_left, up, up_right):
+        use = is_inter(rec) and rec['ref'] == ref_idx
+        vectors.append(tuple(rec['mv']) if use else (0, 0))
+    return median_vector(vectors)
+
+
+def chroma_prediction(plane_padded, col, row, mv):
+    """Eighth-sample chroma prediction of one 8x8 block, H.264 standard clause 8.4.2.2.2"""
+    x_frac = mv[0] & 7
+    y_frac = mv[1] & 7
+    x0 = CHROMA_PAD + 8 * col + (mv[0] >> 3)
+    y0 = CHROMA_PAD + 8 * row + (mv[1] >> 3)
+    area = plane_padded[y0:y0 + 9, x0:x0 + 9]
+    return ((8 - x_frac) * (8 - y_frac) * area[:8, :8] + x_frac * (8 - y_frac) * area[:8, 1:]
+            + (8 - x_frac) * y_frac * area[1:, :8] + x_frac * y_frac * area[1:, 1:] + 32) >> 6
+
+
+def pcm_bound(level_arrays):
+    bound = PCM_BOUND_BASE
+    for levels in level_arrays:
+        magnitude = np.abs(levels[levels != 0])
+        bound += int((np.minimum(28, 2 * magnitude + 7) + 3).sum())
+    return bound
+
+
+def count_nonzero(arrays):
+    return sum(int(np.count_nonzero(levels)) for levels in arrays)
+
+
+def nonzero_counts(blocks):
+    return [int(np.count_nonzero(block)) for block in blocks]
+
+
+def combine_nc(count_a, count_b):
+    if count_a is not None and count_b is not None:
+        return (count_a + count_b + 1) >> 1
+    if count_a is not None:
+        return count_a
+    if count_b is not None:
+        return count_b
+    return 0
+
+
+def coefficient_buffer(rec):
+    """Levels of one macroblock in the S3 to S4 coefficient buffer layout (32 entries of 16)"""
+    entries = np.zeros((32, 16), dtype=np.int64)
+    kind = rec['kind']
+    if kind == 'PCM':
+        entries[0:16, :] = rec['recon'][0]
+        entries[16:24, :8] = rec['recon'][1]
+        entries[24:32, :8] = rec['recon'][2]
+    elif kind == 'I16':
+        entries[0:16] = rec['luma_ac'].reshape(16, 16)[:, list(ZIGZAG)]
+        entries[16] = rec['luma_dc'].ravel()[list(ZIGZAG)]
+    else:
+        entries[0:16] = rec['luma_levels'].reshape(16, 16)[:, list(ZIGZAG)]
+    if kind != 'PCM':
+        for component in range(2):
+            entries[17 + component, :4] = rec['chroma_dc'][component].ravel()
+            entries[19 + 4 * component:23 + 4 * component] = (
+                rec['chroma_ac'][component].reshape(4, 16)[:, list(ZIGZAG)])
+    return entries.tolist()
+
+
+class Encoder:
+    def __init__(self, regs):
+        self.regs = resolve_registers(regs)
+        self.mb_cols = self.regs['MB_COLS']
+        self.mb_rows = self.regs['MB_ROWS']
+        self.width = 16 * self.mb_cols
+        self.height = 16 * self.mb_rows
+        self.num_refs = self.regs['NUM_REFS_MINUS1'] + 1
+        self.refs = []
+        self.since_idr = 0
+        self.idr_count = 0
+        self.frame_num = 0
+        self.picture_count = 0
+        self.unfiltered = None
+
+    def encode_picture(self, planes, force_idr=False, coefficients=False):
+        regs = self.regs
+        period = regs['IDR_PERIOD']
+        idr = self.picture_count == 0 or force_idr or (period and self.since_idr == period)
+        idr_pic_id = None
+        if idr:
+            self.since_idr = 0
+            self.frame_num = 0
+            self.refs = []
+            idr_pic_id = self.idr_count & 0xFFFF
+            self.idr_count += 1
+        qp = regs['QP_I'] if idr else regs['QP_P']
+        active_refs = 0 if idr else min(self.num_refs, self.since_idr)
+
+        picture = Picture(self, pad_planes(planes, self.width, self.height), idr, idr_pic_id, qp,
+                          self.refs[:active_refs], coefficients)
+        stream = picture.encode()
+
+        # Shift the reference list
+        self.refs = [picture.output] + self.refs[:1]
+        self.since_idr += 1
+        self.frame_num = (self.frame_num + 1) % 16
+        self.picture_count += 1
+        self.unfiltered = tuple(plane.astype(np.uint8) for plane in picture.recon)
+        recon = tuple(plane.astype(np.uint8) for plane in picture.output)
+        return stream, recon, picture.trace
+
+    def parameter_sets(self):
+        regs = self.regs
+        sps = BitWriter()
+
+        # Write profile, constraint flags and level
+        sps.put(66, 8)
+        sps.put(0b11000000, 8)
+        sps.put(regs['LEVEL_IDC'], 8)
+
+        # Write ids, frame_num size, POC type and reference count
+        sps.ue(0)
+        sps.ue(0)
+        sps.ue(2)
+        sps.ue(2)
+        sps.flag(0)
+
+        # Write picture size and frame flags
+        sps.ue(self.mb_cols - 1)
+        sps.ue(self.mb_rows - 1)
+        sps.flag(1)
+        sps.flag(1)
+
+        # Write cropping, no VUI
+        cropped = regs['CROP_RIGHT'] or regs['CROP_BOTTOM']
+        sps.flag(cropped)
+        if cropped:
+            sps.ue(0)
+            sps.ue(regs['CROP_RIGHT'])
+            sps.ue(0)
+            sps.ue(regs['CROP_BOTTOM'])
+        sps.flag(0)
+        sps.trailing()
+
+        # Write ids, CAVLC, one slice group and one default reference
+        pps = BitWriter()
+        pps.ue(0)
+        pps.ue(0)
+        pps.flag(0)
+        pps.flag(0)
+        pps.ue(0)
+        pps.ue(0)
+        pps.ue(0)
+
+        # Write weighting, initial QPs and chroma offset
+        pps.flag(0)
+        pps.put(0, 2)
+        pps.se(0)
+        pps.se(0)
+        pps.se(regs['CHROMA_QP_OFFSET'])
+
+        # Write deblocking control, constrained intra and redundant_pic_cnt flags
+        pps.flag(1)
+        pps.flag(0)
+        pps.flag(0)
+        pps.trailing()
+        return nal_unit(3, 7, sps.payload()) + nal_unit(3, 8, pps.payload())
+
+
+class Picture:
+    def __init__(self, encoder, source, idr, idr_pic_id, qp, refs, coefficients):
+        self.encoder = encoder
+        self.regs = encoder.regs
+        self.cols = encoder.mb_cols
+        self.rows = encoder.mb_rows
+        self.source = source
+        self.idr = idr
+        self.idr_pic_id = idr_pic_id
+        self.frame_num = encoder.frame_num
+        self.qp = qp
+        self.lam = LAMBDA[qp]
+        self.qpc = chroma_qp(qp, self.regs['CHROMA_QP_OFFSET'])
+        self.num_active = len(refs)
+        self.search_refs = [pv_search.Reference(ref[0]) for ref in refs]
+        self.chroma_refs = [[np.pad(plane.astype(np.int64), CHROMA_PAD, mode='edge')
+                             for plane in ref[1:]] for ref in refs]
+        self.coefficients = coefficients
+
+        slice_rows = self.regs['SLICE_ROWS'] or self.rows
+        self.slice_of_row = [row // slice_rows for row in range(self.rows)]
+        self.recon = [np.zeros_like(plane) for plane in source]
+        self.records = [[None] * self.cols for _ in range(self.rows)]
+        self.s2_choice = [[None] * self.cols for _ in range(self.rows)]
+        self.trace = []
+        self.output = None
+        self.skip_run = 0
+
+    def record(self, col, row, cur_row):
+        if col < 0 or col >= self.cols or row < 0:
+            return None
+        if self.slice_of_row[row] != self.slice_of_row[cur_row]:
+            return None
+        return self.records[row][col]
+
+    def upper_records(self, col, row):
+        return (self.record(col, row - 1, row), self.record(col + 1, row - 1, row),
+                self.record(col - 1, row - 1, row))
+
+    def encode(self):
+        stream = self.encoder.parameter_sets() if self.idr else b''
+        writer = None
+        for row in range(self.rows):
+            if row == 0 or self.slice_of_row[row] != self.slice_of_row[row - 1]:
+                if writer is not None:
+                    stream += self.close_slice(writer)
+                writer = self.open_slice(row * self.cols)
+            for col in range(self.cols):
+                self.encode_mb(col, row)
+                self.write_mb(writer, col, row)
+        stream += self.close_slice(writer)
+
+        # Deblock a copy and keep the unfiltered picture for intra prediction
+        self.output = [plane.copy() for plane in self.recon]
+        regs = self.regs
+        deblock_picture(self.output, self.records, self.slice_of_row, regs['DEBLOCK_IDC'],
+                        2 * regs['ALPHA_OFFSET_DIV2'], 2 * regs['BETA_OFFSET_DIV2'],
+                        regs['CHROMA_QP_OFFSET'])
+        return stream
+
+    def encode_mb(self, col, row):
+        x0, y0 = 16 * col, 16 * row
+        luma = self.source[0][y0:y0 + 16, x0:x0 + 16]
+        chroma = [plane[8 * row:8 * row + 8, 8 * col:8 * col + 8] for plane in self.source[1:]]
+        trace = {'frame_num': self.frame_num, 'idr': bool(self.idr),
+                 'mb': row * self.cols + col, 'col': col, 'row': row, 'qp': self.qp}
+
+        s2 = None if self.idr else self.inter_stage(col, row, luma, trace)
+        intra = self.intra_modes(col, row, luma, chroma, trace)
+        if s2 is None or intra['j_intra'] < s2['cost']:
+            rec = self.code_intra(luma, chroma, intra)
+        else:
+            rec = self.code_inter(col, row, luma, chroma, s2, trace)
+
+        # Replace the macroblock by its samples when the size bound fails
+        if rec['kind'] == 'PCM':
+            rec.update(recon=(luma, chroma[0], chroma[1]), qp=0, ref=-1, mv=(0, 0), cbp=0,
+                       luma_nz=[16] * 16, chroma_nz=[16] * 8)
+
+        self.recon[0][y0:y0 + 16, x0:x0 + 16] = rec['recon'][0]
+        for component in range(2):
+            self.recon[1 + component][8 * row:8 * row + 8, 8 * col:8 * col + 8] = (
+                rec['recon'][1 + component])
+        self.records[row][col] = rec
+        trace.update(kind=rec['kind'], ref=rec['ref'], mv=list(rec['mv']), cbp=rec['cbp'],
+                     i16_mode=rec.get('i16_mode'), chroma_mode=rec.get('chroma_mode'),
+                     deblock_qp=rec['qp'], pcm_bound=rec.get('pcm_bound'),
+                     nonzero_levels=rec.get('nonzero_levels', 0),
+                     luma_nz=rec['luma_nz'], chroma_nz=rec['chroma_nz'])
+        if self.coefficients:
+            trace['coefficients'] = coefficient_buffer(rec)
+        self.trace.append(trace)
+
+    def inter_stage(self, col, row, luma, trace):
+        regs = self.regs
+        up, up_right, up_left = self.upper_records(col, row)
+        luma_decimated = pv_search.decimate(luma)
+
+        # Search every active reference
+        searches = []
+        for ref_idx, reference in enumerate(self.search_refs):
+            mvp = modified_predictor(up, up_right, up_left, ref_idx)
+            coarse = pv_search.coarse_search(reference, luma_decimated, col, row,
+                                             regs['SEARCH_X'], regs['SEARCH_Y'])
+            centers = [(2 * point['dx'], 2 * point['dy']) for point in coarse]
+            centers.append(((mvp[0] + 2) >> 2, (mvp[1] + 2) >> 2))
+            parts, clamped = pv_search.fine_search(reference, luma, col, row, centers, mvp,
+                                                   self.qp, regs['SEARCH_X'], regs['SEARCH_Y'])
+            searches.append({'ref': ref_idx, 'mvp': list(mvp), 'coarse': coarse,
+                             'centers': [list(center) for center in clamped],
+                             'parts': [list(part) for part in parts]})
+        trace['search'] = searches
+
+        # Pick the reference, reference 0 on a tie
+        ref_bit = self.lam if self.num_active == 2 else 0
+        costs = [search['parts'][0][2] + ref_bit for search in searches]
+        best_ref = 1 if len(costs) == 2 and costs[1] < costs[0] else 0
+        best = searches[best_ref]['parts'][0]
+        j_best = costs[best_ref]
+
+        # Test P_Skip. S2 runs while S3 still works on the left macroblock, so the skip
+        # vector takes that neighbour as S2 chose it. S3 repairs any difference.
+        left = self.s2_choice[row][col - 1] if col > 0 else None
+        skip_mv = skip_vector(left, up, up_right, up_left)
+        sad_skip = int(np.abs(luma - self.luma_prediction(col, row, 0, skip_mv)).sum())
+        if sad_skip <= j_best and sad_skip <= SKIP_SAD_BASE + SKIP_SAD_LAMBDA * self.lam:
+            choice = {'kind': 'P_SKIP', 'ref': 0, 'mv': skip_mv, 'cost': sad_skip}
+        else:
+            choice = {'kind': 'P_16X16', 'ref': best_ref, 'mv': (4 * best[0], 4 * best[1]),
+                      'cost': j_best}
+        choice['skip_mv'] = skip_mv
+        self.s2_choice[row][col] = choice
+        trace.update(j_ref=costs, sad_skip=sad_skip,
+                     s2={key: list(value) if isinstance(value, tuple) else value
+                         for key, value in choice.items()})
+        return choice
+
+    def intra_modes(self, col, row, luma, chroma, trace):
+        x0, y0 = 16 * col, 16 * row
+        top_ok = row > 0 and self.slice_of_row[row - 1] == self.slice_of_row[row]
+        left_ok = col > 0
+        corner_ok = top_ok and left_ok
+
+        # Predict from unfiltered neighbours
+        plane = self.recon[0]
+        luma_preds = pv_intra.luma16_predictions(
+            plane[y0 - 1, x0:x0 + 16] if top_ok else None,
+            plane[y0:y0 + 16, x0 - 1] if left_ok else None,
+            plane[y0 - 1, x0 - 1] if corner_ok else None)
+        chroma_preds = []
+        cx0, cy0 = 8 * col, 8 * row
+        for plane in self.recon[1:]:
+            chroma_preds.append(pv_intra.chroma_predictions(
+                plane[cy0 - 1, cx0:cx0 + 8] if top_ok else None,
+                plane[cy0:cy0 + 8, cx0 - 1] if left_ok else None,
+                plane[cy0 - 1, cx0 - 1] if corner_ok else None))
+
+        # Choose the smallest SAD, lower mode on a tie
+        luma_sads = {mode: int(np.abs(luma - pred).sum()) for mode, pred in luma_preds.items()}
+        chroma_sads = {mode: sum(int(np.abs(chroma[c] - chroma_preds[c][mode]).sum())
+                                 for c in range(2))
+                       for mode in chroma_preds[0]}
+        i16_mode = min(luma_sads, key=lambda mode: (luma_sads[mode], mode))
+        chroma_mode = min(chroma_sads, key=lambda mode: (chroma_sads[mode], mode))
+        j_intra = luma_sads[i16_mode] + INTRA_LAMBDA * self.lam
+        trace.update(i16_sads=luma_sads, chroma_sads=chroma_sads, j_intra=j_intra)
+        return {'i16_mode': i16_mode, 'chroma_mode': chroma_mode, 'j_intra': j_intra,
+                'luma_pred': luma_preds[i16_mode],
+                'chroma_pred': [preds[chroma_mode] for preds in chroma_preds]}
+
+    def luma_prediction(self, col, row, ref_idx, mv):
+        if mv[0] % 4 or mv[1] % 4:
+            raise AssertionError('fractional vector %s' % (mv,))
+        return self.search_refs[ref_idx].block(16 * col + (mv[0] >> 2), 16 * row + (mv[1] >> 2))
+
+    def code_chroma(self, chroma, preds, deadzone):
+        dc_levels, ac_levels, recon = [], [], []
+        for component in range(2):
+            dc, ac, decoded = pv_xform.code_chroma(chroma[component] - preds[component],
+                                                   self.qpc, deadzone)
+            dc_levels.append(dc)
+            ac_levels.append(ac)
+            recon.append(np.clip(preds[component] + decoded, 0, 255))
+        if any(np.any(ac) for ac in ac_levels):
+            cbp_chroma = 2
+        elif any(np.any(dc) for dc in dc_levels):
+            cbp_chroma = 1
+        else:
+            cbp_chroma = 0
+        return dc_levels, ac_levels, recon, cbp_chroma
+
+    def code_intra(self, luma, chroma, intra):
+        deadzone = self.regs['DEADZONE_INTRA']
+        luma_pred = intra['luma_pred']
+        dc_levels, ac_levels, decoded = pv_xform.code_luma_intra16(luma - luma_pred, self.qp,
+                                                                   deadzone)
+        c_dc, c_ac, c_recon, cbp_chroma = self.code_chroma(chroma, intra['chroma_pred'], deadzone)
+        cbp_luma = 15 if np.any(ac_levels) else 0
+        all_levels = [dc_levels, ac_levels] + c_dc + c_ac
+        bound = pcm_bound(all_levels)
+        rec = {'kind': 'I16' if bound <= PCM_BOUND_LIMIT else 'PCM', 'ref': -1, 'mv': (0, 0),
+               'qp': self.qp, 'i16_mode': intra['i16_mode'],
+               'chroma_mode': intra['chroma_mode'], 'cbp': cbp_luma | (cbp_chroma << 4),
+               'pcm_bound': bound, 'nonzero_levels': count_nonzero(all_levels),
+               'luma_dc': dc_levels, 'luma_ac': ac_levels, 'chroma_dc': c_dc, 'chroma_ac': c_ac,
+               'luma_nz': nonzero_counts(ac_levels),
+               'chroma_nz': nonzero_counts(c_ac[0]) + nonzero_counts(c_ac[1]),
+               'recon': (np.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1])}
+        return rec
+
+    def code_inter(self, col, row, luma, chroma, s2, trace):
+        left = self.record(col - 1, row, row)
+        exact_skip = skip_vector(left, *self.upper_records(col, row))
+        trace['exact_skip_mv'] = list(exact_skip)
+        luma_pred = self.luma_prediction(col, row, s2['ref'], s2['mv'])
+        chroma_pred = [chroma_prediction(plane, col, row, s2['mv'])
+                       for plane in self.chroma_refs[s2['ref']]]
+        rec = {'kind': 'P_16X16', 'ref': s2['ref'], 'mv': tuple(s2['mv']), 'qp': self.qp,
+               'cbp': 0, 'luma_nz': [0] * 16, 'chroma_nz': [0] * 8,
+               'luma_levels': np.zeros((16, 4, 4), dtype=np.int64),
+               'chroma_dc': [np.zeros((2, 2), dtype=np.int64)] * 2,
+               'chroma_ac': [np.zeros((4, 4, 4), dtype=np.int64)] * 2,
+               'recon': (luma_pred, chroma_pred[0], chroma_pred[1])}
+
+        # Repair a skip whose vector no longer matches the exact one
+        if s2['kind'] == 'P_SKIP':
+            if tuple(exact_skip) == tuple(s2['mv']):
+                rec.update(kind='P_SKIP', pcm_bound=None)
+            else:
+                rec['pcm_bound'] = PCM_BOUND_BASE
+                trace['skip_repair'] = True
+            return rec
+
+        # Code the residual
+        deadzone = self.regs['DEADZONE_INTER']
+        levels, decoded = pv_xform.code_luma_inter(luma - luma_pred, self.qp, deadzone)
+        c_dc, c_ac, c_recon, cbp_chroma = self.code_chroma(chroma, chroma_pred, deadzone)
+        cbp_luma = 0
+        for b8 in range(4):
+            if any(np.any(levels[LUMA_CODING_ORDER[4 * b8 + b4]]) for b4 in range(4)):
+                cbp_luma |= 1 << b8
+        nonzero = count_nonzero([levels] + c_dc + c_ac)
+        rec.update(luma_levels=levels, chroma_dc=c_dc, chroma_ac=c_ac, nonzero_levels=nonzero,
+                   cbp=cbp_luma | (cbp_chroma << 4), luma_nz=nonzero_counts(levels),
+                   chroma_nz=nonzero_counts(c_ac[0]) + nonzero_counts(c_ac[1]),
+                   recon=(np.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1]))
+
+        # Promote to P_Skip when nothing is left to code
+        if nonzero == 0 and s2['ref'] == 0 and tuple(s2['mv']) == tuple(exact_skip):
+            rec.update(kind='P_SKIP', pcm_bound=None)
+            trace['skip_promoted'] = True
+            return rec
+
+        rec['pcm_bound'] = pcm_bound([levels] + c_dc + c_ac)
+        if rec['pcm_bound'] > PCM_BOUND_LIMIT:
+            rec['kind'] = 'PCM'
+        return rec
+
+    def open_slice(self, first_mb):
+        regs = self.regs
+        writer = BitWriter()
+        writer.ue(first_mb)
+        writer.ue(7 if self.idr else 5)
+        writer.ue(0)
+        writer.put(self.frame_num, 4)
+        if self.idr:
+            writer.ue(self.idr_pic_id)
+        else:
+            writer.flag(self.num_active == 2)
+            if self.num_active == 2:
+                writer.ue(1)
+            writer.flag(0)
+
+        # Write dec_ref_pic_marking
+        if self.idr:
+            writer.flag(0)
+            writer.flag(0)
+        else:
+            writer.flag(0)
+
+        writer.se(self.qp - 26)
+        writer.ue(regs['DEBLOCK_IDC'])
+        if regs['DEBLOCK_IDC'] != 1:
+            writer.se(regs['ALPHA_OFFSET_DIV2'])
+            writer.se(regs['BETA_OFFSET_DIV2'])
+        self.skip_run = 0
+        return writer
+
+    def close_slice(self, writer):
+        if self.skip_run:
+            writer.ue(self.skip_run)
+        writer.trailing()
+        return nal_unit(3, 5 if self.idr else 1, writer.payload())
+
+    def luma_nc(self, col, row, rec, block):
+        bx, by = block % 4, block // 4
+        if bx > 0:
+            count_a = rec['luma_nz'][block - 1]
+        else:
+            left = self.record(col - 1, row, row)
+            count_a = None if left is None else left['luma_nz'][block + 3]
+        if by > 0:
+            count_b = rec['luma_nz'][block - 4]
+        else:
+            up = self.record(col, row - 1, row)
+            count_b = None if up is None else up['luma_nz'][block + 12]
+        return combine_nc(count_a, count_b)
+
+    def chroma_nc(self, col, row, rec, component, block):
+        bx, by = block % 2, block // 2
+        base = 4 * component
+        if bx > 0:
+            count_a = rec['chroma_nz'][base + block - 1]
+        else:
+            left = self.record(col - 1, row, row)
+            count_a = None if left is None else left['chroma_nz'][base + block + 1]
+        if by > 0:
+            count_b = rec['chroma_nz'][base + block - 2]
+        else:
+            up = self.record(col, row - 1, row)
+            count_b = None if up is None else up['chroma_nz'][base + block + 2]
+        return combine_nc(count_a, count_b)
+
+    def write_mb(self, writer, col, row):
+        rec = self.records[row][col]
+        kind = rec['kind']
+        p_slice = not self.idr
+        if p_slice:
+            if kind == 'P_SKIP':
+                self.skip_run += 1
+                return
+            writer.ue(self.skip_run)
+            self.skip_run = 0
+
+        # Write the raw samples of I_PCM
+        intra_offset = 5 if p_slice else 0
+        if kind == 'PCM':
+            writer.ue(25 + intra_offset)
+            writer.align_zero()
+            for plane in rec['recon']:
+                for sample in plane.ravel():
+                    writer.put(int(sample), 8)
+            return
+
+        # Write the macroblock header
+        cbp_luma = rec['cbp'] & 15
+        cbp_chroma = rec['cbp'] >> 4
+        if kind == 'I16':
+            writer.ue(intra_offset + 1 + rec['i16_mode'] + 4 * cbp_chroma + (12 if cbp_luma else 0))
+            writer.ue(rec['chroma_mode'])
+        else:
+            writer.ue(0)
+            if self.num_active > 1:
+                writer.te(rec['ref'], 1)
+            left = self.record(col - 1, row, row)
+            mvp = exact_predictor(left, *self.upper_records(col, row), rec['ref'])
+            writer.se(rec['mv'][0] - mvp[0])
+            writer.se(rec['mv'][1] - mvp[1])
+            writer.ue(INTER_CODE_BY_CBP[rec['cbp']])
+        if rec['cbp'] == 0 and kind != 'I16':
+            return
+        writer.se(0)
+
+        # Write the luma residual
+        if kind == 'I16':
+            dc_scan = rec['luma_dc'].ravel()[list(ZIGZAG)]
+            pv_cavlc.residual_block(writer, dc_scan, self.luma_nc(col, row, rec, 0), 16)
+            if cbp_luma:
+                for block in LUMA_CODING_ORDER:
+                    scan = rec['luma_ac'][block].ravel()[list(ZIGZAG[1:])]
+                    pv_cavlc.residual_block(writer, scan, self.luma_nc(col, row, rec, block), 15)
+        else:
+            for index, block in enumerate(LUMA_CODING_ORDER):
+                if cbp_luma >> (index // 4) & 1:
+                    scan = rec['luma_levels'][block].ravel()[list(ZIGZAG)]
+                    pv_cavlc.residual_block(writer, scan, self.luma_nc(col, row, rec, block), 16)
+
+        # Write the chroma residual
+        if cbp_chroma:
+            for component in range(2):
+                pv_cavlc.residual_block(writer, rec['chroma_dc'][component].ravel(), -1, 4)
+        if cbp_chroma == 2:
+            for component in range(2):
+                for block in range(4):
+                    scan = rec['chroma_ac'][component][block].ravel()[list(ZIGZAG[1:])]
+                    nc = self.chroma_nc(col, row, rec, component, block)
+                    pv_cavlc.residual_block(writer, scan, nc, 15)
+
+
+def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None):
+    """Encode visible-size (Y, Cb, Cr) frames, return (stream, reconstruction, trace)
+
+    A list passed as unfiltered receives every picture before deblocking.
+    """
+    encoder = Encoder(regs)
+    width, height = visible_size(encoder.regs)
+    force = set(force_idr)
+    stream = b''
+    recon = []
+    trace = []
+    for index, planes in enumerate(frames):
+        if planes[0].shape != (height, width):
+            raise ValueError('frame %d is %s, the registers give %dx%d'
+                             % (index, planes[0].shape, width, height))
+        data, pictures, picture_trace = encoder.encode_picture(planes, index in force, coefficients)
+        for entry in picture_trace:
+            entry['frame'] = index
+        stream += data
+        recon.append(pictures)
+        if unfiltered is not None:
+            unfiltered.append(encoder.unfiltered)
+        trace.extend(picture_trace)
+    return stream, recon, trace

@@ -1,0 +1,118 @@
+"""Integer motion search"""
+
+import numpy as np
+from numpy.lib.stride_tricks import sliding_window_view
+
+from pv_tables import LAMBDA
+
+PAD = 128
+DEC_PAD = 64
+FINE_RANGE = 3
+
+# Signed Exp-Golomb lengths for motion vector differences
+_BITS_OFFSET = 4096
+_SE_BITS = np.array(
+    [2 * (2 * abs(v) - (v > 0) + 1).bit_length() - 1 for v in range(-_BITS_OFFSET, _BITS_OFFSET)],
+    dtype=np.int64,
+)
+
+
+def mv_bits(values):
+    return _SE_BITS[np.asarray(values) + _BITS_OFFSET]
+
+
+def decimate(plane):
+    wide = plane.astype(np.int32)
+    return ((wide[0::2, 0::2] + wide[0::2, 1::2] + wide[1::2, 0::2] + wide[1::2, 1::2] + 2) >> 2)
+
+
+class Reference:
+    """Padded full and decimated luma of one reference picture"""
+
+    def __init__(self, luma):
+        self.height, self.width = luma.shape
+        self.full = np.pad(luma.astype(np.int32), PAD, mode='edge')
+        self.decimated = np.pad(decimate(luma), DEC_PAD, mode='edge')
+
+    def block(self, x, y, width=16, height=16):
+        return self.full[PAD + y:PAD + y + height, PAD + x:PAD + x + width]
+
+
+def _partition_sums(grid):
+    """Sum 4x4 SADs (..., 4, 4) into the 41 partitions (..., 41)"""
+    rows = grid.shape[:-2]
+    eights = grid.reshape(rows + (2, 2, 2, 2)).sum(axis=(-3, -1))
+    parts = [grid.sum(axis=(-2, -1))]
+    parts += [eights[..., 0, :].sum(axis=-1), eights[..., 1, :].sum(axis=-1)]
+    parts += [eights[..., :, 0].sum(axis=-1), eights[..., :, 1].sum(axis=-1)]
+    parts += [eights[..., qy, qx] for qy in range(2) for qx in range(2)]
+    for qy in range(2):
+        for qx in range(2):
+            for half in range(2):
+                by = 2 * qy + half
+                parts.append(grid[..., by, 2 * qx] + grid[..., by, 2 * qx + 1])
+    for qy in range(2):
+        for qx in range(2):
+            for half in range(2):
+                bx = 2 * qx + half
+                parts.append(grid[..., 2 * qy, bx] + grid[..., 2 * qy + 1, bx])
+    parts += [grid[..., by, bx] for by in range(4) for bx in range(4)]
+    return np.stack(parts, axis=-1)
+
+
+def coarse_search(reference, source_decimated, col, row, search_x, search_y):
+    range_x = search_x >> 1
+    range_y = search_y >> 1
+    x0 = DEC_PAD + 8 * col - range_x
+    y0 = DEC_PAD + 8 * row - range_y
+    area = reference.decimated[y0:y0 + 2 * range_y + 8, x0:x0 + 2 * range_x + 8]
+    windows = sliding_window_view(area, (8, 8))
+    costs = np.abs(windows - source_decimated).sum(axis=(-2, -1))
+
+    # Rank by cost, then dy, then dx. A stable sort of the raster order gives exactly that.
+    order = np.argsort(costs.ravel(), kind='stable')[:2]
+    points = []
+    for index in order:
+        dy, dx = divmod(int(index), 2 * range_x + 1)
+        points.append({'dx': dx - range_x, 'dy': dy - range_y, 'cost': int(costs.flat[index])})
+    return points
+
+
+def fine_search(reference, source, col, row, centers, mvp, qp, search_x, search_y):
+    """Search +/-3 around each center for all 41 partitions, return per-partition results"""
+    lam = LAMBDA[qp]
+    limit_x = search_x - FINE_RANGE
+    limit_y = search_y - FINE_RANGE
+    span = 2 * FINE_RANGE + 1
+    costs = []
+    vectors = []
+    clamped = []
+    for center_x, center_y in centers:
+        center_x = min(max(center_x, -limit_x), limit_x)
+        center_y = min(max(center_y, -limit_y), limit_y)
+        clamped.append((center_x, center_y))
+        x0 = 16 * col + center_x - FINE_RANGE
+        y0 = 16 * row + center_y - FINE_RANGE
+        area = reference.block(x0, y0, 16 + 2 * FINE_RANGE, 16 + 2 * FINE_RANGE)
+        windows = sliding_window_view(area, (16, 16))
+        diff = np.abs(windows - source)
+        grid = diff.reshape(span, span, 4, 4, 4, 4).sum(axis=(-3, -1))
+        sads = _partition_sums(grid)
+
+        offsets = np.arange(-FINE_RANGE, FINE_RANGE + 1)
+        vx = center_x + offsets[np.newaxis, :]
+        vy = center_y + offsets[:, np.newaxis]
+        rate = mv_bits(4 * vx - mvp[0]) + mv_bits(4 * vy - mvp[1])
+        costs.append(sads + lam * rate[..., np.newaxis])
+        vectors.append(np.stack(np.broadcast_arrays(vx, vy), axis=-1))
+
+    # Flatten in key order (center, j, i)
+    cost_table = np.stack(costs).reshape(len(centers) * span * span, 41)
+    vector_table = np.stack(vectors).reshape(len(centers) * span * span, 2)
+    best = np.argmin(cost_table, axis=0)
+    results = []
+    for part in range(41):
+        index = best[part]
+        results.append((int(vector_table[index, 0]), int(vector_table[index, 1]),
+                        int(cost_table[index, part])))
+    return results, clamped

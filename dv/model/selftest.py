@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Model self-check against ffmpeg's H.264 decoder"""
+
+import argparse
+import json
+import os
+import shutil
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+GEN_CASES = os.path.join(ROOT, 'dv', 'tests', 'cases', 'gen_cases.py')
+MODEL = os.path.join(HERE, 'pv_model.py')
+
+sys.path.insert(0, HERE)
+from crosscheck import crosscheck
+
+
+def wait_for_ffmpeg(seconds):
+    deadline = time.time() + seconds
+    while shutil.which('ffmpeg') is None:
+        if time.time() >= deadline:
+            return False
+        print('selftest: waiting for ffmpeg to be installed', flush=True)
+        time.sleep(10)
+    return True
+
+
+def visible_planes(data, width, height, coded_width, coded_height, frames):
+    """Split coded-size I420 frames and crop each plane to the visible size"""
+    frame_size = coded_width * coded_height * 3 // 2
+    if data.size != frame_size * frames:
+        raise ValueError('reconstruction holds %d bytes, expected %d'
+                         % (data.size, frame_size * frames))
+    out = []
+    for index in range(frames):
+        frame = data[index * frame_size:(index + 1) * frame_size]
+        luma = frame[:coded_width * coded_height].reshape(coded_height, coded_width)
+        chroma = frame[coded_width * coded_height:].reshape(2, coded_height // 2, coded_width // 2)
+        out.append(luma[:height, :width].tobytes() + chroma[0, :height // 2, :width // 2].tobytes()
+                   + chroma[1, :height // 2, :width // 2].tobytes())
+    return out
+
+
+def first_difference(decoded, expected, width, height):
+    plane_sizes = [('Y', width, width * height), ('Cb', width // 2, width * height // 4),
+                   ('Cr', width // 2, width * height // 4)]
+    offset = 0
+    for name, stride, size in plane_sizes:
+        a = np.frombuffer(decoded[offset:offset + size], dtype=np.uint8)
+        b = np.frombuffer(expected[offset:offset + size], dtype=np.uint8)
+        diff = np.nonzero(a != b)[0]
+        if diff.size:
+            y, x = divmod(int(diff[0]), stride)
+            return '%s (%d, %d) decoder %d model %d, %d samples differ' % (
+                name, x, y, a[diff[0]], b[diff[0]], diff.size)
+        offset += size
+    return None
+
+
+def run_case(case, casedir, workdir, stride):
+    name = case['name']
+    width, height, frames = case['width'], case['height'], case['frames']
+    with open(os.path.join(casedir, case['regs'])) as handle:
+        regs = json.load(handle)
+    coded_width, coded_height = 16 * regs['MB_COLS'], 16 * regs['MB_ROWS']
+    stream = os.path.join(workdir, name + '.264')
+    recon = os.path.join(workdir, name + '.rec.yuv')
+    decoded = os.path.join(workdir, name + '.dec.yuv')
+    trace = os.path.join(workdir, name + '.trace.jsonl')
+    unfiltered = os.path.join(workdir, name + '.unfiltered.yuv')
+
+    # Encode with the model
+    command = [sys.executable, MODEL, 'encode', '--regs', os.path.join(casedir, case['regs']),
+               '--input', os.path.join(casedir, case['input']), '--width', str(width),
+               '--height', str(height), '--frames', str(frames), '--out', stream,
+               '--recon', recon, '--recon-unfiltered', unfiltered, '--trace', trace,
+               '--trace-coefficients']
+    if case['force_idr']:
+        command += ['--force-idr', ','.join(str(item) for item in case['force_idr'])]
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode:
+        lines = result.stderr.strip().splitlines() or ['exit status %d' % result.returncode]
+        return 'model: ' + lines[-1], None
+
+    # Decode with ffmpeg and treat any message as a failure
+    result = subprocess.run(['ffmpeg', '-nostdin', '-v', 'error', '-y', '-i', stream,
+                             '-fps_mode', 'passthrough', '-f', 'rawvideo', '-pix_fmt', 'yuv420p',
+                             decoded], capture_output=True, text=True)
+    if result.returncode or result.stderr.strip():
+        lines = result.stderr.strip().splitlines() or ['exit status %d' % result.returncode]
+        return 'ffmpeg: ' + lines[0], None
+
+    # Compare frame by frame
+    expected = visible_planes(np.fromfile(recon, dtype=np.uint8), width, height, coded_width,
+                              coded_height, frames)
+    got = open(decoded, 'rb').read()
+    frame_size = width * height * 3 // 2
+    if len(got) != frame_size * frames:
+        return 'ffmpeg gave %d frames, expected %d' % (len(got) // frame_size, frames), None
+    for index in range(frames):
+        difference = first_difference(got[index * frame_size:(index + 1) * frame_size],
+                                      expected[index], width, height)
+        if difference:
+            return 'frame %d: %s' % (index, difference), None
+
+    # Repeat the searches and inter decisions with the scalar cross-check
+    counts, errors = crosscheck(os.path.join(casedir, case['regs']),
+                                os.path.join(casedir, case['input']), recon, trace, width, height,
+                                frames, stride, unfiltered)
+    if errors:
+        first = errors[0] if len(errors[0]) <= 240 else errors[0][:240] + ' ...'
+        return 'cross-check: %s (%d mismatches)' % (first, len(errors)), None
+    return None, ('bit-exact, cross-checked %(searches)d searches, %(residuals)d residuals, '
+                  '%(intra)d intra choices' % counts)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--build', default=os.path.join(ROOT, 'build', 'model'))
+    parser.add_argument('--wait', type=int, default=300, help='seconds to wait for ffmpeg')
+    parser.add_argument('--search-stride', type=int, default=23,
+                        help='cross-check the search of every Nth macroblock')
+    parser.add_argument('cases', nargs='*', help='case names, all by default')
+    args = parser.parse_args()
+
+    if not wait_for_ffmpeg(args.wait):
+        print('selftest: ffmpeg is not installed')
+        print('0 passed, 1 failed')
+        return 1
+
+    # Generate the cases
+    casedir = os.path.join(args.build, 'cases')
+    workdir = os.path.join(args.build, 'out')
+    os.makedirs(workdir, exist_ok=True)
+    subprocess.run([sys.executable, GEN_CASES, casedir], check=True)
+    with open(os.path.join(casedir, 'cases.json')) as handle:
+        cases = json.load(handle)
+    if args.cases:
+        unknown = set(args.cases) - {case['name'] for case in cases}
+        if unknown:
+            print('selftest: unknown cases %s' % ', '.join(sorted(unknown)))
+            return 1
+        cases = [case for case in cases if case['name'] in args.cases]
+
+    # Run every case
+    passed = failed = 0
+    for case in cases:
+        started = time.time()
+
+        # Count an exception as a failed case and go on with the rest
+        try:
+            error, detail = run_case(case, casedir, workdir, args.search_stride)
+        except Exception as exc:
+            error, detail = '%s: %s' % (type(exc).__name__, exc), None
+        status = 'FAIL ' + error if error else 'pass (%s)' % detail
+        print('selftest: %-28s %dx%d x%d  %5.1f s  %s' % (
+            case['name'], case['width'], case['height'], case['frames'], time.time() - started,
+            status), flush=True)
+        if error:
+            failed += 1
+        else:
+            passed += 1
+    print('%d passed, %d failed' % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
