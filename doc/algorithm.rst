@@ -243,7 +243,8 @@ Syntax
 ------
 
 The stream is an Annex B byte stream. Every NAL unit begins with the start
-code 00 00 00 01. An IDR picture is preceded by an SPS and a PPS.
+code 00 00 00 01 and has nal_ref_idc 3. An IDR picture is preceded by an SPS
+and a PPS. QP_MIN and QP_MAX do not limit QP_I and QP_P in constant-QP mode.
 
 .. list-table:: Sequence parameter set
    :header-rows: 1

@@ -84,7 +84,7 @@ the row credit to 0, drops any frame in progress and clears the ring write
 pointer.
 
 After reset the AXI manager keeps ARVALID and AWVALID low for a quiet period
-of 512 cycles. In it RREADY and BREADY are high and every R beat and B
+of 1,024 cycles. In it RREADY and BREADY are high and every R beat and B
 response, left over from before the reset, is accepted and dropped. Responses
 to requests issued before a reset must arrive within the quiet period. A write
 burst cut by reset leaves the interconnect waiting for W beats, so reset the
@@ -99,9 +99,9 @@ APB
 
 Every access completes with zero wait states: ``o_apb_pready`` is high in the
 access phase. ``o_apb_pslverr`` is raised for an address outside the register
-map and for a write to DESC_PUSH while the descriptor queue is full, which is
+map, for an address that is not a multiple of 4, and for a write to DESC_PUSH while the descriptor queue is full, which is
 then dropped. Writes to read-only registers are ignored without error. The byte
-enables apply to every writable register.
+enables apply to every writable register except DESC_PUSH.
 
 Registers
 ---------
@@ -252,7 +252,8 @@ IDR picture with a new SPS and PPS.
    * - 0x098
      - DESC_PUSH
      - WO
-     - a write queues DESC_LUMA, DESC_CHROMA and [0] FORCE_IDR
+     - any write queues DESC_LUMA, DESC_CHROMA and [0] FORCE_IDR, whatever
+       the byte enables
    * - 0x09C
      - DESC_LEVEL
      - RO

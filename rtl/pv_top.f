@@ -6,8 +6,20 @@ rtl/pv_sync.sv
 rtl/pv_fifo.sv
 rtl/pv_ctl.sv
 rtl/pv_slot.sv
+rtl/pv_mem_stage.sv
+rtl/pv_mem_rd.sv
+rtl/pv_mem_wr.sv
 rtl/pv_mem.sv
+rtl/pv_win_fetch.sv
+rtl/pv_win_srcfetch.sv
+rtl/pv_win_luma.sv
+rtl/pv_win_chroma.sv
+rtl/pv_win_src.sv
 rtl/pv_win.sv
+rtl/pv_ime_sad41.sv
+rtl/pv_ime_pred.sv
+rtl/pv_ime_coarse.sv
+rtl/pv_ime_fine.sv
 rtl/pv_ime.sv
 rtl/pv_fme.sv
 rtl/pv_intra_pred.sv

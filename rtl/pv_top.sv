@@ -235,7 +235,10 @@ module pv_top
     .o_events       (events)
   );
 
-  pv_mem u_mem (
+  // Stale responses took up to 719 cycles to drain at 300 cycles of latency with 40% of the bus taken
+  pv_mem #(
+    .QUIET_CYCLES(1024)
+  ) u_mem (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_slot_num     (slot_num),
