@@ -53,10 +53,14 @@ $(addprefix test-,$(UNIT_TESTS)): test-%:
 	  +builddir=$(CURDIR)/$(BUILD)/unit/$* +srcdir=$(CURDIR) | tee run.log
 	@grep -q "^TEST PASSED" $(BUILD)/unit/$*/run.log
 
+# Run the unit testbenches side by side, then count the results
+TEST_PAR ?= 4
 test-unit:
+	@rm -f $(addsuffix /run.log,$(addprefix $(BUILD)/unit/,$(UNIT_TESTS)))
+	-@$(MAKE) --no-print-directory -k -j $(TEST_PAR) JOBS=2 $(addprefix test-,$(UNIT_TESTS))
 	@pass=0; fail=0; failed=""; \
 	for t in $(UNIT_TESTS); do \
-	  if $(MAKE) --no-print-directory test-$$t; then pass=$$((pass+1)); \
+	  if grep -q "^TEST PASSED" $(BUILD)/unit/$$t/run.log 2>/dev/null; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); failed="$$failed $$t"; fi; \
 	done; \
 	echo "unit tests failed:$${failed:- none}"; \
@@ -91,11 +95,17 @@ formal:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
+# Mutant rows of the units listed in dv/mutants/units.txt, each against its own test
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py --units-file dv/mutants/units.txt --build $(BUILD)/mutants \
+	  --sim-flags "$(SIM_FLAGS)"
+
 # Reference model decoded by ffmpeg against its own reconstruction
 model-check:
 	$(PYTHON) dv/model/selftest.py --build $(BUILD)/model
 
-test: test-unit test-top
+test: test-unit model-check test-top
 
 # Synthesis on ASAP7 and slow-corner timing of the netlist, one unit with UNIT=<module>
 UNIT      ?= $(TOP)

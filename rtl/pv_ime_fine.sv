@@ -376,9 +376,9 @@ module pv_ime_fine
   assign o_done = done_r;
 
 `ifndef SYNTHESIS
-  // Check response timing and engine spacing
+  // Check response timing and engine spacing; the response bus also carries pv_fme's reads
   a_lwin_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lwin_rsp.valid == land.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) land.valid |-> i_lwin_rsp.valid);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> !rd_active_r && !eng_valid_r);

@@ -35,21 +35,18 @@ RESET = {
     "DEADZONE_INTRA": 341, "DEADZONE_INTER": 171,
 }
 
-# Cases: content, size, registers and bus conditions
+# Top-level runs: a generator case, the frames to code, and the testbench conditions
 CASES = [
-    {"name": "qcif_idr_p", "content": "moving_shapes", "width": 176, "height": 144, "frames": 3,
-     "regs": {"QP_I": 28, "QP_P": 30}},
-    {"name": "qcif_two_refs_slices", "content": "panning_texture", "width": 176, "height": 144,
-     "frames": 4, "regs": {"NUM_REFS_MINUS1": 1, "SLICE_ROWS": 3, "QP_P": 26}},
-    {"name": "qcif_deblock_idc2", "content": "testsrc", "width": 176, "height": 144, "frames": 3,
-     "regs": {"DEBLOCK_IDC": 2, "SLICE_ROWS": 4, "ALPHA_OFFSET_DIV2": 3, "BETA_OFFSET_DIV2": -2}},
-    {"name": "strip_1920x32", "content": "panning_texture", "width": 1920, "height": 32, "frames": 3,
-     "regs": {"NUM_REFS_MINUS1": 1, "QP_P": 32}},
-    {"name": "cropped_176x136", "content": "moving_shapes", "width": 176, "height": 136, "frames": 3,
-     "regs": {"QP_I": 24, "QP_P": 27}, "row_gap": 4000},
-    {"name": "qcif_mid_reset", "content": "moving_shapes", "width": 176, "height": 144, "frames": 2,
-     "regs": {}, "reset_at": 30000, "toggle_high": 1},
+    {"name": "gradient_qp28", "frames": 2},
+    {"name": "shapes_2ref_qp24", "frames": 3},
+    {"name": "edges_slices_idc2", "frames": 3, "row_gap": 3000},
+    {"name": "testsrc2_force_idr_slices", "frames": 4},
+    {"name": "shapes_cropped_176x136", "frames": 3, "row_gap": 4000},
+    {"name": "strip_1920x32_pan", "frames": 2},
+    {"name": "gradient_qp28", "test": "mid_reset", "frames": 2, "reset_at": 60000,
+     "toggle_high": 1},
 ]
+GENERATOR = {entry[0]: entry for entry in gen_cases.CASES}
 
 PRIME_SLOTS = 5
 LATENCY_LIMIT_CYCLES = 4000
@@ -197,16 +194,20 @@ def check_timing(path, slot_cycles, slices, reasons):
 
 
 def run_case(case, args):
-    name = case["name"]
+    name = case.get("test", case["name"])
     work = os.path.join(args.build, name)
     os.makedirs(work, exist_ok=True)
-    width, height, count = case["width"], case["height"], case["frames"]
+    _, size, _, source, extra, force_idr = GENERATOR[case["name"]]
+    width, height = size
+    count = case["frames"]
     ring_size = case.get("ring_size", 0x4000)
     reasons = []
-    print(f"[{name}] generating {count} frames of {case['content']} at {width}x{height}", flush=True)
-    yuv_path = os.path.join(work, "input.yuv")
-    gen_cases.write_sequence(case["content"], width, height, count, yuv_path)
-    values, stride, writes = field_regs(case["regs"], width, height, ring_size)
+    print(f"[{name}] generating {count} frames of {case['name']} at {width}x{height}", flush=True)
+    made = gen_cases.make_case(work, "input", size, count, source, extra, force_idr)
+    yuv_path = os.path.join(work, made["input"])
+    regs = json.load(open(os.path.join(work, made["regs"])))
+    values, stride, writes = field_regs(regs, width, height, ring_size)
+    force_mask = sum(1 << k for k in force_idr if k < count)
     with open(os.path.join(work, "regs.json"), "w") as f:
         json.dump(values, f)
     with open(os.path.join(work, "regs.txt"), "w") as f:
@@ -224,6 +225,8 @@ def run_case(case, args):
            "--regs", os.path.join(work, "regs.json"), "--input", yuv_path, "--width", str(width),
            "--height", str(height), "--frames", str(count), "--out", model_stream,
            "--recon", model_recon]
+    if force_idr:
+        cmd += ["--force-idr", ",".join(str(k) for k in force_idr if k < count)]
     result = subprocess.run(cmd, capture_output=True, text=True)
     if result.returncode != 0:
         reasons.append("model failed: " + result.stderr.strip().splitlines()[-1:][0]
@@ -242,7 +245,10 @@ def run_case(case, args):
            f"+max_latency={case.get('max_latency', 300)}",
            f"+withhold_pct={case.get('withhold_pct', 40)}",
            f"+reset_at={case.get('reset_at', 0)}", f"+toggle_high={case.get('toggle_high', 0)}",
-           f"+max_cycles={case.get('max_cycles', 20_000_000)}"]
+           f"+max_cycles={case.get('max_cycles', 20_000_000)}", f"+force_idr_mask={force_mask:x}"]
+    sim += args.sim_args
+    with open(os.path.join(work, "sim_cmd.txt"), "w") as f:
+        f.write(" ".join(sim) + "\n")
     with open(os.path.join(work, "sim.log"), "w") as log:
         result = subprocess.run(sim, stdout=log, stderr=subprocess.STDOUT)
     with open(os.path.join(work, "sim.log")) as log:
@@ -306,6 +312,7 @@ def main():
     parser.add_argument("--simdir", default=os.path.join(ROOT, "build", "top", "obj"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--sim-args", nargs="*", default=[], help="extra plusargs for the simulation")
     args = parser.parse_args()
     known = {}
     known_path = os.path.join(ROOT, "dv", "known_failures.txt")
@@ -317,9 +324,9 @@ def main():
                 known[test] = reason.strip()
     passed = failed = known_failed = 0
     for case in CASES:
-        if args.only and case["name"] not in args.only:
+        if args.only and case.get("test", case["name"]) not in args.only:
             continue
-        test = "top/" + case["name"]
+        test = "top/" + case.get("test", case["name"])
         reasons, worst = run_case(case, args)
         latency = f", worst row latency {worst} cycles" if worst is not None else ""
         if not reasons:

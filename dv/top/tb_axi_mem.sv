@@ -66,6 +66,7 @@ module tb_axi_mem #(
   longint unsigned err_wr_lo = 0;
   longint unsigned err_wr_hi = 0;
   int unsigned err_resp = 2;
+  int unsigned trace = 0;
 
   // Statistics
   longint unsigned cycle = 0;
@@ -95,6 +96,7 @@ module tb_axi_mem #(
     void'($value$plusargs("err_wr_lo=%h", err_wr_lo));
     void'($value$plusargs("err_wr_hi=%h", err_wr_hi));
     void'($value$plusargs("err_resp=%d", err_resp));
+    void'($value$plusargs("trace_axi=%d", trace));
     foreach (last_due[i]) last_due[i] = 0;
     read_busy = 1'b0;
     write_beat = 0;
@@ -119,6 +121,13 @@ module tb_axi_mem #(
     arready <= rst_n && !bus_taken && !chance(backpressure_pct);
     awready <= rst_n && !bus_taken && !chance(backpressure_pct);
     wready <= rst_n && !bus_taken && !chance(backpressure_pct) && (write_queue.size() != 0);
+  end
+
+  // Print requests when asked
+  always @(posedge clk) begin
+    if (trace != 0 && arvalid) $display("axi: cycle %0d AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
+    if (trace != 0 && rvalid && rready) $display("axi: cycle %0d R id %0d last %0d", cycle, rid, rlast);
+    if (trace != 0 && awvalid && awready) $display("axi: cycle %0d AW id %0d addr %h len %0d", cycle, awid, awaddr, awlen);
   end
 
   // Read address
@@ -162,7 +171,8 @@ module tb_axi_mem #(
         end
       end
       if (!read_busy) begin
-        int pick = -1;
+        int pick;
+        pick = -1;
         foreach (read_queue[i]) begin
           if (read_queue[i].due <= cycle && (pick < 0 || read_queue[i].due < read_queue[pick].due)) pick = i;
         end
