@@ -223,6 +223,7 @@ module pv_syn
   logic intra_mb;
   logic pcm_mb;
   logic skip_mb;
+  logic no_residual;
   logic p_slice;
   logic two_refs;
 
@@ -233,6 +234,9 @@ module pv_syn
   assign intra_mb = (rec_r.kind == MB_I16) || (rec_r.kind == MB_PCM);
   assign pcm_mb = (rec_r.kind == MB_PCM);
   assign skip_mb = (rec_r.kind == MB_P_SKIP);
+
+  // The CAVLC counts are only cleared when a residual starts, so a macroblock without one reports zeros
+  assign no_residual = skip_mb || ((rec_r.kind != MB_I16) && (rec_r.cbp == '0));
   assign p_slice = !i_frame.idr;
   assign two_refs = (i_frame.num_refs_active == 2'd2);
 
@@ -699,11 +703,11 @@ module pv_syn
     nb_wr_data.mv_left = intra_mb ? '0 : rec_r.mv[12];
     nb_wr_data.mv_right = intra_mb ? '0 : rec_r.mv[15];
     for (int i = 0; i < 4; i++) begin
-      nb_wr_data.tc_luma[i] = pcm_mb ? 5'd16 : skip_mb ? 5'd0 : tc_luma[12+i];
+      nb_wr_data.tc_luma[i] = pcm_mb ? 5'd16 : no_residual ? 5'd0 : tc_luma[12+i];
     end
     for (int c = 0; c < 2; c++) begin
       for (int i = 0; i < 2; i++) begin
-        nb_wr_data.tc_chroma[c][i] = pcm_mb ? 5'd16 : skip_mb ? 5'd0 : tc_chroma[c][2+i];
+        nb_wr_data.tc_chroma[c][i] = pcm_mb ? 5'd16 : no_residual ? 5'd0 : tc_chroma[c][2+i];
       end
     end
   end
@@ -718,11 +722,11 @@ module pv_syn
       left_r.mv_right <= intra_mb ? '0 : rec_r.mv[3];
       left_r.mv_left <= '0;
       for (int i = 0; i < 4; i++) begin
-        left_r.tc_luma[i] <= pcm_mb ? 5'd16 : skip_mb ? 5'd0 : tc_luma[4*i+3];
+        left_r.tc_luma[i] <= pcm_mb ? 5'd16 : no_residual ? 5'd0 : tc_luma[4*i+3];
       end
       for (int c = 0; c < 2; c++) begin
         for (int i = 0; i < 2; i++) begin
-          left_r.tc_chroma[c][i] <= pcm_mb ? 5'd16 : skip_mb ? 5'd0 : tc_chroma[c][2*i+1];
+          left_r.tc_chroma[c][i] <= pcm_mb ? 5'd16 : no_residual ? 5'd0 : tc_chroma[c][2*i+1];
         end
       end
       up_left_r <= up_r;

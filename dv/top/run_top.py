@@ -138,16 +138,23 @@ def check_timing(path, slot_cycles, slices, reasons):
     row_done = []
     frame_starts = []
     with open(path) as f:
-        for line in f:
-            parts = line.split()
-            if parts[0] in entries:
-                entries[parts[0]].setdefault(int(parts[1]), []).append(int(parts[2]))
-            elif parts[0] == "SLOT":
-                slots.append(int(parts[1]))
-            elif parts[0] == "ROWDONE":
-                row_done.append(int(parts[1]))
-            elif parts[0] == "FRAMESTART":
-                frame_starts.append(int(parts[1]))
+        lines = f.read().splitlines()
+    # Only the run after the last reset counts
+    resets = [i for i, line in enumerate(lines) if line.startswith("RESET")]
+    if resets:
+        lines = lines[resets[-1] + 1:]
+    for line in lines:
+        parts = line.split()
+        if parts[0] == "REC":
+            continue
+        if parts[0] in entries:
+            entries[parts[0]].setdefault(int(parts[1]), []).append(int(parts[2]))
+        elif parts[0] == "SLOT":
+            slots.append(int(parts[1]))
+        elif parts[0] == "ROWDONE":
+            row_done.append(int(parts[1]))
+        elif parts[0] == "FRAMESTART":
+            frame_starts.append(int(parts[1]))
     if not entries["S1"]:
         reasons.append("timing: no macroblock entered S1")
         return None

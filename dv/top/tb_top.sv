@@ -297,6 +297,10 @@ module tb_top;
       if (dut.s1_strobe.start) $fwrite(timing_fd, "SLOT %0d\n", cycle);
       if (dut.frame_start) $fwrite(timing_fd, "FRAMESTART %0d\n", cycle);
       if (dut.bs_row_done) $fwrite(timing_fd, "ROWDONE %0d\n", cycle);
+      if (dut.mb_rec.valid)
+        $fwrite(timing_fd, "REC %0d kind %0d ref %0d cbp %0d qp %0d i16 %0d chroma %0d\n",
+                dut.mb_rec.mb_idx, dut.mb_rec.kind, dut.mb_rec.ref_idx[0], dut.mb_rec.cbp, dut.mb_rec.qp, dut.mb_rec.i16_mode,
+                dut.mb_rec.chroma_mode);
     end
   end
 
@@ -411,6 +415,7 @@ module tb_top;
     if (!completed) begin
       // Reset the block alone in mid-frame, then start over
       $display("tb: cycle %0d reset in mid-frame", cycle);
+      $fwrite(timing_fd, "RESET %0d\n", cycle);
       @(negedge clk);
       rst_n = 1'b0;
       generation = 2;
