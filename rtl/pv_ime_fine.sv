@@ -160,14 +160,33 @@ module pv_ime_fine
 
   assign land = rd_tag_r[LWIN_LATENCY];
 
-  always_ff @(posedge i_clk) begin
-    if (land.valid) begin
+  // Align each response row to the load region
+  logic [PIX_W-1:0] aligned[16][REGION];
+  logic [REGION-1:0] aligned_en;
+
+  always_comb begin
+    for (int k = 0; k < REGION; k++) begin
+      automatic logic [5:0] col = 6'(land.shift) + 6'(k);
+      aligned_en[k] = land.read[0] ? (col >= 6'd32) : (col < 6'd32);
       for (int i = 0; i < 16; i++) begin
+        aligned[i][k] = land.read[0] ? i_lwin_rsp.pix[i][5'(col-6'd16)] : i_lwin_rsp.pix[i][col[4:0]];
+      end
+    end
+  end
+
+  // Write rows with fixed indices so the load region stays plain flops
+  always_ff @(posedge i_clk) begin
+    if (land.valid && !land.read[1]) begin
+      for (int r = 0; r < 16; r++) begin
         for (int k = 0; k < REGION; k++) begin
-          automatic logic [4:0] row = 5'(i) + (land.read[1] ? 5'(REGION - 16) : 5'd0);
-          automatic int col = 32'(land.shift) + k;
-          if (!land.read[0] && col < 32) load_r[row][k] <= i_lwin_rsp.pix[i][col];
-          if (land.read[0] && col >= 32) load_r[row][k] <= i_lwin_rsp.pix[i][col-16];
+          if (aligned_en[k]) load_r[r][k] <= aligned[r][k];
+        end
+      end
+    end
+    if (land.valid && land.read[1]) begin
+      for (int r = REGION - 16; r < REGION; r++) begin
+        for (int k = 0; k < REGION; k++) begin
+          if (aligned_en[k]) load_r[r][k] <= aligned[r-(REGION-16)][k];
         end
       end
     end

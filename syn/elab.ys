@@ -2,7 +2,6 @@
 read_slang -f rtl/pv_top.f --top pv_top
 hierarchy -check -top pv_top
 proc
-flatten
 opt_clean
 check -assert
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
