@@ -110,7 +110,8 @@ test: test-unit model-check test-top
 # Synthesis on ASAP7 and slow-corner timing of the netlist, one unit with UNIT=<module>
 UNIT      ?= $(TOP)
 SYN_CORES ?= 2
-SYN_WORK  := $(CURDIR)/$(BUILD)/syn/$(UNIT)$(if $(filter 1,$(SYN_MOCK_MEMORIES)),-mock)
+SYN_TRIAL := $(if $(filter 1,$(SYN_MOCK_MEMORIES)),-mock)$(if $(SYN_MEMORY_MAX_BITS),-bits$(SYN_MEMORY_MAX_BITS))
+SYN_WORK  := $(CURDIR)/$(BUILD)/syn/$(UNIT)$(SYN_TRIAL)
 SYN_FLOW  := $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) UNIT=$(UNIT) \
              NUM_CORES=$(SYN_CORES)
@@ -120,8 +121,7 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_WORK)
 	@echo "synth: $(UNIT) on ASAP7 into $(SYN_WORK)"
-	@if [ "$(SYN_MOCK_MEMORIES)" = 1 ]; then \
-	  echo "synth: trial run, arrays over 4096 bits cut to one row"; fi
+	@if [ -n "$(SYN_TRIAL)" ]; then echo "synth: trial run ($(SYN_TRIAL)), not a sign-off setting"; fi
 	TMPDIR=/tmp $(SYN_FLOW) synth
 	@echo "synth: timing $(UNIT) at the slow corner"
 	TMPDIR=/tmp SYN_TOP=$(UNIT) SYN_WORK=$(SYN_WORK) \

@@ -23,8 +23,8 @@ First review
      - high
      - Priming fetches what macroblocks 0 and 1 need in PRIME_SLOTS (5)
        slots. Read deadlines apply from macroblock 0 on
-     - ``make test-top``, case ``qcif_two_refs_slices`` (300-cycle latency,
-       40% withheld)
+     - ``make test-top``, every case (two references in
+       ``shapes_2ref_qp24``, 0 to 300 cycles of latency, 40% withheld)
    * - The I_PCM escape and rate control follow the real FIFO level, so the
        same input gives different streams on an idle and a stalled bus
      - high
@@ -40,13 +40,13 @@ First review
    * - A mode change at a non-IDR frame leaves the SPS and PPS stale
      - high
      - A change of any SPS or PPS field forces an IDR with new parameter sets
-     - ``make test-ctl`` (IDR flag on a changed field); top-level mode-change
-       case not yet covered
+     - ``make test-ctl`` (IDR flag on a changed field); a top-level
+       mode change between frames is not yet covered
    * - AXI responses issued before a reset match new requests with the same ID
      - high
      - A quiet period after reset drops every R beat and B response
      - ``make test-mem`` (reset in mid-traffic), ``make test-top`` case
-       ``qcif_mid_reset``
+       ``mid_reset``
    * - A bitstream write error publishes a damaged NAL unit
      - high
      - The write pointer moves only when every burst of a NAL unit returned
@@ -56,12 +56,13 @@ First review
        S4 knows (coded mvd, skip fallbacks)
      - high
      - pv_syn writes its own row from what it coded
-     - ``make test-top`` (P frames with motion); CABAC part not yet covered
+     - ``make test-top`` (P frames with motion, case ``shapes_2ref_qp24``);
+       CABAC part not yet covered
    * - One toggle per 16 lines loses the last partial row of a 1080-line
        picture
      - high
      - One toggle per macroblock row including a partial last row
-     - ``make test-top`` case ``cropped_176x136``
+     - ``make test-top`` case ``shapes_cropped_176x136``
    * - One CABAC token per syntax element overruns S4 on dense macroblocks
      - high
      - One residual token per non-zero coefficient
@@ -70,8 +71,8 @@ First review
      - high
      - S3 recomputes the exact skip vector from the final left record whatever
        changed it and falls back to P_L0_16x16 with coded_block_pattern 0
-     - ``make test-top`` (P frames); forced-skip case needs rate control, not
-       yet covered
+     - ``make test-intra`` (skip repairs and promotions against the model);
+       the forced skip needs rate control, not yet covered
    * - Source bursts cross 4 KB with a 176-byte stride
      - medium
      - Source bases and stride are multiples of 128 bytes, buffers and ring of
@@ -83,7 +84,8 @@ First review
      - medium
      - The synchronizer samples the level at reset release; software can
        write the credit
-     - ``make test-ctl``, ``make test-top`` case ``qcif_mid_reset``
+     - ``make test-ctl``, ``make test-top`` case ``mid_reset`` (line high
+       at reset)
 
 Second review
 -------------
@@ -115,7 +117,8 @@ Second review
      - Macroblock 0 enters S1 a fixed PRIME_SLOTS after the frame starts.
        Priming data that lands later is a missed deadline. The next frame
        does not wait for the coder to drain
-     - ``make test-top`` timing check of the frame start
+     - ``make test-top``, which checks in every case that macroblock 0
+       enters S1 exactly PRIME_SLOTS slots after the frame starts
    * - Reconstruction writes stalled for several slots must either be dropped
        silently or stretch a slot
      - high

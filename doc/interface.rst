@@ -345,7 +345,8 @@ the integer search, plus one slot for every bubble that was inserted after it
 entered and before the last macroblock ahead of it left.
 
 The last byte of a slice reaches the ring within 6 slots and 4,000 cycles after
-its last macroblock entered the integer search, at rates up to 60 Mb/s scaled
+its last macroblock entered the integer search (with SLICE_ROWS 1, after every
+row's last macroblock), at rates up to 60 Mb/s scaled
 to the picture size, provided the ring has room and the bus is within its
 stated load.
 
@@ -392,6 +393,7 @@ Errors
        closes after them, the frame ends, BUS_ERROR is set and the next frame
        is IDR
    * - Reconstruction writes held back so long that a macroblock finds no room
+       in the 128-beat write buffer (about five macroblocks of writes)
      - As a reconstruction write error
    * - SLVERR or DECERR on a bitstream write
      - The unfinished NAL unit is dropped, so RING_WRPTR never covers it. The

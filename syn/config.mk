@@ -1,0 +1,59 @@
+# Paisley-VENC on ASAP7
+
+SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Design and sources
+UNIT ?= pv_top
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+SYN_LIST := $(addprefix $(SYN_ROOT)/,$(shell grep -vE '^\s*(#|//|$$)' $(SYN_ROOT)/rtl/pv_top.f))
+
+# A unit run also reads the RTL files that rtl/pv_top.f does not list yet,
+# because units are synthesized before the shipped list has caught up.
+ifeq ($(UNIT),pv_top)
+SYN_FILES ?= $(SYN_LIST)
+else
+SYN_FILES ?= $(SYN_LIST) $(filter-out $(SYN_LIST),$(wildcard $(SYN_ROOT)/rtl/*.sv))
+endif
+
+export VERILOG_FILES = $(SYN_FILES)
+export SDC_FILE      = $(SYN_ROOT)/syn/constraints.sdc
+
+# Front end and synthesis options
+export SYNTH_HDL_FRONTEND    = slang
+export SYNTH_ARGS            = -noabc
+export SYNTH_MEMORY_MAX_BITS = $(if $(SYN_MEMORY_MAX_BITS),$(SYN_MEMORY_MAX_BITS),4096)
+
+# Trial settings only. Raising the limit builds large arrays from flops, and
+# the mock cuts every array over the limit to one row. Both are for timing the
+# logic around RAMs that the wrapper does not map to macros yet, never sign-off.
+ifeq ($(SYN_MOCK_MEMORIES),1)
+export SYNTH_MOCK_LARGE_MEMORIES = 1
+endif
+
+# RAM macros
+SYN_PDK    := $(FLOW_HOME)/platforms/asap7
+SYN_MACROS := $(sort $(notdir $(basename $(wildcard $(SYN_PDK)/lef/fakeram*.lef $(SYN_PDK)/lef/fakeregfile*.lef))))
+
+export ADDITIONAL_LEFS = $(foreach macro,$(SYN_MACROS),$(SYN_PDK)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SYN_MACROS),$(SYN_PDK)/lib/NLDM/$(macro).lib)
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Platform overrides
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Leave adders to the generic mapper. The platform adder cells are not used.
+export ADDER_MAP_FILE :=
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60

@@ -56,12 +56,49 @@ slang, Python 3 with NumPy, and ffmpeg.
 
 ## Features
 
-Features are listed with their state in this release.
+| Feature | State in this release |
+|---|---|
+| Baseline profile, CAVLC, Annex B byte stream into a ring | built, decoded bit-exact by ffmpeg in every top-level case |
+| IDR and P pictures, one or two references, IDR period, forced IDR | built |
+| Intra16x16 and the four chroma intra modes | built |
+| P_L0_16x16 and P_Skip with whole-sample vectors, skip repair and promotion | built |
+| Integer search: coarse search over the decimated window, fine search of all 41 partitions on both references | built (only the 16x16 result is coded) |
+| Transform, quantization with dead zones, I_PCM fallback | built |
+| Deblocking with idc 0, 1 and 2 and filter offsets | built |
+| Slices of a programmed height, frame cropping | built |
+| Exact slots, whole-slot waits for source rows, fixed priming | built |
+| AXI4 manager: 16 reads in flight, deadline-ordered grants, post-reset quiet period | built |
+| APB registers with shadow copies, descriptor queue, row credit, interrupts | built |
+| Error handling: read errors and late reads, reconstruction and bitstream write errors | built in the units; not yet run at the top level |
+| Main and High profiles, CABAC, 8x8 transform, intra 4x4 and 8x8 | not built (PROFILE other than 0 is rejected as an invalid configuration) |
+| Half- and quarter-sample refinement, partitions below 16x16 | not built |
+| Constant bit rate and the I_PCM escape on coder backlog | not built (constant QP only) |
+| Rolling intra refresh | not built |
+
+The interface document (`doc/interface.rst`) specifies the ports, registers,
+memory formats, timing and error outcomes. The algorithm specification
+(`doc/algorithm.rst`) fixes every decision that changes the bitstream.
 
 ## Measured results
 
-No figure has been measured yet.
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Stage time per macroblock | exactly SLOT_CYCLES (800) | exactly 800 cycles for every macroblock and stage, in every top-level case, at 0 to 300 cycles of read latency with 40% of bus cycles withheld | `make test-top` |
+| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,298 cycles | `make test-top` |
+| Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
+| Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
+| Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
+
+Rate control, the clock target at 400 MHz and the layout have not been
+measured yet.
 
 ## Known issues
 
-See the list below.
+| Item | Reason |
+|---|---|
+| Main and High profiles, CABAC, fractional search, smaller partitions, intra 4x4 and 8x8, CBR rate control, intra refresh | not built yet |
+| Error outcomes at the top level (read errors, late reads, write errors) | tested in the unit testbenches only; no top-level case injects errors yet |
+| `make elab` | see below |
+| Coverage, mutation testing, `make synth` and `make pnr` | not part of CI yet |
+| Formal proofs | only the NAL packer (unbounded) and the ring commit (bounded, depth 24) run; pv_slot and pv_mem have their properties written but not proved |
+| 400 MHz timing | not measured; several units have long paths noted by their designers (motion-vector median and CAVLC level coding in pv_syn, decimated and chroma window address arithmetic in pv_win, deadline compare in pv_mem) |
