@@ -35,8 +35,8 @@ elab:
 	@mkdir -p $(BUILD)
 	@echo "elab: yosys read_slang of $(TOP)"
 	$(YOSYS) -q -l $(BUILD)/elab.log -s syn/elab.ys
-	@# The slang front end ties an undriven net to x, so any x constant marks one
-	@if grep -nE "^ *connect .*[0-9]+'[01]*x" $(BUILD)/elab.il | head -20 | grep .; then \
+	@# The slang front end ties an undriven net to x; Yosys's own don't-care constants sit on cell ports
+	@if grep -nE "^  connect .* [0-9]+'[01]*x" $(BUILD)/elab.il | cut -c1-200 | grep .; then \
 	  echo "elab: undriven nets (tied to x) found"; exit 1; fi
 	@echo "elab: passed"
 
@@ -100,6 +100,12 @@ formal:
 mutants:
 	$(PYTHON) dv/mutants/run.py --units-file dv/mutants/units.txt --build $(BUILD)/mutants \
 	  --sim-flags "$(SIM_FLAGS)"
+
+# Line and branch coverage of the unit and top-level runs, with the cover points
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage --jobs $(TEST_PAR) \
+	  --sim-flags "$(subst -j $(JOBS),-j 2,$(SIM_FLAGS))"
 
 # Reference model decoded by ffmpeg against its own reconstruction
 model-check:

@@ -176,6 +176,10 @@ module pv_ime_fine
 
   // Write rows with fixed indices so the load region stays plain flops
   always_ff @(posedge i_clk) begin
+    // Clear the spare column, which only feeds the masked fourth candidate
+    if (land.valid) begin
+      for (int r = 0; r < REGION; r++) load_r[r][REGION] <= '0;
+    end
     if (land.valid && !land.read[1]) begin
       for (int r = 0; r < 16; r++) begin
         for (int k = 0; k < REGION; k++) begin
