@@ -1,4 +1,4 @@
-// Token FIFO, entropy coder, NAL packer and ring writer
+// Token FIFO, bit writer, NAL packer and ring writer
 module pv_cabac
   import pv_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Slot counter, stage strobes and rate control
+// Slot counter and stage strobes
 module pv_slot
   import pv_pkg::*;
 (
