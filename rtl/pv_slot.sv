@@ -36,6 +36,7 @@ module pv_slot
     input  logic                     i_rec_overflow,
     input  logic                     i_rec_idle,
     input  logic                     i_bs_abort,
+    input  logic                     i_bs_wr_err,
     input  logic                     i_bs_row_done,
     input  logic                     i_bs_frame_done,
     // Macroblock sizes are for the CBR rate control, which is not built yet
@@ -381,7 +382,7 @@ module pv_slot
       events_r.row_done <= i_bs_row_done;
       events_r.frame_done <= i_bs_frame_done || (boundary && frame_end && (discard_now || stop_now));
       events_r.bus_error <= (i_rd_err.valid && i_rd_err.kind != ERR_LATE) || i_rec_wr_err ||
-                            i_rec_overflow;
+                            i_rec_overflow || i_bs_wr_err;
       events_r.deadline_miss <= i_rd_err.valid && i_rd_err.kind == ERR_LATE;
       events_r.frame_abandoned <= i_bs_abort;
       events_r.slot_overrun <= overrun;

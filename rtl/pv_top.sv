@@ -228,6 +228,7 @@ module pv_top
     .i_rec_overflow (rec_overflow),
     .i_rec_idle     (rec_idle),
     .i_bs_abort     (bs_abort),
+    .i_bs_wr_err    (wr_rsp[WR_BS].valid && wr_rsp[WR_BS].err),
     .i_bs_row_done  (bs_row_done),
     .i_bs_frame_done(bs_frame_done),
     .i_mb_bits_valid(mb_bits_valid),

@@ -4,6 +4,7 @@
 import argparse
 import json
 import os
+import re
 import subprocess
 import sys
 
@@ -45,8 +46,43 @@ CASES = [
     {"name": "strip_1920x32_pan", "frames": 2},
     {"name": "gradient_qp28", "test": "mid_reset", "frames": 2, "reset_at": 60000,
      "toggle_high": 1},
+    {"name": "testsrc2_idc1_idr3", "frames": 4},
+    {"name": "edges_slices_idc2", "test": "ring_wrap_4k", "frames": 3, "ring_size": 0x1000,
+     "regs": {"SLICE_ROWS": 1}, "row_gap": 2000},
+    {"name": "noise_qp45_2ref", "test": "ring_abandon", "frames": 3, "ring_size": 0x1000,
+     "regs": {"QP_I": 51, "QP_P": 14, "NUM_REFS_MINUS1": 0}, "abandon": True,
+     "causes": ["FRAME_ABANDONED"]},
+    {"name": "pan_2ref_qp30", "test": "mode_change_cqp", "frames": 4, "row_gap": 9000,
+     "change": {"at": 2, "regs": {"CHROMA_QP_OFFSET": 5}}},
+    # Faults hit frame 1, so frame 0 is checked against the model and frame 2 must be IDR.
+    # Frames from 2 on are checked against the model run with an IDR forced at frame 2.
+    {"name": "shapes_2ref_qp24", "test": "err_src_slverr", "frames": 4,
+     "fault": {"kind": "source", "frame": 1, "row": 4, "resp": 2},
+     "causes": ["BUS_ERROR"], "info": {"client": 2, "kind": 1}},
+    {"name": "shapes_2ref_qp24", "test": "err_window_decerr", "frames": 3,
+     "fault": {"kind": "window", "frame": 1, "row": 6, "col": 5, "resp": 3},
+     "causes": ["BUS_ERROR"], "info": {"client": 0, "kind": 2}},
+    {"name": "shapes_2ref_qp24", "test": "err_src_late", "frames": 3,
+     "fault": {"kind": "late", "frame": 1, "row": 4, "cycles": 3200},
+     "causes": ["DEADLINE_MISS"], "info": {"client": 2, "kind": 3}},
+    {"name": "shapes_2ref_qp24", "test": "err_rec_write", "frames": 3,
+     "fault": {"kind": "recon", "frame": 1, "row": 4, "col": 3, "resp": 2},
+     "causes": ["BUS_ERROR"]},
+    {"name": "shapes_2ref_qp24", "test": "err_bs_write", "frames": 3,
+     "fault": {"kind": "bitstream", "frame": 1, "resp": 3},
+     "causes": ["BUS_ERROR", "FRAME_ABANDONED"]},
 ]
 GENERATOR = {entry[0]: entry for entry in gen_cases.CASES}
+
+IRQ_CAUSES = ("ROW_DONE", "FRAME_DONE", "RING_NEAR_FULL", "BUS_ERROR", "DEADLINE_MISS",
+              "CONFIG_ERROR", "FRAME_ABANDONED", "SLOT_OVERRUN")
+ERROR_CAUSES = {"BUS_ERROR", "DEADLINE_MISS", "CONFIG_ERROR", "FRAME_ABANDONED", "SLOT_OVERRUN"}
+NAL_SLICE, NAL_IDR, NAL_SPS, NAL_PPS = 1, 5, 7, 8
+SEARCH_ROWS = 3
+
+# Macroblocks that can still finish after a failed reconstruction write (four stages and one
+# slot of write lag)
+RECON_WRITE_LAG = 5
 
 PRIME_SLOTS = 5
 LATENCY_LIMIT_CYCLES = 4000
@@ -132,7 +168,184 @@ def read_i420_bytes(data, width, height, count):
     return out
 
 
-def check_timing(path, slot_cycles, slices, reasons):
+def split_nals(data):
+    starts = [m.start() for m in re.finditer(b"\x00\x00\x00\x01", data)]
+    if data and (not starts or starts[0] != 0):
+        starts.insert(0, 0)
+    return [data[a:b] for a, b in zip(starts, starts[1:] + [len(data)])]
+
+
+def nal_type(nal):
+    return nal[4] & 0x1F if len(nal) > 4 else -1
+
+
+def split_pictures(data):
+    pictures = []
+    for nal in split_nals(data):
+        # A picture opens with an SPS or with a slice that follows a slice of a full picture
+        kind = nal_type(nal)
+        if not pictures or kind == NAL_SPS or (kind in (NAL_SLICE, NAL_IDR)
+                                               and first_mb(nal) == 0
+                                               and nal_type(pictures[-1][-1]) in (NAL_SLICE, NAL_IDR)):
+            pictures.append([])
+        pictures[-1].append(nal)
+    return pictures
+
+
+def first_mb(nal):
+    # first_mb_in_slice is the leading ue(v) of the header, before any emulation byte
+    bits = "".join(f"{byte:08b}" for byte in nal[5:12])
+    zeros = len(bits) - len(bits.lstrip("0"))
+    return int(bits[zeros:2 * zeros + 1], 2) - 1
+
+
+def run_model(work, tag, regs, yuv_path, width, height, count, force):
+    regs_path = os.path.join(work, f"{tag}_regs.json")
+    with open(regs_path, "w") as f:
+        json.dump(regs, f)
+    stream = os.path.join(work, f"{tag}.264")
+    recon = os.path.join(work, f"{tag}_recon.yuv")
+    cmd = [sys.executable, os.path.join(ROOT, "dv", "model", "pv_model.py"), "encode",
+           "--regs", regs_path, "--input", yuv_path, "--width", str(width),
+           "--height", str(height), "--frames", str(count), "--out", stream, "--recon", recon]
+    if force:
+        cmd += ["--force-idr", ",".join(str(k) for k in sorted(force))]
+    result = subprocess.run(cmd, capture_output=True, text=True)
+    if result.returncode != 0:
+        lines = result.stderr.strip().splitlines()
+        return None, "model failed" + (": " + lines[-1] if lines else "")
+    coded_w, coded_h = regs["MB_COLS"] * 16, regs["MB_ROWS"] * 16
+    data = open(stream, "rb").read()
+    return (split_pictures(data), read_i420_bytes(open(recon, "rb").read(), coded_w, coded_h,
+                                                  count)), None
+
+
+def read_events(path):
+    events = []
+    if not os.path.exists(path):
+        return events
+    for line in open(path).read().splitlines():
+        parts = line.split()
+        if parts[0] == "RESET":
+            events = []
+        elif parts[0] == "IRQ":
+            causes = {name for bit, name in enumerate(IRQ_CAUSES) if int(parts[2], 16) >> bit & 1}
+            events.append((int(parts[1]), causes, int(parts[3], 16)))
+    return events
+
+
+def frame_starts(path):
+    starts = []
+    for line in open(path).read().splitlines():
+        if line.startswith("RESET"):
+            starts = []
+        elif line.startswith("FRAMESTART"):
+            starts.append(int(line.split()[1]))
+    return starts
+
+
+def fault_plusargs(fault, values, stride, frame_bytes, expected):
+    cols = values["MB_COLS"]
+    frame = fault["frame"]
+    args = [f"+err_resp={fault.get('resp', 2)}"]
+    if fault["kind"] in ("source", "late"):
+        line = SRC_BASE + frame * frame_bytes + (16 * fault["row"] + 5) * stride
+        if fault["kind"] == "late":
+            return [f"+late_rd_lo={line:x}", f"+late_rd_hi={line + stride:x}",
+                    f"+late_cycles={fault['cycles']}", "+late_count=1"]
+        return args + [f"+err_rd_lo={line:x}", f"+err_rd_hi={line + stride:x}", "+err_rd_count=1"]
+    tile = 256 * (fault["row"] * cols + fault["col"]) if "row" in fault else 0
+    if fault["kind"] == "window":
+        base = REC_BASES[(frame - 1) % 3] + tile
+        return args + [f"+err_rd_lo={base:x}", f"+err_rd_hi={base + 256:x}", "+err_rd_count=1"]
+    if fault["kind"] == "recon":
+        base = REC_BASES[frame % 3] + tile
+        return args + [f"+err_wr_lo={base:x}", f"+err_wr_hi={base + 256:x}", "+err_wr_count=1"]
+
+    # Fail the first bitstream burst that starts well inside the frame's own bytes
+    start = sum(len(nal) for picture in expected[:frame] for nal in picture)
+    end = start + sum(len(nal) for nal in expected[frame])
+    ring = fault["ring_size"]
+    low = (start + 47) // 16 * 16
+    high = min(end - 256, low - low % ring + ring)
+    return args + [f"+err_wr_lo={RING_BASE + low % ring:x}",
+                   f"+err_wr_hi={RING_BASE + low % ring + max(high - low, 16):x}", "+err_wr_count=1"]
+
+
+def check_stream(rtl_data, expected, failed, fault_kind, reasons):
+    """Match the RTL stream picture by picture; returns the frames that reached the stream"""
+    nals = split_nals(rtl_data)
+    index = 0
+    present = []
+    for frame, picture in enumerate(expected):
+        if frame not in failed:
+            got = nals[index:index + len(picture)]
+            if got != picture:
+                reasons.append(f"frame {frame}: stream differs from the model")
+                return present
+            index += len(picture)
+            present.append(frame)
+            continue
+
+        # A dropped bitstream leaves a prefix of the model's NAL units. A read or reconstruction
+        # error leaves slices that end early.
+        start = index
+        if fault_kind in ("bitstream", "abandon"):
+            while index < len(nals) and index - start < len(picture) and nals[index] == picture[index - start]:
+                index += 1
+            if index - start == len(picture):
+                reasons.append(f"frame {frame}: every NAL unit committed although the frame failed")
+        else:
+            while index < len(nals) and nal_type(nals[index]) in (NAL_SLICE, NAL_IDR):
+                index += 1
+            if index == start:
+                reasons.append(f"frame {frame}: no slice committed before the error")
+        if any(nal_type(nal) in (NAL_SLICE, NAL_IDR) for nal in nals[start:index]):
+            present.append(frame)
+
+        # The next frame restarts with parameter sets and an IDR slice
+        if frame + 1 < len(expected):
+            kinds = [nal_type(nal) for nal in nals[index:index + 3]]
+            if kinds != [NAL_SPS, NAL_PPS, NAL_IDR]:
+                reasons.append(f"frame {frame + 1}: not an IDR picture after the failed frame "
+                               f"(NAL types {kinds})")
+    if index != len(nals):
+        reasons.append(f"stream has {len(nals) - index} NAL units beyond the expected pictures")
+    return present
+
+
+def check_events(case, events, starts, failed, reasons):
+    expected = set(case.get("causes", []))
+    seen = set().union(*(causes for _, causes, _ in events)) if events else set()
+    if seen & ERROR_CAUSES != expected:
+        reasons.append(f"interrupt causes {sorted(seen & ERROR_CAUSES)}, expected {sorted(expected)}")
+    if "FRAME_DONE" not in seen:
+        reasons.append("FRAME_DONE never set")
+    errors = [(cycle, causes, info) for cycle, causes, info in events if causes & ERROR_CAUSES]
+    if failed and errors:
+        frame = min(failed)
+        first = errors[0][0]
+        if frame < len(starts) and (first < starts[frame]
+                                    or (frame + 1 < len(starts) and first > starts[frame + 1])):
+            reasons.append(f"first error cause at cycle {first}, outside frame {frame}")
+    info_case = case.get("info")
+    reads = [info for _, causes, info in errors if causes & {"BUS_ERROR", "DEADLINE_MISS"}]
+    if info_case is None:
+        if any(info for _, _, info in events):
+            reasons.append("ERROR_INFO set without a read error")
+        return None
+    if not reads:
+        reasons.append("no ERROR_INFO logged with the read error")
+        return None
+    info = reads[0]
+    mb, client, kind = info & 0x1FFF, info >> 13 & 3, info >> 16 & 3
+    if client != info_case["client"] or kind != info_case["kind"]:
+        reasons.append(f"ERROR_INFO client {client} kind {kind}, expected client "
+                       f"{info_case['client']} kind {info_case['kind']}")
+    return mb
+
+
+def check_timing(path, slot_cycles, slices, reasons, partial=False):
     entries = {"S1": {}, "S2": {}, "S3": {}, "S4": {}}
     slots = []
     row_done = []
@@ -179,6 +392,10 @@ def check_timing(path, slot_cycles, slices, reasons):
             gaps.add(b - a)
     if gaps - {slot_cycles}:
         reasons.append(f"timing: slot lengths {sorted(gaps)[:5]} differ from {slot_cycles}")
+
+    # Discarded macroblocks and dropped slices leave stage and commit counts short
+    if partial:
+        return None
     if bad:
         reasons.append(f"timing: {bad} stage transitions not exactly one slot")
     # Row latency, from the last macroblock of a slice entering S1 to its commit
@@ -208,13 +425,16 @@ def run_case(case, args):
     width, height = size
     count = case["frames"]
     ring_size = case.get("ring_size", 0x4000)
+    fault = dict(case["fault"], ring_size=ring_size) if "fault" in case else None
     reasons = []
     print(f"[{name}] generating {count} frames of {case['name']} at {width}x{height}", flush=True)
     made = gen_cases.make_case(work, "input", size, count, source, extra, force_idr)
     yuv_path = os.path.join(work, made["input"])
     regs = json.load(open(os.path.join(work, made["regs"])))
+    regs.update(case.get("regs", {}))
     values, stride, writes = field_regs(regs, width, height, ring_size)
-    force_mask = sum(1 << k for k in force_idr if k < count)
+    force = {k for k in force_idr if k < count}
+    force_mask = sum(1 << k for k in force)
     with open(os.path.join(work, "regs.json"), "w") as f:
         json.dump(values, f)
     with open(os.path.join(work, "regs.txt"), "w") as f:
@@ -225,20 +445,43 @@ def run_case(case, args):
     with open(os.path.join(work, "source.bin"), "wb") as f:
         f.write(source)
 
+    # Expected pictures and reconstructions, each frame from the model run that matches it
     print(f"[{name}] running the reference model", flush=True)
-    model_stream = os.path.join(work, "model.264")
-    model_recon = os.path.join(work, "model_recon.yuv")
-    cmd = [sys.executable, os.path.join(ROOT, "dv", "model", "pv_model.py"), "encode",
-           "--regs", os.path.join(work, "regs.json"), "--input", yuv_path, "--width", str(width),
-           "--height", str(height), "--frames", str(count), "--out", model_stream,
-           "--recon", model_recon]
-    if force_idr:
-        cmd += ["--force-idr", ",".join(str(k) for k in force_idr if k < count)]
-    result = subprocess.run(cmd, capture_output=True, text=True)
-    if result.returncode != 0:
-        reasons.append("model failed: " + result.stderr.strip().splitlines()[-1:][0]
-                       if result.stderr.strip() else "model failed")
-        return reasons, None
+    failed = {fault["frame"]} if fault else set()
+    change = case.get("change")
+    expected_regs = dict(values)
+    if change:
+        expected_regs.update(change["regs"])
+    while True:
+        model, error = run_model(work, "model", values, yuv_path, width, height, count,
+                                 force | {k + 1 for k in failed if k + 1 < count})
+        if error:
+            return reasons + [error], None
+        pictures, recons = model
+        if change:
+            changed, error = run_model(work, "model_change", expected_regs, yuv_path, width, height,
+                                       count, force | {change["at"]})
+            if error:
+                return reasons + [error], None
+            pictures = pictures[:change["at"]] + changed[0][change["at"]:]
+            recons = recons[:change["at"]] + changed[1][change["at"]:]
+        if len(pictures) != count:
+            return reasons + [f"model stream holds {len(pictures)} pictures, {count} expected"], None
+        if not case.get("abandon"):
+            break
+
+        # A frame with a NAL unit that fills the ring is abandoned, and the next one is IDR
+        too_big = [k for k, picture in enumerate(pictures)
+                   if k not in failed and any(len(nal) >= ring_size - 1 for nal in picture)]
+        if not too_big:
+            break
+        failed.add(too_big[0])
+    if case.get("abandon") and not failed:
+        reasons.append("no NAL unit of the case fills the ring")
+    if change:
+        with open(os.path.join(work, "regs_change.txt"), "w") as f:
+            for address, data in field_regs(expected_regs, width, height, ring_size)[2]:
+                f.write(f"{address:03x} {data & 0xFFFFFFFF:08x}\n")
 
     mb_cols, mb_rows = values["MB_COLS"], values["MB_ROWS"]
     print(f"[{name}] simulating", flush=True)
@@ -253,6 +496,10 @@ def run_case(case, args):
            f"+withhold_pct={case.get('withhold_pct', 40)}",
            f"+reset_at={case.get('reset_at', 0)}", f"+toggle_high={case.get('toggle_high', 0)}",
            f"+max_cycles={case.get('max_cycles', 20_000_000)}", f"+force_idr_mask={force_mask:x}"]
+    if change:
+        sim.append(f"+change_at={change['at']}")
+    if fault:
+        sim += fault_plusargs(fault, values, stride, frame_bytes, pictures)
     sim += args.sim_args
     with open(os.path.join(work, "sim_cmd.txt"), "w") as f:
         f.write(" ".join(sim) + "\n")
@@ -264,43 +511,72 @@ def run_case(case, args):
         tail = [line for line in text.splitlines() if "FAIL" in line or "ERROR" in line]
         reasons.append("simulation did not complete: " + (tail[-1] if tail else "no result line"))
         return reasons, None
+    if fault and "injected at" not in text and "held for" not in text:
+        reasons.append("the memory model injected no fault")
 
-    # Stream against the model
+    # Stream against the model, picture by picture
     rtl_stream = open(os.path.join(work, "stream.264"), "rb").read()
-    model_bytes = open(model_stream, "rb").read()
-    if rtl_stream != model_bytes:
-        first = next((i for i, (a, b) in enumerate(zip(rtl_stream, model_bytes)) if a != b),
-                     min(len(rtl_stream), len(model_bytes)))
-        reasons.append(f"stream differs from the model at byte {first} "
-                       f"(RTL {len(rtl_stream)} bytes, model {len(model_bytes)} bytes)")
+    fault_kind = fault["kind"] if fault else ("abandon" if case.get("abandon") else None)
+    present = check_stream(rtl_stream, pictures, failed, fault_kind, reasons)
+    if ring_size < 0x4000 and not case.get("abandon") and len(rtl_stream) <= ring_size:
+        reasons.append(f"stream of {len(rtl_stream)} bytes never wrapped the ring")
+
+    # Decode, with concealment allowed only in a frame cut short
+    decoded = subprocess.run(["ffmpeg", "-loglevel", "level+info", "-threads", "1", "-i",
+                              os.path.join(work, "stream.264"), "-f", "rawvideo", "-pix_fmt",
+                              "yuv420p", "-"], capture_output=True)
+    log_lines = decoded.stderr.decode(errors="replace").splitlines()
+    messages = [line for line in log_lines if re.search(r"\[(error|fatal|panic)\]", line)]
+    # The stream probe decodes the opening frames a second time, so a count can repeat
+    concealed = sorted({int(m.group(1)) for line in log_lines
+                        for m in [re.search(r"concealing (\d+) DC", line)] if m})
+    if decoded.returncode != 0 or messages:
+        reasons.append("ffmpeg reported errors: " + (messages[0] if messages else "exit status"))
+    decoded_frames = read_i420_bytes(decoded.stdout, width, height,
+                                     len(decoded.stdout) // (width * height * 3 // 2))
+    if len(decoded_frames) != len(present):
+        reasons.append(f"ffmpeg decoded {len(decoded_frames)} frames, {len(present)} expected")
+    decoded_by_frame = dict(zip(present, decoded_frames))
+
+    # Interrupt causes, ERROR_INFO and the macroblock where the frame was cut
+    starts = frame_starts(os.path.join(work, "timing.txt"))
+    events = read_events(os.path.join(work, "events.txt"))
+    error_mb = check_events(case, events, starts, failed, reasons)
+    if fault and fault["kind"] in ("source", "late"):
+        if error_mb is not None and error_mb != fault["row"] * mb_cols:
+            reasons.append(f"ERROR_INFO macroblock {error_mb}, expected {fault['row'] * mb_cols}")
+    if fault and fault["kind"] == "window" and error_mb is not None:
+        lowest = max(0, fault["row"] - SEARCH_ROWS) * mb_cols
+        highest = fault["row"] * mb_cols + fault["col"]
+        if not lowest <= error_mb <= highest:
+            reasons.append(f"ERROR_INFO macroblock {error_mb} outside {lowest} to {highest}")
+    if error_mb is not None and concealed != [mb_cols * mb_rows - error_mb]:
+        reasons.append(f"ffmpeg concealed {concealed} macroblocks, "
+                       f"{mb_cols * mb_rows - error_mb} expected after ERROR_INFO")
+    if fault and fault["kind"] == "recon":
+        tile = fault["row"] * mb_cols + fault["col"]
+        least, most = mb_cols * mb_rows - tile - 1 - RECON_WRITE_LAG, mb_cols * mb_rows - tile - 1
+        if len(concealed) != 1 or not least <= concealed[0] <= most:
+            reasons.append(f"ffmpeg concealed {concealed} macroblocks, {least} to {most} expected")
+    if not failed and concealed:
+        reasons.append(f"ffmpeg concealed {concealed} macroblocks in a case without errors")
 
     # Reconstruction in memory against the model and against ffmpeg
-    coded_w, coded_h = mb_cols * 16, mb_rows * 16
-    model_frames = read_i420_bytes(open(model_recon, "rb").read(), coded_w, coded_h, count)
-    decoded = subprocess.run(["ffmpeg", "-v", "error", "-i", os.path.join(work, "stream.264"),
-                              "-f", "rawvideo", "-pix_fmt", "yuv420p", "-"],
-                             capture_output=True)
-    if decoded.returncode != 0:
-        reasons.append("ffmpeg could not decode the RTL stream")
-        decoded_frames = []
-    else:
-        decoded_frames = read_i420_bytes(decoded.stdout, width, height,
-                                         len(decoded.stdout) // (width * height * 3 // 2))
-        if len(decoded_frames) != count:
-            reasons.append(f"ffmpeg decoded {len(decoded_frames)} frames, {count} expected")
+    crops = ((height, width), ((height + 1) // 2, (width + 1) // 2),
+             ((height + 1) // 2, (width + 1) // 2))
     for k in range(count):
+        if k in failed:
+            continue
         path = os.path.join(work, f"rec_{k}.bin")
         if not os.path.exists(path):
             reasons.append(f"frame {k}: no reconstruction dump")
             continue
         rtl = untile(open(path, "rb").read(), mb_cols, mb_rows)
-        for plane, (a, b) in enumerate(zip(rtl, model_frames[k])):
+        for plane, (a, b) in enumerate(zip(rtl, recons[k])):
             if not np.array_equal(a, b):
                 reasons.append(f"frame {k} plane {plane}: RTL reconstruction differs from the model")
-        if k < len(decoded_frames):
-            crops = ((height, width), ((height + 1) // 2, (width + 1) // 2),
-                     ((height + 1) // 2, (width + 1) // 2))
-            for plane, (a, b, shape) in enumerate(zip(rtl, decoded_frames[k], crops)):
+        if k in decoded_by_frame:
+            for plane, (a, b, shape) in enumerate(zip(rtl, decoded_by_frame[k], crops)):
                 if not np.array_equal(a[:shape[0], :shape[1]], b):
                     reasons.append(f"frame {k} plane {plane}: ffmpeg decode differs from the RTL "
                                    "reconstruction")
@@ -309,7 +585,8 @@ def run_case(case, args):
     slice_rows = values["SLICE_ROWS"] or mb_rows
     slices = [min((r + slice_rows) * mb_cols, mb_cols * mb_rows) - 1
               for r in range(0, mb_rows, slice_rows)]
-    worst = check_timing(os.path.join(work, "timing.txt"), values["SLOT_CYCLES"], slices, reasons)
+    worst = check_timing(os.path.join(work, "timing.txt"), values["SLOT_CYCLES"], slices, reasons,
+                         partial=bool(failed))
     return reasons, worst
 
 

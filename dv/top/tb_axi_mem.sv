@@ -66,7 +66,21 @@ module tb_axi_mem #(
   longint unsigned err_wr_lo = 0;
   longint unsigned err_wr_hi = 0;
   int unsigned err_resp = 2;
+  int unsigned err_rd_count = 0;
+  int unsigned err_wr_count = 0;
+  longint unsigned late_rd_lo = 0;
+  longint unsigned late_rd_hi = 0;
+  int unsigned late_cycles = 0;
+  int unsigned late_count = 1;
   int unsigned trace = 0;
+
+  // Injected faults so far
+  int unsigned rd_failed = 0;
+  int unsigned wr_failed = 0;
+  int unsigned rd_delayed = 0;
+
+  // Bytes whose last write was a failed burst
+  bit poisoned[longint unsigned];
 
   // Statistics
   longint unsigned cycle = 0;
@@ -96,6 +110,12 @@ module tb_axi_mem #(
     void'($value$plusargs("err_wr_lo=%h", err_wr_lo));
     void'($value$plusargs("err_wr_hi=%h", err_wr_hi));
     void'($value$plusargs("err_resp=%d", err_resp));
+    void'($value$plusargs("err_rd_count=%d", err_rd_count));
+    void'($value$plusargs("err_wr_count=%d", err_wr_count));
+    void'($value$plusargs("late_rd_lo=%h", late_rd_lo));
+    void'($value$plusargs("late_rd_hi=%h", late_rd_hi));
+    void'($value$plusargs("late_cycles=%d", late_cycles));
+    void'($value$plusargs("late_count=%d", late_count));
     void'($value$plusargs("trace_axi=%d", trace));
     foreach (last_due[i]) last_due[i] = 0;
     read_busy = 1'b0;
@@ -108,6 +128,15 @@ module tb_axi_mem #(
 
   function automatic logic crosses_4k(logic [ADDR_W-1:0] addr, int unsigned beats);
     return ((addr & 32'hFFF) + beats * BEAT_BYTES) > 32'h1000;
+  endfunction
+
+  // Injected response, in every burst of the range when the count is 0
+  function automatic logic [1:0] inject(longint unsigned addr, longint unsigned lo, longint unsigned hi,
+                                        int unsigned limit, ref int unsigned used, input string what);
+    if (addr < lo || addr >= hi || (limit != 0 && used >= limit)) return 2'b00;
+    used++;
+    $display("mem: cycle %0d %s error %0d injected at %h", cycle, what, err_resp, addr);
+    return 2'(err_resp);
   endfunction
 
   task automatic fail(string what);
@@ -142,9 +171,15 @@ module tb_axi_mem #(
       burst.addr = araddr;
       burst.beats = int'(arlen) + 1;
       burst.due = cycle + longint'($urandom_range(max_latency, min_latency));
+      // Hold back one burst. Later bursts of its ID wait behind it, as AXI ordering requires
+      if (longint'(araddr) >= late_rd_lo && longint'(araddr) < late_rd_hi && rd_delayed < late_count) begin
+        burst.due = cycle + longint'(late_cycles);
+        rd_delayed++;
+        $display("mem: cycle %0d read at %h held for %0d cycles", cycle, araddr, late_cycles);
+      end
       if (burst.due <= last_due[arid]) burst.due = last_due[arid] + 1;
       last_due[arid] = burst.due;
-      burst.resp = (longint'(araddr) >= err_rd_lo && longint'(araddr) < err_rd_hi) ? 2'(err_resp) : 2'b00;
+      burst.resp = inject(longint'(araddr), err_rd_lo, err_rd_hi, err_rd_count, rd_failed, "read");
       if (arsize != 3'd4) fail("ARSIZE not 16 bytes");
       if (arburst != 2'b01) fail("ARBURST not INCR");
       if (araddr[3:0] != 4'h0) fail("ARADDR not beat aligned");
@@ -209,7 +244,7 @@ module tb_axi_mem #(
         burst.addr = awaddr;
         burst.beats = int'(awlen) + 1;
         burst.due = 0;
-        burst.resp = (longint'(awaddr) >= err_wr_lo && longint'(awaddr) < err_wr_hi) ? 2'(err_resp) : 2'b00;
+        burst.resp = inject(longint'(awaddr), err_wr_lo, err_wr_hi, err_wr_count, wr_failed, "write");
         if (awsize != 3'd4) fail("AWSIZE not 16 bytes");
         if (awburst != 2'b01) fail("AWBURST not INCR");
         if (awaddr[3:0] != 4'h0) fail("AWADDR not beat aligned");
@@ -223,8 +258,13 @@ module tb_axi_mem #(
         end else begin
           logic [ADDR_W-1:0] addr;
           addr = write_queue[0].addr + ADDR_W'(write_beat * BEAT_BYTES);
-          if (write_queue[0].resp == 2'b00) begin
-            for (int b = 0; b < BEAT_BYTES; b++) if (wstrb[b]) mem[addr+b] = wdata[8*b+:8];
+          for (int b = 0; b < BEAT_BYTES; b++) begin
+            if (wstrb[b] && write_queue[0].resp == 2'b00) begin
+              mem[addr+b] = wdata[8*b+:8];
+              if (poisoned.exists(longint'(addr) + b)) poisoned.delete(longint'(addr) + b);
+            end else if (wstrb[b]) begin
+              poisoned[longint'(addr) + b] = 1'b1;
+            end
           end
           wr_beats++;
           write_beat++;

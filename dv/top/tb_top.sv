@@ -166,12 +166,15 @@ module tb_top;
   int unsigned toggle_high = 0;
   int unsigned force_idr_mask = 0;
   int unsigned extra_frames = 0;
+  int unsigned change_at = 0;
+  logic [31:0] irq_enable = 32'hFE;
 
   longint unsigned cycle = 0;
   int unsigned pushed = 0;
   int unsigned generation = 0;
   int unsigned failures = 0;
   int timing_fd;
+  int events_fd;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -251,15 +254,15 @@ module tb_top;
     $fclose(fd);
   endtask
 
-  // Apply the register writes of the case
-  task automatic program_registers();
+  // Apply the register writes of a file
+  task automatic program_registers(string name = "regs.txt");
     int fd;
     int count;
     logic [31:0] address;
     logic [31:0] data;
-    fd = $fopen({case_dir, "/regs.txt"}, "r");
+    fd = $fopen({case_dir, "/", name}, "r");
     if (fd == 0) begin
-      $display("TEST FAILED: cannot open regs.txt");
+      $display("TEST FAILED: cannot open %s", name);
       $finish;
     end
     while ($fscanf(fd, "%h %h\n", address, data) == 2) begin
@@ -267,7 +270,32 @@ module tb_top;
       count++;
     end
     $fclose(fd);
-    $display("tb: wrote %0d registers", count);
+    $display("tb: cycle %0d wrote %0d registers from %s", cycle, count, name);
+  endtask
+
+  // Copy committed bytes out of the ring
+  task automatic drain_ring(int stream_fd, ref logic [31:0] rdptr, input logic [31:0] wrptr);
+    while (rdptr != wrptr) begin
+      check(!u_mem.poisoned.exists(ring_base + rdptr), $sformatf("ring byte %h published after a failed write", rdptr));
+      $fwrite(stream_fd, "%c", u_mem.mem[ring_base+rdptr]);
+      rdptr = (rdptr + 1 == 32'(ring_size)) ? 0 : rdptr + 1;
+    end
+  endtask
+
+  // Log and clear interrupt causes
+  task automatic poll_interrupts(logic [31:0] frames_done);
+    logic [31:0] status;
+    logic [31:0] info;
+    apb_read(REG_IRQ_STATUS, status);
+    if (status == 0) return;
+    if ((status & ~32'(1 << IRQ_ROW_DONE)) != 0) begin
+      apb_read(REG_ERROR_INFO, info);
+      repeat (2) @(posedge clk);
+      if ((status & irq_enable) != 0) check(irq == 1'b1, $sformatf("o_irq low with IRQ_STATUS %h", status));
+      $fwrite(events_fd, "IRQ %0d %h %h %0d\n", cycle, status, info, frames_done);
+      $display("tb: cycle %0d IRQ_STATUS %h ERROR_INFO %h", cycle, status, info);
+    end
+    apb_write(REG_IRQ_STATUS, status);
   endtask
 
   // ISP row announcements
@@ -316,6 +344,7 @@ module tb_top;
     total_frames = num_frames + extra_frames;
     completed = 1'b0;
     program_registers();
+    apb_write(REG_IRQ_ENABLE, irq_enable);
     apb_write(REG_RING_RDPTR, 32'h0);
     apb_write(REG_CTRL, 32'h1);
     rdptr = 0;
@@ -324,7 +353,14 @@ module tb_top;
       // Queue frames while there is room
       if (pushed < total_frames) begin
         apb_read(REG_DESC_LEVEL, value);
-        if (value[2:0] < 3'd4) begin
+
+        // Hold this descriptor until every earlier frame has started, so the new values apply from it on
+        if (change_at != 0 && pushed == change_at && value[2:0] == 3'd0) begin
+          program_registers("regs_change.txt");
+          change_at = 0;
+          apb_read(REG_DESC_LEVEL, value);
+        end
+        if (value[2:0] < 3'd4 && !(change_at != 0 && pushed == change_at)) begin
           apb_write(REG_DESC_LUMA, 32'(src_base + (pushed % num_frames) * frame_bytes));
           apb_write(REG_DESC_CHROMA, 32'(src_base + (pushed % num_frames) * frame_bytes + luma_bytes));
           apb_write(REG_DESC_PUSH, 32'((force_idr_mask >> pushed) & 1));
@@ -335,14 +371,12 @@ module tb_top;
 
       // Drain committed bytes
       apb_read(REG_RING_WRPTR, wrptr);
-      while (rdptr != wrptr) begin
-        $fwrite(stream_fd, "%c", u_mem.mem[ring_base+rdptr]);
-        rdptr = (rdptr + 1 == 32'(ring_size)) ? 0 : rdptr + 1;
-      end
+      drain_ring(stream_fd, rdptr, wrptr);
       apb_write(REG_RING_RDPTR, rdptr);
 
       // Save each reconstruction once the next frame has ended
       apb_read(REG_FRAME_COUNT, frames_done);
+      poll_interrupts(frames_done);
       while (last_frames_done < frames_done) begin
         $display("tb: cycle %0d frame %0d done", cycle, last_frames_done);
         if (last_frames_done >= 1) begin
@@ -363,10 +397,8 @@ module tb_top;
       quiet = (awvalid || wvalid || u_mem.bresp_queue.size() != 0) ? 0 : quiet + 1;
     end
     apb_read(REG_RING_WRPTR, wrptr);
-    while (rdptr != wrptr) begin
-      $fwrite(stream_fd, "%c", u_mem.mem[ring_base+rdptr]);
-      rdptr = (rdptr + 1 == 32'(ring_size)) ? 0 : rdptr + 1;
-    end
+    drain_ring(stream_fd, rdptr, wrptr);
+    poll_interrupts(frames_done);
     dump_memory($sformatf("%s/rec_%0d.bin", out_dir, total_frames - 1), rec_base[(total_frames - 1) % 3], rec_bytes);
     completed = 1'b1;
   endtask
@@ -397,8 +429,10 @@ module tb_top;
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("toggle_high=%d", toggle_high));
     void'($value$plusargs("force_idr_mask=%h", force_idr_mask));
+    void'($value$plusargs("change_at=%d", change_at));
 
     timing_fd = $fopen({out_dir, "/timing.txt"}, "w");
+    events_fd = $fopen({out_dir, "/events.txt"}, "w");
     load_file({case_dir, "/source.bin"}, src_base);
     row_toggle = toggle_high[0];
 
@@ -416,6 +450,7 @@ module tb_top;
       // Reset the block alone in mid-frame, then start over
       $display("tb: cycle %0d reset in mid-frame", cycle);
       $fwrite(timing_fd, "RESET %0d\n", cycle);
+      $fwrite(events_fd, "RESET %0d\n", cycle);
       @(negedge clk);
       rst_n = 1'b0;
       generation = 2;
@@ -441,6 +476,7 @@ module tb_top;
     end
     $fclose(stream_fd);
     $fclose(timing_fd);
+    $fclose(events_fd);
 
     check(u_mem.errors == 0, "AXI protocol errors in the memory model");
     check(u_mem.max_reads_in_flight <= MAX_READS_IN_FLIGHT, "reads in flight");

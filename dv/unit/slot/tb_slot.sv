@@ -146,6 +146,7 @@ module tb_slot;
       .i_rec_overflow (rec_overflow),
       .i_rec_idle     (rec_idle),
       .i_bs_abort     (bs_abort),
+      .i_bs_wr_err    (1'b0),
       .i_bs_row_done  (bs_row_done),
       .i_bs_frame_done(bs_frame_done),
       .i_mb_bits_valid(1'b0),
