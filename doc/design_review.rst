@@ -40,8 +40,8 @@ First review
    * - A mode change at a non-IDR frame leaves the SPS and PPS stale
      - high
      - A change of any SPS or PPS field forces an IDR with new parameter sets
-     - ``make test-ctl`` (IDR flag on a changed field); a top-level
-       mode change between frames is not yet covered
+     - ``make test-ctl`` (IDR flag on a changed field), ``make test-top``
+       case ``mode_change_cqp`` (CHROMA_QP_OFFSET changed while rows arrive)
    * - AXI responses issued before a reset match new requests with the same ID
      - high
      - A quiet period after reset drops every R beat and B response
@@ -51,7 +51,8 @@ First review
      - high
      - The write pointer moves only when every burst of a NAL unit returned
        OKAY; the unfinished unit is dropped and the next frame is IDR
-     - ``make test-nal`` (error injection)
+     - ``make test-nal`` (error injection), ``make test-top`` case
+       ``err_bs_write``
    * - pv_syn's neighbour row written from S3's record misses values that only
        S4 knows (coded mvd, skip fallbacks)
      - high
@@ -104,7 +105,8 @@ Second review
      - The frame is abandoned as soon as one uncommitted NAL unit fills the
        ring. Filler data, when rate control adds it, is split into NAL units
        far below the smallest ring
-     - ``make test-nal`` (small ring, long NAL unit)
+     - ``make test-nal`` (small ring, long NAL unit), ``make test-top`` case
+       ``ring_abandon``
    * - QP and I_PCM decisions depend on when ISP rows arrive, because a
        bubble lets another macroblock leave S4 first
      - high

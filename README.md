@@ -69,7 +69,7 @@ slang, Python 3 with NumPy, and ffmpeg.
 | Exact slots, whole-slot waits for source rows, fixed priming | built |
 | AXI4 manager: 16 reads in flight, deadline-ordered grants, post-reset quiet period | built |
 | APB registers with shadow copies, descriptor queue, row credit, interrupts | built |
-| Error handling: read errors and late reads, reconstruction and bitstream write errors | built in the units; not yet run at the top level |
+| Error handling: read errors and late reads, reconstruction and bitstream write errors, ring abandon | built; top-level cases inject SLVERR and DECERR on source, window, reconstruction and bitstream traffic and a late read |
 | Main and High profiles, CABAC, 8x8 transform, intra 4x4 and 8x8 | not built (PROFILE other than 0 is rejected as an invalid configuration) |
 | Half- and quarter-sample refinement, partitions below 16x16 | not built |
 | Constant bit rate and the I_PCM escape on coder backlog | not built (constant QP only) |
@@ -97,7 +97,8 @@ measured yet.
 | Item | Reason |
 |---|---|
 | Main and High profiles, CABAC, fractional search, smaller partitions, intra 4x4 and 8x8, CBR rate control, intra refresh | not built yet |
-| Error outcomes at the top level (read errors, late reads, write errors) | tested in the unit testbenches only; no top-level case injects errors yet |
+| Error outcomes at the top level | DECERR on a source read, SLVERR on a window read and errors on the chroma window client have no top-level case yet |
+| Mode change between frames | only a change of CHROMA_QP_OFFSET is run at the top level, not a change of picture size |
 | `make elab` | see below |
 | Coverage, mutation testing, `make synth` and `make pnr` | not part of CI yet |
 | Formal proofs | only the NAL packer (unbounded) and the ring commit (bounded, depth 24) run; pv_slot and pv_mem have their properties written but not proved |
