@@ -157,6 +157,18 @@ module pv_mem
       .i_axi_bready   (bready)
   );
 
+`ifdef FORMAL
+  // Quiet period checks
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !run_r) begin
+      assert (!o_axi_arvalid && !o_axi_awvalid);
+      assert ((o_rd_ready == '0) && (o_wr_ready == '0) && !o_rd_err.valid);
+      assert (!o_wr_rsp[0].valid && !o_wr_rsp[1].valid);
+      assert (!o_rd_beat[0].valid && !o_rd_beat[1].valid && !o_rd_beat[2].valid);
+    end
+  end
+`endif
+
 `ifndef SYNTHESIS
   // Nothing leaves or enters in the quiet period
   property p_quiet_no_valid;
