@@ -97,11 +97,21 @@ module pv_syn
     return {len, 15'd0, code_num};
   endfunction
 
-  function automatic logic [38:0] se_code(input logic signed [15:0] value);
-    logic [16:0] mapped;
-    if (value > 0) mapped = 17'(2 * value - 1);
-    else mapped = 17'(-2 * value);
-    return ue_code(mapped);
+  function automatic logic [16:0] se_map(input logic signed [15:0] value);
+    if (value > 0) return 17'(2 * value - 1);
+    else return 17'(-2 * value);
+  endfunction
+
+  function automatic logic signed [MV_W-1:0] median3(input logic signed [MV_W-1:0] a,
+                                                     input logic signed [MV_W-1:0] b,
+                                                     input logic signed [MV_W-1:0] c);
+    logic signed [MV_W-1:0] low;
+    logic signed [MV_W-1:0] high;
+    low  = (a < b) ? a : b;
+    high = (a < b) ? b : a;
+    if (c < low) return low;
+    else if (c > high) return high;
+    else return c;
   endfunction
 
   // Slot and record capture
@@ -241,69 +251,94 @@ module pv_syn
   assign two_refs = (i_frame.num_refs_active == 2'd2);
 
   // Motion vector predictor for a 16x16 partition
-  mv_t                mvp;
-  logic signed [15:0] mvd_x;
-  logic signed [15:0] mvd_y;
+  // The three stages below run every cycle on inputs that hold still from the cycle ST_MB_WAIT sees
+  // nb_ready_r, and ST_MB_MVD_X comes three cycles after that at the earliest.
+  typedef enum logic [1:0] {
+    PICK_MEDIAN,
+    PICK_A,
+    PICK_B,
+    PICK_C
+  } mv_pick_e;
 
+  mv_t             cand_a;
+  mv_t             cand_b;
+  mv_t             cand_c;
+  mv_pick_e        pick;
+  mv_t             cand_a_r;
+  mv_t             cand_b_r;
+  mv_t             cand_c_r;
+  mv_pick_e        pick_r;
+  mv_t             mvp_r;
+  logic     [16:0] mvd_x_code_r;
+  logic     [16:0] mvd_y_code_r;
+
+  // Select the candidates
   always_comb begin
-    mv_t        mv_a;
-    mv_t        mv_b;
-    mv_t        mv_c;
     logic [1:0] ref_a;
     logic [1:0] ref_b;
     logic [1:0] ref_c;
     logic       have_c;
     logic [1:0] ref_cur;
     logic [1:0] match_count;
-    mv_a = '0;
-    mv_b = '0;
-    mv_c = '0;
-    ref_a = 2'b11;
-    ref_b = 2'b11;
-    ref_c = 2'b11;
+    cand_a  = '0;
+    cand_b  = '0;
+    cand_c  = '0;
+    ref_a   = 2'b11;
+    ref_b   = 2'b11;
+    ref_c   = 2'b11;
     ref_cur = {1'b0, rec_r.ref_idx[0]};
     if (avail_left && !left_intra_r) begin
-      mv_a  = left_r.mv_right;
-      ref_a = {1'b0, left_r.ref_idx};
+      cand_a = left_r.mv_right;
+      ref_a  = {1'b0, left_r.ref_idx};
     end
     if (avail_up && !up_r.intra) begin
-      mv_b  = up_r.mv_left;
-      ref_b = {1'b0, up_r.ref_idx};
+      cand_b = up_r.mv_left;
+      ref_b  = {1'b0, up_r.ref_idx};
     end
     have_c = avail_up_right || avail_up_left;
     if (avail_up_right) begin
       if (!up_right_r.intra) begin
-        mv_c  = up_right_r.mv_left;
-        ref_c = {1'b0, up_right_r.ref_idx};
+        cand_c = up_right_r.mv_left;
+        ref_c  = {1'b0, up_right_r.ref_idx};
       end
     end else if (avail_up_left && !up_left_r.intra) begin
-      mv_c  = up_left_r.mv_right;
-      ref_c = {1'b0, up_left_r.ref_idx};
+      cand_c = up_left_r.mv_right;
+      ref_c  = {1'b0, up_left_r.ref_idx};
     end
     if (!avail_up && !have_c && avail_left) begin
-      mv_b  = mv_a;
-      mv_c  = mv_a;
-      ref_b = ref_a;
-      ref_c = ref_a;
+      cand_b = cand_a;
+      cand_c = cand_a;
+      ref_b  = ref_a;
+      ref_c  = ref_a;
     end
     match_count = 2'(ref_a == ref_cur) + 2'(ref_b == ref_cur) + 2'(ref_c == ref_cur);
-    if (match_count == 2'd1 && ref_a == ref_cur) mvp = mv_a;
-    else if (match_count == 2'd1 && ref_b == ref_cur) mvp = mv_b;
-    else if (match_count == 2'd1) mvp = mv_c;
-    else begin
-      mvp.x = MV_W'(32'(mv_a.x) + 32'(mv_b.x) + 32'(mv_c.x)
-                    - ((mv_a.x < mv_b.x) ? ((mv_a.x < mv_c.x) ? 32'(mv_a.x) : 32'(mv_c.x))
-                                         : ((mv_b.x < mv_c.x) ? 32'(mv_b.x) : 32'(mv_c.x)))
-                    - ((mv_a.x > mv_b.x) ? ((mv_a.x > mv_c.x) ? 32'(mv_a.x) : 32'(mv_c.x))
-                                         : ((mv_b.x > mv_c.x) ? 32'(mv_b.x) : 32'(mv_c.x))));
-      mvp.y = MV_W'(32'(mv_a.y) + 32'(mv_b.y) + 32'(mv_c.y)
-                    - ((mv_a.y < mv_b.y) ? ((mv_a.y < mv_c.y) ? 32'(mv_a.y) : 32'(mv_c.y))
-                                         : ((mv_b.y < mv_c.y) ? 32'(mv_b.y) : 32'(mv_c.y)))
-                    - ((mv_a.y > mv_b.y) ? ((mv_a.y > mv_c.y) ? 32'(mv_a.y) : 32'(mv_c.y))
-                                         : ((mv_b.y > mv_c.y) ? 32'(mv_b.y) : 32'(mv_c.y))));
-    end
-    mvd_x = 16'(rec_r.mv[0].x) - 16'(mvp.x);
-    mvd_y = 16'(rec_r.mv[0].y) - 16'(mvp.y);
+    if (match_count == 2'd1 && ref_a == ref_cur) pick = PICK_A;
+    else if (match_count == 2'd1 && ref_b == ref_cur) pick = PICK_B;
+    else if (match_count == 2'd1) pick = PICK_C;
+    else pick = PICK_MEDIAN;
+  end
+
+  // Take the one matching candidate or the median
+  always_ff @(posedge i_clk) begin
+    cand_a_r <= cand_a;
+    cand_b_r <= cand_b;
+    cand_c_r <= cand_c;
+    pick_r   <= pick;
+    case (pick_r)
+      PICK_A: mvp_r <= cand_a_r;
+      PICK_B: mvp_r <= cand_b_r;
+      PICK_C: mvp_r <= cand_c_r;
+      default: begin
+        mvp_r.x <= median3(cand_a_r.x, cand_b_r.x, cand_c_r.x);
+        mvp_r.y <= median3(cand_a_r.y, cand_b_r.y, cand_c_r.y);
+      end
+    endcase
+  end
+
+  // Map the differences to code numbers
+  always_ff @(posedge i_clk) begin
+    mvd_x_code_r <= se_map(16'(rec_r.mv[0].x) - 16'(mvp_r.x));
+    mvd_y_code_r <= se_map(16'(rec_r.mv[0].y) - 16'(mvp_r.y));
   end
 
   // Residual coder
@@ -356,6 +391,8 @@ module pv_syn
   logic        [ 5:0] code_len;
   logic        [32:0] code_value;
   logic        [38:0] eg;
+  logic               eg_use;
+  logic        [16:0] eg_arg;
   logic        [ 6:0] mb_type;
   logic signed [ 6:0] qp_delta;
   logic        [ 2:0] end_flags;
@@ -384,7 +421,8 @@ module pv_syn
     ctrl_value = '0;
     code_len = '0;
     code_value = '0;
-    eg = '0;
+    eg_use = 1'b0;
+    eg_arg = '0;
     case (state_r)
       ST_SPS_NAL: begin
         code_ctrl  = 1'b1;
@@ -399,17 +437,25 @@ module pv_syn
         code_len   = 6'd9;
         code_value = 33'b1_1_011_011_0;
       end
-      ST_SPS_WIDTH: eg = ue_code(17'(i_cfg.mb_cols) - 17'd1);
-      ST_SPS_HEIGHT: eg = ue_code(17'(i_cfg.mb_rows) - 17'd1);
+      ST_SPS_WIDTH: begin
+        eg_use = 1'b1;
+        eg_arg = 17'(i_cfg.mb_cols) - 17'd1;
+      end
+      ST_SPS_HEIGHT: begin
+        eg_use = 1'b1;
+        eg_arg = 17'(i_cfg.mb_rows) - 17'd1;
+      end
       ST_SPS_FLAGS: begin
         code_len   = (i_cfg.crop_right != '0 || i_cfg.crop_bottom != '0) ? 6'd4 : 6'd3;
         code_value = (i_cfg.crop_right != '0 || i_cfg.crop_bottom != '0) ? 33'b1111 : 33'b110;
       end
       ST_SPS_CROP_RIGHT: begin
-        eg = ue_code(17'(i_cfg.crop_right));
+        eg_use = 1'b1;
+        eg_arg = 17'(i_cfg.crop_right);
       end
       ST_SPS_CROP_BOTTOM: begin
-        eg = ue_code(17'(i_cfg.crop_bottom));
+        eg_use = 1'b1;
+        eg_arg = 17'(i_cfg.crop_bottom);
       end
       ST_SPS_VUI: begin
         code_len   = 6'd1;
@@ -429,12 +475,18 @@ module pv_syn
         code_len   = 6'd12;
         code_value = 33'b1_1_0_0_1_1_1_0_00_1_1;
       end
-      ST_PPS_CHROMA_QP: eg = se_code(16'(i_cfg.chroma_qp_offset));
+      ST_PPS_CHROMA_QP: begin
+        eg_use = 1'b1;
+        eg_arg = se_map(16'(i_cfg.chroma_qp_offset));
+      end
       ST_PPS_TAIL: begin
         code_len   = 6'd3;
         code_value = 33'b100;
       end
-      ST_CLOSE_RUN: eg = ue_code(17'(skip_run_r));
+      ST_CLOSE_RUN: begin
+        eg_use = 1'b1;
+        eg_arg = 17'(skip_run_r);
+      end
       ST_CLOSE_END: begin
         code_ctrl  = 1'b1;
         ctrl_kind  = TOK_NAL_END;
@@ -449,7 +501,10 @@ module pv_syn
         ctrl_kind  = TOK_NAL_START;
         ctrl_value = i_frame.idr ? 8'h65 : 8'h61;
       end
-      ST_SH_FIRST_MB: eg = ue_code(17'(s4_r.mb_idx));
+      ST_SH_FIRST_MB: begin
+        eg_use = 1'b1;
+        eg_arg = 17'(s4_r.mb_idx);
+      end
       ST_SH_TYPE: begin
         code_len   = i_frame.idr ? 6'd8 : 6'd6;
         code_value = i_frame.idr ? 33'b0001000_1 : 33'b00110_1;
@@ -458,7 +513,10 @@ module pv_syn
         code_len   = 6'd4;
         code_value = 33'(i_frame.frame_num);
       end
-      ST_SH_IDR_ID: eg = ue_code(17'(i_frame.idr_pic_id));
+      ST_SH_IDR_ID: begin
+        eg_use = 1'b1;
+        eg_arg = 17'(i_frame.idr_pic_id);
+      end
       ST_SH_REFS: begin
         code_len   = two_refs ? 6'd5 : 6'd2;
         code_value = two_refs ? 33'b1010_0 : 33'b0_0;
@@ -467,21 +525,54 @@ module pv_syn
         code_len   = i_frame.idr ? 6'd2 : 6'd1;
         code_value = '0;
       end
-      ST_SH_QP: eg = se_code(16'(s4_r.qp) - 16'sd26);
-      ST_SH_DEBLOCK: eg = ue_code(17'(i_cfg.deblock_idc));
-      ST_SH_ALPHA: eg = se_code(16'(i_cfg.alpha_offset_div2));
-      ST_SH_BETA: eg = se_code(16'(i_cfg.beta_offset_div2));
-      ST_MB_RUN: eg = ue_code(17'(skip_run_r));
-      ST_MB_TYPE: eg = ue_code(17'(mb_type));
-      ST_MB_CHROMA: eg = ue_code(17'(rec_r.chroma_mode));
+      ST_SH_QP: begin
+        eg_use = 1'b1;
+        eg_arg = se_map(16'(s4_r.qp) - 16'sd26);
+      end
+      ST_SH_DEBLOCK: begin
+        eg_use = 1'b1;
+        eg_arg = 17'(i_cfg.deblock_idc);
+      end
+      ST_SH_ALPHA: begin
+        eg_use = 1'b1;
+        eg_arg = se_map(16'(i_cfg.alpha_offset_div2));
+      end
+      ST_SH_BETA: begin
+        eg_use = 1'b1;
+        eg_arg = se_map(16'(i_cfg.beta_offset_div2));
+      end
+      ST_MB_RUN: begin
+        eg_use = 1'b1;
+        eg_arg = 17'(skip_run_r);
+      end
+      ST_MB_TYPE: begin
+        eg_use = 1'b1;
+        eg_arg = 17'(mb_type);
+      end
+      ST_MB_CHROMA: begin
+        eg_use = 1'b1;
+        eg_arg = 17'(rec_r.chroma_mode);
+      end
       ST_MB_REF: begin
         code_len   = 6'd1;
         code_value = 33'(!rec_r.ref_idx[0]);
       end
-      ST_MB_MVD_X: eg = se_code(mvd_x);
-      ST_MB_MVD_Y: eg = se_code(mvd_y);
-      ST_MB_CBP: eg = ue_code(17'(pv_syn_tables_pkg::inter_cbp_code_num(rec_r.cbp)));
-      ST_MB_QP: eg = se_code(16'(qp_delta));
+      ST_MB_MVD_X: begin
+        eg_use = 1'b1;
+        eg_arg = mvd_x_code_r;
+      end
+      ST_MB_MVD_Y: begin
+        eg_use = 1'b1;
+        eg_arg = mvd_y_code_r;
+      end
+      ST_MB_CBP: begin
+        eg_use = 1'b1;
+        eg_arg = 17'(pv_syn_tables_pkg::inter_cbp_code_num(rec_r.cbp));
+      end
+      ST_MB_QP: begin
+        eg_use = 1'b1;
+        eg_arg = se_map(16'(qp_delta));
+      end
       ST_MB_RESIDUAL: begin
         code_valid = cavlc_code_valid;
         code_len   = cavlc_code_len;
@@ -503,7 +594,8 @@ module pv_syn
       end
       default: code_valid = 1'b0;
     endcase
-    if (eg != '0) begin
+    eg = ue_code(eg_arg);
+    if (eg_use) begin
       code_len   = eg[38:33];
       code_value = eg[32:0];
     end
@@ -733,6 +825,45 @@ module pv_syn
     end
   end
 
+  // Code register ahead of the packer
+  // A control code holds off the sequencer until the packer has flushed it, so the packer never
+  // sees a code while ctrl_pend_r is set.
+  typedef struct packed {
+    logic        valid;
+    logic        ctrl;
+    logic        counted;
+    tok_kind_e   kind;
+    logic [7:0]  ctrl_value;
+    logic [5:0]  len;
+    logic [6:0]  lead;
+    logic [32:0] value;
+  } code_t;
+
+  code_t emit_r;
+  code_t emit_nxt;
+  logic  ctrl_pend_r;
+
+  assign code_ready = !ctrl_pend_r && !(emit_r.valid && emit_r.ctrl);
+
+  always_comb begin
+    emit_nxt = '0;
+    if (advance) begin
+      emit_nxt.valid = 1'b1;
+      emit_nxt.ctrl = code_ctrl;
+      emit_nxt.counted = (state_r >= ST_MB_RUN);
+      emit_nxt.kind = ctrl_kind;
+      emit_nxt.ctrl_value = ctrl_value;
+      emit_nxt.len = code_len;
+      emit_nxt.lead = 7'd64 - 7'(code_len);
+      emit_nxt.value = code_value;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) emit_r <= '0;
+    else emit_r <= emit_nxt;
+  end
+
   // Bits of the macroblock and byte position for I_PCM alignment
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -740,12 +871,12 @@ module pv_syn
       mb_bits_r <= '0;
     end else begin
       if (i_s4.start) mb_bits_r <= '0;
-      if (advance && code_ctrl && ctrl_kind == TOK_NAL_START) bit_pos_r <= '0;
-      if (advance && !code_ctrl) begin
-        bit_pos_r <= bit_pos_r + 3'(code_len);
-        if (state_r >= ST_MB_RUN) mb_bits_r <= mb_bits_r + 16'(code_len);
+      if (emit_r.valid && emit_r.ctrl && emit_r.kind == TOK_NAL_START) bit_pos_r <= '0;
+      if (emit_r.valid && !emit_r.ctrl) begin
+        bit_pos_r <= bit_pos_r + 3'(emit_r.len);
+        if (emit_r.counted) mb_bits_r <= mb_bits_r + 16'(emit_r.len);
       end
-      if (advance && code_ctrl && ctrl_kind == TOK_PCM_ALIGN) begin
+      if (emit_r.valid && emit_r.ctrl && emit_r.kind == TOK_PCM_ALIGN) begin
         bit_pos_r <= '0;
         mb_bits_r <= mb_bits_r + 16'(3'd0 - bit_pos_r);
       end
@@ -755,14 +886,11 @@ module pv_syn
   // Token packer
   logic      [63:0] acc_r;
   logic      [ 6:0] fill_r;
-  logic             ctrl_pend_r;
   tok_kind_e        ctrl_kind_r;
   logic      [ 7:0] ctrl_value_r;
   pv_token_t        tok_nxt;
   logic      [63:0] acc_nxt;
   logic      [ 6:0] fill_nxt;
-
-  assign code_ready = !ctrl_pend_r;
 
   always_comb begin
     logic [6:0] fill_left;
@@ -789,9 +917,9 @@ module pv_syn
       tok_nxt.value = 32'(ctrl_value_r);
     end
     fill_left = fill_nxt;
-    if (code_valid && code_ready && !code_ctrl) begin
-      acc_nxt  = acc_nxt | ({31'd0, code_value} << (7'd64 - fill_left - 7'(code_len)));
-      fill_nxt = fill_left + 7'(code_len);
+    if (emit_r.valid && !emit_r.ctrl) begin
+      acc_nxt  = acc_nxt | ({31'd0, emit_r.value} << (emit_r.lead - fill_left));
+      fill_nxt = fill_left + 7'(emit_r.len);
     end
   end
 
@@ -806,14 +934,14 @@ module pv_syn
       fill_r <= fill_nxt;
       o_tok  <= tok_nxt;
       if (ctrl_pend_r && fill_r == '0) ctrl_pend_r <= 1'b0;
-      if (code_valid && code_ready && code_ctrl) ctrl_pend_r <= 1'b1;
+      if (emit_r.valid && emit_r.ctrl) ctrl_pend_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (code_valid && code_ready && code_ctrl) begin
-      ctrl_kind_r  <= ctrl_kind;
-      ctrl_value_r <= ctrl_value;
+    if (emit_r.valid && emit_r.ctrl) begin
+      ctrl_kind_r  <= emit_r.kind;
+      ctrl_value_r <= emit_r.ctrl_value;
     end
   end
 
@@ -834,7 +962,7 @@ module pv_syn
   // Budget and packer checks
   property p_mb_inside_slot;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (mb_active_r && i_slot_cycle == DONE_CYCLE) |-> (mb_finished_r && state_r == ST_IDLE && !ctrl_pend_r);
+      (mb_active_r && i_slot_cycle == DONE_CYCLE) |-> (mb_finished_r && state_r == ST_IDLE && !emit_r.valid && !ctrl_pend_r);
   endproperty
   assert property (p_mb_inside_slot);
 
@@ -847,6 +975,18 @@ module pv_syn
     @(posedge i_clk) disable iff (!i_rst_n) (code_valid && !code_ctrl) |-> (code_len <= 6'd33);
   endproperty
   assert property (p_code_width);
+
+  property p_no_code_while_flushing;
+    @(posedge i_clk) disable iff (!i_rst_n) emit_r.valid |-> !ctrl_pend_r;
+  endproperty
+  assert property (p_no_code_while_flushing);
+
+  property p_mvd_settled;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_MB_MVD_X) |-> $past(
+        nb_ready_r, 3
+    );
+  endproperty
+  assert property (p_mvd_settled);
 `endif
 
 endmodule
