@@ -1,0 +1,243 @@
+Test plan
+=========
+
+Paisley-VENC is checked at two levels. The hardest units have their own
+testbench under ``dv/unit``, each with its expected values from a Python model
+of the unit or from the reference model. The top-level testbench in ``dv/top``
+drives the whole block through APB, an AXI4 memory model and the ISP toggle
+line. It codes frames made by the case generator, and each run passes only when
+the RTL stream equals the reference model's stream byte for byte, ffmpeg decodes
+it, and ffmpeg's output, the model's reconstruction and the reconstruction that
+the RTL wrote to memory are equal. The same run checks that every macroblock
+spends exactly one slot in each stage and that each slice is committed within
+the row latency limit.
+
+Every top-level case runs with 0 to 300 cycles of AXI read latency and 40% of
+bus cycles withheld for other masters, from random initial state and with
+assertions on.
+
+Running the tests
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Command
+     - What it runs
+   * - ``make test-NAME``
+     - the unit testbench ``dv/unit/NAME``
+   * - ``make test-top``
+     - the top-level cases listed below
+   * - ``make coverage``
+     - every unit testbench and top-level case again with line, branch and
+       cover point collection (see ``dv/coverage/README.rst``)
+
+Top-level cases
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Picture and conditions
+   * - ``gradient_qp28``
+     - 176x144, 2 frames, QP 28, one reference
+   * - ``shapes_2ref_qp24``
+     - 176x144, 3 frames, moving shapes, two references, QP 24
+   * - ``edges_slices_idc2``
+     - 176x144, 3 frames, two-row slices, deblocking idc 2, 3,000 cycles
+       between ISP rows
+   * - ``testsrc2_force_idr_slices``
+     - 176x144, 4 frames of ffmpeg ``testsrc2``, four-row slices, two
+       references, frame 2 forced IDR, dead zones 512 and 0, filter offsets
+       -6 and 6
+   * - ``shapes_cropped_176x136``
+     - 176x136 coded as 176x144 with cropping, two references, 4,000 cycles
+       between ISP rows
+   * - ``strip_1920x32_pan``
+     - 1920x32 strip, 2 frames, panning, one-row slices, two references
+   * - ``mid_reset``
+     - ``gradient_qp28`` with a reset in the middle of the first frame and the
+       toggle line high at reset release
+
+Features
+--------
+
+Each feature of this release is listed with the tests that check it and the
+cover points that show the top-level runs reached it. Cover point names are
+those of ``dv/coverage/pv_cover_top.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Baseline profile, CAVLC, Annex B stream into the ring
+     - every top-level case. ``make test-syn`` checks CAVLC syntax against
+       its model and decodes the stream with ffmpeg. ``make test-nal`` checks
+       start codes, emulation prevention and ring commits
+     - ``c_row_done``, ``c_frame_done``, ``c_ring_wrap``
+   * - IDR and P pictures, one or two references, IDR period, forced IDR
+     - ``make test-ctl`` (IDR sequence and reference buffers), top-level
+       ``shapes_2ref_qp24`` and ``testsrc2_force_idr_slices``
+     - ``c_idr_frame``, ``c_p_frame``, ``c_p_two_refs``, ``c_idr_after_p``,
+       ``c_mb_p16x16_ref1``
+   * - Intra 16x16 and the four chroma intra modes
+     - ``make test-intra`` against the model, every top-level case
+     - ``c_i16_vertical``, ``c_i16_horizontal``, ``c_i16_dc``,
+       ``c_i16_plane``, ``c_chroma_dc``, ``c_chroma_horizontal``,
+       ``c_chroma_vertical``, ``c_chroma_plane``, ``c_mb_i16_in_p``
+   * - P_L0_16x16 and P_Skip, skip repair and promotion
+     - ``make test-fme`` (decisions and ties), ``make test-intra`` (skip
+       repairs and promotions are required in its vectors), top-level P frames
+     - ``c_mb_skip``, ``c_mb_p16x16``, ``c_mb_p16x16_no_residual``
+   * - Integer search, coarse and fine, 41 partitions on both references
+     - ``make test-ime`` against its model, ``make test-win`` (window and
+       edge clamping), top-level P frames
+     - ``c_mv_past_left``, ``c_mv_past_right``, ``c_mv_past_top``,
+       ``c_mv_past_bottom``
+   * - Transform, quantization with dead zones, I_PCM fallback
+     - ``make test-xfm`` (I_PCM, clipped levels and empty macroblocks are
+       required in its vectors), top-level ``testsrc2_force_idr_slices``
+     - ``c_cbp_zero``, ``c_cbp_chroma_ac``, ``c_cbp_all_luma``,
+       ``c_mb_pcm``
+   * - Deblocking with idc 0, 1 and 2 and filter offsets
+     - ``make test-dbf`` against its model, top-level ``edges_slices_idc2``
+       and ``testsrc2_force_idr_slices``
+     - ``c_deblock_idc0``, ``c_deblock_idc1``, ``c_deblock_idc2``,
+       ``c_deblock_offsets``
+   * - Slices of a programmed height, frame cropping
+     - ``make test-slot``, top-level ``edges_slices_idc2``,
+       ``strip_1920x32_pan`` and ``shapes_cropped_176x136``
+     - ``c_slice_mid_picture``, ``c_close_slice``, ``c_crop``,
+       ``c_wide_picture``
+   * - Exact slots, whole-slot waits for source rows, fixed priming
+     - ``make test-slot``, the timing check of every top-level case
+     - ``c_row_wait``, ``c_row_toggle``, ``c_slot_not_800``
+   * - AXI4 manager with 16 reads in flight, deadline order, quiet period
+     - ``make test-mem`` (grant order, throughput, reset in mid-traffic),
+       every top-level case
+     - ``c_reset_in_frame``
+   * - APB registers, shadow copies, descriptor queue, row credit, interrupts
+     - ``make test-ctl``, top-level ``mid_reset``
+     - ``c_irq``, ``c_apb_pslverr``
+   * - Error handling (read errors and late reads, reconstruction and
+       bitstream write errors)
+     - ``make test-mem`` (error responses, deadline misses), ``make
+       test-slot`` (read and reconstruction errors), ``make test-nal`` (bus
+       errors, abandon), ``make test-dbf`` (stalled writes). Not run at the
+       top level
+     - ``c_read_slverr``, ``c_read_decerr``, ``c_read_late``,
+       ``c_bus_error``, ``c_config_error``, ``c_frame_abandoned``,
+       ``c_rec_overflow``
+
+Design review rows
+------------------
+
+Each failing case of ``doc/design_review.rst`` is listed with the test that
+checks its fix. Rows whose feature is not built have no test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Failing case
+     - Test
+     - Cover points
+   * - Priming in two slots misses the deadline of macroblock 0
+     - every top-level case (late reads fail the run), two references in
+       ``shapes_2ref_qp24``
+     - ``c_p_two_refs``
+   * - I_PCM escape and rate control follow the real FIFO level
+     - none, CABAC and rate control are not built
+     - none
+   * - Escape checked before a macroblock's tokens exist
+     - none, CABAC is not built
+     - none
+   * - Mode change at a non-IDR frame leaves SPS and PPS stale
+     - ``make test-ctl`` (IDR flag on a changed field). No top-level case
+       changes the mode between frames
+     - none
+   * - AXI responses from before a reset match new requests
+     - ``make test-mem`` (reset in mid-traffic), top-level ``mid_reset``
+     - ``c_reset_in_frame``
+   * - A bitstream write error publishes a damaged NAL unit
+     - ``make test-nal`` (error injection)
+     - ``c_frame_abandoned``
+   * - pv_syn's neighbour row misses values only S4 knows
+     - top-level ``shapes_2ref_qp24``. The CABAC part is not built
+     - ``c_mb_p16x16``, ``c_mb_skip``
+   * - One toggle per 16 lines loses a partial last row
+     - top-level ``shapes_cropped_176x136``
+     - ``c_crop``, ``c_row_wait``
+   * - One CABAC token per syntax element overruns S4
+     - none, CABAC is not built
+     - none
+   * - Skip repair covered only an intra left neighbour
+     - ``make test-intra`` (repairs and promotions against the model). The
+       forced skip needs rate control, which is not built
+     - ``c_mb_i16_in_p``
+   * - Source bursts cross 4 KB with a 176-byte stride
+     - ``make test-ctl`` (alignment check), the 4 KB assertion of every AXI
+       model
+     - ``c_config_error``
+   * - A toggle line high at reset gives a false credit
+     - ``make test-ctl``, top-level ``mid_reset``
+     - ``c_reset_in_frame``, ``c_row_toggle``
+   * - A NAL unit larger than the ring hangs the encoder
+     - ``make test-nal`` (small ring, long NAL unit)
+     - ``c_frame_abandoned``
+   * - QP and I_PCM decisions depend on ISP row timing
+     - none, rate control and CABAC are not built
+     - none
+   * - Row latency varies with bus load because macroblock 0 waited for
+       priming
+     - the timing check of every top-level case (macroblock 0 enters S1
+       exactly PRIME_SLOTS slots after the frame starts)
+     - ``c_row_wait``
+   * - Reconstruction writes stalled for several slots
+     - ``make test-dbf`` (stalled write responder)
+     - ``c_rec_overflow``
+   * - A CABAC slice cannot be closed after a later read error
+     - ``make test-slot`` (close_slice). The CABAC part is not built
+     - ``c_close_slice``
+   * - Rolling intra refresh leaves decoder errors alive
+     - none, intra refresh is not built
+     - none
+
+Gaps
+----
+
+In the last ``make coverage`` run every top-level case passed and 38 of the 49
+cover points were hit. The eleven that no top-level case reaches are listed
+below with the unit test that checks the same behaviour, where there is one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Checked instead by
+   * - ``c_read_slverr``, ``c_read_decerr``, ``c_read_late``, ``c_bus_error``
+     - ``make test-mem`` (error responses and deadline misses) and ``make
+       test-slot`` (bubbles after a read error)
+   * - ``c_rec_overflow``
+     - ``make test-dbf`` (stalled write responder)
+   * - ``c_frame_abandoned``
+     - ``make test-nal`` (bus errors, small ring)
+   * - ``c_config_error``, ``c_apb_pslverr``, ``c_irq``
+     - ``make test-ctl`` (configuration checks, unmapped addresses, interrupt
+       causes)
+   * - ``c_deblock_idc1``
+     - ``make test-dbf``. No top-level case programs idc 1
+   * - ``c_slot_not_800``
+     - ``make test-slot`` (1,000-cycle slots). Every top-level case uses
+       800-cycle slots
+
+No test changes the mode between frames while rows are still arriving, and no
+test runs rate control, CABAC, intra 4x4 or 8x8, fractional search or intra
+refresh, because those features are not built in this release.

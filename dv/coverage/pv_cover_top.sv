@@ -1,0 +1,181 @@
+// Test plan cover points
+module pv_cover_top
+  import pv_pkg::*;
+(
+  input logic       i_clk,
+  input logic       i_rst_n,
+  input logic       i_isp_row_toggle,
+  input logic       o_apb_pready,
+  input logic       o_apb_pslverr,
+  input logic       o_irq,
+  input pv_cfg_t    cfg,
+  input pv_frame_t  frame,
+  input logic       frame_start,
+  input pv_strobe_t s1_strobe,
+  input pv_strobe_t s4_strobe,
+  input pv_mb_rec_t mb_rec,
+  input pv_events_t events,
+  input logic       bs_abort,
+  input logic       rec_overflow,
+  input logic [31:0] ring_wrptr
+);
+
+  logic   last_col;
+  logic   last_row;
+  logic   recorded;
+  mv_t    mv;
+  logic   inter;
+  logic [31:0] ring_wrptr_r;
+
+  assign recorded = mb_rec.valid;
+  assign mv = mb_rec.mv[0];
+  assign inter = mb_rec.kind == MB_P_16X16 || mb_rec.kind == MB_P_SKIP;
+  assign last_col = mb_rec.mb_col == cfg.mb_cols - mb_col_t'(1);
+  assign last_row = mb_rec.mb_row == cfg.mb_rows - mb_row_t'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ring_wrptr_r <= '0;
+    else ring_wrptr_r <= ring_wrptr;
+  end
+
+  // Picture types and references
+  c_idr_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) frame_start && frame.idr);
+  c_p_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) frame_start && !frame.idr);
+  c_p_two_refs :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_start && !frame.idr && frame.num_refs_active == 2'd2);
+  c_idr_after_p :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_start && frame.idr && frame.frame_num == '0 && frame.idr_pic_id != '0);
+
+  // Macroblock types
+  c_mb_skip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && mb_rec.kind == MB_P_SKIP);
+  c_mb_p16x16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && mb_rec.kind == MB_P_16X16);
+  c_mb_p16x16_ref1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_P_16X16 && mb_rec.ref_idx[0]);
+  c_mb_p16x16_no_residual :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_P_16X16 && mb_rec.cbp == '0);
+  c_mb_i16_in_p :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I16 && !frame.idr);
+  c_mb_pcm :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && mb_rec.kind == MB_PCM);
+
+  // Intra modes
+  c_i16_vertical :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I16 && mb_rec.i16_mode == 2'd0);
+  c_i16_horizontal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I16 && mb_rec.i16_mode == 2'd1);
+  c_i16_dc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I16 && mb_rec.i16_mode == 2'd2);
+  c_i16_plane :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I16 && mb_rec.i16_mode == 2'd3);
+  c_chroma_dc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I16 && mb_rec.chroma_mode == 2'd0);
+  c_chroma_horizontal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I16 && mb_rec.chroma_mode == 2'd1);
+  c_chroma_vertical :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I16 && mb_rec.chroma_mode == 2'd2);
+  c_chroma_plane :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I16 && mb_rec.chroma_mode == 2'd3);
+
+  // Vectors past each picture edge
+  c_mv_past_left :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && inter && mb_rec.mb_col == '0 && mv.x < 0);
+  c_mv_past_right :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && inter && last_col && mv.x > 0);
+  c_mv_past_top :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && inter && mb_rec.mb_row == '0 && mv.y < 0);
+  c_mv_past_bottom :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && inter && last_row && mv.y > 0);
+
+  // Residual
+  c_cbp_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && mb_rec.cbp == '0);
+  c_cbp_chroma_ac :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && mb_rec.cbp[5:4] == 2'd2);
+  c_cbp_all_luma :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && mb_rec.cbp[3:0] == 4'hf);
+
+  // Slices, cropping and deblocking modes
+  c_slice_mid_picture :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_strobe.start && !s1_strobe.bubble && s1_strobe.slice_first && s1_strobe.mb_idx != '0);
+  c_close_slice :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) s4_strobe.start && s4_strobe.close_slice);
+  c_crop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_start && (cfg.crop_bottom != '0 || cfg.crop_right != '0));
+  c_deblock_idc0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) frame_start && cfg.deblock_idc == 2'd0);
+  c_deblock_idc1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) frame_start && cfg.deblock_idc == 2'd1);
+  c_deblock_idc2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) frame_start && cfg.deblock_idc == 2'd2);
+  c_deblock_offsets :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_start && (cfg.alpha_offset_div2 != '0 || cfg.beta_offset_div2 != '0));
+  c_wide_picture :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) frame_start && cfg.mb_cols == mb_col_t'(120));
+
+  // Row waits and slots
+  c_row_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) s1_strobe.start && s1_strobe.bubble);
+  c_row_toggle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $changed(i_isp_row_toggle));
+  c_slot_not_800 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_start && cfg.slot_cycles != slot_cycle_t'(800));
+
+  // Output ring and interrupts
+  c_row_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) events.row_done);
+  c_frame_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) events.frame_done);
+  c_ring_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ring_wrptr < ring_wrptr_r);
+  c_irq :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_irq);
+
+  // Errors and resets
+  c_read_slverr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    events.rd_err.valid && events.rd_err.kind == ERR_SLVERR);
+  c_read_decerr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    events.rd_err.valid && events.rd_err.kind == ERR_DECERR);
+  c_read_late :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    events.rd_err.valid && events.rd_err.kind == ERR_LATE);
+  c_bus_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) events.bus_error);
+  c_config_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) events.config_error);
+  c_frame_abandoned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) events.frame_abandoned || bs_abort);
+  c_rec_overflow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rec_overflow);
+  c_apb_pslverr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pready && o_apb_pslverr);
+  c_reset_in_frame :
+  cover property (@(posedge i_clk) $fell(i_rst_n) && frame.src_luma != '0);
+
+endmodule
+
+bind pv_top pv_cover_top u_cover (.*);

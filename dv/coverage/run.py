@@ -1,0 +1,357 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL"""
+
+import argparse
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
+
+import run_top  # noqa: E402
+
+COVER_FLAGS = ["--coverage-line", "--coverage-user"]
+COVER_FILES = ["dv/coverage/pv_cover_top.sv"]
+GOAL = 90.0
+
+
+def log(message):
+    print(f"coverage: {message}", flush=True)
+
+
+def build(sim_flags, mdir, file_lists, top, extra_files, build_log):
+    cmd = ["verilator"] + sim_flags + [mdir] + COVER_FLAGS
+    for path in file_lists:
+        cmd += ["-f", path]
+    cmd += extra_files + ["--top-module", top, "-o", "sim"]
+    with open(build_log, "w") as out:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        with open(build_log) as out:
+            print("".join(out.readlines()[-20:]), end="")
+    return result.returncode == 0
+
+
+def run_unit(name, args):
+    work = os.path.join(args.build, "unit", name)
+    os.makedirs(work, exist_ok=True)
+    data = os.path.join(work, "coverage.dat")
+    if os.path.exists(data):
+        os.remove(data)
+
+    # Generate vectors
+    gen = os.path.join(ROOT, "dv", "unit", name, "gen.sh")
+    if os.access(gen, os.X_OK):
+        with open(os.path.join(work, "gen.log"), "w") as out:
+            if subprocess.run([gen, work], cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode:
+                return name, False, None, "gen.sh failed"
+
+    # Build and run as the unit target does
+    log(f"unit {name}: building")
+    start = time.time()
+    if not build(args.sim_flags, os.path.join(work, "obj"), [f"dv/unit/{name}/files.f"],
+                 f"tb_{name}", [], os.path.join(work, "build.log")):
+        return name, False, None, "build failed"
+    log(f"unit {name}: running")
+    sim = [os.path.join(work, "obj", "sim"), "+verilator+seed+1", "+verilator+rand+reset+2",
+           f"+builddir={work}", f"+srcdir={ROOT}", f"+verilator+coverage+file+{data}"]
+    with open(os.path.join(work, "run.log"), "w") as out:
+        subprocess.run(sim, cwd=work, stdout=out, stderr=subprocess.STDOUT)
+    with open(os.path.join(work, "run.log")) as out:
+        text = out.read()
+    passed = any(line.startswith("TEST PASSED") for line in text.splitlines())
+    reason = "" if passed else next((line for line in text.splitlines()
+                                     if line.startswith("TEST FAILED")), "no result line")
+    log(f"unit {name}: {'passed' if passed else 'FAILED ' + reason} in {time.time() - start:.0f} s")
+    return name, passed, data if os.path.exists(data) else None, reason
+
+
+def run_top_case(name, args, simdir):
+    top = os.path.join(args.build, "top")
+    data = os.path.join(top, f"{name}.dat")
+    if os.path.exists(data):
+        os.remove(data)
+    log(f"top {name}: running")
+    start = time.time()
+    cmd = [sys.executable, os.path.join(ROOT, "dv", "top", "run_top.py"), "--build", top,
+           "--simdir", simdir, "--only", name, "--sim-args", f"+verilator+coverage+file+{data}"]
+    with open(os.path.join(top, f"{name}.log"), "w") as out:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    with open(os.path.join(top, f"{name}.log")) as out:
+        lines = out.read().splitlines()
+    known = next((line for line in lines if line.startswith("KNOWN FAIL")), "")
+    passed = result.returncode == 0 and (known or any(line.startswith("PASS ") for line in lines))
+    reason = "" if passed else next((line for line in lines if "FAIL" in line), "no result line")
+    state = "passed" if passed and not known else known if passed else "FAILED " + reason
+    log(f"top {name}: {state} in {time.time() - start:.0f} s")
+    return "top/" + name, passed, data if os.path.exists(data) else None, reason
+
+
+def read_exclusions(path):
+    rules = []
+    for number, line in enumerate(open(path), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [field.strip() for field in line.rstrip("\n").split(" | ")]
+        if len(fields) != 4 or fields[1] not in ("block", "line", "branch") or not fields[3]:
+            raise SystemExit(f"coverage: {path}:{number}: expected 'files | kind | pattern | reason'")
+        rules.append({"files": fields[0], "kind": fields[1], "pattern": fields[2],
+                      "reason": fields[3], "used": 0})
+    return rules
+
+
+def directive_blocks(lines, directive):
+    """Line numbers from each matching `ifdef or `ifndef to its own `endif."""
+    found = set()
+    opener = re.compile(r"^\s*" + re.escape(directive) + r"\b")
+    depth_stack = []
+    for number, text in enumerate(lines, 1):
+        stripped = text.strip()
+        if re.match(r"`if(n)?def\b", stripped):
+            inside = bool(depth_stack) and depth_stack[-1]
+            depth_stack.append(inside or bool(opener.match(text)))
+        if depth_stack and depth_stack[-1]:
+            found.add(number)
+        if stripped.startswith("`endif") and depth_stack:
+            depth_stack.pop()
+    return found
+
+
+def excluded_lines(path, rules):
+    """Per line of one file, the rule that excludes it and whether only branches go."""
+    lines = open(os.path.join(ROOT, path)).read().splitlines()
+    result = {}
+    for rule in rules:
+        if not fnmatch.fnmatch(path, rule["files"]):
+            continue
+        if rule["kind"] == "block":
+            numbers = directive_blocks(lines, rule["pattern"])
+        else:
+            pattern = re.compile(rule["pattern"])
+            numbers = {n for n, text in enumerate(lines, 1) if pattern.search(text)}
+        for number in numbers:
+            result.setdefault(number, rule)
+    return result
+
+
+DECISIONS = ("if", "else", "elsif", "case", "cond_then", "cond_else")
+
+
+def read_points(path):
+    """Coverage points of a data file written by verilator_coverage, as field maps."""
+    for text in open(path, encoding="latin-1"):
+        if not text.startswith("C '"):
+            continue
+        key, _, count = text.rstrip().rpartition(" ")
+        fields = dict(item.split("\x02", 1) for item in key[3:-1].split("\x01") if "\x02" in item)
+        yield fields, int(count)
+
+
+def parse_coverage(info, merged, files):
+    # Take line counts from the lcov export
+    line_hits = {}
+    current = None
+    for text in open(info):
+        text = text.strip()
+        if text.startswith("SF:"):
+            name = os.path.relpath(os.path.join(ROOT, text[3:]), ROOT)
+            current = name if name in files else None
+        elif current is not None and text.startswith("DA:"):
+            number, count = text[3:].split(",")[:2]
+            key = (current, int(number))
+            line_hits[key] = line_hits.get(key, 0) + int(count)
+
+    # Take decision outcomes from the merged points, summed over instances
+    branch_hits = {}
+    for fields, count in read_points(merged):
+        path = os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT)
+        if path not in files or fields.get("o") not in DECISIONS:
+            continue
+        key = (path, int(fields["l"]), fields.get("n", ""), fields["o"])
+        branch_hits[key] = branch_hits.get(key, 0) + count
+    return line_hits, branch_hits
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report(args, files, rules, prefix="merged"):
+    line_hits, branch_hits = parse_coverage(os.path.join(args.build, f"{prefix}.info"),
+                                            os.path.join(args.build, f"{prefix}.dat"), set(files))
+    for rule in rules:
+        rule["used"] = 0
+    exclusions = {path: excluded_lines(path, rules) for path in files}
+    rows = []
+    totals = [0, 0, 0, 0]
+    missed = []
+    for path in files:
+        counts = [0, 0, 0, 0]
+        for (name, number), count in sorted(line_hits.items()):
+            if name != path:
+                continue
+            rule = exclusions[path].get(number)
+            if rule and rule["kind"] != "branch":
+                rule["used"] += 1
+                continue
+            counts[1] += 1
+            counts[0] += count > 0
+            if count == 0:
+                missed.append(f"{path}:{number} line")
+        for (name, number, column, branch), count in sorted(branch_hits.items()):
+            if name != path:
+                continue
+            rule = exclusions[path].get(number)
+            if rule:
+                rule["used"] += 1
+                continue
+            counts[3] += 1
+            counts[2] += count > 0
+            if count == 0:
+                missed.append(f"{path}:{number} branch {branch}")
+        if counts[1] == 0 and counts[3] == 0:
+            continue
+        rows.append((path, counts))
+        totals = [a + b for a, b in zip(totals, counts)]
+
+    # Print the table
+    out = []
+    out.append(f"{'file':28s} {'lines':>13s} {'line %':>7s} {'branches':>13s} {'branch %':>8s}")
+    for path, (lh, lt, bh, bt) in rows:
+        flag = " *" if percent(lh, lt) < GOAL or percent(bh, bt) < GOAL else ""
+        out.append(f"{os.path.basename(path):28s} {lh:6d}/{lt:<6d} {percent(lh, lt):7.1f} "
+                   f"{bh:6d}/{bt:<6d} {percent(bh, bt):8.1f}{flag}")
+    lh, lt, bh, bt = totals
+    out.append(f"{'total':28s} {lh:6d}/{lt:<6d} {percent(lh, lt):7.1f} "
+               f"{bh:6d}/{bt:<6d} {percent(bh, bt):8.1f}")
+    out.append("(* below the goal of 90%)")
+    for rule in rules:
+        out.append(f"exclusion {rule['files']} {rule['kind']} {rule['pattern']}: "
+                   f"{rule['used']} points")
+        if not rule["used"]:
+            out.append("  this exclusion matches nothing and can be removed")
+    text = "\n".join(out)
+    print(text)
+    with open(os.path.join(args.build, f"{prefix}_summary.txt"), "w") as f:
+        f.write(text + "\n")
+    with open(os.path.join(args.build, f"{prefix}_missed.txt"), "w") as f:
+        f.write("\n".join(missed) + "\n")
+    return totals
+
+
+def report_cover_points(args):
+    """User cover points from the merged data, by name and hit count."""
+    merged = os.path.join(args.build, "merged.dat")
+    points = {}
+    for fields, count in read_points(merged):
+        if fields.get("t") != "user":
+            continue
+        name = fields.get("h", "").rpartition("u_cover.")[2] or fields.get("o", "")
+        points[name] = points.get(name, 0) + count
+    hit = sum(1 for count in points.values() if count)
+    with open(os.path.join(args.build, "cover_points.txt"), "w") as f:
+        for name, count in sorted(points.items()):
+            f.write(f"{count:10d} {name}\n")
+    log(f"cover points: {hit} of {len(points)} hit (list in {args.build}/cover_points.txt)")
+    for name, count in sorted(points.items()):
+        if not count:
+            log(f"cover point never hit: {name}")
+    return hit, len(points)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/h_cov")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--sim-flags", default="")
+    parser.add_argument("--report-only", action="store_true",
+                        help="report the merged data of the last run again")
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+    args.sim_flags = args.sim_flags.split()
+    if args.sim_flags and args.sim_flags[-1] == "--Mdir":
+        args.sim_flags = args.sim_flags[:-1]
+    args.sim_flags = args.sim_flags + ["--Mdir"]
+    os.makedirs(os.path.join(args.build, "top"), exist_ok=True)
+    files = [line.strip() for line in open(os.path.join(ROOT, "rtl", "pv_top.f")) if line.strip()]
+    rules = read_exclusions(os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
+    start = time.time()
+
+    results = []
+    if not args.report_only:
+        # Remove the merged data of an earlier run
+        for name in ("merged.dat", "merged.info", "top.dat", "top.info"):
+            if os.path.exists(os.path.join(args.build, name)):
+                os.remove(os.path.join(args.build, name))
+
+        # Build the top-level testbench beside the unit runs
+        units = sorted(os.listdir(os.path.join(ROOT, "dv", "unit")))
+        simdir = os.path.join(args.build, "top", "obj")
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            log("top: building with the cover points")
+            top_build = pool.submit(build, args.sim_flags, simdir, ["dv/top/files.f"], "tb_top",
+                                    COVER_FILES, os.path.join(args.build, "top", "build.log"))
+            unit_jobs = [pool.submit(run_unit, name, args) for name in units]
+            if not top_build.result():
+                log("top: build failed")
+                results.append(("top", False, None, "build failed"))
+            else:
+                log("top: built")
+                names = [case.get("test", case["name"]) for case in run_top.CASES]
+                top_jobs = [pool.submit(run_top_case, name, args, simdir) for name in names]
+                results += [job.result() for job in top_jobs]
+            results = [job.result() for job in unit_jobs] + results
+
+        # Merge the data of every run, and of the top-level runs alone
+        data = [entry[2] for entry in results if entry[2]]
+        if not data:
+            log("FAILED: no coverage data was written")
+            return 1
+        top_data = [entry[2] for entry in results if entry[2] and entry[0].startswith("top/")]
+        log(f"merging {len(data)} data files")
+        for prefix, sources in (("merged", data), ("top", top_data)):
+            if not sources:
+                continue
+            merged = os.path.join(args.build, f"{prefix}.dat")
+            subprocess.run(["verilator_coverage", "--write", merged] + sources, check=True,
+                           stdout=subprocess.DEVNULL)
+            subprocess.run(["verilator_coverage", "--write-info",
+                            os.path.join(args.build, f"{prefix}.info"), merged], check=True,
+                           stdout=subprocess.DEVNULL)
+        subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.build, "annotate"),
+                        os.path.join(args.build, "merged.dat")], check=True,
+                       stdout=subprocess.DEVNULL)
+
+    # Report the top-level runs alone, then every run
+    if os.path.exists(os.path.join(args.build, "top.dat")):
+        log("top-level runs alone, for information")
+        report(args, files, rules, "top")
+    log("every run")
+    lh, lt, bh, bt = report(args, files, rules)
+    report_cover_points(args)
+    failed = [entry for entry in results if not entry[1]]
+    for name, _, _, reason in failed:
+        log(f"run failed: {name}: {reason}")
+    line_pct, branch_pct = percent(lh, lt), percent(bh, bt)
+    log(f"total {line_pct:.1f}% of lines and {branch_pct:.1f}% of branches, "
+        f"{time.time() - start:.0f} s")
+    if lt == 0 or bt == 0:
+        log("FAILED: no RTL line or branch found in the data")
+        return 1
+    if failed:
+        log(f"FAILED: {len(failed)} runs failed")
+        return 1
+    if line_pct < GOAL or branch_pct < GOAL:
+        log(f"FAILED: below {GOAL:.0f}%")
+        return 1
+    log("passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
