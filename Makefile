@@ -34,7 +34,8 @@ lint:
 elab:
 	@mkdir -p $(BUILD)
 	@echo "elab: yosys read_slang of $(TOP)"
-	$(YOSYS) -q -l $(BUILD)/elab.log -s syn/elab.ys
+	$(YOSYS) -q -l $(BUILD)/elab.log -p "script syn/elab.ys; write_rtlil $(BUILD)/elab.il"
+	@test -s $(BUILD)/elab.il || { echo "elab: no netlist written"; exit 1; }
 	@# The slang front end ties an undriven net to x; Yosys's own don't-care constants sit on cell ports
 	@if grep -nE "^  connect .* [0-9]+'[01]*x" $(BUILD)/elab.il | cut -c1-200 | grep .; then \
 	  echo "elab: undriven nets (tied to x) found"; exit 1; fi

@@ -30,12 +30,26 @@ module pv_intra
   localparam int unsigned LUMA_SAD_CYCLE = 4;
   localparam int unsigned CHROMA_SAD_CYCLE = LUMA_SAD_CYCLE + 64;
   localparam int unsigned SAD_END_CYCLE = CHROMA_SAD_CYCLE + 32;
-  localparam int unsigned DECIDE_CYCLE = SAD_END_CYCLE + SRC_LATENCY + 2;
+  localparam int unsigned PRED_LATENCY = 2;
+  localparam int unsigned SAD_STAGES = 3;
+  localparam int unsigned COMPARE_CYCLE = SAD_END_CYCLE + SRC_LATENCY + SAD_STAGES;
+  localparam int unsigned CHOOSE_CYCLE = COMPARE_CYCLE + 1;
+  localparam int unsigned DECIDE_CYCLE = CHOOSE_CYCLE + 1;
+  localparam int unsigned PRED_GEN_CYCLE = INTRA_PRED_CYCLE - PRED_LATENCY;
   localparam int unsigned SAD_W = 16;
+  localparam int unsigned COST_MARGIN_W = SAD_W + 12;
   localparam int unsigned LINE_BITS = 32 * PIX_W;
   localparam int unsigned NEIGHBOUR_BITS = 3 + 2 * 2 * MV_W;
 
   typedef logic [15:0][PIX_W-1:0] row_t;
+
+  // Stop elaboration if the schedule no longer fits
+  if (PRED_LATENCY != SRC_LATENCY) begin : g_latency_check
+    $error("prediction and source latencies differ");
+  end
+  if (SAD_END_CYCLE > PRED_GEN_CYCLE || DECIDE_CYCLE + 1 >= INTRA_PRED_CYCLE) begin : g_cycle_check
+    $error("mode decision does not fit before the prediction rows");
+  end
 
   // Neighbour motion kept per column: inter flag, reference bits of the
   // lower 8x8 blocks, and vectors of blocks 12 and 15
@@ -243,60 +257,71 @@ module pv_intra
       .o_pred      (gen_pred)
   );
 
-  // Walk every mode against the source, luma then chroma
-  logic                        sad_issue;
-  logic                        pred_issue;
-  logic [            6:0]      sad_step;
-  logic [            4:0]      pred_step;
+  // Decode the walk and the prediction rows one cycle early to drive the
+  // requests from flops. This relies on the start pulse coming only at slot
+  // cycle 0, where the counter wraps.
+  logic                        sad_issue_r;
+  logic [            6:0]      sad_step_r;
+  logic                        pred_gen_r;
+  logic [            4:0]      pred_gen_step_r;
   logic [SRC_LATENCY-1:0]      src_pending_r;
   logic [SRC_LATENCY-1:0][6:0] src_step_r;
   logic [            6:0]      rsp_step;
   logic [            1:0]      luma_mode_r;
   logic [            1:0]      chroma_mode_r;
 
-  assign sad_issue  = cycle_active && i_slot_cycle >= slot_cycle_t'(LUMA_SAD_CYCLE)
-                      && i_slot_cycle < slot_cycle_t'(SAD_END_CYCLE);
-  assign sad_step = 7'(i_slot_cycle - slot_cycle_t'(LUMA_SAD_CYCLE));
-  assign pred_issue = cycle_active && i_slot_cycle >= slot_cycle_t'(INTRA_PRED_CYCLE)
-                      && i_slot_cycle < slot_cycle_t'(INTRA_PRED_CYCLE + S3_ROWS);
-  assign pred_step = 5'(i_slot_cycle - slot_cycle_t'(INTRA_PRED_CYCLE));
-  assign rsp_step = src_step_r[SRC_LATENCY-1];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sad_issue_r <= 1'b0;
+      pred_gen_r  <= 1'b0;
+    end else begin
+      sad_issue_r <= active_r && i_slot_cycle >= slot_cycle_t'(LUMA_SAD_CYCLE - 1)
+          && i_slot_cycle < slot_cycle_t'(SAD_END_CYCLE - 1);
+      pred_gen_r <= active_r && i_slot_cycle >= slot_cycle_t'(PRED_GEN_CYCLE - 1)
+          && i_slot_cycle < slot_cycle_t'(PRED_GEN_CYCLE - 1 + S3_ROWS);
+    end
+    sad_step_r      <= 7'(i_slot_cycle - slot_cycle_t'(LUMA_SAD_CYCLE - 1));
+    pred_gen_step_r <= 5'(i_slot_cycle - slot_cycle_t'(PRED_GEN_CYCLE - 1));
+  end
 
+  // Request source rows
   always_comb begin
     o_src_req       = '0;
-    o_src_req.valid = sad_issue;
-    if (sad_step < 7'd64) begin
-      o_src_req.row = sad_step[3:0];
+    o_src_req.valid = sad_issue_r;
+    if (sad_step_r < 7'd64) begin
+      o_src_req.row = sad_step_r[3:0];
     end else begin
       o_src_req.chroma = 1'b1;
-      o_src_req.row    = {1'b0, sad_step[2:0]};
+      o_src_req.row    = {1'b0, sad_step_r[2:0]};
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) src_pending_r <= '0;
-    else src_pending_r <= {src_pending_r[SRC_LATENCY-2:0], sad_issue};
-    src_step_r <= {src_step_r[SRC_LATENCY-2:0], sad_step};
+    else src_pending_r <= {src_pending_r[SRC_LATENCY-2:0], sad_issue_r};
+    src_step_r <= {src_step_r[SRC_LATENCY-2:0], sad_step_r};
   end
 
-  // The generator serves the SAD walk, then the chosen modes
+  assign rsp_step = src_step_r[SRC_LATENCY-1];
+
+  // Share the generator between the walk and the chosen modes
   always_comb begin
-    if (pred_issue) begin
-      gen_chroma = pred_step >= 5'd16;
+    if (pred_gen_r) begin
+      gen_chroma = pred_gen_step_r >= 5'd16;
       gen_mode   = gen_chroma ? chroma_mode_r : luma_mode_r;
-      gen_row    = gen_chroma ? {1'b0, pred_step[2:0]} : pred_step[3:0];
-    end else if (rsp_step < 7'd64) begin
+      gen_row    = gen_chroma ? {1'b0, pred_gen_step_r[2:0]} : pred_gen_step_r[3:0];
+    end else if (sad_step_r < 7'd64) begin
       gen_chroma = 1'b0;
-      gen_mode   = rsp_step[5:4];
-      gen_row    = rsp_step[3:0];
+      gen_mode   = sad_step_r[5:4];
+      gen_row    = sad_step_r[3:0];
     end else begin
       gen_chroma = 1'b1;
-      gen_mode   = rsp_step[4:3];
-      gen_row    = {1'b0, rsp_step[2:0]};
+      gen_mode   = sad_step_r[4:3];
+      gen_row    = {1'b0, sad_step_r[2:0]};
     end
   end
 
-  // Chroma source rows arrive interleaved
+  // Deinterleave chroma source rows
   row_t src_planar;
 
   always_comb begin
@@ -309,7 +334,37 @@ module pv_intra
     end
   end
 
-  // Accumulate SADs per mode
+  // Take absolute differences
+  row_t       diff_r;
+  logic       diff_valid_r;
+  logic [6:0] diff_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) diff_valid_r <= 1'b0;
+    else diff_valid_r <= src_pending_r[SRC_LATENCY-1];
+    for (int j = 0; j < 16; j++) begin
+      diff_r[j] <= src_planar[j] > gen_pred[j] ? src_planar[j] - gen_pred[j]
+                                               : gen_pred[j] - src_planar[j];
+    end
+    diff_step_r <= rsp_step;
+  end
+
+  // Add the differences in groups of four
+  logic [3:0][PIX_W+1:0] quad_sad_r;
+  logic                  quad_valid_r;
+  logic [6:0]            quad_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) quad_valid_r <= 1'b0;
+    else quad_valid_r <= diff_valid_r;
+    for (int q = 0; q < 4; q++) begin
+      quad_sad_r[q] <= (PIX_W + 2)'(diff_r[4*q]) + (PIX_W + 2)'(diff_r[4*q+1])
+          + (PIX_W + 2)'(diff_r[4*q+2]) + (PIX_W + 2)'(diff_r[4*q+3]);
+    end
+    quad_step_r <= diff_step_r;
+  end
+
+  // Add the groups into the row SAD
   logic [ 3:0][SAD_W-1:0] luma_sad_r;
   logic [ 3:0][SAD_W-1:0] chroma_sad_r;
   logic [12:0]            row_sad_r;
@@ -317,20 +372,13 @@ module pv_intra
   logic [ 6:0]            row_sad_step_r;
 
   always_ff @(posedge i_clk) begin
-    logic [12:0] sum;
-    sum = '0;
-    for (int j = 0; j < 16; j++) begin
-      logic [PIX_W-1:0] difference;
-      difference = src_planar[j] > gen_pred[j] ? src_planar[j] - gen_pred[j]
-                                               : gen_pred[j] - src_planar[j];
-      sum = sum + 13'(difference);
-    end
     if (!i_rst_n) row_sad_valid_r <= 1'b0;
-    else row_sad_valid_r <= src_pending_r[SRC_LATENCY-1] && !pred_issue;
-    row_sad_r      <= sum;
-    row_sad_step_r <= rsp_step;
+    else row_sad_valid_r <= quad_valid_r;
+    row_sad_r <= 13'(quad_sad_r[0]) + 13'(quad_sad_r[1]) + 13'(quad_sad_r[2]) + 13'(quad_sad_r[3]);
+    row_sad_step_r <= quad_step_r;
   end
 
+  // Accumulate per mode
   always_ff @(posedge i_clk) begin
     if (i_s3.start) begin
       luma_sad_r   <= '0;
@@ -343,7 +391,32 @@ module pv_intra
     end
   end
 
+  // Compare every pair of mode SADs
+  logic [3:0][3:0] luma_no_worse_r;
+  logic [3:0][3:0] chroma_no_worse_r;
+
+  always_ff @(posedge i_clk) begin
+    if (cycle_active && i_slot_cycle == slot_cycle_t'(COMPARE_CYCLE)) begin
+      for (int i = 0; i < 4; i++) begin
+        for (int j = 0; j < 4; j++) begin
+          luma_no_worse_r[i][j]   <= luma_sad_r[i] <= luma_sad_r[j];
+          chroma_no_worse_r[i][j] <= chroma_sad_r[i] <= chroma_sad_r[j];
+        end
+      end
+    end
+  end
+
   // Choose the luma and chroma modes, lower number on a tie
+  function automatic logic [1:0] pick_mode(
+      input logic [3:0] allowed, input logic [3:0][3:0] no_worse, input logic [1:0] first);
+    logic [1:0] best;
+    best = first;
+    for (int m = 3; m >= 0; m--) begin
+      if (allowed[m] && no_worse[m][best]) best = 2'(m);
+    end
+    return best;
+  endfunction
+
   logic [3:0] luma_allowed;
   logic [3:0] chroma_allowed;
   logic [1:0] luma_best;
@@ -351,22 +424,18 @@ module pv_intra
 
   assign luma_allowed   = {top_avail_r && left_avail_r, 1'b1, left_avail_r, top_avail_r};
   assign chroma_allowed = {top_avail_r && left_avail_r, top_avail_r, left_avail_r, 1'b1};
-
-  always_comb begin
-    luma_best   = 2'd2;
-    chroma_best = 2'd0;
-    for (int m = 3; m >= 0; m--) begin
-      if (luma_allowed[m] && luma_sad_r[m] <= luma_sad_r[luma_best]) luma_best = 2'(m);
-      if (chroma_allowed[m] && chroma_sad_r[m] <= chroma_sad_r[chroma_best]) chroma_best = 2'(m);
-    end
-  end
+  assign luma_best      = pick_mode(luma_allowed, luma_no_worse_r, 2'd2);
+  assign chroma_best    = pick_mode(chroma_allowed, chroma_no_worse_r, 2'd0);
 
   // Exact P_Skip vector from the final neighbour records
   candidate_t cand_a;
   candidate_t cand_b;
+  candidate_t cand_c;
+  candidate_t cand_a_r;
+  candidate_t cand_b_r;
   // Availability of C only matters when B is missing, which already forces a zero vector
   /* verilator lint_off UNUSEDSIGNAL */
-  candidate_t cand_c;
+  candidate_t cand_c_r;
   /* verilator lint_on UNUSEDSIGNAL */
   mv_t        skip_mv;
 
@@ -399,6 +468,12 @@ module pv_intra
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    cand_a_r <= cand_a;
+    cand_b_r <= cand_b;
+    cand_c_r <= cand_c;
+  end
+
   function automatic logic signed [MV_W-1:0] median3(input logic signed [MV_W-1:0] a,
                                                      input logic signed [MV_W-1:0] b,
                                                      input logic signed [MV_W-1:0] c);
@@ -414,59 +489,105 @@ module pv_intra
   always_ff @(posedge i_clk) begin
     mv_t predictor;
     logic [1:0] ref_matches;
-    ref_matches = 2'(cand_a.ref0) + 2'(cand_b.ref0) + 2'(cand_c.ref0);
-    predictor.x = median3(cand_a.mv.x, cand_b.mv.x, cand_c.mv.x);
-    predictor.y = median3(cand_a.mv.y, cand_b.mv.y, cand_c.mv.y);
+    ref_matches = 2'(cand_a_r.ref0) + 2'(cand_b_r.ref0) + 2'(cand_c_r.ref0);
+    predictor.x = median3(cand_a_r.mv.x, cand_b_r.mv.x, cand_c_r.mv.x);
+    predictor.y = median3(cand_a_r.mv.y, cand_b_r.mv.y, cand_c_r.mv.y);
     if (ref_matches == 2'd1) begin
-      if (cand_a.ref0) predictor = cand_a.mv;
-      else if (cand_b.ref0) predictor = cand_b.mv;
-      else predictor = cand_c.mv;
+      if (cand_a_r.ref0) predictor = cand_a_r.mv;
+      else if (cand_b_r.ref0) predictor = cand_b_r.mv;
+      else predictor = cand_c_r.mv;
     end
-    if (!cand_a.avail || !cand_b.avail || (cand_a.ref0 && cand_a.mv == '0)
-        || (cand_b.ref0 && cand_b.mv == '0))
+    if (!cand_a_r.avail || !cand_b_r.avail || (cand_a_r.ref0 && cand_a_r.mv == '0)
+        || (cand_b_r.ref0 && cand_b_r.mv == '0))
       skip_mv <= '0;
     else skip_mv <= predictor;
   end
 
   // Intra or inter, skip repair, and the residual mode for pv_xfm
-  logic              intra_r;
-  logic              no_residual_r;
-  logic              skip_kept_r;
-  logic              promotable_r;
-  logic [SAD_W+10:0] intra_cost;
+  logic                            intra_r;
+  logic                            no_residual_r;
+  logic                            skip_kept_r;
+  logic                            promotable_r;
+  logic        [        SAD_W-1:0] best_sad_r;
+  logic signed [COST_MARGIN_W-1:0] cost_margin_r;
 
-  assign intra_cost = (SAD_W + 11)'(luma_sad_r[luma_best]) + (SAD_W + 11)'({lambda_of(
-      qp_r
-  ), 3'b000});
+  // Fold the mode cost into the inter cost ahead of time. The decision is then
+  // one compare of the best luma SAD against the margin.
+  always_ff @(posedge i_clk) begin
+    cost_margin_r <= COST_MARGIN_W'(inter_r.cost) - COST_MARGIN_W'({lambda_of(qp_r), 3'b000});
+  end
 
   always_ff @(posedge i_clk) begin
-    if (cycle_active && i_slot_cycle == slot_cycle_t'(DECIDE_CYCLE)) begin
+    if (cycle_active && i_slot_cycle == slot_cycle_t'(CHOOSE_CYCLE)) begin
       luma_mode_r <= luma_best;
       chroma_mode_r <= chroma_best;
-      intra_r <= idr_r || !inter_r.valid || intra_cost < (SAD_W + 11)'(inter_r.cost);
+      best_sad_r <= luma_sad_r[luma_best];
       no_residual_r <= inter_r.kind == MB_P_SKIP;
       skip_kept_r <= inter_r.skip_mv == skip_mv;
       promotable_r  <= inter_r.kind == MB_P_16X16 && inter_r.ref_idx == '0 && inter_r.mv[0] == skip_mv;
     end
+    if (cycle_active && i_slot_cycle == slot_cycle_t'(DECIDE_CYCLE)) begin
+      intra_r <= idr_r || !inter_r.valid || $signed(COST_MARGIN_W'(best_sad_r)) < cost_margin_r;
+    end
   end
 
-  // Requests to pv_xfm
+  // Register the requests to pv_xfm
+  logic            mc_valid_r;
+  logic            mc_ref_r;
+  mv_t             mc_mv_r;
+  logic            pred_stage_r;
+  logic      [4:0] pred_stage_row_r;
+  logic            pred_valid_r;
+  logic      [4:0] pred_row_r;
+  logic            code_valid_r;
+  res_mode_e       code_mode_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mc_valid_r       <= 1'b0;
+      mc_ref_r         <= 1'b0;
+      mc_mv_r          <= '0;
+      pred_stage_r     <= 1'b0;
+      pred_stage_row_r <= '0;
+      pred_valid_r     <= 1'b0;
+      pred_row_r       <= '0;
+      code_valid_r     <= 1'b0;
+      code_mode_r      <= RES_NONE;
+    end else begin
+      mc_valid_r <= 1'b0;
+      mc_ref_r   <= 1'b0;
+      mc_mv_r    <= '0;
+      if (active_r && i_slot_cycle == slot_cycle_t'(INTRA_MC_CYCLE - 1) && !idr_r && inter_r.valid)
+      begin
+        mc_valid_r <= 1'b1;
+        mc_ref_r   <= inter_r.kind != MB_P_SKIP && inter_r.ref_idx[0];
+        mc_mv_r    <= inter_r.kind == MB_P_SKIP ? inter_r.skip_mv : inter_r.mv[0];
+      end
+
+      pred_stage_r     <= pred_gen_r && intra_r;
+      pred_stage_row_r <= pred_gen_r && intra_r ? pred_gen_step_r : '0;
+      pred_valid_r     <= pred_stage_r;
+      pred_row_r       <= pred_stage_row_r;
+
+      code_valid_r     <= 1'b0;
+      code_mode_r      <= RES_NONE;
+      if (active_r && i_slot_cycle == slot_cycle_t'(INTRA_CODE_CYCLE - 1)) begin
+        code_valid_r <= 1'b1;
+        code_mode_r  <= intra_r ? RES_INTRA16 : (no_residual_r ? RES_NONE : RES_INTER);
+      end
+    end
+  end
+
   always_comb begin
-    o_s3_req = '0;
-    if (cycle_active && i_slot_cycle == slot_cycle_t'(INTRA_MC_CYCLE) && !idr_r && inter_r.valid) begin
-      o_s3_req.mc_valid = 1'b1;
-      o_s3_req.mc_ref   = inter_r.kind != MB_P_SKIP && inter_r.ref_idx[0];
-      o_s3_req.mc_mv    = inter_r.kind == MB_P_SKIP ? inter_r.skip_mv : inter_r.mv[0];
-    end
-    if (pred_issue && intra_r) begin
-      o_s3_req.pred_valid = 1'b1;
-      o_s3_req.pred_row   = pred_step;
-      o_s3_req.pred       = gen_pred;
-    end
-    if (cycle_active && i_slot_cycle == slot_cycle_t'(INTRA_CODE_CYCLE)) begin
-      o_s3_req.code_valid = 1'b1;
-      o_s3_req.mode       = intra_r ? RES_INTRA16 : (no_residual_r ? RES_NONE : RES_INTER);
-    end
+    o_s3_req            = '0;
+    o_s3_req.mc_valid   = mc_valid_r;
+    o_s3_req.mc_ref     = mc_ref_r;
+    o_s3_req.mc_mv      = mc_mv_r;
+    o_s3_req.pred_valid = pred_valid_r;
+    o_s3_req.pred_row   = pred_row_r;
+    o_s3_req.pred       = pred_valid_r ? gen_pred : '0;
+    o_s3_req.code_valid = code_valid_r;
+    o_s3_req.mode       = code_mode_r;
   end
 
   // Residual summary
@@ -554,8 +675,11 @@ module pv_intra
 
   // The generator is never shared between the SAD walk and the prediction rows
   a_generator_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pred_issue |-> !src_pending_r[SRC_LATENCY-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pred_gen_r && sad_issue_r));
+
+  // The early decode relies on the start pulse at cycle 0 only
+  a_start_at_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3.start |-> i_slot_cycle == '0);
 
   // The S2 decision arrives once per slot. In the start cycle the previous
   // decision is still held while it moves on, so a pulse there is legal.

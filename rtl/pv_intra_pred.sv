@@ -1,4 +1,4 @@
-// Reconfigurable intra prediction generator
+// Intra prediction generator
 module pv_intra_pred
   import pv_pkg::*;
   import pv_s3_pkg::*;
@@ -22,101 +22,94 @@ module pv_intra_pred
 );
 
   localparam int unsigned ACC_W = 20;
+  localparam int unsigned DIFF_W = PIX_W + 1;
+  localparam int unsigned PAIR_W = DIFF_W + 5;
+  localparam int unsigned QUAD_W = PIX_W + 2;
 
   typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [PAIR_W-1:0] pair_t;
+  typedef logic [QUAD_W-1:0] quad_t;
+
+  // Gradient taps of one chroma component
+  typedef struct packed {
+    diff_t [3:0] top_diff;
+    diff_t [3:0] left_diff;
+    quad_t [1:0] top_quad;
+    quad_t [1:0] left_quad;
+    logic [PIX_W:0] edge_sum;
+  } chroma_taps_t;
+
+  // Plane tables: one term per row and one per column
+  typedef struct packed {
+    acc_t [15:0] row;
+    acc_t [15:0] col;
+  } luma_plane_t;
 
   typedef struct packed {
-    acc_t a;
-    acc_t b;
-    acc_t c;
-  } plane_t;
-
-  logic   [PIX_W-1:0]            dc_luma_r;
-  logic   [      3:0][PIX_W-1:0] dc_cb_r;
-  logic   [      3:0][PIX_W-1:0] dc_cr_r;
-  plane_t                        plane_luma_r;
-  plane_t                        plane_cb_r;
-  plane_t                        plane_cr_r;
+    acc_t [7:0] row;
+    acc_t [7:0] col;
+  } chroma_plane_t;
 
   function automatic acc_t pix(input logic [PIX_W-1:0] value);
     return acc_t'({1'b0, value});
   endfunction
 
-  // Chroma DC of the four 4x4 blocks of one component
+  function automatic diff_t tap(input logic [PIX_W-1:0] far, input logic [PIX_W-1:0] near);
+    return diff_t'({1'b0, far}) - diff_t'({1'b0, near});
+  endfunction
+
+  function automatic quad_t quad(input logic [3:0][PIX_W-1:0] value);
+    return quad_t'(value[0]) + quad_t'(value[1]) + quad_t'(value[2]) + quad_t'(value[3]);
+  endfunction
+
+  function automatic chroma_taps_t chroma_taps(input logic [7:0][PIX_W-1:0] top,
+                                               input logic [7:0][PIX_W-1:0] left,
+                                               input logic [PIX_W-1:0] corner);
+    chroma_taps_t result;
+    for (int k = 0; k < 4; k++) begin
+      result.top_diff[k]  = tap(top[4+k], k == 3 ? corner : top[2-k]);
+      result.left_diff[k] = tap(left[4+k], k == 3 ? corner : left[2-k]);
+    end
+    result.top_quad[0]  = quad(top[3:0]);
+    result.top_quad[1]  = quad(top[7:4]);
+    result.left_quad[0] = quad(left[3:0]);
+    result.left_quad[1] = quad(left[7:4]);
+    result.edge_sum     = (PIX_W + 1)'(left[7]) + (PIX_W + 1)'(top[7]);
+    return result;
+  endfunction
+
+  // DC of the four 4x4 blocks of one chroma component
   function automatic logic [3:0][PIX_W-1:0] chroma_dc(
-      input logic [7:0][PIX_W-1:0] top, input logic [7:0][PIX_W-1:0] left, input logic top_avail,
+      input quad_t [1:0] top, input quad_t [1:0] left, input logic top_avail,
       input logic left_avail);
     logic [3:0][PIX_W-1:0] result;
-    logic [9:0] top0, top1, left0, left1;
-    top0   = 10'(top[0]) + 10'(top[1]) + 10'(top[2]) + 10'(top[3]);
-    top1   = 10'(top[4]) + 10'(top[5]) + 10'(top[6]) + 10'(top[7]);
-    left0  = 10'(left[0]) + 10'(left[1]) + 10'(left[2]) + 10'(left[3]);
-    left1  = 10'(left[4]) + 10'(left[5]) + 10'(left[6]) + 10'(left[7]);
     result = {4{8'd128}};
     if (top_avail && left_avail) begin
-      result[0] = PIX_W'((11'(top0) + 11'(left0) + 11'd4) >> 3);
-      result[3] = PIX_W'((11'(top1) + 11'(left1) + 11'd4) >> 3);
+      result[0] = PIX_W'((11'(top[0]) + 11'(left[0]) + 11'd4) >> 3);
+      result[3] = PIX_W'((11'(top[1]) + 11'(left[1]) + 11'd4) >> 3);
     end else if (left_avail) begin
-      result[0] = PIX_W'((left0 + 10'd2) >> 2);
-      result[3] = PIX_W'((left1 + 10'd2) >> 2);
+      result[0] = PIX_W'((left[0] + 10'd2) >> 2);
+      result[3] = PIX_W'((left[1] + 10'd2) >> 2);
     end else if (top_avail) begin
-      result[0] = PIX_W'((top0 + 10'd2) >> 2);
-      result[3] = PIX_W'((top1 + 10'd2) >> 2);
+      result[0] = PIX_W'((top[0] + 10'd2) >> 2);
+      result[3] = PIX_W'((top[1] + 10'd2) >> 2);
     end
-    if (top_avail) result[1] = PIX_W'((top1 + 10'd2) >> 2);
-    else if (left_avail) result[1] = PIX_W'((left0 + 10'd2) >> 2);
-    if (left_avail) result[2] = PIX_W'((left1 + 10'd2) >> 2);
-    else if (top_avail) result[2] = PIX_W'((top0 + 10'd2) >> 2);
+    if (top_avail) result[1] = PIX_W'((top[1] + 10'd2) >> 2);
+    else if (left_avail) result[1] = PIX_W'((left[0] + 10'd2) >> 2);
+    if (left_avail) result[2] = PIX_W'((left[1] + 10'd2) >> 2);
+    else if (top_avail) result[2] = PIX_W'((top[0] + 10'd2) >> 2);
     return result;
   endfunction
 
-  // Plane parameters of an 8x8 chroma block
-  function automatic plane_t chroma_plane(input logic [7:0][PIX_W-1:0] top,
-                                          input logic [7:0][PIX_W-1:0] left,
-                                          input logic [PIX_W-1:0] corner);
-    plane_t result;
-    acc_t h, v;
-    h = '0;
-    v = '0;
-    for (int k = 0; k < 4; k++) begin
-      h = h + acc_t'(k + 1) * (pix(top[4+k]) - pix(k == 3 ? corner : top[2-k]));
-      v = v + acc_t'(k + 1) * (pix(left[4+k]) - pix(k == 3 ? corner : left[2-k]));
-    end
-    result.a = 16 * (pix(left[7]) + pix(top[7]));
-    result.b = (34 * h + 32) >>> 6;
-    result.c = (34 * v + 32) >>> 6;
-    return result;
+  // Weight a pair of taps by k and k + 1
+  function automatic pair_t weigh(input diff_t low, input diff_t high, input int k);
+    return pair_t'(k) * pair_t'(low) + pair_t'(k + 1) * pair_t'(high);
   endfunction
 
-  // Derive DC values and plane parameters from the neighbours
-  always_ff @(posedge i_clk) begin
-    logic [11:0] top_sum, left_sum;
-    acc_t h, v;
-    top_sum  = '0;
-    left_sum = '0;
-    h        = '0;
-    v        = '0;
-    for (int k = 0; k < 16; k++) begin
-      top_sum  = top_sum + 12'(i_top[k]);
-      left_sum = left_sum + 12'(i_left[k]);
-    end
-    for (int k = 0; k < 8; k++) begin
-      h = h + acc_t'(k + 1) * (pix(i_top[8+k]) - pix(k == 7 ? i_corner : i_top[6-k]));
-      v = v + acc_t'(k + 1) * (pix(i_left[8+k]) - pix(k == 7 ? i_corner : i_left[6-k]));
-    end
-    if (i_top_avail && i_left_avail)
-      dc_luma_r <= PIX_W'((13'(top_sum) + 13'(left_sum) + 13'd16) >> 5);
-    else if (i_left_avail) dc_luma_r <= PIX_W'((left_sum + 12'd8) >> 4);
-    else if (i_top_avail) dc_luma_r <= PIX_W'((top_sum + 12'd8) >> 4);
-    else dc_luma_r <= 8'd128;
-    plane_luma_r.a <= 16 * (pix(i_left[15]) + pix(i_top[15]));
-    plane_luma_r.b <= (5 * h + 32) >>> 6;
-    plane_luma_r.c <= (5 * v + 32) >>> 6;
-    dc_cb_r    <= chroma_dc(i_top_cb, i_left_cb, i_top_avail, i_left_avail);
-    dc_cr_r    <= chroma_dc(i_top_cr, i_left_cr, i_top_avail, i_left_avail);
-    plane_cb_r <= chroma_plane(i_top_cb, i_left_cb, i_corner_cb);
-    plane_cr_r <= chroma_plane(i_top_cr, i_left_cr, i_corner_cr);
-  end
+  function automatic acc_t chroma_gradient(input diff_t [3:0] diff);
+    return acc_t'(weigh(diff[0], diff[1], 1)) + acc_t'(weigh(diff[2], diff[3], 3));
+  endfunction
 
   function automatic logic [PIX_W-1:0] clip_plane(input acc_t value);
     acc_t shifted;
@@ -126,45 +119,183 @@ module pv_intra_pred
     return PIX_W'(shifted);
   endfunction
 
-  // Generate one row of 16 samples
-  always_comb begin
-    acc_t row_term;
-    o_pred = '0;
+  // The parameter stages run without a valid. The neighbours hold still from
+  // slot cycle 2 until the record is written, and the walk first needs DC at
+  // cycle 36, long after the four stages settle.
+
+  // Take taps and partial sums
+  diff_t        [    7:0] top_diff_r;
+  diff_t        [    7:0] left_diff_r;
+  quad_t        [    3:0] top_quad_r;
+  quad_t        [    3:0] left_quad_r;
+  logic         [PIX_W:0] edge_sum_r;
+  chroma_taps_t           cb_taps_r;
+  chroma_taps_t           cr_taps_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 8; k++) begin
+      top_diff_r[k]  <= tap(i_top[8+k], k == 7 ? i_corner : i_top[6-k]);
+      left_diff_r[k] <= tap(i_left[8+k], k == 7 ? i_corner : i_left[6-k]);
+    end
+    for (int q = 0; q < 4; q++) begin
+      top_quad_r[q]  <= quad(i_top[4*q+:4]);
+      left_quad_r[q] <= quad(i_left[4*q+:4]);
+    end
+    edge_sum_r <= (PIX_W + 1)'(i_left[15]) + (PIX_W + 1)'(i_top[15]);
+    cb_taps_r  <= chroma_taps(i_top_cb, i_left_cb, i_corner_cb);
+    cr_taps_r  <= chroma_taps(i_top_cr, i_left_cr, i_corner_cr);
+  end
+
+  // Finish the DC values and sum the weighted gradients
+  logic [11:0]            top_sum_r;
+  logic [11:0]            left_sum_r;
+  logic [ 3:0][PIX_W-1:0] dc_cb_r;
+  logic [ 3:0][PIX_W-1:0] dc_cr_r;
+  acc_t                   luma_h_r;
+  acc_t                   luma_v_r;
+  acc_t                   cb_h_r;
+  acc_t                   cb_v_r;
+  acc_t                   cr_h_r;
+  acc_t                   cr_v_r;
+
+  always_ff @(posedge i_clk) begin
+    acc_t luma_h;
+    acc_t luma_v;
+    luma_h = '0;
+    luma_v = '0;
+    for (int j = 0; j < 4; j++) begin
+      luma_h = luma_h + acc_t'(weigh(top_diff_r[2*j], top_diff_r[2*j+1], 2 * j + 1));
+      luma_v = luma_v + acc_t'(weigh(left_diff_r[2*j], left_diff_r[2*j+1], 2 * j + 1));
+    end
+    luma_h_r <= luma_h;
+    luma_v_r <= luma_v;
+    cb_h_r <= chroma_gradient(cb_taps_r.top_diff);
+    cb_v_r <= chroma_gradient(cb_taps_r.left_diff);
+    cr_h_r <= chroma_gradient(cr_taps_r.top_diff);
+    cr_v_r <= chroma_gradient(cr_taps_r.left_diff);
+    top_sum_r <= 12'(top_quad_r[0]) + 12'(top_quad_r[1]) + 12'(top_quad_r[2]) + 12'(top_quad_r[3]);
+    left_sum_r <= 12'(left_quad_r[0]) + 12'(left_quad_r[1]) + 12'(left_quad_r[2])
+        + 12'(left_quad_r[3]);
+    dc_cb_r <= chroma_dc(cb_taps_r.top_quad, cb_taps_r.left_quad, i_top_avail, i_left_avail);
+    dc_cr_r <= chroma_dc(cr_taps_r.top_quad, cr_taps_r.left_quad, i_top_avail, i_left_avail);
+  end
+
+  // Finish the luma DC
+  logic [PIX_W-1:0] dc_luma_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_top_avail && i_left_avail)
+      dc_luma_r <= PIX_W'((13'(top_sum_r) + 13'(left_sum_r) + 13'd16) >> 5);
+    else if (i_left_avail) dc_luma_r <= PIX_W'((left_sum_r + 12'd8) >> 4);
+    else if (i_top_avail) dc_luma_r <= PIX_W'((top_sum_r + 12'd8) >> 4);
+    else dc_luma_r <= 8'd128;
+  end
+
+  // Scale the gradients into plane slopes
+  acc_t luma_b_r;
+  acc_t luma_c_r;
+  acc_t luma_base_r;
+  acc_t cb_b_r;
+  acc_t cb_c_r;
+  acc_t cb_base_r;
+  acc_t cr_b_r;
+  acc_t cr_c_r;
+  acc_t cr_base_r;
+
+  always_ff @(posedge i_clk) begin
+    luma_b_r    <= (5 * luma_h_r + 32) >>> 6;
+    luma_c_r    <= (5 * luma_v_r + 32) >>> 6;
+    luma_base_r <= 16 * acc_t'({1'b0, edge_sum_r}) + 16;
+    cb_b_r      <= (34 * cb_h_r + 32) >>> 6;
+    cb_c_r      <= (34 * cb_v_r + 32) >>> 6;
+    cb_base_r   <= 16 * acc_t'({1'b0, cb_taps_r.edge_sum}) + 16;
+    cr_b_r      <= (34 * cr_h_r + 32) >>> 6;
+    cr_c_r      <= (34 * cr_v_r + 32) >>> 6;
+    cr_base_r   <= 16 * acc_t'({1'b0, cr_taps_r.edge_sum}) + 16;
+  end
+
+  // Build the row and column tables
+  luma_plane_t   luma_plane_r;
+  chroma_plane_t cb_plane_r;
+  chroma_plane_t cr_plane_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < 16; r++) begin
+      if (r < 7) begin
+        luma_plane_r.row[r] <= luma_base_r - acc_t'(7 - r) * luma_c_r;
+        luma_plane_r.col[r] <= -(acc_t'(7 - r) * luma_b_r);
+      end else begin
+        luma_plane_r.row[r] <= luma_base_r + acc_t'(r - 7) * luma_c_r;
+        luma_plane_r.col[r] <= acc_t'(r - 7) * luma_b_r;
+      end
+    end
+    for (int r = 0; r < 8; r++) begin
+      if (r < 3) begin
+        cb_plane_r.row[r] <= cb_base_r - acc_t'(3 - r) * cb_c_r;
+        cb_plane_r.col[r] <= -(acc_t'(3 - r) * cb_b_r);
+        cr_plane_r.row[r] <= cr_base_r - acc_t'(3 - r) * cr_c_r;
+        cr_plane_r.col[r] <= -(acc_t'(3 - r) * cr_b_r);
+      end else begin
+        cb_plane_r.row[r] <= cb_base_r + acc_t'(r - 3) * cb_c_r;
+        cb_plane_r.col[r] <= acc_t'(r - 3) * cb_b_r;
+        cr_plane_r.row[r] <= cr_base_r + acc_t'(r - 3) * cr_c_r;
+        cr_plane_r.col[r] <= acc_t'(r - 3) * cr_b_r;
+      end
+    end
+  end
+
+  // Select the row terms and the non-plane samples
+  logic                   plane_r;
+  logic                   chroma_r;
+  acc_t                   row_low_r;
+  acc_t                   row_high_r;
+  logic [15:0][PIX_W-1:0] flat_r;
+
+  always_ff @(posedge i_clk) begin
+    plane_r  <= i_mode == 2'd3;
+    chroma_r <= i_chroma;
     if (!i_chroma) begin
-      row_term = plane_luma_r.a + plane_luma_r.c * (acc_t'(i_row) - 7) + 16;
+      row_low_r  <= luma_plane_r.row[i_row];
+      row_high_r <= luma_plane_r.row[i_row];
       for (int x = 0; x < 16; x++) begin
         case (i_mode)
-          2'd0: o_pred[x] = i_top[x];
-          2'd1: o_pred[x] = i_left[i_row];
-          2'd2: o_pred[x] = dc_luma_r;
-          default: o_pred[x] = clip_plane(row_term + plane_luma_r.b * acc_t'(x - 7));
+          2'd0: flat_r[x] <= i_top[x];
+          2'd1: flat_r[x] <= i_left[i_row];
+          default: flat_r[x] <= dc_luma_r;
         endcase
       end
     end else begin
+      row_low_r  <= cb_plane_r.row[i_row[2:0]];
+      row_high_r <= cr_plane_r.row[i_row[2:0]];
       for (int x = 0; x < 8; x++) begin
-        logic [1:0] block;
-        block = {i_row[2], x >= 4};
         case (i_mode)
           2'd0: begin
-            o_pred[x]   = dc_cb_r[block];
-            o_pred[8+x] = dc_cr_r[block];
+            flat_r[x]   <= dc_cb_r[{i_row[2], x>=4}];
+            flat_r[8+x] <= dc_cr_r[{i_row[2], x>=4}];
           end
           2'd1: begin
-            o_pred[x]   = i_left_cb[i_row[2:0]];
-            o_pred[8+x] = i_left_cr[i_row[2:0]];
-          end
-          2'd2: begin
-            o_pred[x]   = i_top_cb[x];
-            o_pred[8+x] = i_top_cr[x];
+            flat_r[x]   <= i_left_cb[i_row[2:0]];
+            flat_r[8+x] <= i_left_cr[i_row[2:0]];
           end
           default: begin
-            o_pred[x] = clip_plane(plane_cb_r.a + plane_cb_r.c * (acc_t'(i_row[2:0]) - 3) + 16
-                                   + plane_cb_r.b * acc_t'(x - 3));
-            o_pred[8+x] = clip_plane(plane_cr_r.a + plane_cr_r.c * (acc_t'(i_row[2:0]) - 3) + 16
-                                     + plane_cr_r.b * acc_t'(x - 3));
+            flat_r[x]   <= i_top_cb[x];
+            flat_r[8+x] <= i_top_cr[x];
           end
         endcase
       end
+    end
+  end
+
+  // Add the column terms and clip
+  always_ff @(posedge i_clk) begin
+    for (int x = 0; x < 16; x++) begin
+      acc_t row_term;
+      acc_t col_term;
+      row_term = x < 8 ? row_low_r : row_high_r;
+      if (!chroma_r) col_term = luma_plane_r.col[x];
+      else if (x < 8) col_term = cb_plane_r.col[x];
+      else col_term = cr_plane_r.col[x-8];
+      o_pred[x] <= plane_r ? clip_plane(row_term + col_term) : flat_r[x];
     end
   end
 

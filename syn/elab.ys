@@ -5,4 +5,3 @@ proc
 opt_clean
 check -assert
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
-write_rtlil build/elab.il
