@@ -104,19 +104,30 @@ module pv_xfm
 
   // Sequencer
   logic                   running_r;
+  logic                   running_nxt;
   logic      [STEP_W-1:0] step_r;
+  logic      [STEP_W-1:0] step_nxt;
   res_mode_e              mode_r;
+
+  always_comb begin
+    running_nxt = running_r;
+    step_nxt    = step_r;
+    if (i_s3_req.code_valid && active_r) begin
+      running_nxt = 1'b1;
+      step_nxt    = '0;
+    end else if (running_r) begin
+      if (step_r == STEP_W'(SUM_STEP)) running_nxt = 1'b0;
+      step_nxt = step_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       running_r <= 1'b0;
       step_r    <= '0;
-    end else if (i_s3_req.code_valid && active_r) begin
-      running_r <= 1'b1;
-      step_r    <= '0;
-    end else if (running_r) begin
-      if (step_r == STEP_W'(SUM_STEP)) running_r <= 1'b0;
-      step_r <= step_r + 1'b1;
+    end else begin
+      running_r <= running_nxt;
+      step_r    <= step_nxt;
     end
   end
 
@@ -391,6 +402,21 @@ module pv_xfm
   assign cb_dc_hadamard   = hadamard2x2(cb_dc_wide);
   assign cr_dc_hadamard   = hadamard2x2(cr_dc_wide);
 
+  // Register the DC transforms ahead of the quantizer. The last luma DC lands
+  // at step 18 and the last chroma DC at step 26, so both are settled a cycle
+  // before their DC step.
+  logic signed [15:0][17:0] luma_dc_coef_r;
+  logic signed [15:0][17:0] chroma_dc_coef_r;
+
+  always_ff @(posedge i_clk) begin
+    chroma_dc_coef_r <= '0;
+    for (int p = 0; p < 16; p++) luma_dc_coef_r[p] <= 18'($signed(luma_dc_hadamard[p]) >>> 1);
+    for (int p = 0; p < 4; p++) begin
+      chroma_dc_coef_r[p]   <= 18'($signed(cb_dc_hadamard[p]));
+      chroma_dc_coef_r[4+p] <= 18'($signed(cr_dc_hadamard[p]));
+    end
+  end
+
   // Quantizer input, blocks then the two DC arrays
   logic                     quant_in_valid;
   logic        [ 4:0]       quant_in_tag;
@@ -402,8 +428,16 @@ module pv_xfm
   logic                     luma_dc_step;
   logic                     chroma_dc_step;
 
-  assign luma_dc_step   = running_r && step_r == STEP_W'(LUMA_DC_STEP);
-  assign chroma_dc_step = running_r && step_r == STEP_W'(CHROMA_DC_STEP);
+  // Decode the DC steps a cycle early
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      luma_dc_step   <= 1'b0;
+      chroma_dc_step <= 1'b0;
+    end else begin
+      luma_dc_step   <= running_nxt && step_nxt == STEP_W'(LUMA_DC_STEP);
+      chroma_dc_step <= running_nxt && step_nxt == STEP_W'(CHROMA_DC_STEP);
+    end
+  end
 
   always_comb begin
     quant_in_valid     = fdct_valid || luma_dc_step || chroma_dc_step;
@@ -419,17 +453,13 @@ module pv_xfm
       quant_in_dc        = 1'b1;
       quant_in_skip_pos0 = 1'b0;
       quant_in_zero      = mode_r != RES_INTRA16;
-      for (int p = 0; p < 16; p++) quant_in_coef[p] = 18'($signed(luma_dc_hadamard[p]) >>> 1);
+      quant_in_coef      = luma_dc_coef_r;
     end else if (chroma_dc_step) begin
       quant_in_tag       = 5'd17;
       quant_in_chroma    = 1'b1;
       quant_in_dc        = 1'b1;
       quant_in_skip_pos0 = 1'b0;
-      quant_in_coef      = '0;
-      for (int p = 0; p < 4; p++) begin
-        quant_in_coef[p]   = 18'($signed(cb_dc_hadamard[p]));
-        quant_in_coef[4+p] = 18'($signed(cr_dc_hadamard[p]));
-      end
+      quant_in_coef      = chroma_dc_coef_r;
     end
   end
 
@@ -479,7 +509,12 @@ module pv_xfm
     if (quant_valid && quant_tag == 5'd17) chroma_dc_level_r <= quant_level;
   end
 
-  // Scale the DC levels for reconstruction
+  // Scale the DC levels for reconstruction. Only the product bits that reach
+  // the DC_W result are kept, which gives the same result as a full-width
+  // product because every step is modular.
+  localparam int unsigned LUMA_DC_PROD_W = DC_W + 6;
+  localparam int unsigned CHROMA_DC_PROD_W = DC_W + 1;
+
   logic signed [15:0][    19:0] luma_dc_level_wide;
   logic signed [ 3:0][    19:0] cb_dc_level_wide;
   logic signed [ 3:0][    19:0] cr_dc_level_wide;
@@ -514,13 +549,15 @@ module pv_xfm
     luma_scale   = $signed({1'b0, dequant_scale(luma_rem_r, 2'd0)});
     chroma_scale = $signed({1'b0, dequant_scale(chroma_rem_r, 2'd0)});
     for (int p = 0; p < 16; p++) begin
-      logic signed [47:0] product;
-      product = (48'($signed(luma_dc_inv_r[p])) * 48'(luma_scale)) <<< (luma_div_r + 4'd4);
-      luma_dc_scaled_r[p] <= DC_W'((product + 48'sd32) >>> 6);
+      logic signed [LUMA_DC_PROD_W-1:0] product;
+      product = (LUMA_DC_PROD_W'($signed(luma_dc_inv_r[p])) * LUMA_DC_PROD_W'(luma_scale)) <<<
+          (luma_div_r + 4'd4);
+      luma_dc_scaled_r[p] <= DC_W'((product + LUMA_DC_PROD_W'(32)) >>> 6);
     end
     for (int p = 0; p < 8; p++) begin
-      logic signed [47:0] product;
-      product = (48'($signed(chroma_dc_inv_r[p])) * 48'(chroma_scale)) <<< chroma_div_r;
+      logic signed [CHROMA_DC_PROD_W-1:0] product;
+      product = (CHROMA_DC_PROD_W'($signed(chroma_dc_inv_r[p])) *
+                 CHROMA_DC_PROD_W'(chroma_scale)) <<< chroma_div_r;
       chroma_dc_scaled_r[p] <= DC_W'(product >>> 1);
     end
   end
@@ -590,35 +627,65 @@ module pv_xfm
   end
 
   // Residual summary
-  logic [           15:0]      level_nonzero;
-  logic [            4:0]      level_count;
-  logic [PCM_BOUND_W-1:0]      block_bound;
-  logic [PCM_BOUND_W-1:0]      bound_r;
-  logic                        pcm_r;
-  logic [            3:0]      luma_cbp_r;
-  logic                        luma_ac_any_r;
-  logic                        chroma_dc_any_r;
-  logic                        chroma_ac_any_r;
-  logic                        any_level_r;
-  logic [           15:0][4:0] luma_nz_r;
-  logic [            7:0][4:0] chroma_nz_r;
+  localparam int unsigned LEVEL_COST_W = 5;
+  localparam int unsigned BLOCK_BOUND_W = LEVEL_COST_W + 4;
 
-  always_comb begin
-    level_count = '0;
-    block_bound = '0;
+  logic                                       summary_valid_r;
+  logic [              4:0]                   summary_tag_r;
+  logic [             15:0]                   level_nonzero_r;
+  logic [             15:0][LEVEL_COST_W-1:0] level_cost_r;
+  logic                                       count_valid_r;
+  logic [              4:0]                   count_tag_r;
+  logic                                       count_any_r;
+  logic [              4:0]                   level_count_r;
+  logic [BLOCK_BOUND_W-1:0]                   block_bound_r;
+  logic [  PCM_BOUND_W-1:0]                   bound_r;
+  logic                                       pcm_r;
+  logic [              3:0]                   luma_cbp_r;
+  logic                                       luma_ac_any_r;
+  logic                                       chroma_dc_any_r;
+  logic                                       chroma_ac_any_r;
+  logic                                       any_level_r;
+  logic [             15:0][             4:0] luma_nz_r;
+  logic [              7:0][             4:0] chroma_nz_r;
+
+  // Price each level, capped cost plus three
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) summary_valid_r <= 1'b0;
+    else summary_valid_r <= quant_valid;
+    summary_tag_r <= quant_tag;
     for (int p = 0; p < 16; p++) begin
       logic [LEVEL_W-1:0] magnitude;
       logic [LEVEL_W+1:0] cost;
       magnitude = quant_level[p][LEVEL_W-1] ? LEVEL_W'(-quant_level[p]) : LEVEL_W'(quant_level[p]);
       cost = {magnitude, 1'b0} + (LEVEL_W + 2)'(7);
-      level_nonzero[p] = quant_level[p] != '0;
-      if (level_nonzero[p]) begin
-        level_count = level_count + 5'd1;
-        block_bound = block_bound + PCM_BOUND_W'(cost > (LEVEL_W + 2)'(28) ? 28 : cost) + 3;
-      end
+      level_nonzero_r[p] <= quant_level[p] != '0;
+      if (quant_level[p] == '0) level_cost_r[p] <= '0;
+      else
+        level_cost_r[p] <= LEVEL_COST_W'(cost > (LEVEL_W + 2)'(28) ? 28 : cost) + LEVEL_COST_W'(3);
     end
   end
 
+  // Count and sum the block
+  always_ff @(posedge i_clk) begin
+    logic [              4:0] count;
+    logic [BLOCK_BOUND_W-1:0] total;
+    count = '0;
+    total = '0;
+    for (int p = 0; p < 16; p++) begin
+      count = count + 5'(level_nonzero_r[p]);
+      total = total + BLOCK_BOUND_W'(level_cost_r[p]);
+    end
+    if (!i_rst_n) count_valid_r <= 1'b0;
+    else count_valid_r <= summary_valid_r;
+    count_tag_r   <= summary_tag_r;
+    count_any_r   <= |level_nonzero_r;
+    level_count_r <= count;
+    block_bound_r <= total;
+  end
+
+  // Accumulate the summary. The code_valid branch clears it while the
+  // pipeline above is empty, because the previous macroblock has ended.
   always_ff @(posedge i_clk) begin
     if (i_s3_req.code_valid) begin
       bound_r         <= PCM_BOUND_W'(PCM_BOUND_BASE);
@@ -629,20 +696,20 @@ module pv_xfm
       any_level_r     <= 1'b0;
       luma_nz_r       <= '0;
       chroma_nz_r     <= '0;
-    end else if (quant_valid) begin
-      bound_r <= bound_r + block_bound;
-      if (|level_nonzero) any_level_r <= 1'b1;
-      if (quant_tag < 5'd16) begin
-        luma_nz_r[quant_tag[3:0]] <= level_count;
-        if (|level_nonzero) begin
+    end else if (count_valid_r) begin
+      bound_r <= bound_r + PCM_BOUND_W'(block_bound_r);
+      if (count_any_r) any_level_r <= 1'b1;
+      if (count_tag_r < 5'd16) begin
+        luma_nz_r[count_tag_r[3:0]] <= level_count_r;
+        if (count_any_r) begin
           luma_ac_any_r <= 1'b1;
-          luma_cbp_r[{quant_tag[3], quant_tag[1]}] <= 1'b1;
+          luma_cbp_r[{count_tag_r[3], count_tag_r[1]}] <= 1'b1;
         end
-      end else if (quant_tag == 5'd17) begin
-        if (|level_nonzero) chroma_dc_any_r <= 1'b1;
-      end else if (quant_tag >= 5'd19) begin
-        chroma_nz_r[3'(quant_tag-5'd19)] <= level_count;
-        if (|level_nonzero) chroma_ac_any_r <= 1'b1;
+      end else if (count_tag_r == 5'd17) begin
+        if (count_any_r) chroma_dc_any_r <= 1'b1;
+      end else if (count_tag_r >= 5'd19) begin
+        chroma_nz_r[3'(count_tag_r-5'd19)] <= level_count_r;
+        if (count_any_r) chroma_ac_any_r <= 1'b1;
       end
     end
   end
