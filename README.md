@@ -88,9 +88,12 @@ memory formats, timing and error outcomes. The algorithm specification
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
+| Line and branch coverage | 90% each | 99.7% of lines, 98.6% of branches | `make coverage` |
+| Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +183 ps (pv_cabac) to +1,153 ps (pv_slot) for the ten units run; see `syn/README.rst` for the settings of each row | `make synth UNIT=...` |
 
-Rate control, the clock target at 400 MHz and the layout have not been
-measured yet.
+Rate control has not been measured because it is not built. pv_ime and the
+whole block have not been synthesized, and the layout (`make pnr`) has not
+been run.
 
 ## Known issues
 
@@ -99,7 +102,6 @@ measured yet.
 | Main and High profiles, CABAC, fractional search, smaller partitions, intra 4x4 and 8x8, CBR rate control, intra refresh | not built yet |
 | Error outcomes at the top level | DECERR on a source read, SLVERR on a window read and errors on the chroma window client have no top-level case yet |
 | Mode change between frames | only a change of CHROMA_QP_OFFSET is run at the top level, not a change of picture size |
-| `make elab` | see below |
-| Coverage, mutation testing, `make synth` and `make pnr` | not part of CI yet |
-| Formal proofs | only the NAL packer (unbounded) and the ring commit (bounded, depth 24) run; pv_slot and pv_mem have their properties written but not proved |
-| 400 MHz timing | not measured; several units have long paths noted by their designers (motion-vector median and CAVLC level coding in pv_syn, decimated and chroma window address arithmetic in pv_win, deadline compare in pv_mem) |
+| Formal proofs | the NAL packer proof is unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded |
+| Synthesis | several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros; pv_ime and the whole block are not synthesized yet; no layout, hold check or gate-level simulation has been run |
+| pv_ime area | the coarse and fine searches use separate sets of 1,024 difference units instead of sharing them |
