@@ -17,9 +17,13 @@ UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
-.PHONY: all lint elab test test-unit test-top model-check formal clean $(addprefix test-,$(UNIT_TESTS))
+
+.PHONY: all ci lint elab test test-unit test-top model-check formal clean $(addprefix test-,$(UNIT_TESTS))
 
 all: lint elab test
+
+# Everything continuous integration runs, in order
+ci: lint elab test formal coverage mutants
 
 # Lint the shipped file list with both front ends
 lint:

@@ -41,9 +41,10 @@ AXI4 manager and the APB registers.
 
 ## Building and testing
 
-The test command is `make lint elab test`, which `.ci/run` calls after
-installing its packages. It needs Verilator 5, Yosys with the slang front end,
-slang, Python 3 with NumPy, and ffmpeg.
+The test command is `make ci`, which `.ci/run` calls after installing its
+packages. It runs lint, elab, test, formal, coverage and mutants in that order.
+It needs Verilator 5, Yosys with the slang front end, slang, SymbiYosys with
+its solvers, eqy, Python 3 with NumPy, and ffmpeg.
 
 | Target | What it runs |
 |---|---|
@@ -52,7 +53,11 @@ slang, Python 3 with NumPy, and ffmpeg.
 | `make test` | every unit testbench under `dv/unit`, then the top-level cases against the reference model and ffmpeg |
 | `make test-NAME` | one unit testbench |
 | `make test-top` | the top-level cases only |
-| `make model-check` | the reference model's streams decoded by ffmpeg against its own reconstruction |
+| `make model-check` | the reference model's streams decoded by ffmpeg against its own reconstruction (part of `make test`) |
+| `make formal` | SymbiYosys proofs under `dv/formal` |
+| `make coverage` | line and branch coverage of every unit and top-level run, with exclusions and cover points |
+| `make mutants` | the mutation table `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the RTL) against the test that catches it |
+| `make synth UNIT=name` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
 
 ## Features
 
@@ -102,6 +107,7 @@ been run.
 | Main and High profiles, CABAC, fractional search, smaller partitions, intra 4x4 and 8x8, CBR rate control, intra refresh | not built yet |
 | Error outcomes at the top level | DECERR on a source read, SLVERR on a window read and errors on the chroma window client have no top-level case yet |
 | Mode change between frames | only a change of CHROMA_QP_OFFSET is run at the top level, not a change of picture size |
+| Mutants 10 and 14 | survive (pv_fme and pv_intra); both are equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so they are listed rather than waived |
 | Formal proofs | the NAL packer proof is unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded |
 | Synthesis | several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros; pv_ime and the whole block are not synthesized yet; no layout, hold check or gate-level simulation has been run |
 | pv_ime area | the coarse and fine searches use separate sets of 1,024 difference units instead of sharing them |
