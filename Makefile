@@ -17,7 +17,6 @@ UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
-
 .PHONY: all ci lint elab test test-unit test-top model-check formal clean $(addprefix test-,$(UNIT_TESTS))
 
 all: lint elab test
