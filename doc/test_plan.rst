@@ -58,6 +58,24 @@ Top-level cases
        between ISP rows
    * - ``strip_1920x32_pan``
      - 1920x32 strip, 2 frames, panning, one-row slices, two references
+   * - ``testsrc2_idc1_idr3``
+     - 176x144, 4 frames of ``testsrc2``, deblocking off (idc 1), IDR period 3
+   * - ``ring_wrap_4k``
+     - ``edges_slices_idc2`` with one-row slices and a 4 KB ring that wraps
+       while software frees it
+   * - ``ring_abandon``
+     - noise at QP_I 51 and QP_P 14 with a 4 KB ring. Frame 1's NAL unit is
+       larger than the ring, so the frame is abandoned and the next one is IDR
+   * - ``mode_change_cqp``
+     - CHROMA_QP_OFFSET changed before frame 2 while rows still arrive. Frame
+       2 must be an IDR with new parameter sets
+   * - ``err_src_slverr``, ``err_window_decerr``, ``err_src_late``
+     - SLVERR on a source read, DECERR on a window read and a late source read
+       in frame 1. Frame 0 matches the model, the slice closes after the last
+       good macroblock, ERROR_INFO names the macroblock, frame 2 is IDR
+   * - ``err_rec_write``, ``err_bs_write``
+     - SLVERR on a reconstruction write and DECERR on a bitstream write in
+       frame 1, with BUS_ERROR set and frame 2 coded IDR
    * - ``mid_reset``
      - ``gradient_qp28`` with a reset in the middle of the first frame and the
        toggle line high at reset release
@@ -212,32 +230,25 @@ checks its fix. Rows whose feature is not built have no test.
 Gaps
 ----
 
-In the last ``make coverage`` run every top-level case passed and 38 of the 49
-cover points were hit. The eleven that no top-level case reaches are listed
-below with the unit test that checks the same behaviour, where there is one.
+The last ``make coverage`` run before the error cases were added hit 38 of the
+49 cover points. The error, ring and mode-change cases above now reach the
+read error, bus error, frame abandoned, interrupt and deblocking idc 1 points
+at the top level. The remaining ones are checked by unit tests:
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Cover point
-     - Checked instead by
-   * - ``c_read_slverr``, ``c_read_decerr``, ``c_read_late``, ``c_bus_error``
-     - ``make test-mem`` (error responses and deadline misses) and ``make
-       test-slot`` (bubbles after a read error)
+     - Checked by
    * - ``c_rec_overflow``
      - ``make test-dbf`` (stalled write responder)
-   * - ``c_frame_abandoned``
-     - ``make test-nal`` (bus errors, small ring)
-   * - ``c_config_error``, ``c_apb_pslverr``, ``c_irq``
-     - ``make test-ctl`` (configuration checks, unmapped addresses, interrupt
-       causes)
-   * - ``c_deblock_idc1``
-     - ``make test-dbf``. No top-level case programs idc 1
+   * - ``c_config_error``, ``c_apb_pslverr``
+     - ``make test-ctl`` (configuration checks, unmapped addresses)
    * - ``c_slot_not_800``
      - ``make test-slot`` (1,000-cycle slots). Every top-level case uses
        800-cycle slots
 
-No test changes the mode between frames while rows are still arriving, and no
-test runs rate control, CABAC, intra 4x4 or 8x8, fractional search or intra
-refresh, because those features are not built in this release.
+A change of picture size between frames is not run at the top level. No test
+runs rate control, CABAC, intra 4x4 or 8x8, fractional search or intra refresh,
+because those features are not built in this release.
