@@ -109,5 +109,5 @@ been run.
 | Mode change between frames | only a change of CHROMA_QP_OFFSET is run at the top level, not a change of picture size |
 | Mutants 10 and 14 | survive (pv_fme and pv_intra); both are equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so they are listed rather than waived |
 | Formal proofs | the NAL packer proof is unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded |
-| Synthesis | several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros; pv_ime and the whole block are not synthesized yet; no layout, hold check or gate-level simulation has been run |
+| Synthesis | several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros; `make synth UNIT=pv_ime` stops because Yosys infers two-entry register arrays in pv_ime (up to 2 x 3,520 bits) as memories over the flow's 4,096-bit limit, so pv_ime and the whole block are not synthesized; no layout, hold check or gate-level simulation has been run |
 | pv_ime area | the coarse and fine searches use separate sets of 1,024 difference units instead of sharing them |
