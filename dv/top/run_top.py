@@ -2,6 +2,7 @@
 """Top-level test runner: model, simulation, ffmpeg decode and timing checks."""
 
 import argparse
+import concurrent.futures
 import json
 import os
 import re
@@ -597,6 +598,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--sim-args", nargs="*", default=[], help="extra plusargs for the simulation")
+    parser.add_argument("--jobs", type=int, default=4, help="cases run side by side")
     args = parser.parse_args()
     known = {}
     known_path = os.path.join(ROOT, "dv", "known_failures.txt")
@@ -606,12 +608,22 @@ def main():
             if line and not line.startswith("#"):
                 test, _, reason = line.partition(" ")
                 known[test] = reason.strip()
+    selected = [case for case in CASES
+                if not args.only or case.get("test", case["name"]) in args.only]
+
+    # Run the cases side by side; each one has its own folder
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_case, case, args): case for case in selected}
+        outcomes = {}
+        for future in concurrent.futures.as_completed(futures):
+            case = futures[future]
+            outcomes[case.get("test", case["name"])] = future.result()
+            print(f"[{case.get('test', case['name'])}] finished", flush=True)
+
     passed = failed = known_failed = 0
-    for case in CASES:
-        if args.only and case.get("test", case["name"]) not in args.only:
-            continue
+    for case in selected:
         test = "top/" + case.get("test", case["name"])
-        reasons, worst = run_case(case, args)
+        reasons, worst = outcomes[case.get("test", case["name"])]
         latency = f", worst row latency {worst} cycles" if worst is not None else ""
         if not reasons:
             passed += 1
