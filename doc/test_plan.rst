@@ -230,10 +230,8 @@ checks its fix. Rows whose feature is not built have no test.
 Gaps
 ----
 
-The last ``make coverage`` run before the error cases were added hit 38 of the
-49 cover points. The error, ring and mode-change cases above now reach the
-read error, bus error, frame abandoned, interrupt and deblocking idc 1 points
-at the top level. The remaining ones are checked by unit tests:
+The last ``make coverage`` run hit 45 of the 49 cover points. The four that no
+top-level case reaches are checked by unit tests:
 
 .. list-table::
    :header-rows: 1

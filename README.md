@@ -89,11 +89,11 @@ memory formats, timing and error outcomes. The algorithm specification
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Stage time per macroblock | exactly SLOT_CYCLES (800) | exactly 800 cycles for every macroblock and stage, in every top-level case, at 0 to 300 cycles of read latency with 40% of bus cycles withheld | `make test-top` |
-| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,298 cycles | `make test-top` |
+| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,307 cycles | `make test-top` |
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
-| Line and branch coverage | 90% each | 99.7% of lines, 98.6% of branches | `make coverage` |
+| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.7% of branches; 45 of 49 cover points hit | `make coverage` |
 | Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +183 ps (pv_cabac) to +1,153 ps (pv_slot) for the ten units run; see `syn/README.rst` for the settings of each row | `make synth UNIT=...` |
 
 Rate control has not been measured because it is not built. pv_ime and the
