@@ -55,62 +55,6 @@ module pv_fme
 
   localparam int unsigned COLUMN_W = $bits(column_t);
 
-  // Motion cost factor by QP
-  localparam logic [6:0] LAMBDA[52] = '{
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd2,
-      7'd2,
-      7'd2,
-      7'd2,
-      7'd3,
-      7'd3,
-      7'd3,
-      7'd4,
-      7'd4,
-      7'd5,
-      7'd5,
-      7'd6,
-      7'd7,
-      7'd7,
-      7'd8,
-      7'd9,
-      7'd10,
-      7'd12,
-      7'd13,
-      7'd15,
-      7'd17,
-      7'd19,
-      7'd21,
-      7'd23,
-      7'd26,
-      7'd30,
-      7'd33,
-      7'd37,
-      7'd42,
-      7'd47,
-      7'd53,
-      7'd59,
-      7'd66,
-      7'd74,
-      7'd83
-  };
-
   function automatic logic is_inter(mb_kind_e kind);
     return kind inside {MB_P_SKIP, MB_P_16X16, MB_P_16X8, MB_P_8X16, MB_P_8X8};
   endfunction
@@ -181,7 +125,7 @@ module pv_fme
       col_r      <= i_s2.mb_col;
       row_r      <= i_s2.mb_row;
       top_r      <= i_s2.slice_top;
-      lambda_r   <= LAMBDA[(i_s2.qp>qp_t'(51))?51 : int'(i_s2.qp)];
+      lambda_r   <= lambda_of(i_s2.qp);
       ime_cur_r  <= ime_next_r;
     end
   end

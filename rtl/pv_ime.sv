@@ -30,61 +30,6 @@ module pv_ime
   localparam slot_cycle_t SRC_LAST_CYCLE = slot_cycle_t'(16);
   localparam slot_cycle_t FINE_CYCLE = slot_cycle_t'(PHASE_B_CYCLE - 2);
 
-  localparam logic [LAMBDA_W-1:0] LAMBDA[52] = '{
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd2,
-      7'd2,
-      7'd2,
-      7'd2,
-      7'd3,
-      7'd3,
-      7'd3,
-      7'd4,
-      7'd4,
-      7'd5,
-      7'd5,
-      7'd6,
-      7'd7,
-      7'd7,
-      7'd8,
-      7'd9,
-      7'd10,
-      7'd12,
-      7'd13,
-      7'd15,
-      7'd17,
-      7'd19,
-      7'd21,
-      7'd23,
-      7'd26,
-      7'd30,
-      7'd33,
-      7'd37,
-      7'd42,
-      7'd47,
-      7'd53,
-      7'd59,
-      7'd66,
-      7'd74,
-      7'd83
-  };
-
   // Clamp a vector component to +/-(range - 3)
   function automatic logic signed [IMV_W-1:0] clamp_center(input logic signed [WIDE_W-1:0] value,
                                                            input logic [6:0] range);
@@ -127,7 +72,7 @@ module pv_ime
       slice_top_r <= i_s1.slice_top;
       search_x_r <= i_cfg.search_x;
       search_y_r <= i_cfg.search_y;
-      lambda_r <= (i_s1.qp > qp_t'(51)) ? LAMBDA[51] : LAMBDA[i_s1.qp];
+      lambda_r <= lambda_of(i_s1.qp);
     end
   end
 

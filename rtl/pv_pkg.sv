@@ -118,6 +118,18 @@ package pv_pkg;
   typedef logic [SLOT_NUM_W-1:0] slot_num_t;
   typedef logic [COST_W-1:0] cost_t;
 
+  // Motion cost factor by QP, round(sqrt(0.85 * 2^((QP - 12) / 3)))
+  localparam logic [6:0] LAMBDA[52] = '{
+      7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd1, 7'd1, 7'd1, 7'd1, 7'd1, 7'd1,
+      7'd1, 7'd1, 7'd1, 7'd1, 7'd2, 7'd2, 7'd2, 7'd2, 7'd3, 7'd3, 7'd3, 7'd4, 7'd4,
+      7'd5, 7'd5, 7'd6, 7'd7, 7'd7, 7'd8, 7'd9, 7'd10, 7'd12, 7'd13, 7'd15, 7'd17, 7'd19,
+      7'd21, 7'd23, 7'd26, 7'd30, 7'd33, 7'd37, 7'd42, 7'd47, 7'd53, 7'd59, 7'd66, 7'd74, 7'd83
+  };
+
+  function automatic logic [6:0] lambda_of(input qp_t qp);
+    return (qp > qp_t'(51)) ? LAMBDA[51] : LAMBDA[qp];
+  endfunction
+
   typedef enum logic [1:0] {
     PROFILE_BASELINE = 2'd0,
     PROFILE_MAIN     = 2'd1,
