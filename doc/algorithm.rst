@@ -6,9 +6,9 @@ search, every cost and tie-break, the mode choices, quantization and the syntax
 the block writes. A bit-exact reference model can be written from it alone.
 Where a step follows the H.264 standard (ITU-T Rec. H.264), the clause is
 named and the standard's text applies unchanged. It covers the features of the
-current release: Baseline with CAVLC, Intra16x16 and chroma intra, P_L0_16x16
-and P_Skip with integer vectors on one or two references, I_PCM fallback,
-deblocking and constant QP.
+current release: Baseline with CAVLC, Intra16x16 and chroma intra, P_Skip and
+every P partition down to 4x4 with quarter-sample vectors on one or two
+references, I_PCM fallback, deblocking and constant QP.
 
 Notation
 --------
@@ -104,25 +104,102 @@ where ``SAD_p(v)`` sums ``|S(px+x, py+y) - R(16c + px + x + v.x, 16m + py + y + 
 over the partition. The result of partition ``p`` is the vector with the
 smallest unsigned key ``{cost, k, j + 3, i + 3}``.
 
-Inter choice (S2)
------------------
+Fractional refinement (S2)
+--------------------------
 
-For each active reference, ``J_r`` is the 16x16 cost of the integer search plus
-``L`` when two references are active (the ref_idx bit). The best reference is
-the one with the smaller ``J_r``, reference 0 on a tie. Its vector is
-``4 v``.
+S2 refines the integer result of every partition ``p`` of the 41 on every
+active reference ``r``. ``v`` is the partition's integer vector from the search
+above and ``mvp_r`` the modified predictor, both as S1 passed them.
 
-The P_Skip vector ``mv_skip`` follows the standard (clause 8.4.1.1 with the
-16x16 luma prediction of clause 8.4.1.3) on reference 0. S2 takes the left
+``P_c(x, y)`` is the luma prediction sample at quarter-sample vector ``c`` for
+the sample at ``(x, y)`` of the current macroblock. It is formed by the
+standard's luma sample interpolation (clause 8.4.2.2.1) from the reference
+picture with every integer sample read through ``R``, so coordinates are
+clamped into the picture.
+
+``SATD4`` of a 4x4 difference block ``X`` is ``(sum of |T(i, j)|) >> 1`` with
+``T = H X H`` and ``H = [[1,1,1,1],[1,1,-1,-1],[1,-1,-1,1],[1,-1,1,-1]]``.
+``SATD_p(c)`` sums ``SATD4`` of ``S - P_c`` over the 4x4 blocks of partition
+``p``. The refinement cost of a candidate is
+
+``J_p(c) = SATD_p(c) + L * (B(c.x - mvp_r.x) + B(c.y - mvp_r.y))``
+
+Half-sample step. The nine candidates are ``c = 4 v + (2 i, 2 j)`` for ``i``
+and ``j`` in ``[-1, 1]``, numbered ``k = 3 (j + 1) + (i + 1)``. The best ``h``
+has the smallest unsigned key ``{J_p(c), k}``.
+
+Quarter-sample step. The nine candidates are ``c = h + (i, j)`` for ``i`` and
+``j`` in ``[-1, 1]``, numbered in the same way. The best one, with the smallest
+key ``{J_p(c), k}``, is the partition's vector ``f_{p,r}`` and its cost is
+``J_{p,r}``. Every candidate lies within 0.75 samples of an integer vector of
+the search range, so the window always holds its support.
+
+Inter mode choice (S2)
+----------------------
+
+``R2`` is 1 when two references are active and 0 otherwise. Every ref_idx_l0
+that a mode codes adds ``L * R2``. mb_type and sub_mb_type add ``L`` times the
+length of their ue(v) code: 1 bit for P_L0_16x16 and sub-type 8x8, 3 bits for
+P_L0_L0_16x8, P_L0_L0_8x16, P_8x8 and the sub-types 8x4, 4x8 and 4x4. Wherever
+a reference is chosen below, the smaller cost wins and reference 0 wins a tie.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Cost
+   * - P_L0_16x16
+     - ``min_r J_{0,r} + L * (1 + R2)``
+   * - P_L0_L0_16x8
+     - ``min_r J_{1,r} + min_r J_{2,r} + L * (3 + 2 R2)``, each half with its
+       own reference
+   * - P_L0_L0_8x16
+     - ``min_r J_{3,r} + min_r J_{4,r} + L * (3 + 2 R2)``
+   * - P_8x8
+     - ``sum over the quadrants q of Q_q + L * (3 + 4 R2)``
+
+For quadrant ``q`` (0 to 3 in raster order) and reference ``r`` the sub-type
+costs are ``J_{5+q,r} + L`` (8x8), ``J_{9+2q,r} + J_{10+2q,r} + 3 L`` (8x4),
+``J_{17+2q,r} + J_{18+2q,r} + 3 L`` (4x8) and the sum of ``J_{p,r}`` over the
+four 4x4 partitions of the quadrant ``+ 3 L`` (4x4). For each reference the
+sub-type with the smallest cost is taken, the earlier in the order 8x8, 8x4,
+4x8, 4x4 on a tie. Then the reference is chosen, and ``Q_q`` is the cost of
+the pair. All partitions of one quadrant share its reference.
+
+The best mode has the smallest cost, the earlier in the table on a tie. Every
+4x4 block of a partition carries the partition's vector ``f_{p,r}``.
+
+Motion vector limit. When LEVEL_IDC is 30 the limit ``M`` is 32 motion vectors
+per two consecutive macroblocks, when it is 31 or more ``M`` is 16, and below
+30 there is no limit (Annex A, MaxMvsPer2Mb). A mode's vector count is 1 for
+P_L0_16x16 and P_Skip, 2 for the two-partition modes, and for P_8x8 the sum
+over its quadrants of 1 (8x8), 2 (8x4 and 4x8) or 4 (4x4). S2 keeps the count
+of the previous macroblock of the picture in decoding order as S2 chose it (0
+for intra, which S2 never chooses, and at the first macroblock of a picture).
+The budget of a macroblock is ``M`` minus that count. When the best P_8x8
+exceeds the budget, every quadrant of P_8x8 takes sub-type 8x8 with its best
+reference for that sub-type, and its cost is recomputed. Modes whose count
+still exceeds the budget are left out of the choice. When the budget is 0 no
+inter mode is left, S2 reports no inter candidate and S3 codes the macroblock
+intra. S3 only ever lowers a macroblock's count, so the limit holds for the
+coded stream.
+
+P_Skip. The skip vector ``mv_skip`` follows the standard (clause 8.4.1.1 with
+the 16x16 luma prediction of clause 8.4.1.3) on reference 0. S2 takes the left
 neighbour as S2 itself chose it and the upper neighbours from final records.
-``SAD_skip`` is the 16x16 SAD of the source against the reference 0 block at
-``mv_skip``. S2 chooses P_Skip when
-``SAD_skip <= J_best`` and ``SAD_skip <= 256 + 64 * L``. Its inter cost is then
-``SAD_skip``, otherwise ``J_best``.
+``SATD_skip`` is the 16x16 SATD of the source against ``P_{mv_skip}`` of
+reference 0. S2 chooses P_Skip when the budget allows one vector,
+``SATD_skip <= J_best`` and ``SATD_skip <= 256 + 64 * L``, where ``J_best``
+is the cost of the best mode (the skip test compares against 262,143 when no
+mode is left).
 
-Luma prediction is ``R(16c + x + v.x, 16m + y + v.y)`` of the chosen reference.
-Chroma prediction follows the standard's eighth-sample interpolation (clause
-8.4.2.2.2) with the chroma vector equal to the luma vector.
+The inter cost passed to S3 is ``SATD_skip`` for P_Skip and ``J_best``
+otherwise, limited to 262,143. With no inter candidate it is 262,143.
+
+Luma prediction of every 4x4 block is ``P_c`` of its partition's vector on its
+partition's reference. Chroma prediction of each 2x2 chroma block follows the
+standard's eighth-sample interpolation (clause 8.4.2.2.2) with the vector and
+reference of the 4x4 luma block at the same position.
 
 Intra choice (S3)
 -----------------
@@ -313,11 +390,16 @@ slice_alpha_c0_offset_div2 and slice_beta_offset_div2. The NAL unit type is 5
 for IDR slices and 1 otherwise.
 
 Macroblock layer: P slices code runs of P_Skip macroblocks with mb_skip_run,
-including a final run before the end of the slice. mb_type, ref_idx_l0 (te(v)
-when two references are active), mvd_l0 against the exact predictor of clause
-8.4.1.3, coded_block_pattern (me(v)), mb_qp_delta 0 when present, and the
-residual in CAVLC (clause 9.2) with nC from the neighbours of the same slice.
-I_PCM is coded with pcm_alignment_zero_bit and raw samples.
+including a final run before the end of the slice. mb_type (P_8x8ref0 is never
+used), then mb_pred or sub_mb_pred in the standard's order (clause 7.3.5.1 and
+7.3.5.2): sub_mb_type of the four quadrants, ref_idx_l0 of every partition
+(te(v), present only when two references are active), then mvd_l0 of every
+partition and sub-partition against its predictor by clause 8.4.1.3, with the
+directional prediction of 16x8 and 8x16, neighbours inside the macroblock taken
+from partitions already coded, and C replaced by D where C is unavailable or
+not yet coded. Then coded_block_pattern (me(v)), mb_qp_delta 0 when present,
+and the residual in CAVLC (clause 9.2) with nC from the neighbours of the same
+slice. I_PCM is coded with pcm_alignment_zero_bit and raw samples.
 
 Rules for features not built yet
 --------------------------------

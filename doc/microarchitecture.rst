@@ -256,10 +256,94 @@ frame.
        ``value[NAL_END_FRAME]`` the last of a picture
    * - ``TOK_PCM_ALIGN``
      - zero bits up to the next byte boundary (pcm_alignment_zero_bit)
-   * - ``TOK_CABAC_*``
-     - CABAC syntax elements, specified with the CABAC coder
+   * - ``TOK_CABAC_INIT``
+     - ``value[5:0]`` SliceQPY, ``value[7:6]`` cabac_init_idc, ``value[8]`` 1
+       for an I slice, ``value[9]`` engine only. Without engine only, pv_cabac
+       writes cabac_alignment_one_bit up to the byte boundary, initializes
+       every context from SliceQPY and cabac_init_idc, then the arithmetic
+       engine. With engine only (after I_PCM samples) it initializes the
+       engine alone
+   * - ``TOK_CABAC_SE``
+     - one syntax element, ``aux[3:0]`` its kind (``cabac_se_e``),
+       ``value[15:0]`` its value and ``value[31:16]`` its context increments,
+       as listed under CABAC syntax elements
+   * - ``TOK_CABAC_BLOCK``
+     - start of a residual block: ``value[2:0]`` ctxBlockCat
+       (``cabac_cat_e``), ``value[3]`` coded_block_flag, ``value[5:4]`` its
+       ctxIdxInc, ``value[6]`` 1 when coded_block_flag is coded (it is not for
+       ``CAT_LUMA_8X8``), ``value[13:8]`` the number of ``TOK_CABAC_COEF``
+       tokens that follow (0 when coded_block_flag is 0)
+   * - ``TOK_CABAC_COEF``
+     - one non-zero coefficient: ``value[15:0]`` its signed level,
+       ``value[21:16]`` its scanning position inside the block's coefficient
+       list (0 to maxNumCoeff - 1), ``aux[0]`` set on the last non-zero
+       coefficient. Positions rise strictly within a block. pv_cabac derives
+       significant_coeff_flag, last_significant_coeff_flag,
+       coeff_abs_level_minus1 and coeff_sign_flag, and codes the levels in
+       reverse order as the standard requires
+   * - ``TOK_CABAC_TERM``
+     - end_of_slice_flag in ``value[0]``, coded as a terminate bin. When it is
+       1 the engine is flushed (clause 9.3.4.5), which writes the
+       rbsp_stop_one_bit, so the following ``TOK_NAL_END`` does not ask for
+       trailing bits
    * - ``TOK_FRAME_END``
      - end of a picture whose last NAL unit was dropped
+
+CABAC syntax elements
+---------------------
+
+Each ``TOK_CABAC_SE`` carries one element with the context increments that
+need neighbour state. pv_syn derives them from its own neighbour row and from
+the elements of the same macroblock already coded. pv_cabac adds the fixed
+increments of the later bins (clause 9.3.3.1.2), so a context increment below
+is that of the first bin unless a field says otherwise. Field positions are
+bits of ``value``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Value
+     - Context increments
+   * - ``SE_MB_SKIP``
+     - ``[0]`` mb_skip_flag
+     - ``[17:16]`` 0 to 2
+   * - ``SE_MB_TYPE_I``
+     - ``[4:0]`` mb_type of an I slice (0 I_NxN, 1 to 24 I_16x16, 25 I_PCM)
+     - ``[17:16]`` 0 to 2. For I_PCM the second bin is the terminate bin, and
+       the engine is flushed after it
+   * - ``SE_MB_TYPE_P``
+     - ``[4:0]`` mb_type of a P slice (0 to 3 inter, 5 to 30 intra, whose
+       suffix is coded with the P-slice contexts; 30 is I_PCM, flushed as
+       above)
+     - none
+   * - ``SE_SUB_MB_TYPE``
+     - ``[1:0]`` sub_mb_type of a P slice
+     - none
+   * - ``SE_REF_IDX``
+     - ``[1:0]`` ref_idx_l0
+     - ``[17:16]`` 0 to 3
+   * - ``SE_MVD_X``, ``SE_MVD_Y``
+     - ``[15:0]`` mvd_l0 component, signed
+     - ``[17:16]`` 0 to 2, from the sum of the neighbours' absolute mvd
+   * - ``SE_INTRA_MODE``
+     - ``[0]`` prev_intra_pred_mode_flag, ``[3:1]`` rem_intra_pred_mode, coded
+       only when the flag is 0 (4x4 and 8x8 alike)
+     - none
+   * - ``SE_CHROMA_MODE``
+     - ``[1:0]`` intra_chroma_pred_mode
+     - ``[17:16]`` 0 to 2
+   * - ``SE_CBP``
+     - ``[5:0]`` coded_block_pattern, luma in ``[3:0]``, chroma in ``[5:4]``
+     - ``[17:16]``, ``[19:18]``, ``[21:20]``, ``[23:22]`` the increments of
+       the four luma bins (0 to 3), ``[25:24]`` of the first chroma bin (0 to
+       3) and ``[27:26]`` of the second chroma bin (0 to 3, added to 4)
+   * - ``SE_QP_DELTA``
+     - ``[7:0]`` mb_qp_delta, signed
+     - ``[16]`` 0 or 1
+   * - ``SE_TRANSFORM_8X8``
+     - ``[0]`` transform_size_8x8_flag
+     - ``[17:16]`` 0 to 2
 
 Unit schedules
 --------------

@@ -227,6 +227,14 @@ package pv_pkg;
     MB_PCM     = 4'd8
   } mb_kind_e;
 
+  // Sub-macroblock type of a P_8x8 quadrant, equal to sub_mb_type
+  typedef enum logic [1:0] {
+    SUB_8X8 = 2'd0,
+    SUB_8X4 = 2'd1,
+    SUB_4X8 = 2'd2,
+    SUB_4X4 = 2'd3
+  } sub_kind_e;
+
   // Final macroblock record, produced by S3 at the end of its slot
   typedef struct packed {
     logic valid;
@@ -234,6 +242,7 @@ package pv_pkg;
     mb_col_t mb_col;
     mb_row_t mb_row;
     mb_kind_e kind;
+    sub_kind_e [3:0] sub_kind;
     logic [1:0] i16_mode;
     logic [1:0] chroma_mode;
     logic [15:0][3:0] i4_modes;
@@ -265,6 +274,7 @@ package pv_pkg;
     logic valid;
     mb_idx_t mb_idx;
     mb_kind_e kind;
+    sub_kind_e [3:0] sub_kind;
     logic [3:0] ref_idx;
     mv_t [15:0] mv;
     mv_t skip_mv;
@@ -390,6 +400,32 @@ package pv_pkg;
   } tok_kind_e;
 
   localparam int unsigned TOK_VALUE_W = 32;
+
+  // CABAC syntax element carried in aux of a TOK_CABAC_SE token
+  typedef enum logic [3:0] {
+    SE_MB_SKIP          = 4'd0,
+    SE_MB_TYPE_I        = 4'd1,
+    SE_MB_TYPE_P        = 4'd2,
+    SE_SUB_MB_TYPE      = 4'd3,
+    SE_REF_IDX          = 4'd4,
+    SE_MVD_X            = 4'd5,
+    SE_MVD_Y            = 4'd6,
+    SE_INTRA_MODE       = 4'd7,
+    SE_CHROMA_MODE      = 4'd8,
+    SE_CBP              = 4'd9,
+    SE_QP_DELTA         = 4'd10,
+    SE_TRANSFORM_8X8    = 4'd11
+  } cabac_se_e;
+
+  // Residual block category of a TOK_CABAC_BLOCK token, equal to ctxBlockCat
+  typedef enum logic [2:0] {
+    CAT_LUMA_DC   = 3'd0,
+    CAT_LUMA_AC   = 3'd1,
+    CAT_LUMA_4X4  = 3'd2,
+    CAT_CHROMA_DC = 3'd3,
+    CAT_CHROMA_AC = 3'd4,
+    CAT_LUMA_8X8  = 3'd5
+  } cabac_cat_e;
 
   typedef struct packed {
     logic valid;
