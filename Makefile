@@ -9,6 +9,7 @@ PYTHON     ?= python3
 JOBS       ?= $(shell nproc)
 TOP        := pv_top
 RTL_F      := rtl/pv_top.f
+SIM_MODELS := rtl/sim/models.f
 LINT_WAIVE := rtl/lint/verilator.vlt
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
@@ -24,13 +25,13 @@ all: lint elab test
 # Everything continuous integration runs, in order
 ci: lint elab test formal coverage mutants
 
-# Lint the shipped file list with both front ends
+# Lint the shipped file list with both front ends, with the macro models standing in for the PDK cells
 lint:
 	@mkdir -p $(BUILD)
 	@echo "lint: verilator -Wall on $(RTL_F)"
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(RTL_F) --top-module $(TOP)
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(RTL_F) -f $(SIM_MODELS) --top-module $(TOP)
 	@echo "lint: slang on $(RTL_F)"
-	$(SLANG) -f $(RTL_F) --top $(TOP) -q
+	$(SLANG) -f $(RTL_F) -f $(SIM_MODELS) --top $(TOP) -q
 	@echo "lint: passed"
 
 # Elaborate the whole design in Yosys and reject latches, loops and bad drivers
@@ -72,7 +73,7 @@ test-unit:
 	[ $$fail -eq 0 ]
 
 # Top-level testbench against the reference model and ffmpeg
-$(BUILD)/top/obj/sim: $(shell cat $(RTL_F)) $(wildcard dv/top/*.sv) dv/top/files.f
+$(BUILD)/top/obj/sim: $(shell cat $(RTL_F) $(SIM_MODELS)) $(wildcard dv/top/*.sv) dv/top/files.f
 	@mkdir -p $(BUILD)/top
 	@echo "test-top: building the top-level testbench"
 	$(VERILATOR) $(SIM_FLAGS) $(BUILD)/top/obj -f dv/top/files.f --top-module tb_top -o sim \

@@ -1,0 +1,3 @@
+rtl/sim/fakeregfile_128x64.sv
+rtl/sim/fakeregfile_64x64.sv
+rtl/sim/fakeregfile_32x46.sv

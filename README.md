@@ -34,6 +34,7 @@ AXI4 manager and the APB registers.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, one module per file, file list `rtl/pv_top.f` |
+| `rtl/sim/` | behavioural models of the ASAP7 register file macros for simulation, lint and elab, file list `rtl/sim/models.f` (synthesis takes the macros from the PDK instead) |
 | `dv/` | unit testbenches (`dv/unit`), top-level testbench (`dv/top`), reference model (`dv/model`), test inputs (`dv/tests`) |
 | `doc/` | interface, microarchitecture, algorithm specification, design review |
 | `syn/` | elaboration and synthesis scripts |
@@ -48,7 +49,7 @@ its solvers, eqy, Python 3 with NumPy, and ffmpeg.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `rtl/pv_top.f` |
+| `make lint` | Verilator `-Wall` and slang on `rtl/pv_top.f`, with the macro models of `rtl/sim/models.f` |
 | `make elab` | Yosys reads the whole design and rejects latches, loops and bad drivers |
 | `make test` | every unit testbench under `dv/unit`, then the top-level cases against the reference model and ffmpeg |
 | `make test-NAME` | one unit testbench |
