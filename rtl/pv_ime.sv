@@ -25,6 +25,7 @@ module pv_ime
 
   localparam int unsigned LAMBDA_W = 7;
   localparam int unsigned WIDE_W = MV_W + 2;
+  localparam int unsigned DIFF_UNITS = 1024;
   localparam slot_cycle_t SEARCH_CYCLE = slot_cycle_t'(1);
   localparam slot_cycle_t SRC_FIRST_CYCLE = slot_cycle_t'(1);
   localparam slot_cycle_t SRC_LAST_CYCLE = slot_cycle_t'(16);
@@ -153,6 +154,9 @@ module pv_ime
   // Run the coarse search
   imv_t [NUM_REFS-1:0][1:0] coarse_center;
   logic coarse_done;
+  logic [DIFF_UNITS-1:0][PIX_W-1:0] coarse_ref;
+  logic [DIFF_UNITS-1:0][PIX_W-1:0] fine_ref;
+  logic [DIFF_UNITS-1:0][PIX_W-1:0] diff;
 
   pv_ime_coarse u_coarse (
       .i_clk     (i_clk),
@@ -163,9 +167,10 @@ module pv_ime
       .i_range_y (search_y_r[5:1]),
       .i_mb_col  (mb_col_r),
       .i_mb_row  (mb_row_r),
-      .i_src_dec (src_dec_r),
       .o_dwin_req(o_dwin_req),
       .i_dwin_rsp(i_dwin_rsp),
+      .o_ref     (coarse_ref),
+      .i_diff    (diff),
       .o_center  (coarse_center),
       .o_done    (coarse_done)
   );
@@ -198,14 +203,45 @@ module pv_ime
       .i_mb_col  (mb_col_r),
       .i_mb_row  (mb_row_r),
       .i_lambda  (lambda_r),
-      .i_src     (src_r),
       .i_center  (center_r),
       .i_mvp     (mvp),
       .o_lwin_req(o_lwin_req),
       .i_lwin_rsp(i_lwin_rsp),
+      .o_ref     (fine_ref),
+      .i_diff    (diff),
       .o_part    (fine_part),
       .o_done    (fine_done)
   );
+
+  // Hand the difference units from the coarse to the fine search.
+  // The coarse engine has finished by fine_start and the fine engine ends
+  // before the next search_start, so one select per slot is enough.
+  logic fine_phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fine_phase_r <= 1'b0;
+    end else if (fine_start) begin
+      fine_phase_r <= 1'b1;
+    end else if (search_start) begin
+      fine_phase_r <= 1'b0;
+    end
+  end
+
+  // Compute 1,024 absolute differences
+  for (genvar u = 0; u < DIFF_UNITS; u++) begin : g_diff
+    pixel_t src_pix;
+    pixel_t ref_pix;
+
+    assign src_pix = fine_phase_r ? src_r[(u/16)%16][u%16] : src_dec_r[(u/8)%8][u%8];
+    assign ref_pix = fine_phase_r ? fine_ref[u] : coarse_ref[u];
+
+    pv_ime_absdiff u_absdiff (
+        .i_a   (src_pix),
+        .i_b   (ref_pix),
+        .o_diff(diff[u])
+    );
+  end
 
   // Publish the result, then report done
   pv_ime_result_t result_r;
@@ -242,18 +278,22 @@ module pv_ime
   // Track open work for the checks
   logic pending_r;
   logic coarse_pending_r;
+  logic fine_pending_r;
   logic mvp_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= 1'b0;
       coarse_pending_r <= 1'b0;
+      fine_pending_r <= 1'b0;
       mvp_pending_r <= 1'b0;
     end else begin
       if (i_s1.start && !i_s1.bubble) pending_r <= 1'b1;
       else if (done_r) pending_r <= 1'b0;
       if (search_start) coarse_pending_r <= 1'b1;
       else if (coarse_done) coarse_pending_r <= 1'b0;
+      if (fine_start) fine_pending_r <= 1'b1;
+      else if (fine_done) fine_pending_r <= 1'b0;
       if (search_start) mvp_pending_r <= 1'b1;
       else if (mvp_valid) mvp_pending_r <= 1'b0;
     end
@@ -269,6 +309,18 @@ module pv_ime
   a_centers_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fine_start |-> !coarse_pending_r && !mvp_pending_r);
+
+  // Give the difference units to one search at a time
+  a_coarse_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) coarse_pending_r |-> !fine_phase_r);
+  a_fine_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fine_pending_r |-> fine_phase_r);
+
+  // Finish each search exactly once per start
+  a_coarse_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) coarse_done |-> coarse_pending_r);
+  a_fine_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fine_done |-> fine_pending_r);
 
   // Read the full-resolution window in phase B only
   a_phase_b :

@@ -1,23 +1,25 @@
 // Coarse decimated full search
 module pv_ime_coarse
   import pv_pkg::*;
-(
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  logic                                        i_start,
-    input  logic                                        i_two_refs,
-    input  logic         [         5:0]                 i_range_x,
-    input  logic         [         4:0]                 i_range_y,
-    input  mb_col_t                                     i_mb_col,
-    input  mb_row_t                                     i_mb_row,
-    input  logic         [         7:0][7:0][PIX_W-1:0] i_src_dec,
-    output pv_win_req_t                                 o_dwin_req,
-    input  pv_dwin_rsp_t                                i_dwin_rsp,
-    output imv_t         [NUM_REFS-1:0][1:0]            o_center,
-    output logic                                        o_done
+#(
+    localparam int unsigned LANES = 16
+) (
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic                                             i_start,
+    input  logic                                             i_two_refs,
+    input  logic         [         5:0]                      i_range_x,
+    input  logic         [         4:0]                      i_range_y,
+    input  mb_col_t                                          i_mb_col,
+    input  mb_row_t                                          i_mb_row,
+    output pv_win_req_t                                      o_dwin_req,
+    input  pv_dwin_rsp_t                                     i_dwin_rsp,
+    output logic         [   LANES-1:0][7:0][7:0][PIX_W-1:0] o_ref,
+    input  logic         [   LANES-1:0][7:0][7:0][PIX_W-1:0] i_diff,
+    output imv_t         [NUM_REFS-1:0][1:0]                 o_center,
+    output logic                                             o_done
 );
 
-  localparam int unsigned LANES = 16;
   localparam int unsigned GROUPS = 3;
   localparam int unsigned ARRAY_ROWS = 8;
   localparam int unsigned ARRAY_COLS = GROUPS * LANES + 7;
@@ -240,11 +242,15 @@ module pv_ime_coarse
 
   assign o_dwin_req = dwin_req_r;
 
-  // Land rows into the reference arrays
+  // Land rows into the reference arrays.
+  // The two arrays are separate registers because Yosys would infer one
+  // array of both as a memory over the flow's 4,096-bit limit.
   tag_t land;
   logic [PIX_W-1:0] stage_r[2][32];
-  logic [PIX_W-1:0] array_r[2][ARRAY_ROWS][ARRAY_COLS];
+  logic [PIX_W-1:0] array0_r[ARRAY_ROWS][ARRAY_COLS];
+  logic [PIX_W-1:0] array1_r[ARRAY_ROWS][ARRAY_COLS];
   logic [PIX_W-1:0] row_wide[64];
+  logic [PIX_W-1:0] row_new[ARRAY_COLS];
 
   assign land = tag_r[DWIN_LATENCY];
 
@@ -253,17 +259,26 @@ module pv_ime_coarse
       row_wide[j] = stage_r[land.arr][j];
       row_wide[j+32] = i_dwin_rsp.pix[j];
     end
+    for (int k = 0; k < ARRAY_COLS; k++) row_new[k] = row_wide[32'(land.shift)+k];
   end
 
   always_ff @(posedge i_clk) begin
     if (land.valid && !land.half) begin
       for (int j = 0; j < 32; j++) stage_r[land.arr][j] <= i_dwin_rsp.pix[j];
     end
-    if (land.valid && land.half) begin
-      for (int r = 0; r < ARRAY_ROWS - 1; r++) array_r[land.arr][r] <= array_r[land.arr][r+1];
-      for (int k = 0; k < ARRAY_COLS; k++) begin
-        array_r[land.arr][ARRAY_ROWS-1][k] <= row_wide[32'(land.shift)+k];
-      end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (land.valid && land.half && !land.arr) begin
+      for (int r = 0; r < ARRAY_ROWS - 1; r++) array0_r[r] <= array0_r[r+1];
+      array0_r[ARRAY_ROWS-1] <= row_new;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (land.valid && land.half && land.arr) begin
+      for (int r = 0; r < ARRAY_ROWS - 1; r++) array1_r[r] <= array1_r[r+1];
+      array1_r[ARRAY_ROWS-1] <= row_new;
     end
   end
 
@@ -293,27 +308,32 @@ module pv_ime_coarse
     end
   end
 
-  // Sum absolute differences by row for 16 candidates
+  // Present 16 candidates to the difference units
   logic [PIX_W-1:0] operand[ARRAY_ROWS][LANES+7];
-  logic [LANES-1:0][ARRAY_ROWS-1:0][ROWSUM_W-1:0] rowsum_nxt;
-  logic [LANES-1:0][ARRAY_ROWS-1:0][ROWSUM_W-1:0] rowsum_r;
 
   always_comb begin
     for (int y = 0; y < ARRAY_ROWS; y++) begin
       for (int k = 0; k < LANES + 7; k++) begin
-        operand[y][k] = array_r[eng_inst_r[0]][y][32'(eng_group_r)*LANES+k];
+        operand[y][k] = eng_inst_r[0] ? array1_r[y][32'(eng_group_r)*LANES+k]
+                                      : array0_r[y][32'(eng_group_r)*LANES+k];
       end
     end
     for (int l = 0; l < LANES; l++) begin
       for (int y = 0; y < ARRAY_ROWS; y++) begin
+        for (int x = 0; x < 8; x++) o_ref[l][y][x] = operand[y][l+x];
+      end
+    end
+  end
+
+  // Sum the differences by row
+  logic [LANES-1:0][ARRAY_ROWS-1:0][ROWSUM_W-1:0] rowsum_nxt;
+  logic [LANES-1:0][ARRAY_ROWS-1:0][ROWSUM_W-1:0] rowsum_r;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int y = 0; y < ARRAY_ROWS; y++) begin
         rowsum_nxt[l][y] = '0;
-        for (int x = 0; x < 8; x++) begin
-          automatic pixel_t a = i_src_dec[y][x];
-          automatic pixel_t diff;
-          automatic pixel_t b = operand[y][l+x];
-          diff = (a > b) ? a - b : b - a;
-          rowsum_nxt[l][y] += ROWSUM_W'(diff);
-        end
+        for (int x = 0; x < 8; x++) rowsum_nxt[l][y] += ROWSUM_W'(i_diff[l][y][x]);
       end
     end
   end

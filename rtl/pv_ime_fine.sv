@@ -1,24 +1,26 @@
 // Fine full-resolution search
 module pv_ime_fine
   import pv_pkg::*;
-(
-    input  logic                                                  i_clk,
-    input  logic                                                  i_rst_n,
-    input  logic                                                  i_start,
-    input  logic                                                  i_two_refs,
-    input  mb_col_t                                               i_mb_col,
-    input  mb_row_t                                               i_mb_row,
-    input  logic         [         6:0]                           i_lambda,
-    input  logic         [        15:0][         15:0][PIX_W-1:0] i_src,
-    input  imv_t         [NUM_REFS-1:0][          2:0]            i_center,
-    input  mv_t          [NUM_REFS-1:0]                           i_mvp,
-    output pv_win_req_t                                           o_lwin_req,
-    input  pv_lwin_rsp_t                                          i_lwin_rsp,
-    output pv_part_t     [NUM_REFS-1:0][NUM_PARTS-1:0]            o_part,
-    output logic                                                  o_done
+#(
+    localparam int unsigned ENGINES = 4
+) (
+    input  logic                                                        i_clk,
+    input  logic                                                        i_rst_n,
+    input  logic                                                        i_start,
+    input  logic                                                        i_two_refs,
+    input  mb_col_t                                                     i_mb_col,
+    input  mb_row_t                                                     i_mb_row,
+    input  logic         [         6:0]                                 i_lambda,
+    input  imv_t         [NUM_REFS-1:0][          2:0]                  i_center,
+    input  mv_t          [NUM_REFS-1:0]                                 i_mvp,
+    output pv_win_req_t                                                 o_lwin_req,
+    input  pv_lwin_rsp_t                                                i_lwin_rsp,
+    output logic         [ ENGINES-1:0][         15:0][15:0][PIX_W-1:0] o_ref,
+    input  logic         [ ENGINES-1:0][         15:0][15:0][PIX_W-1:0] i_diff,
+    output pv_part_t     [NUM_REFS-1:0][NUM_PARTS-1:0]                  o_part,
+    output logic                                                        o_done
 );
 
-  localparam int unsigned ENGINES = 4;
   localparam int unsigned REGION = 22;
   localparam int unsigned WORK_COLS = REGION + 1;
   localparam int unsigned CENTER_CYCLES = 14;
@@ -251,26 +253,25 @@ module pv_ime_fine
     end
   end
 
-  // Feed four candidates per cycle
-  logic [ENGINES-1:0][15:0][15:0][PIX_W-1:0] operand;
+  // Present four candidates to the difference units
   logic [ENGINES-1:0][NUM_PARTS-1:0][SAD_W-1:0] sad;
 
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
       for (int y = 0; y < 16; y++) begin
         for (int x = 0; x < 16; x++) begin
-          operand[e][y][x] = work_r[y][(eng_cycle_r[0]?ENGINES : 0)+e+x];
+          o_ref[e][y][x] = work_r[y][(eng_cycle_r[0]?ENGINES : 0)+e+x];
         end
       end
     end
   end
 
+  // Add up the 41 partitions of each candidate
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     pv_ime_sad41 u_sad41 (
-        .i_clk(i_clk),
-        .i_src(i_src),
-        .i_ref(operand[e]),
-        .o_sad(sad[e])
+        .i_clk (i_clk),
+        .i_diff(i_diff[e]),
+        .o_sad (sad[e])
     );
   end
 

@@ -5,8 +5,7 @@ module pv_ime_sad41
     localparam int unsigned SAD_W = 16
 ) (
     input  logic                                       i_clk,
-    input  logic [         15:0][     15:0][PIX_W-1:0] i_src,
-    input  logic [         15:0][     15:0][PIX_W-1:0] i_ref,
+    input  logic [         15:0][     15:0][PIX_W-1:0] i_diff,
     output logic [NUM_PARTS-1:0][SAD_W-1:0]            o_sad
 );
 
@@ -27,13 +26,7 @@ module pv_ime_sad41
     for (int row = 0; row < 16; row++) begin
       for (int blk = 0; blk < 4; blk++) begin
         row4_nxt[row][blk] = '0;
-        for (int x = 0; x < 4; x++) begin
-          automatic pixel_t a = i_src[row][4*blk+x];
-          automatic pixel_t diff;
-          automatic pixel_t b = i_ref[row][4*blk+x];
-          diff = (a > b) ? a - b : b - a;
-          row4_nxt[row][blk] += ROW4_W'(diff);
-        end
+        for (int x = 0; x < 4; x++) row4_nxt[row][blk] += ROW4_W'(i_diff[row][4*blk+x]);
       end
     end
   end

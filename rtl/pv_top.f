@@ -16,6 +16,7 @@ rtl/pv_win_luma.sv
 rtl/pv_win_chroma.sv
 rtl/pv_win_src.sv
 rtl/pv_win.sv
+rtl/pv_ime_absdiff.sv
 rtl/pv_ime_sad41.sv
 rtl/pv_ime_pred.sv
 rtl/pv_ime_coarse.sv

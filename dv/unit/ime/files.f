@@ -3,6 +3,7 @@ rtl/sim/fakeregfile_128x64.sv
 rtl/sim/fakeregfile_64x64.sv
 rtl/sim/fakeregfile_32x46.sv
 rtl/pv_ram_1r1w.sv
+rtl/pv_ime_absdiff.sv
 rtl/pv_ime_sad41.sv
 rtl/pv_ime_pred.sv
 rtl/pv_ime_coarse.sv
