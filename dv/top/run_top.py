@@ -72,6 +72,15 @@ CASES = [
     {"name": "shapes_2ref_qp24", "test": "err_bs_write", "frames": 3,
      "fault": {"kind": "bitstream", "frame": 1, "resp": 3},
      "causes": ["BUS_ERROR", "FRAME_ABANDONED"]},
+    {"name": "shapes_2ref_qp24", "test": "err_src_decerr", "frames": 3,
+     "fault": {"kind": "source", "frame": 1, "row": 5, "group": 1, "resp": 3},
+     "causes": ["BUS_ERROR"], "info": {"client": 2, "kind": 2}},
+    {"name": "shapes_2ref_qp24", "test": "err_luma_window_slverr", "frames": 3,
+     "fault": {"kind": "window", "frame": 1, "row": 5, "col": 9, "resp": 2},
+     "causes": ["BUS_ERROR"], "info": {"client": 0, "kind": 1}},
+    {"name": "pan_2ref_qp30", "test": "err_chroma_window_decerr", "frames": 3,
+     "fault": {"kind": "chroma_window", "frame": 1, "row": 4, "col": 8, "resp": 3},
+     "causes": ["BUS_ERROR"], "info": {"client": 1, "kind": 2}},
 ]
 GENERATOR = {entry[0]: entry for entry in gen_cases.CASES}
 
@@ -80,6 +89,11 @@ IRQ_CAUSES = ("ROW_DONE", "FRAME_DONE", "RING_NEAR_FULL", "BUS_ERROR", "DEADLINE
 ERROR_CAUSES = {"BUS_ERROR", "DEADLINE_MISS", "CONFIG_ERROR", "FRAME_ABANDONED", "SLOT_OVERRUN"}
 NAL_SLICE, NAL_IDR, NAL_SPS, NAL_PPS = 1, 5, 7, 8
 SEARCH_ROWS = 3
+
+# Read faults whose frame is cut before the first macroblock that uses the failed burst
+READ_FAULTS = ("source", "late", "window", "chroma_window")
+WINDOW_COLS = 6
+SOURCE_GROUP_MBS = 8
 
 # Macroblocks that can still finish after a failed reconstruction write (four stages and one
 # slot of write lag)
@@ -250,15 +264,20 @@ def fault_plusargs(fault, values, stride, frame_bytes, expected):
     frame = fault["frame"]
     args = [f"+err_resp={fault.get('resp', 2)}"]
     if fault["kind"] in ("source", "late"):
-        line = SRC_BASE + frame * frame_bytes + (16 * fault["row"] + 5) * stride
+        line = (SRC_BASE + frame * frame_bytes + (16 * fault["row"] + 5) * stride
+                + 16 * SOURCE_GROUP_MBS * fault.get("group", 0))
         if fault["kind"] == "late":
             return [f"+late_rd_lo={line:x}", f"+late_rd_hi={line + stride:x}",
                     f"+late_cycles={fault['cycles']}", "+late_count=1"]
-        return args + [f"+err_rd_lo={line:x}", f"+err_rd_hi={line + stride:x}", "+err_rd_count=1"]
+        width = 16 * SOURCE_GROUP_MBS if "group" in fault else stride
+        return args + [f"+err_rd_lo={line:x}", f"+err_rd_hi={line + width:x}", "+err_rd_count=1"]
     tile = 256 * (fault["row"] * cols + fault["col"]) if "row" in fault else 0
     if fault["kind"] == "window":
         base = REC_BASES[(frame - 1) % 3] + tile
         return args + [f"+err_rd_lo={base:x}", f"+err_rd_hi={base + 256:x}", "+err_rd_count=1"]
+    if fault["kind"] == "chroma_window":
+        base = REC_BASES[(frame - 1) % 3] + 256 * cols * values["MB_ROWS"] + tile // 2
+        return args + [f"+err_rd_lo={base:x}", f"+err_rd_hi={base + 128:x}", "+err_rd_count=1"]
     if fault["kind"] == "recon":
         base = REC_BASES[frame % 3] + tile
         return args + [f"+err_wr_lo={base:x}", f"+err_wr_hi={base + 256:x}", "+err_wr_count=1"]
@@ -418,6 +437,56 @@ def check_timing(path, slot_cycles, slices, reasons, partial=False):
     return worst
 
 
+def first_failed_mb(fault, mb_cols):
+    """First macroblock that uses the failed burst, from the window and source schedules"""
+    if fault["kind"] in ("source", "late"):
+        return fault["row"] * mb_cols + SOURCE_GROUP_MBS * fault.get("group", 0)
+
+    # A reference tile first enters the window of the row SEARCH_ROWS above it, and the
+    # macroblock WINDOW_COLS to its left is the first in that row to reach it
+    return (max(0, fault["row"] - SEARCH_ROWS) * mb_cols
+            + max(0, fault["col"] - WINDOW_COLS))
+
+
+def run_sequence_model(work, tag, plan):
+    plan_path = os.path.join(work, f"{tag}_plan.json")
+    with open(plan_path, "w") as f:
+        json.dump(plan, f)
+    stream = os.path.join(work, f"{tag}.264")
+    ranges = os.path.join(work, f"{tag}_pictures.json")
+    recon = os.path.join(work, f"{tag}_recon")
+    cmd = [sys.executable, os.path.join(ROOT, "dv", "model", "pv_sequence.py"), "--plan", plan_path,
+           "--out", stream, "--pictures", ranges, "--recon-prefix", recon]
+    result = subprocess.run(cmd, capture_output=True, text=True)
+    if result.returncode != 0:
+        lines = result.stderr.strip().splitlines()
+        return None, "sequence model failed" + (": " + lines[-1] if lines else "")
+    data = open(stream, "rb").read()
+    pictures = [data[a:b] for a, b in json.load(open(ranges))]
+    recons = []
+    for k, entry in enumerate(plan):
+        path = f"{recon}_{k}.yuv"
+        cols, rows = entry["regs"]["MB_COLS"], entry["regs"]["MB_ROWS"]
+        recons.append(read_i420_bytes(open(path, "rb").read(), 16 * cols, 16 * rows, 1)[0]
+                      if os.path.exists(path) else None)
+    return (pictures, recons), None
+
+
+def check_sequence_stream(rtl_data, pictures, reasons):
+    """The whole RTL stream must equal the model's, picture for picture"""
+    position = 0
+    for frame, picture in enumerate(pictures):
+        if rtl_data[position:position + len(picture)] != picture:
+            got = [nal_type(nal) for nal in split_nals(rtl_data[position:position + len(picture)])]
+            reasons.append(f"frame {frame}: stream differs from the model's sequence "
+                           f"({len(picture)} bytes, NAL types "
+                           f"{[nal_type(nal) for nal in split_nals(picture)]}, seen {got})")
+            return
+        position += len(picture)
+    if position != len(rtl_data):
+        reasons.append(f"stream has {len(rtl_data) - position} bytes beyond the model's sequence")
+
+
 def run_case(case, args):
     name = case.get("test", case["name"])
     work = os.path.join(args.build, name)
@@ -484,6 +553,17 @@ def run_case(case, args):
             for address, data in field_regs(expected_regs, width, height, ring_size)[2]:
                 f.write(f"{address:03x} {data & 0xFFFFFFFF:08x}\n")
 
+    # Model the frame cut before the first macroblock of the failed burst
+    cut = None
+    if fault and fault["kind"] in READ_FAULTS:
+        stop = first_failed_mb(fault, values["MB_COLS"])
+        plan = [{"regs": values, "input": yuv_path, "width": width, "height": height, "index": k,
+                 "force_idr": k in force, "stop_mb": stop if k == fault["frame"] else None}
+                for k in range(count)]
+        cut, error = run_sequence_model(work, "model_cut", plan)
+        if error:
+            return reasons + [error], None
+
     mb_cols, mb_rows = values["MB_COLS"], values["MB_ROWS"]
     print(f"[{name}] simulating", flush=True)
     sim = [os.path.join(args.simdir, "sim"), "+verilator+seed+" + str(args.seed),
@@ -519,6 +599,8 @@ def run_case(case, args):
     rtl_stream = open(os.path.join(work, "stream.264"), "rb").read()
     fault_kind = fault["kind"] if fault else ("abandon" if case.get("abandon") else None)
     present = check_stream(rtl_stream, pictures, failed, fault_kind, reasons)
+    if cut:
+        check_sequence_stream(rtl_stream, cut[0], reasons)
     if ring_size < 0x4000 and not case.get("abandon") and len(rtl_stream) <= ring_size:
         reasons.append(f"stream of {len(rtl_stream)} bytes never wrapped the ring")
 
@@ -543,14 +625,10 @@ def run_case(case, args):
     starts = frame_starts(os.path.join(work, "timing.txt"))
     events = read_events(os.path.join(work, "events.txt"))
     error_mb = check_events(case, events, starts, failed, reasons)
-    if fault and fault["kind"] in ("source", "late"):
-        if error_mb is not None and error_mb != fault["row"] * mb_cols:
-            reasons.append(f"ERROR_INFO macroblock {error_mb}, expected {fault['row'] * mb_cols}")
-    if fault and fault["kind"] == "window" and error_mb is not None:
-        lowest = max(0, fault["row"] - SEARCH_ROWS) * mb_cols
-        highest = fault["row"] * mb_cols + fault["col"]
-        if not lowest <= error_mb <= highest:
-            reasons.append(f"ERROR_INFO macroblock {error_mb} outside {lowest} to {highest}")
+    if fault and fault["kind"] in READ_FAULTS and error_mb is not None:
+        if error_mb != first_failed_mb(fault, mb_cols):
+            reasons.append(f"ERROR_INFO macroblock {error_mb}, expected "
+                           f"{first_failed_mb(fault, mb_cols)}")
     if error_mb is not None and concealed != [mb_cols * mb_rows - error_mb]:
         reasons.append(f"ffmpeg concealed {concealed} macroblocks, "
                        f"{mb_cols * mb_rows - error_mb} expected after ERROR_INFO")
