@@ -81,6 +81,17 @@ CASES = [
     {"name": "pan_2ref_qp30", "test": "err_chroma_window_decerr", "frames": 3,
      "fault": {"kind": "chroma_window", "frame": 1, "row": 4, "col": 8, "resp": 3},
      "causes": ["BUS_ERROR"], "info": {"client": 1, "kind": 2}},
+    # PIC_SIZE and the other shadowed registers are written while the rows of frame 1 still arrive
+    {"name": "shapes_2ref_qp24", "test": "resize_176x144_to_1920x32", "frames": 4, "row_gap": 9000,
+     "resize": {"at": 2, "case": "strip_1920x32_pan"}},
+    {"name": "strip_1920x32_testsrc2", "test": "resize_1920x32_to_160x96", "frames": 4,
+     "row_gap": 9000, "resize": {"at": 2, "case": "pan_160x96"}},
+    # Causes are walked masked, unmasked and cleared in frames 0 and 1, then ROW_DONE is cleared
+    # in every other cycle while frames 2 and 3 are coded
+    {"name": "shapes_2ref_qp24", "test": "irq_causes", "frames": 4, "regs": {"SLICE_ROWS": 1},
+     "fault": {"kind": "source", "frame": 1, "row": 6, "resp": 2},
+     "causes": ["BUS_ERROR"], "info": {"client": 2, "kind": 1},
+     "plusargs": ["+irq_check=1", "+ring_near_full=512"]},
 ]
 GENERATOR = {entry[0]: entry for entry in gen_cases.CASES}
 
@@ -100,6 +111,7 @@ SOURCE_GROUP_MBS = 8
 RECON_WRITE_LAG = 5
 
 PRIME_SLOTS = 5
+SYNC_CYCLES = 3
 LATENCY_LIMIT_CYCLES = 4000
 LATENCY_LIMIT_SLOTS = 6
 
@@ -421,11 +433,14 @@ def check_timing(path, slot_cycles, slices, reasons, partial=False):
     # Row latency, from the last macroblock of a slice entering S1 to its commit
     worst = None
     s1_last = []
-    for frame_index in range(len(frame_starts)):
-        for last_mb in slices:
-            times = entries["S1"].get(last_mb, [])
-            if frame_index < len(times):
-                s1_last.append(times[frame_index])
+    if slices and isinstance(slices[0], list):
+        s1_last = frame_slice_ends(entries["S1"], frame_starts, slices)
+    else:
+        for frame_index in range(len(frame_starts)):
+            for last_mb in slices:
+                times = entries["S1"].get(last_mb, [])
+                if frame_index < len(times):
+                    s1_last.append(times[frame_index])
     s1_last.sort()
     if len(row_done) < len(s1_last):
         reasons.append(f"latency: {len(row_done)} slices committed, {len(s1_last)} expected")
@@ -435,6 +450,51 @@ def check_timing(path, slot_cycles, slices, reasons, partial=False):
     if worst is not None and worst > LATENCY_LIMIT_SLOTS * slot_cycles + LATENCY_LIMIT_CYCLES:
         reasons.append(f"latency: worst row latency {worst} cycles over the limit")
     return worst
+
+
+def frame_windows(frame_starts):
+    return list(zip(frame_starts, frame_starts[1:] + [float("inf")]))
+
+
+def frame_slice_ends(s1_entries, frame_starts, slices):
+    """S1 entry of every slice's last macroblock, with each frame's own slices"""
+    ends = []
+    for (start, end), frame_slices in zip(frame_windows(frame_starts), slices):
+        for last_mb in frame_slices:
+            ends += [t for t in s1_entries.get(last_mb, []) if start <= t < end]
+    return ends
+
+
+def check_row_credit(path, slot_cycles, mb_cols, reasons):
+    """Every macroblock is prefetched only after the toggle of its row has been counted"""
+    toggles = {}
+    s1 = []
+    starts = []
+    for line in open(path).read().splitlines():
+        parts = line.split()
+        if parts[0] == "TOGGLE":
+            toggles[(int(parts[1]), int(parts[2]))] = int(parts[3])
+        elif parts[0] == "S1":
+            s1.append((int(parts[2]), int(parts[1])))
+        elif parts[0] == "FRAMESTART":
+            starts.append(int(parts[1]))
+    early = []
+    for frame, (start, end) in enumerate(frame_windows(starts)):
+        toggled = toggles.get((frame, 0))
+        if toggled is None or start < toggled + SYNC_CYCLES:
+            early.append((frame, "start", start, toggled))
+        for cycle, mb in s1:
+            if not start <= cycle < end or mb < 2:
+                continue
+            row = mb // mb_cols[frame]
+            toggled = toggles.get((frame, row))
+            prefetch = cycle - 2 * slot_cycles
+            if toggled is None or prefetch < toggled + SYNC_CYCLES:
+                early.append((frame, mb, prefetch, toggled))
+    if early:
+        frame, mb, prefetch, toggled = early[0]
+        reasons.append(f"row credit: frame {frame} macroblock {mb} prefetched or started at cycle {prefetch}, "
+                       f"its row toggled at {toggled} ({len(early)} macroblocks early)")
 
 
 def first_failed_mb(fault, mb_cols):
@@ -581,6 +641,7 @@ def run_case(case, args):
         sim.append(f"+change_at={change['at']}")
     if fault:
         sim += fault_plusargs(fault, values, stride, frame_bytes, pictures)
+    sim += case.get("plusargs", [])
     sim += args.sim_args
     with open(os.path.join(work, "sim_cmd.txt"), "w") as f:
         f.write(" ".join(sim) + "\n")
@@ -589,7 +650,8 @@ def run_case(case, args):
     with open(os.path.join(work, "sim.log")) as log:
         text = log.read()
     if "SIM DONE" not in text:
-        tail = [line for line in text.splitlines() if "FAIL" in line or "ERROR" in line]
+        tail = [line for line in text.splitlines() if "CHECK FAILED" in line][:1] or \
+            [line for line in text.splitlines() if "FAIL" in line or "ERROR" in line]
         reasons.append("simulation did not complete: " + (tail[-1] if tail else "no result line"))
         return reasons, None
     if fault and "injected at" not in text and "held for" not in text:
@@ -669,6 +731,128 @@ def run_case(case, args):
     return reasons, worst
 
 
+def run_resize_case(case, args):
+    """Two generator cases one after the other, with PIC_SIZE and the rest written in between"""
+    name = case["test"]
+    work = os.path.join(args.build, name)
+    os.makedirs(work, exist_ok=True)
+    count = case["frames"]
+    at = case["resize"]["at"]
+    ring_size = case.get("ring_size", 0x4000)
+    reasons = []
+
+    # Make both inputs, their register writes and one source image of every frame
+    segments = []
+    source = b""
+    frame_list = []
+    plan = []
+    for tag, case_name, frames in (("first", case["name"], at),
+                                   ("second", case["resize"]["case"], count - at)):
+        _, size, _, kind, extra, _ = GENERATOR[case_name]
+        width, height = size
+        print(f"[{name}] generating {frames} frames of {case_name} at {width}x{height}", flush=True)
+        made = gen_cases.make_case(work, tag, size, frames, kind, extra, [])
+        yuv_path = os.path.join(work, made["input"])
+        regs = json.load(open(os.path.join(work, made["regs"])))
+        values, stride, writes = field_regs(regs, width, height, ring_size)
+        with open(os.path.join(work, "regs.txt" if tag == "first" else "regs_change.txt"), "w") as f:
+            for address, data in writes:
+                f.write(f"{address:03x} {data & 0xFFFFFFFF:08x}\n")
+        image, frame_bytes, luma_bytes = to_nv12(read_i420(yuv_path, width, height, frames),
+                                                 width, height, stride)
+        for k in range(frames):
+            luma = SRC_BASE + len(source) + k * frame_bytes
+            frame_list.append((luma, luma + luma_bytes, values["MB_ROWS"],
+                               values["MB_COLS"] * values["MB_ROWS"] * 384))
+            plan.append({"regs": values, "input": yuv_path, "width": width, "height": height,
+                         "index": k})
+            segments.append((width, height, values))
+        source += image
+    with open(os.path.join(work, "source.bin"), "wb") as f:
+        f.write(source)
+    with open(os.path.join(work, "frames.txt"), "w") as f:
+        for luma, chroma, rows, rec_bytes in frame_list:
+            f.write(f"{luma:x} {chroma:x} {rows} {rec_bytes}\n")
+
+    # Expected stream and reconstructions of the whole run
+    print(f"[{name}] running the reference model", flush=True)
+    model, error = run_sequence_model(work, "model", plan)
+    if error:
+        return [error], None
+    pictures, recons = model
+    kinds = [nal_type(nal) for nal in split_nals(pictures[at])[:3]]
+    if kinds != [NAL_SPS, NAL_PPS, NAL_IDR]:
+        return [f"model: frame {at} is not IDR with new parameter sets (NAL types {kinds})"], None
+
+    print(f"[{name}] simulating", flush=True)
+    first_values = segments[0][2]
+    sim = [os.path.join(args.simdir, "sim"), "+verilator+seed+" + str(args.seed),
+           "+verilator+rand+reset+2", f"+case={work}", f"+out={work}", f"+frames={count}",
+           f"+mb_rows={first_values['MB_ROWS']}", f"+frame_list={work}/frames.txt",
+           f"+rec_base0={REC_BASES[0]:x}", f"+rec_base1={REC_BASES[1]:x}",
+           f"+rec_base2={REC_BASES[2]:x}", f"+ring_base={RING_BASE:x}", f"+ring_size={ring_size:x}",
+           f"+row_gap={case.get('row_gap', 0)}", f"+max_latency={case.get('max_latency', 300)}",
+           f"+withhold_pct={case.get('withhold_pct', 40)}", f"+change_at={at}",
+           f"+max_cycles={case.get('max_cycles', 20_000_000)}"] + args.sim_args
+    with open(os.path.join(work, "sim_cmd.txt"), "w") as f:
+        f.write(" ".join(sim) + "\n")
+    with open(os.path.join(work, "sim.log"), "w") as log:
+        subprocess.run(sim, stdout=log, stderr=subprocess.STDOUT)
+    text = open(os.path.join(work, "sim.log")).read()
+    if "SIM DONE" not in text:
+        tail = [line for line in text.splitlines() if "CHECK FAILED" in line][:1] or \
+            [line for line in text.splitlines() if "FAIL" in line or "ERROR" in line]
+        return ["simulation did not complete: " + (tail[-1] if tail else "no result line")], None
+
+    # Stream against the model
+    rtl_stream = open(os.path.join(work, "stream.264"), "rb").read()
+    check_sequence_stream(rtl_stream, pictures, reasons)
+
+    # Decode at each picture's own size, then compare with the model and the RTL reconstruction
+    decoded = subprocess.run(["ffmpeg", "-loglevel", "level+info", "-threads", "1", "-i",
+                              os.path.join(work, "stream.264"), "-noautoscale", "-f", "rawvideo",
+                              "-pix_fmt", "yuv420p", "-"], capture_output=True)
+    messages = [line for line in decoded.stderr.decode(errors="replace").splitlines()
+                if re.search(r"\[(error|fatal|panic)\]", line)]
+    if decoded.returncode != 0 or messages:
+        reasons.append("ffmpeg reported errors: " + (messages[0] if messages else "exit status"))
+    position = 0
+    for k, (width, height, values) in enumerate(segments):
+        size = width * height * 3 // 2
+        if position + size > len(decoded.stdout):
+            reasons.append(f"ffmpeg decoded {k} frames, {count} expected")
+            break
+        ffmpeg_frame = read_i420_bytes(decoded.stdout[position:position + size], width, height, 1)[0]
+        position += size
+        path = os.path.join(work, f"rec_{k}.bin")
+        if not os.path.exists(path):
+            reasons.append(f"frame {k}: no reconstruction dump")
+            continue
+        rtl = untile(open(path, "rb").read(), values["MB_COLS"], values["MB_ROWS"])
+        for plane, (a, b, c) in enumerate(zip(rtl, recons[k], ffmpeg_frame)):
+            if not np.array_equal(a, b):
+                reasons.append(f"frame {k} plane {plane}: RTL reconstruction differs from the model")
+            if not np.array_equal(b, c):
+                reasons.append(f"frame {k} plane {plane}: ffmpeg decode differs from the model")
+    if position != len(decoded.stdout):
+        reasons.append(f"ffmpeg decoded {len(decoded.stdout) - position} bytes beyond {count} frames")
+
+    # Interrupt causes, exact slots, row latency and row credit with each frame's own size
+    timing = os.path.join(work, "timing.txt")
+    check_events(case, read_events(os.path.join(work, "events.txt")), frame_starts(timing), set(),
+                 reasons)
+    slices = []
+    for _, _, values in segments:
+        cols, rows = values["MB_COLS"], values["MB_ROWS"]
+        slice_rows = values["SLICE_ROWS"] or rows
+        slices.append([min((r + slice_rows) * cols, cols * rows) - 1
+                       for r in range(0, rows, slice_rows)])
+    worst = check_timing(timing, first_values["SLOT_CYCLES"], slices, reasons)
+    check_row_credit(timing, first_values["SLOT_CYCLES"], [v["MB_COLS"] for _, _, v in segments],
+                     reasons)
+    return reasons, worst
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "top"))
@@ -691,7 +875,8 @@ def main():
 
     # Run the cases side by side; each one has its own folder
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_case, case, args): case for case in selected}
+        futures = {pool.submit(run_resize_case if "resize" in case else run_case, case, args): case
+                   for case in selected}
         outcomes = {}
         for future in concurrent.futures.as_completed(futures):
             case = futures[future]

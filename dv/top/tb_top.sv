@@ -168,6 +168,13 @@ module tb_top;
   int unsigned extra_frames = 0;
   int unsigned change_at = 0;
   logic [31:0] irq_enable = 32'hFE;
+  string frame_list = "";
+  longint unsigned list_luma[$];
+  longint unsigned list_chroma[$];
+  int unsigned list_rows[$];
+  longint unsigned list_rec_bytes[$];
+  int unsigned irq_check = 0;
+  int unsigned ring_near_full = 0;
 
   longint unsigned cycle = 0;
   int unsigned pushed = 0;
@@ -191,6 +198,48 @@ module tb_top;
       $display("CHECK FAILED at cycle %0d: %s", cycle, what);
       failures++;
     end
+  endtask
+
+  // Per-frame source, rows and reconstruction size
+  function automatic longint unsigned frame_luma(int unsigned frame);
+    if (frame_list != "") return list_luma[frame];
+    return src_base + (frame % num_frames) * frame_bytes;
+  endfunction
+
+  function automatic longint unsigned frame_chroma(int unsigned frame);
+    if (frame_list != "") return list_chroma[frame];
+    return src_base + (frame % num_frames) * frame_bytes + luma_bytes;
+  endfunction
+
+  function automatic int unsigned frame_rows(int unsigned frame);
+    if (frame_list != "") return list_rows[frame];
+    return mb_rows;
+  endfunction
+
+  function automatic longint unsigned frame_rec_bytes(int unsigned frame);
+    if (frame_list != "") return list_rec_bytes[frame];
+    return rec_bytes;
+  endfunction
+
+  task automatic read_frame_list(string path);
+    int fd;
+    longint unsigned luma;
+    longint unsigned chroma;
+    int unsigned rows;
+    longint unsigned bytes;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: cannot open %s", path);
+      $finish;
+    end
+    while ($fscanf(fd, "%h %h %d %d\n", luma, chroma, rows, bytes) == 4) begin
+      list_luma.push_back(luma);
+      list_chroma.push_back(chroma);
+      list_rows.push_back(rows);
+      list_rec_bytes.push_back(bytes);
+    end
+    $fclose(fd);
+    $display("tb: %0d frames listed in %s", list_luma.size(), path);
   endtask
 
   // APB transfers, driven on the falling edge
@@ -298,6 +347,162 @@ module tb_top;
     apb_write(REG_IRQ_STATUS, status);
   endtask
 
+  // Follow IRQ_ENABLE as the block takes it, and count o_irq pulses while ROW_DONE is cleared
+  logic [31:0] enable_after = '0;
+  logic [31:0] enable_before = '0;
+  logic row_clear_after = 1'b0;
+  logic row_clear_before = 1'b0;
+  logic irq_seen = 1'b0;
+  int unsigned hammer_active = 0;
+  int unsigned irq_rises = 0;
+  int unsigned clears_survived = 0;
+  logic [31:0] hammer_count = '0;
+  logic [3:0] walked = '0;
+
+  always @(posedge clk) begin
+    // o_irq sampled here was registered at the last edge from the state after the edge before
+    if (rst_n && irq && enable_before == 0) check(1'b0, "o_irq high while every cause is masked");
+    if (hammer_active != 0 && irq && !irq_seen) irq_rises++;
+    if (hammer_active != 0 && irq && row_clear_before) clears_survived++;
+    irq_seen = irq;
+
+    // Shift the writes the block took at this edge
+    enable_before = enable_after;
+    row_clear_before = row_clear_after;
+    row_clear_after = psel && penable && pready && pwrite && paddr == REG_IRQ_STATUS && pwdata[IRQ_ROW_DONE];
+    if (!rst_n) enable_after = '0;
+    else if (psel && penable && pready && pwrite && paddr == REG_IRQ_ENABLE) enable_after = pwdata;
+  end
+
+  // Walk one set cause through masked, unmasked, cleared and masked again
+  task automatic irq_walk(int unsigned cause, logic [31:0] status, int stream_fd, ref logic [31:0] rdptr);
+    logic [31:0] value;
+    logic [31:0] wrptr;
+    logic [31:0] previous;
+    logic [31:0] latest;
+    logic [APB_ADDR_W-1:0] counter;
+    int unsigned faults;
+    logic fell;
+
+    check(irq == 1'b0, $sformatf("o_irq high with cause %0d set and masked", cause));
+
+    // Unmask and expect o_irq one cycle after the write
+    apb_write(REG_IRQ_ENABLE, 32'(1 << cause));
+    check(irq == 1'b0, $sformatf("o_irq rose in the cycle cause %0d was unmasked", cause));
+    @(negedge clk);
+    check(irq == 1'b1, $sformatf("o_irq low one cycle after cause %0d was unmasked", cause));
+    apb_read(REG_IRQ_ENABLE, value);
+    check(value == 32'(1 << cause), $sformatf("IRQ_ENABLE reads %h after writing cause %0d", value, cause));
+
+    // Empty the ring first, so that the near-full condition cannot set the bit again
+    if (cause == IRQ_RING_NEAR_FULL) begin
+      apb_read(REG_RING_WRPTR, wrptr);
+      drain_ring(stream_fd, rdptr, wrptr);
+      apb_write(REG_RING_RDPTR, rdptr);
+      repeat (2) @(negedge clk);
+    end
+
+    // Clear with write-one and expect o_irq to fall one cycle later
+    counter = (cause == IRQ_ROW_DONE) ? REG_ROW_DONE_COUNT : (cause == IRQ_FRAME_DONE) ? REG_FRAME_COUNT : REG_RING_WRPTR;
+    apb_read(counter, previous);
+    faults = u_mem.rd_failed + u_mem.wr_failed;
+    apb_write(REG_IRQ_STATUS, 32'(1 << cause));
+    check(irq == 1'b1, $sformatf("o_irq fell in the cycle cause %0d was cleared", cause));
+    @(negedge clk);
+    fell = !irq;
+    apb_read(REG_IRQ_STATUS, value);
+    apb_read(counter, latest);
+
+    // Expect the bit clear unless the cause fired again in the meantime
+    if (previous == latest && faults == u_mem.rd_failed + u_mem.wr_failed) begin
+      check(fell, $sformatf("o_irq high one cycle after cause %0d was cleared", cause));
+      check(!value[cause], $sformatf("cause %0d still set after write-one-to-clear", cause));
+    end else if (!fell) begin
+      check(value[cause], $sformatf("o_irq high after the clear of cause %0d, which reads clear", cause));
+    end
+    check((value & status & ~32'(1 << cause)) == (status & ~32'(1 << cause)),
+          $sformatf("clearing cause %0d changed IRQ_STATUS from %h to %h", cause, status, value));
+
+    // Mask again
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+    @(negedge clk);
+    check(irq == 1'b0, $sformatf("o_irq high one cycle after cause %0d was masked", cause));
+    $display("tb: cycle %0d cause %0d walked: masked, unmasked, cleared (IRQ_STATUS %h then %h)", cycle, cause, status,
+             value);
+  endtask
+
+  // Read, log and clear causes, and walk each of the first four causes once
+  task automatic irq_service(logic [31:0] frames_done, int stream_fd, ref logic [31:0] rdptr);
+    logic [31:0] status;
+    logic [31:0] info;
+    apb_read(REG_IRQ_STATUS, status);
+    if (status == 0) return;
+    if ((status & ~32'(1 << IRQ_ROW_DONE)) != 0) begin
+      apb_read(REG_ERROR_INFO, info);
+      $fwrite(events_fd, "IRQ %0d %h %h %0d\n", cycle, status, info, frames_done);
+      $display("tb: cycle %0d IRQ_STATUS %h ERROR_INFO %h", cycle, status, info);
+    end
+    if (hammer_active != 0) begin
+      apb_write(REG_IRQ_STATUS, status & ~32'(1 << IRQ_ROW_DONE));
+      return;
+    end
+    for (int unsigned cause = 0; cause < 4; cause++) begin
+      if (status[cause] && !walked[cause]) begin
+        irq_walk(cause, status, stream_fd, rdptr);
+        walked[cause] = 1'b1;
+        status[cause] = 1'b0;
+      end
+    end
+    apb_write(REG_IRQ_STATUS, status);
+  endtask
+
+  // Enable ROW_DONE alone for the clear phase. Retry the count if a slice lands between the reads
+  task automatic irq_hammer_start();
+    logic [31:0] first;
+    do begin
+      apb_read(REG_ROW_DONE_COUNT, first);
+      apb_write(REG_IRQ_STATUS, 32'(1 << IRQ_ROW_DONE));
+      apb_read(REG_ROW_DONE_COUNT, hammer_count);
+    end while (first != hammer_count);
+    hammer_active = 1;
+    apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_ROW_DONE));
+    $display("tb: cycle %0d clearing ROW_DONE in every other cycle from %0d slices on", cycle, hammer_count);
+  endtask
+
+  // Write one to ROW_DONE in every other cycle
+  task automatic irq_hammer(int unsigned cycles);
+    @(negedge clk);
+    pwrite = 1'b1;
+    paddr = REG_IRQ_STATUS;
+    pwdata = 32'(1 << IRQ_ROW_DONE);
+    pstrb = 4'hF;
+    repeat (cycles / 2) begin
+      psel = 1'b1;
+      penable = 1'b0;
+      @(negedge clk);
+      penable = 1'b1;
+      @(negedge clk);
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Check one o_irq pulse per slice, including slices that met a clear in the same cycle
+  task automatic irq_hammer_finish();
+    logic [31:0] slices;
+    irq_hammer(8);
+    apb_read(REG_ROW_DONE_COUNT, slices);
+    hammer_active = 0;
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+    $display("tb: %0d slices while clearing ROW_DONE, %0d o_irq pulses, %0d set in the cycle of a clear",
+             slices - hammer_count, irq_rises, clears_survived);
+    check(walked == 4'hF, $sformatf("causes walked %b, four expected", walked));
+    check(slices - hammer_count > 0, "no slice committed while ROW_DONE was being cleared");
+    check(irq_rises == slices - hammer_count,
+          $sformatf("%0d o_irq pulses for %0d slices", irq_rises, slices - hammer_count));
+    check(clears_survived > 0, "no ROW_DONE event fell in the cycle of a clear");
+  endtask
+
   // ISP row announcements
   initial begin : isp
     int unsigned my_generation;
@@ -306,9 +511,12 @@ module tb_top;
       my_generation = generation;
       for (int unsigned frame = 0; frame < num_frames + extra_frames && my_generation == generation; frame++) begin
         wait (pushed > frame || my_generation != generation);
-        for (int unsigned row = 0; row < mb_rows && my_generation == generation; row++) begin
+        for (int unsigned row = 0; row < frame_rows(frame) && my_generation == generation; row++) begin
           repeat ((row_gap > 8) ? row_gap : 8) @(posedge clk);
-          if (my_generation == generation) row_toggle <= ~row_toggle;
+          if (my_generation == generation) begin
+            row_toggle <= ~row_toggle;
+            if (timing_fd != 0) $fwrite(timing_fd, "TOGGLE %0d %0d %0d\n", frame, row, cycle);
+          end
         end
       end
       wait (my_generation != generation);
@@ -343,7 +551,15 @@ module tb_top;
     int unsigned total_frames;
     total_frames = num_frames + extra_frames;
     completed = 1'b0;
+    if (irq_check != 0) begin
+      apb_read(REG_IRQ_STATUS, value);
+      check(value == 0, $sformatf("IRQ_STATUS %h after reset", value));
+      apb_read(REG_IRQ_ENABLE, value);
+      check(value == 0, $sformatf("IRQ_ENABLE %h after reset", value));
+      irq_enable = 0;
+    end
     program_registers();
+    if (ring_near_full != 0) apb_write(REG_RING_NEAR_FULL, ring_near_full);
     apb_write(REG_IRQ_ENABLE, irq_enable);
     apb_write(REG_RING_RDPTR, 32'h0);
     apb_write(REG_CTRL, 32'h1);
@@ -361,8 +577,8 @@ module tb_top;
           apb_read(REG_DESC_LEVEL, value);
         end
         if (value[2:0] < 3'd4 && !(change_at != 0 && pushed == change_at)) begin
-          apb_write(REG_DESC_LUMA, 32'(src_base + (pushed % num_frames) * frame_bytes));
-          apb_write(REG_DESC_CHROMA, 32'(src_base + (pushed % num_frames) * frame_bytes + luma_bytes));
+          apb_write(REG_DESC_LUMA, 32'(frame_luma(pushed)));
+          apb_write(REG_DESC_CHROMA, 32'(frame_chroma(pushed)));
           apb_write(REG_DESC_PUSH, 32'((force_idr_mask >> pushed) & 1));
           pushed++;
           $display("tb: cycle %0d queued frame %0d", cycle, pushed - 1);
@@ -376,18 +592,24 @@ module tb_top;
 
       // Save each reconstruction once the next frame has ended
       apb_read(REG_FRAME_COUNT, frames_done);
-      poll_interrupts(frames_done);
+      if (irq_check != 0) begin
+        irq_service(frames_done, stream_fd, rdptr);
+        if (walked == 4'hF && hammer_active == 0) irq_hammer_start();
+      end else begin
+        poll_interrupts(frames_done);
+      end
       while (last_frames_done < frames_done) begin
         $display("tb: cycle %0d frame %0d done", cycle, last_frames_done);
         if (last_frames_done >= 1) begin
           dump_memory($sformatf("%s/rec_%0d.bin", out_dir, last_frames_done - 1),
-                      rec_base[(last_frames_done - 1) % 3], rec_bytes);
+                      rec_base[(last_frames_done - 1) % 3], frame_rec_bytes(last_frames_done - 1));
         end
         last_frames_done++;
       end
       if (frames_done >= total_frames) break;
       if (reset_at != 0 && cycle >= reset_at && generation == 1) return;
-      repeat (200) @(posedge clk);
+      if (hammer_active != 0) irq_hammer(4000);
+      else repeat (200) @(posedge clk);
     end
 
     // Wait for the last writes to settle
@@ -398,8 +620,15 @@ module tb_top;
     end
     apb_read(REG_RING_WRPTR, wrptr);
     drain_ring(stream_fd, rdptr, wrptr);
-    poll_interrupts(frames_done);
-    dump_memory($sformatf("%s/rec_%0d.bin", out_dir, total_frames - 1), rec_base[(total_frames - 1) % 3], rec_bytes);
+    if (irq_check != 0) begin
+      irq_service(frames_done, stream_fd, rdptr);
+      if (hammer_active != 0) irq_hammer_finish();
+      else check(1'b0, $sformatf("run ended before the clear phase, causes walked %b", walked));
+    end else begin
+      poll_interrupts(frames_done);
+    end
+    dump_memory($sformatf("%s/rec_%0d.bin", out_dir, total_frames - 1), rec_base[(total_frames - 1) % 3],
+                frame_rec_bytes(total_frames - 1));
     completed = 1'b1;
   endtask
 
@@ -430,6 +659,10 @@ module tb_top;
     void'($value$plusargs("toggle_high=%d", toggle_high));
     void'($value$plusargs("force_idr_mask=%h", force_idr_mask));
     void'($value$plusargs("change_at=%d", change_at));
+    void'($value$plusargs("frame_list=%s", frame_list));
+    void'($value$plusargs("irq_check=%d", irq_check));
+    void'($value$plusargs("ring_near_full=%d", ring_near_full));
+    if (frame_list != "") read_frame_list(frame_list);
 
     timing_fd = $fopen({out_dir, "/timing.txt"}, "w");
     events_fd = $fopen({out_dir, "/events.txt"}, "w");

@@ -208,6 +208,8 @@ CASES = [
       'NUM_REFS_MINUS1': 1}, []),
     ('tiny_64x48_frame_num_wrap', (64, 48), 20, ('flicker', 9, (-1, 1)),
      {'QP_I': 30, 'QP_P': 30, 'NUM_REFS_MINUS1': 1, 'IDR_PERIOD': 0}, []),
+    ('pan_160x96', (160, 96), 4, ('pan', 10, (5, -3)),
+     {'QP_I': 29, 'QP_P': 30, 'NUM_REFS_MINUS1': 1, 'SLICE_ROWS': 2}, []),
 ]
 
 # Crop in units of two luma samples for sizes that are not whole macroblocks
