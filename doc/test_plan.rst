@@ -79,6 +79,70 @@ Top-level cases
    * - ``mid_reset``
      - ``gradient_qp28`` with a reset in the middle of the first frame and the
        toggle line high at reset release
+   * - ``err_src_decerr``
+     - DECERR on the second 8-macroblock group of a source line in row 5 of
+       frame 1, so the frame is cut at macroblock 63
+   * - ``err_luma_window_slverr``
+     - SLVERR on the luma window read of reference tile (5, 9) in frame 1
+   * - ``err_chroma_window_decerr``
+     - ``pan_2ref_qp30`` with DECERR on the chroma window read of reference
+       tile (4, 8) in frame 1
+   * - ``resize_176x144_to_1920x32``
+     - two frames of ``shapes_2ref_qp24``, then two of ``strip_1920x32_pan``.
+       PIC_SIZE and every other register are written before frame 2 while the
+       rows of frame 1 still arrive, 9,000 cycles apart
+   * - ``resize_1920x32_to_160x96``
+     - two frames of ``strip_1920x32_testsrc2``, then two of ``pan_160x96``
+       (two-row slices), written in the same way
+   * - ``irq_causes``
+     - ``shapes_2ref_qp24`` with one-row slices, RING_NEAR_FULL at 512 bytes
+       and SLVERR on a source read in frame 1. ROW_DONE, FRAME_DONE,
+       RING_NEAR_FULL and BUS_ERROR are each checked masked, unmasked and
+       cleared, then ROW_DONE is cleared in every other cycle while frames 2
+       and 3 are coded
+
+Read errors and mode changes
+----------------------------
+
+A read error cuts its frame before the first macroblock that uses the failed
+burst. The runner computes that macroblock from the window and source
+schedules and expects it in ERROR_INFO:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Failed burst
+     - First macroblock that uses it
+   * - source line of row ``r``, 8-macroblock group ``g``
+     - ``r * MB_COLS + 8 g``
+   * - luma or chroma tile ``(r, c)`` of a reference
+     - ``max(0, r - 3) * MB_COLS + max(0, c - 6)``, the first macroblock of
+       the first row whose window holds the tile
+
+The expected stream of a read-error case comes from ``pv_sequence.py`` in the
+reference model, which closes the open slice of the failed frame after the
+last good macroblock and codes the next frame as IDR. The RTL stream must equal
+it byte for byte, ffmpeg must conceal exactly the macroblocks from ERROR_INFO
+on, and every frame that was not cut is compared with the model's
+reconstruction.
+
+The size-change cases are coded by the same module with each frame's own
+registers. ffmpeg decodes the whole stream at each picture's own size
+(``-noautoscale``). Both cases also check the row credit. A frame must not
+start within 3 cycles of the toggle of its first row (the synchronizer delay),
+and a macroblock's prefetch slot, which starts two slots before the macroblock
+enters S1, must not start within 3 cycles of the toggle of its row.
+
+The interrupt case checks ``o_irq`` at the port. While IRQ_ENABLE is 0,
+``o_irq`` must stay low. When a set cause is unmasked, ``o_irq`` must still be
+low in the cycle after the write and high in the next one, and a clear of the
+cause must lower it one cycle later in the same way. IRQ_STATUS is read back
+after each clear, and the other set causes must still read set. In the clear
+phase, every ROW_DONE_COUNT step must give exactly one ``o_irq`` pulse, and at
+least one slice must be committed in the cycle of a clear, which shows that
+the bit stayed set. In the last ``make test-top`` run, 19 slices were
+committed in that phase, 9 of them in the cycle of a clear.
 
 Features
 --------
@@ -141,14 +205,15 @@ those of ``dv/coverage/pv_cover_top.sv``.
        every top-level case
      - ``c_reset_in_frame``
    * - APB registers, shadow copies, descriptor queue, row credit, interrupts
-     - ``make test-ctl``, top-level ``mid_reset``
+     - ``make test-ctl``, top-level ``mid_reset``, ``irq_causes``,
+       ``resize_176x144_to_1920x32`` and ``resize_1920x32_to_160x96``
      - ``c_irq``, ``c_apb_pslverr``
    * - Error handling (read errors and late reads, reconstruction and
        bitstream write errors)
      - ``make test-mem`` (error responses, deadline misses), ``make
        test-slot`` (read and reconstruction errors), ``make test-nal`` (bus
-       errors, abandon), ``make test-dbf`` (stalled writes). Not run at the
-       top level
+       errors, abandon), ``make test-dbf`` (stalled writes), and the top-level
+       ``err_`` cases on every read client and both write clients
      - ``c_read_slverr``, ``c_read_decerr``, ``c_read_late``,
        ``c_bus_error``, ``c_config_error``, ``c_frame_abandoned``,
        ``c_rec_overflow``
@@ -177,8 +242,9 @@ checks its fix. Rows whose feature is not built have no test.
      - none, CABAC is not built
      - none
    * - Mode change at a non-IDR frame leaves SPS and PPS stale
-     - ``make test-ctl`` (IDR flag on a changed field). No top-level case
-       changes the mode between frames
+     - ``make test-ctl`` (IDR flag on a changed field), top-level
+       ``mode_change_cqp``, ``resize_176x144_to_1920x32`` and
+       ``resize_1920x32_to_160x96``
      - none
    * - AXI responses from before a reset match new requests
      - ``make test-mem`` (reset in mid-traffic), top-level ``mid_reset``
@@ -247,6 +313,5 @@ top-level case reaches are checked by unit tests:
      - ``make test-slot`` (1,000-cycle slots). Every top-level case uses
        800-cycle slots
 
-A change of picture size between frames is not run at the top level. No test
-runs rate control, CABAC, intra 4x4 or 8x8, fractional search or intra refresh,
+No test runs rate control, CABAC, intra 4x4 or 8x8, fractional search or intra refresh,
 because those features are not built in this release.
