@@ -2,45 +2,18 @@
 """Random token streams and the Annex B bytes they must produce."""
 import argparse
 import random
+import sys
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from pv_bits import BitWriter, nal_unit  # noqa: E402
 
 TOK_RAW = 0
 TOK_NAL_START = 1
 TOK_NAL_END = 2
 TOK_PCM_ALIGN = 8
 TOK_FRAME_END = 9
-
-
-class NalWriter:
-    """Bit packing, start code and emulation prevention of one NAL unit."""
-
-    def __init__(self, header):
-        self.bits = []
-        self.header = header
-
-    def raw(self, nbits, value):
-        for i in range(nbits - 1, -1, -1):
-            self.bits.append((value >> i) & 1)
-
-    def align(self):
-        while len(self.bits) % 8:
-            self.bits.append(0)
-
-    def finish(self, trailing):
-        if trailing:
-            self.bits.append(1)
-        self.align()
-        rbsp = bytes(int("".join(map(str, self.bits[i:i + 8])), 2)
-                     for i in range(0, len(self.bits), 8))
-        payload = bytearray()
-        zeros = 0
-        for b in rbsp:
-            if zeros >= 2 and b <= 3:
-                payload.append(3)
-                zeros = 0
-            payload.append(b)
-            zeros = zeros + 1 if b == 0 else 0
-        return bytes([0, 0, 0, 1, self.header]) + bytes(payload)
 
 
 def random_value(rng, nbits):
@@ -63,26 +36,27 @@ def make_stream(rng, pictures, huge_picture, first_picture=0):
             nal_type = rng.choice([1, 5, 7, 8])
             header = (3 << 5) | nal_type
             tokens.append((TOK_NAL_START, 0, header, 0))
-            writer = NalWriter(header)
+            writer = BitWriter()
             length = rng.choice([1, 3, 10, 40, 150, 400])
             if pic == huge_picture and n == 0:
                 length = 3000
             for _ in range(length):
                 if rng.random() < 0.03:
                     tokens.append((TOK_PCM_ALIGN, 0, 0, 0))
-                    writer.align()
+                    writer.align_zero()
                     continue
                 nbits = rng.choice([1, 2, 3, 5, 8, 13, 16, 24, 31, 32, 32, 32])
                 value = random_value(rng, nbits)
                 garbage = rng.getrandbits(32 - nbits) << nbits if nbits < 32 else 0
                 tokens.append((TOK_RAW, nbits, value | garbage, 0))
-                writer.raw(nbits, value)
+                writer.put(value & ((1 << nbits) - 1), nbits)
             last = n == nal_count - 1
             slice_flag = nal_type in (1, 5)
             frame_flag = last and rng.random() < 0.85
             flags = 1 | (int(slice_flag) << 1) | (int(frame_flag) << 2)
             tokens.append((TOK_NAL_END, 0, flags, 0))
-            nals.append((pic, int(slice_flag), writer.finish(True)))
+            writer.trailing()
+            nals.append((pic, int(slice_flag), nal_unit(header >> 5, header & 0x1F, writer.payload())))
             if last and not frame_flag:
                 tokens.append((TOK_FRAME_END, 0, 0, 0))
     return tokens, nals
