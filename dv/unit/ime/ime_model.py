@@ -6,99 +6,46 @@ import sys
 
 import numpy as np
 
-LAMBDA = [0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 2, 2,
-          2, 3, 3, 3, 4, 4, 5, 5, 6, 7, 7, 8, 9, 10, 12, 13, 15, 17, 19, 21,
-          23, 26, 30, 33, 37, 42, 47, 53, 59, 66, 74, 83]
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
+
+import pv_search  # noqa: E402
+from pv_encoder import modified_predictor  # noqa: E402
 
 INTER_KINDS = (0, 1, 2, 3, 4)
 INTRA_KINDS = (5, 6, 7, 8)
 PHASE_B = 610
 FILL_READS = 14
-
-
-def partitions():
-    parts = [(0, 0, 16, 16), (0, 0, 16, 8), (0, 8, 16, 8), (0, 0, 8, 16), (8, 0, 8, 16)]
-    quads = [(0, 0), (8, 0), (0, 8), (8, 8)]
-    parts += [(x, y, 8, 8) for x, y in quads]
-    for x, y in quads:
-        parts += [(x, y, 8, 4), (x, y + 4, 8, 4)]
-    for x, y in quads:
-        parts += [(x, y, 4, 8), (x + 4, y, 4, 8)]
-    parts += [(4 * (b % 4), 4 * (b // 4), 4, 4) for b in range(16)]
-    return parts
-
-
-PARTS = partitions()
-
-
-def se_bits(value):
-    code = 2 * abs(value) - (1 if value > 0 else 0)
-    return 2 * ((code + 1).bit_length() - 1) + 1
-
-
-def decimate(picture):
-    p = picture.astype(np.int32)
-    return (p[0::2, 0::2] + p[0::2, 1::2] + p[1::2, 0::2] + p[1::2, 1::2] + 2) >> 2
-
-
-def clamped(picture, x0, y0, width, height):
-    rows = np.clip(np.arange(y0, y0 + height), 0, picture.shape[0] - 1)
-    cols = np.clip(np.arange(x0, x0 + width), 0, picture.shape[1] - 1)
-    return picture[np.ix_(rows, cols)].astype(np.int32)
-
-
-def median3(a, b, c):
-    return a + b + c - min(a, b, c) - max(a, b, c)
+PARTITIONS = 41
 
 
 def block_8x8(blk):
     return 2 * (blk // 8) + (blk % 4) // 2
 
 
+def neighbour(records, col, row, slice_top, mb_cols, blk):
+    """An upper neighbour in the model's record form, with the vector and reference of block blk"""
+    rec = records.get((col, row - 1))
+    if slice_top or not 0 <= col < mb_cols or rec is None:
+        return None
+    return {'kind': 'P_16X16' if rec['kind'] in INTER_KINDS else 'I16', 'mv': rec['mv'][blk],
+            'ref': (rec['ref_idx'] >> block_8x8(blk)) & 1}
+
+
 def predictor(records, col, row, slice_top, mb_cols, ref):
-    cands = []
-    for dcol, blk in ((-1, 15), (0, 12), (1, 12)):
-        ncol = col + dcol
-        rec = records.get((ncol, row - 1))
-        usable = (not slice_top and 0 <= ncol < mb_cols and rec is not None
-                  and rec['kind'] in INTER_KINDS
-                  and (rec['ref_idx'] >> block_8x8(blk)) & 1 == ref)
-        cands.append(rec['mv'][blk] if usable else (0, 0))
-    return (median3(*(v[0] for v in cands)), median3(*(v[1] for v in cands)))
+    up_left = neighbour(records, col - 1, row, slice_top, mb_cols, 15)
+    up = neighbour(records, col, row, slice_top, mb_cols, 12)
+    up_right = neighbour(records, col + 1, row, slice_top, mb_cols, 12)
+    return modified_predictor(up, up_right, up_left, ref)
 
 
-def search(ref_pic, src, col, row, search_x, search_y, mvp, lam):
-    ref_dec = decimate(ref_pic)
-    src_dec = decimate(src)
-    range_x, range_y = search_x >> 1, search_y >> 1
-
-    # Coarse: rank every decimated offset by {cost, dy + 22, dx + 46}
-    keys = []
-    for dy in range(-range_y, range_y + 1):
-        for dx in range(-range_x, range_x + 1):
-            blk = clamped(ref_dec, 8 * col + dx, 8 * row + dy, 8, 8)
-            keys.append((int(np.abs(src_dec - blk).sum()), dy + 22, dx + 46))
-    keys.sort()
-    centers = [(2 * (k[2] - 46), 2 * (k[1] - 22)) for k in keys[:2]]
+def search(ref_pic, src, col, row, search_x, search_y, mvp, qp):
+    # Search the coarse points and the rounded predictor, as S1 does for one reference
+    reference = pv_search.Reference(ref_pic)
+    coarse = pv_search.coarse_search(reference, pv_search.decimate(src), col, row, search_x,
+                                     search_y)
+    centers = [(2 * point['dx'], 2 * point['dy']) for point in coarse]
     centers.append(((mvp[0] + 2) >> 2, (mvp[1] + 2) >> 2))
-    lim_x, lim_y = search_x - 3, search_y - 3
-    centers = [(min(max(cx, -lim_x), lim_x), min(max(cy, -lim_y), lim_y)) for cx, cy in centers]
-
-    # Fine: +/-3 around each center, per-partition key {cost, k, j + 3, i + 3}
-    best = [None] * len(PARTS)
-    src32 = src.astype(np.int32)
-    for k, (cx, cy) in enumerate(centers):
-        for j in range(-3, 4):
-            for i in range(-3, 4):
-                vx, vy = cx + i, cy + j
-                blk = clamped(ref_pic, 16 * col + vx, 16 * row + vy, 16, 16)
-                diff = np.abs(src32 - blk)
-                mv_cost = lam * (se_bits(4 * vx - mvp[0]) + se_bits(4 * vy - mvp[1]))
-                for p, (px, py, w, h) in enumerate(PARTS):
-                    key = (int(diff[py:py + h, px:px + w].sum()) + mv_cost, k, j + 3, i + 3)
-                    if best[p] is None or key < best[p][0]:
-                        best[p] = (key, vx, vy)
-    return [(vx, vy, key[0]) for key, vx, vy in best], centers
+    return pv_search.fine_search(reference, src, col, row, centers, mvp, qp, search_x, search_y)
 
 
 def schedule(idr, num_refs, search_x, search_y):
@@ -205,15 +152,15 @@ def main():
         case_lines.append(' '.join(str(v) for v in fields))
 
         sched = schedule(idr, case['refs'], case['sx'], case['sy'])
-        src = clamped(pic['src'], 16 * col, 16 * row, 16, 16)
+        src = pic['src'][16 * row:16 * row + 16, 16 * col:16 * col + 16].astype(np.int32)
         exp = [idx, bubble] + [sched[k] for k in ('valid', 'done', 'dwin', 'dwin_first', 'dwin_last',
                                                     'lwin', 'lwin_first', 'lwin_last', 'src')]
         for ref in range(2):
             if idr or bubble or ref >= case['refs']:
-                exp += [0, 0] + [0, 0, 0] * len(PARTS)
+                exp += [0, 0] + [0, 0, 0] * PARTITIONS
                 continue
             mvp = predictor(records, col, row, slice_top, mb_cols, ref)
-            result, _ = search(pic['ref'][ref], src, col, row, case['sx'], case['sy'], mvp, LAMBDA[qp])
+            result, _ = search(pic['ref'][ref], src, col, row, case['sx'], case['sy'], mvp, qp)
             exp += list(mvp)
             for vx, vy, cost in result:
                 exp += [vx, vy, cost]
