@@ -497,6 +497,66 @@ def check_row_credit(path, slot_cycles, mb_cols, reasons):
                        f"its row toggled at {toggled} ({len(early)} macroblocks early)")
 
 
+def check_cut_timing(path, slot_cycles, slices, count, cut_frame, stop_mb, reasons):
+    """Exact slots and row latency of a run with one frame cut before stop_mb
+
+    Every macroblock of the other frames and every one before stop_mb in the cut frame must
+    pass the four stages exactly one slot apart. The cut frame's slices end at stop_mb - 1.
+    """
+    entries = {stage: [] for stage in ("S1", "S2", "S3", "S4")}
+    row_done = []
+    starts = []
+    for line in open(path).read().splitlines():
+        parts = line.split()
+        if parts[0] in entries:
+            entries[parts[0]].append((int(parts[2]), int(parts[1])))
+        elif parts[0] == "ROWDONE":
+            row_done.append(int(parts[1]))
+        elif parts[0] == "FRAMESTART":
+            starts.append(int(parts[1]))
+    if len(starts) != count:
+        reasons.append(f"timing: {len(starts)} frames started, {count} expected")
+        return None
+
+    # Group stage entries by frame and macroblock
+    stages = [{} for _ in starts]
+    for stage, items in entries.items():
+        for cycle, mb in items:
+            frame = max(k for k, start in enumerate(starts) if start <= cycle)
+            stages[frame].setdefault(mb, {}).setdefault(stage, []).append(cycle)
+    bad = []
+    frame_slices = []
+    for frame, table in enumerate(stages):
+        last_mb = max(slices)
+        needed = range(stop_mb if frame == cut_frame else last_mb + 1)
+        for mb in needed:
+            times = [table.get(mb, {}).get(stage, []) for stage in ("S1", "S2", "S3", "S4")]
+            if any(len(t) != 1 for t in times) or any(
+                    b[0] - a[0] != slot_cycles for a, b in zip(times, times[1:])):
+                bad.append((frame, mb))
+        if frame == cut_frame:
+            ends = [end for end in slices if end < stop_mb - 1]
+            frame_slices.append(ends + ([stop_mb - 1] if stop_mb > 0 and stop_mb - 1 not in ends
+                                        else []))
+        else:
+            frame_slices.append(list(slices))
+    if bad:
+        reasons.append(f"timing: {len(bad)} macroblocks not exactly one slot per stage, "
+                       f"first frame {bad[0][0]} macroblock {bad[0][1]}")
+
+    # Row latency of every committed slice, the cut one included
+    s1_last = sorted(frame_slice_ends({mb: [c for c, m in entries["S1"] if m == mb]
+                                       for mb in set(m for _, m in entries["S1"])},
+                                      starts, frame_slices))
+    if len(row_done) != len(s1_last):
+        reasons.append(f"latency: {len(row_done)} slices committed, {len(s1_last)} expected")
+        return None
+    worst = max((done - start for start, done in zip(s1_last, row_done)), default=None)
+    if worst is not None and worst > LATENCY_LIMIT_SLOTS * slot_cycles + LATENCY_LIMIT_CYCLES:
+        reasons.append(f"latency: worst row latency {worst} cycles over the limit")
+    return worst
+
+
 def first_failed_mb(fault, mb_cols):
     """First macroblock that uses the failed burst, from the window and source schedules"""
     if fault["kind"] in ("source", "late"):
@@ -728,6 +788,9 @@ def run_case(case, args):
               for r in range(0, mb_rows, slice_rows)]
     worst = check_timing(os.path.join(work, "timing.txt"), values["SLOT_CYCLES"], slices, reasons,
                          partial=bool(failed))
+    if cut:
+        worst = check_cut_timing(os.path.join(work, "timing.txt"), values["SLOT_CYCLES"], slices,
+                                 count, fault["frame"], first_failed_mb(fault, mb_cols), reasons)
     return reasons, worst
 
 
