@@ -125,7 +125,10 @@ reference model, which closes the open slice of the failed frame after the
 last good macroblock and codes the next frame as IDR. The RTL stream must equal
 it byte for byte, ffmpeg must conceal exactly the macroblocks from ERROR_INFO
 on, and every frame that was not cut is compared with the model's
-reconstruction.
+reconstruction. Every macroblock of the other frames, and every one before the
+cut in the failed frame, must pass the four stages exactly one slot apart.
+Every committed slice, the cut one included, must meet the row latency limit,
+counted from the last macroblock it holds.
 
 The size-change cases are coded by the same module with each frame's own
 registers. ffmpeg decodes the whole stream at each picture's own size
