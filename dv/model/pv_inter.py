@@ -1,0 +1,474 @@
+"""Fractional refinement and inter mode choice"""
+
+import numpy as np
+
+from pv_search import mv_bits
+
+# Partition rectangles (x, y, width, height) in the order of the integer search result
+PARTITIONS = (
+    ((0, 0, 16, 16),)
+    + tuple((0, 8 * half, 16, 8) for half in range(2))
+    + tuple((8 * half, 0, 8, 16) for half in range(2))
+    + tuple((8 * qx, 8 * qy, 8, 8) for qy in range(2) for qx in range(2))
+    + tuple((8 * qx, 8 * qy + 4 * half, 8, 4) for qy in range(2) for qx in range(2)
+            for half in range(2))
+    + tuple((8 * qx + 4 * half, 8 * qy, 4, 8) for qy in range(2) for qx in range(2)
+            for half in range(2))
+    + tuple((4 * bx, 4 * by, 4, 4) for by in range(4) for bx in range(4))
+)
+
+MODES = ('P_16X16', 'P_16X8', 'P_8X16', 'P_8X8')
+SUB_KINDS = ('8X8', '8X4', '4X8', '4X4')
+SUB_VECTORS = (1, 2, 2, 4)
+COST_LIMIT = 262143
+SKIP_SATD_BASE = 256
+SKIP_SATD_LAMBDA = 64
+
+TAPS = (1, -5, 20, 20, -5, 1)
+HADAMARD = np.array([[1, 1, 1, 1], [1, 1, -1, -1], [1, -1, -1, 1], [1, -1, 1, -1]],
+                    dtype=np.int64)
+
+
+def clamped_area(picture, x, y, width, height):
+    """Samples of picture from (x, y) with every coordinate clamped into the picture"""
+    rows = np.clip(np.arange(y, y + height), 0, picture.shape[0] - 1)
+    cols = np.clip(np.arange(x, x + width), 0, picture.shape[1] - 1)
+    return np.asarray(picture, dtype=np.int64)[np.ix_(rows, cols)]
+
+
+def _clip1(values):
+    return np.clip(values, 0, 255)
+
+
+def _tap_rows(area, count):
+    return sum(tap * area[k:k + count] for k, tap in enumerate(TAPS))
+
+
+def _tap_cols(area, count):
+    return sum(tap * area[:, k:k + count] for k, tap in enumerate(TAPS))
+
+
+def fraction_planes(picture, x, y, width, height):
+    """All 16 quarter-sample positions of a block, H.264 clause 8.4.2.2.1
+
+    Entry [yf, xf, r, c] is the prediction of the sample at (x + c + xf / 4, y + r + yf / 4).
+    """
+    area = clamped_area(picture, x - 2, y - 2, width + 5, height + 5)
+
+    # Filter half samples
+    b1 = _tap_cols(area, width)
+    h1 = _tap_rows(area, height)
+    j1 = _tap_rows(b1, height)
+    full = area[2:2 + height, 2:2 + width]
+    right = area[2:2 + height, 3:3 + width]
+    below = area[3:3 + height, 2:2 + width]
+    b = _clip1((b1[2:2 + height] + 16) >> 5)
+    s = _clip1((b1[3:3 + height] + 16) >> 5)
+    h = _clip1((h1[:, 2:2 + width] + 16) >> 5)
+    m = _clip1((h1[:, 3:3 + width] + 16) >> 5)
+    j = _clip1((j1 + 512) >> 10)
+
+    # Average into quarter samples
+    def average(p, q):
+        return (p + q + 1) >> 1
+
+    return np.stack([
+        np.stack([full, average(full, b), b, average(right, b)]),
+        np.stack([average(full, h), average(b, h), average(b, j), average(b, m)]),
+        np.stack([h, average(h, j), j, average(j, m)]),
+        np.stack([average(below, h), average(h, s), average(j, s), average(m, s)]),
+    ])
+
+
+def interpolate_luma(picture, x, y, mv, width=4, height=4):
+    """Luma prediction of the block whose top-left sample is (x, y), vector mv in quarter samples"""
+    planes = fraction_planes(picture, x + (mv[0] >> 2), y + (mv[1] >> 2), width, height)
+    return planes[mv[1] & 3, mv[0] & 3]
+
+
+def predict_luma(references, col, row, refs, mvs):
+    """16x16 luma prediction from the quadrant references and the 16 block vectors"""
+    prediction = np.zeros((16, 16), dtype=np.int64)
+    for block in range(16):
+        bx, by = 4 * (block % 4), 4 * (block // 4)
+        quadrant = 2 * (by // 8) + bx // 8
+        prediction[by:by + 4, bx:bx + 4] = interpolate_luma(
+            references[refs[quadrant]], 16 * col + bx, 16 * row + by, mvs[block])
+    return prediction
+
+
+def interpolate_chroma(plane, x, y, mv, width=2, height=2):
+    """Chroma prediction of a block at chroma sample (x, y), H.264 clause 8.4.2.2.2"""
+    x_frac, y_frac = mv[0] & 7, mv[1] & 7
+    area = clamped_area(plane, x + (mv[0] >> 3), y + (mv[1] >> 3), width + 1, height + 1)
+    return ((8 - x_frac) * (8 - y_frac) * area[:-1, :-1] + x_frac * (8 - y_frac) * area[:-1, 1:]
+            + (8 - x_frac) * y_frac * area[1:, :-1] + x_frac * y_frac * area[1:, 1:] + 32) >> 6
+
+
+def predict_chroma(references, col, row, refs, mvs):
+    """8x8 Cb and Cr predictions, each 2x2 block with the vector of its 4x4 luma block
+
+    references holds one (Cb, Cr) pair per reference index.
+    """
+    predictions = []
+    for component in range(2):
+        prediction = np.zeros((8, 8), dtype=np.int64)
+        for block in range(16):
+            bx, by = 2 * (block % 4), 2 * (block // 4)
+            quadrant = 2 * (by // 4) + bx // 4
+            plane = references[refs[quadrant]][component]
+            prediction[by:by + 2, bx:bx + 2] = interpolate_chroma(
+                plane, 8 * col + bx, 8 * row + by, mvs[block])
+        predictions.append(prediction)
+    return predictions
+
+
+def satd4(blocks):
+    """SATD4 of every 4x4 difference block in (..., 4, 4)"""
+    return np.abs(HADAMARD @ np.asarray(blocks, dtype=np.int64) @ HADAMARD).sum(axis=(-2, -1)) >> 1
+
+
+def partition_satd(source, prediction):
+    """Sum of SATD4 over the 4x4 blocks of equally shaped (..., h, w) arrays"""
+    diff = np.asarray(source, dtype=np.int64) - prediction
+    height, width = diff.shape[-2:]
+    blocks = diff.reshape(diff.shape[:-2] + (height // 4, 4, width // 4, 4)).swapaxes(-3, -2)
+    return satd4(blocks).sum(axis=(-2, -1))
+
+
+def motion_cost(vectors, mvp, lam):
+    vectors = np.asarray(vectors)
+    return lam * (mv_bits(vectors[..., 0] - mvp[0]) + mv_bits(vectors[..., 1] - mvp[1]))
+
+
+def _candidates(center, step):
+    return np.array([(center[0] + step * i, center[1] + step * j)
+                     for j in (-1, 0, 1) for i in (-1, 0, 1)])
+
+
+class _Refiner:
+    """Quarter-sample planes of one macroblock around each integer vector, kept for reuse"""
+
+    def __init__(self, picture, source, col, row):
+        self.picture = picture
+        self.source = np.asarray(source, dtype=np.int64)
+        self.col = col
+        self.row = row
+        self.planes = {}
+
+    def predictions(self, part, vector, candidates):
+        px, py, width, height = PARTITIONS[part]
+        if vector not in self.planes:
+            self.planes[vector] = fraction_planes(self.picture, 16 * self.col + vector[0] - 1,
+                                                  16 * self.row + vector[1] - 1, 17, 17)
+        planes = self.planes[vector]
+        out = []
+        for cx, cy in candidates:
+            ox = (cx >> 2) - vector[0] + 1
+            oy = (cy >> 2) - vector[1] + 1
+            out.append(planes[cy & 3, cx & 3, py + oy:py + oy + height, px + ox:px + ox + width])
+        return np.stack(out)
+
+    def refine(self, part, vector, mvp, lam):
+        px, py, width, height = PARTITIONS[part]
+        source = self.source[py:py + height, px:px + width]
+        vector = (int(vector[0]), int(vector[1]))
+
+        # Take the half step, then the quarter step, each by {cost, k}
+        best = (4 * vector[0], 4 * vector[1])
+        for step in (2, 1):
+            candidates = _candidates(best, step)
+            costs = (partition_satd(source, self.predictions(part, vector, candidates))
+                     + motion_cost(candidates, mvp, lam))
+            index = int(np.argmin(costs))
+            best = (int(candidates[index][0]), int(candidates[index][1]))
+            cost = int(costs[index])
+        return best, cost
+
+
+def refine_partition(picture, source, col, row, part, vector, mvp, lam):
+    """Refine partition part of the macroblock at (col, row) on one reference picture
+
+    vector is the integer result in whole samples and mvp the modified predictor in
+    quarter samples. Returns the quarter-sample vector and its cost J.
+    """
+    return _Refiner(picture, source, col, row).refine(part, vector, mvp, lam)
+
+
+def refine_macroblock(pictures, source, col, row, searches, lam):
+    """Refine all 41 partitions on every active reference
+
+    searches holds per reference the integer result as the search gives it:
+    {'mvp': (x, y), 'parts': 41 entries [x, y, cost]}. Returns per reference a list
+    of 41 entries [fx, fy, cost].
+    """
+    refined = []
+    for picture, search in zip(pictures, searches):
+        refiner = _Refiner(picture, source, col, row)
+        parts = []
+        for part in range(41):
+            vector, cost = refiner.refine(part, search['parts'][part][:2], search['mvp'], lam)
+            parts.append([vector[0], vector[1], cost])
+        refined.append(parts)
+    return refined
+
+
+INTER_KINDS = ('P_SKIP',) + MODES
+
+
+def block_motion(rec, block):
+    """(ref_idx, mv) of a 4x4 block of a macroblock record, ref_idx -1 when intra"""
+    if rec['kind'] not in INTER_KINDS:
+        return -1, (0, 0)
+    return rec['refs'][2 * (block // 8) + (block % 4) // 2], tuple(rec['mvs'][block])
+
+
+def locate(x, y, current, left, up, up_right, up_left):
+    """Neighbouring 4x4 block at (x, y) relative to the macroblock, H.264 clause 6.4.12
+
+    current holds the (ref_idx, mv) of the 16 blocks of the macroblock, None where not
+    yet coded. The neighbour records are None when not available. Returns None for an
+    unavailable location, else (ref_idx, mv).
+    """
+    if y >= 0:
+        if x > 15:
+            return None
+        if x >= 0:
+            return current[4 * (y // 4) + x // 4]
+        rec, x = left, x + 16
+    elif x < 0:
+        rec, x = up_left, x + 16
+    elif x <= 15:
+        rec = up
+    else:
+        rec, x = up_right, x - 16
+    if rec is None:
+        return None
+    return block_motion(rec, 4 * (((y + 16) % 16) // 4) + x // 4)
+
+
+def predict_mv(a, b, c, d, ref_idx, shape=None, part=0):
+    """Motion vector predictor, H.264 clause 8.4.1.3
+
+    a, b, c and d are the neighbours as locate returns them. shape is '16X8' or '8X16'
+    for the directional prediction of those partitions, with part 0 or 1.
+    """
+    if c is None:
+        c = d
+    if b is None and c is None and a is not None:
+        b = c = a
+    a, b, c = (entry if entry is not None else (-1, (0, 0)) for entry in (a, b, c))
+
+    # Apply the directional rules of 16x8 and 8x16
+    directional = {('16X8', 0): b, ('16X8', 1): a, ('8X16', 0): a, ('8X16', 1): c}
+    if (shape, part) in directional and directional[(shape, part)][0] == ref_idx:
+        return tuple(directional[(shape, part)][1])
+
+    matches = [entry for entry in (a, b, c) if entry[0] == ref_idx]
+    if len(matches) == 1:
+        return tuple(matches[0][1])
+    return tuple(sorted(entry[1][axis] for entry in (a, b, c))[1] for axis in range(2))
+
+
+def skip_vector(left, up, up_right, up_left):
+    """P_Skip vector from the neighbour records, H.264 clause 8.4.1.1"""
+    current = [None] * 16
+    a = locate(-1, 0, current, left, up, up_right, up_left)
+    b = locate(0, -1, current, left, up, up_right, up_left)
+    if a is None or b is None:
+        return (0, 0)
+    for entry in (a, b):
+        if entry[0] == 0 and tuple(entry[1]) == (0, 0):
+            return (0, 0)
+    c = locate(16, -1, current, left, up, up_right, up_left)
+    d = locate(-1, -1, current, left, up, up_right, up_left)
+    return predict_mv(a, b, c, d, 0)
+
+
+def modified_predictor(up, up_right, up_left, ref_idx):
+    """Predictor of the integer search and the refinement for one reference"""
+    vectors = []
+    for rec, block in ((up_left, 15), (up, 12), (up_right, 12)):
+        entry = block_motion(rec, block) if rec is not None else (-1, (0, 0))
+        vectors.append(entry[1] if entry[0] == ref_idx else (0, 0))
+    return tuple(sorted(vector[axis] for vector in vectors)[1] for axis in range(2))
+
+
+def coded_partitions(choice):
+    """(x, y, width, height, ref_idx, mv, shape, part) in coding order for an inter choice"""
+    kind = choice['kind']
+    refs = choice['refs']
+    mvs = choice['mvs']
+    out = []
+    if kind == 'P_8X8':
+        for quadrant in range(4):
+            sub_kind = SUB_KINDS.index(choice['sub_kinds'][quadrant])
+            for part in quadrant_partitions(quadrant, sub_kind):
+                x, y, width, height = PARTITIONS[part]
+                out.append((x, y, width, height, refs[quadrant], mvs[4 * (y // 4) + x // 4],
+                            None, 0))
+        return out
+    parts = {'P_SKIP': [0], 'P_16X16': [0], 'P_16X8': [1, 2], 'P_8X16': [3, 4]}[kind]
+    shape = {'P_16X8': '16X8', 'P_8X16': '8X16'}.get(kind)
+    for index, part in enumerate(parts):
+        x, y, width, height = PARTITIONS[part]
+        quadrant = 2 * (y // 8) + x // 8
+        out.append((x, y, width, height, refs[quadrant], mvs[4 * (y // 4) + x // 4], shape,
+                    index))
+    return out
+
+
+def mv_predictors(choice, left, up, up_right, up_left):
+    """Predictor of every coded partition of an inter choice, in coding order"""
+    current = [None] * 16
+    predictors = []
+    for x, y, width, height, ref_idx, mv, shape, part in coded_partitions(choice):
+        neighbours = [locate(nx, ny, current, left, up, up_right, up_left)
+                      for nx, ny in ((x - 1, y), (x, y - 1), (x + width, y - 1), (x - 1, y - 1))]
+        predictors.append(predict_mv(*neighbours, ref_idx, shape, part))
+        for block in range(16):
+            bx, by = 4 * (block % 4), 4 * (block // 4)
+            if x <= bx < x + width and y <= by < y + height:
+                current[block] = (ref_idx, tuple(mv))
+    return predictors
+
+
+def vector_limit(level_idc):
+    """MaxMvsPer2Mb for the level, None when there is no limit"""
+    if level_idc >= 31:
+        return 16
+    if level_idc == 30:
+        return 32
+    return None
+
+
+def _best_ref(costs):
+    return 1 if len(costs) == 2 and costs[1] < costs[0] else 0
+
+
+def quadrant_partitions(quadrant, sub_kind):
+    """Partition indices of one P_8x8 quadrant for a sub-type, in coding order"""
+    qx, qy = quadrant % 2, quadrant // 2
+    if sub_kind == 0:
+        return [5 + quadrant]
+    if sub_kind in (1, 2):
+        base = 9 if sub_kind == 1 else 17
+        return [base + 2 * quadrant, base + 2 * quadrant + 1]
+    return [25 + 4 * (2 * qy + by) + 2 * qx + bx for by in range(2) for bx in range(2)]
+
+
+def partition_blocks(part):
+    """Raster indices of the 4x4 blocks a partition covers"""
+    px, py, width, height = PARTITIONS[part]
+    return [4 * (y // 4) + x // 4 for y in range(py, py + height, 4)
+            for x in range(px, px + width, 4)]
+
+
+def choose_mode(refined, lam, previous_count, limit, skip_mv, skip_satd):
+    """Inter mode choice of S2
+
+    refined is the result of refine_macroblock (one or two references), previous_count
+    the vector count S2 chose for the previous macroblock of the picture, limit the
+    MaxMvsPer2Mb value or None, and skip_satd the 16x16 SATD at skip_mv on reference 0.
+    kind is None when no inter candidate is left.
+    """
+    num_refs = len(refined)
+    ref_cost = lam * (num_refs == 2)
+    budget = None if limit is None else limit - previous_count
+
+    def fits(count):
+        return budget is None or count <= budget
+
+    def pick(part):
+        costs = [refined[ref][part][2] for ref in range(num_refs)]
+        ref = _best_ref(costs)
+        return ref, costs[ref]
+
+    def vectors_of(parts, refs):
+        mvs = [None] * 16
+        for part, ref in zip(parts, refs):
+            for block in partition_blocks(part):
+                mvs[block] = tuple(refined[ref][part][:2])
+        return mvs
+
+    candidates = []
+
+    # Price 16x16, 16x8 and 8x16
+    for kind, parts, quadrants, header in (('P_16X16', [0], [[0, 1, 2, 3]], 1),
+                                           ('P_16X8', [1, 2], [[0, 1], [2, 3]], 3),
+                                           ('P_8X16', [3, 4], [[0, 2], [1, 3]], 3)):
+        picks = [pick(part) for part in parts]
+        cost = sum(cost for _, cost in picks) + lam * header + ref_cost * len(parts)
+        refs = [0] * 4
+        for (ref, _), members in zip(picks, quadrants):
+            for quadrant in members:
+                refs[quadrant] = ref
+        candidates.append({'kind': kind, 'cost': cost, 'count': len(parts), 'sub_kinds': None,
+                           'refs': refs, 'mvs': vectors_of(parts, [ref for ref, _ in picks])})
+
+    # Price P_8x8 by quadrant
+    def quadrant_choice(quadrant, sub_kinds):
+        best = None
+        for ref in range(num_refs):
+            for sub_kind in sub_kinds:
+                parts = quadrant_partitions(quadrant, sub_kind)
+                cost = (sum(refined[ref][part][2] for part in parts)
+                        + lam * (1 if sub_kind == 0 else 3))
+                if best is None or cost < best[0]:
+                    best = (cost, ref, sub_kind)
+        return best
+
+    def p8x8(sub_kinds):
+        picks = [quadrant_choice(quadrant, sub_kinds) for quadrant in range(4)]
+        parts, refs = [], []
+        for quadrant, (_, ref, sub_kind) in enumerate(picks):
+            for part in quadrant_partitions(quadrant, sub_kind):
+                parts.append(part)
+                refs.append(ref)
+        return {'kind': 'P_8X8', 'cost': sum(pick[0] for pick in picks) + lam * 3 + 4 * ref_cost,
+                'count': sum(SUB_VECTORS[pick[2]] for pick in picks),
+                'sub_kinds': [SUB_KINDS[pick[2]] for pick in picks],
+                'refs': [pick[1] for pick in picks], 'mvs': vectors_of(parts, refs)}
+
+    # The sub-type is chosen per reference first, then the reference. Scanning references in
+    # the outer loop with a strict compare gives the same pair, since ties keep the earlier.
+    full = p8x8(range(4))
+    if not fits(full['count']):
+        full = p8x8([0])
+    candidates.append(full)
+
+    # Choose among the modes within the budget
+    allowed = [candidate for candidate in candidates if fits(candidate['count'])]
+    best = min(allowed, key=lambda candidate: candidate['cost']) if allowed else None
+    j_best = best['cost'] if best else COST_LIMIT
+
+    # Test P_Skip
+    if (fits(1) and skip_satd <= j_best
+            and skip_satd <= SKIP_SATD_BASE + SKIP_SATD_LAMBDA * lam):
+        best = {'kind': 'P_SKIP', 'cost': skip_satd, 'count': 1, 'sub_kinds': None,
+                'refs': [0] * 4, 'mvs': [tuple(skip_mv)] * 16}
+    if best is None:
+        best = {'kind': None, 'cost': COST_LIMIT, 'count': 0, 'sub_kinds': None,
+                'refs': [-1] * 4, 'mvs': [(0, 0)] * 16}
+    choice = dict(best)
+    choice['cost'] = min(choice['cost'], COST_LIMIT)
+    choice['skip_mv'] = tuple(skip_mv)
+    choice['mode_costs'] = {candidate['kind']: candidate['cost'] for candidate in candidates}
+    choice['budget'] = budget
+    return choice
+
+
+def skip_satd(reference, source, col, row, skip_mv):
+    """16x16 SATD of the source against the prediction at skip_mv"""
+    prediction = interpolate_luma(reference, 16 * col, 16 * row, skip_mv, 16, 16)
+    return int(partition_satd(source, prediction))
+
+
+def inter_decision(references, source, col, row, searches, lam, previous_count, limit, skip_mv):
+    """Everything S2 decides for one macroblock from the integer search result"""
+    refined = refine_macroblock(references, source, col, row, searches, lam)
+    satd = skip_satd(references[0], source, col, row, skip_mv)
+    choice = choose_mode(refined, lam, previous_count, limit, skip_mv, satd)
+    choice['refined'] = refined
+    choice['skip_satd'] = satd
+    return choice
