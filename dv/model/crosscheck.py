@@ -26,6 +26,7 @@ MULTIPLIER = ((13107, 11916, 10082, 9362, 8192, 7282),
 CORE = ((1, 1, 1, 1), (2, 1, -1, -2), (1, -1, -1, 1), (1, -2, 2, -1))
 HADAMARD = ((1, 1, 1, 1), (1, 1, -1, -1), (1, -1, -1, 1), (1, -1, 1, -1))
 LEVEL_LIMIT = 2063
+INTER_KINDS = ('P_SKIP', 'P_16X16', 'P_16X8', 'P_8X16', 'P_8X8')
 
 
 def motion_lambda(qp):
@@ -189,11 +190,19 @@ def chroma_candidates(top, left, corner):
     return preds
 
 
-def chroma_motion(plane, col, row, mv):
+def quadrant_of(block):
+    return 2 * (block // 8) + (block % 4) // 2
+
+
+def chroma_motion(planes, refs, col, row, mvs):
+    """8x8 chroma prediction, each 2x2 block from the plane of its quadrant's reference"""
     out = [[0] * 8 for _ in range(8)]
-    height, width = plane.shape
     for y in range(8):
         for x in range(8):
+            block = 4 * (y // 2) + x // 2
+            mv = mvs[block]
+            plane = planes[refs[quadrant_of(block)]]
+            height, width = plane.shape
             xi = 8 * col + (mv[0] >> 3) + x
             yi = 8 * row + (mv[1] >> 3) + y
             fx, fy = mv[0] & 7, mv[1] & 7
@@ -203,6 +212,97 @@ def chroma_motion(plane, col, row, mv):
             out[y][x] = ((8 - fx) * (8 - fy) * at(xi, yi) + fx * (8 - fy) * at(xi + 1, yi)
                          + (8 - fx) * fy * at(xi, yi + 1) + fx * fy * at(xi + 1, yi + 1) + 32) >> 6
     return out
+
+
+class QuarterSampler:
+    """Luma samples at quarter-sample picture positions, one at a time"""
+
+    # Keep a margin of edge samples so that most reads need no clamping. Positions further out
+    # are moved to the margin, where every sample already equals the clamped one.
+    MARGIN = 160
+
+    def __init__(self, picture):
+        self.height, self.width = picture.shape
+        self.lines = np.pad(picture, self.MARGIN, mode='edge').tolist()
+        self.cache = {}
+        self.across_cache = {}
+
+    def full(self, x, y):
+        return self.lines[y + self.MARGIN][x + self.MARGIN]
+
+    @staticmethod
+    def six_tap(values):
+        return (values[0] - 5 * values[1] + 20 * values[2] + 20 * values[3] - 5 * values[4]
+                + values[5])
+
+    def across(self, x, y):
+        key = (x, y)
+        if key not in self.across_cache:
+            self.across_cache[key] = self.six_tap([self.full(x + k - 2, y) for k in range(6)])
+        return self.across_cache[key]
+
+    def down(self, x, y):
+        return self.six_tap([self.full(x, y + k - 2) for k in range(6)])
+
+    def sample(self, qx, qy):
+        key = (qx, qy)
+        if key not in self.cache:
+            x = min(max(qx >> 2, 8 - self.MARGIN), self.width + self.MARGIN - 8)
+            y = min(max(qy >> 2, 8 - self.MARGIN), self.height + self.MARGIN - 8)
+            self.cache[key] = self.compute(x, y, qx & 3, qy & 3)
+        return self.cache[key]
+
+    def compute(self, x, y, xf, yf):
+        def clip(value):
+            return max(0, min(255, value))
+
+        def mean(p, q):
+            return (p + q + 1) >> 1
+
+        # Form only the half samples the position needs
+        g = self.full(x, y)
+        if (xf, yf) == (0, 0):
+            return g
+        b = clip((self.across(x, y) + 16) >> 5)
+        h = clip((self.down(x, y) + 16) >> 5)
+        if yf == 0:
+            return {1: mean(g, b), 2: b, 3: mean(self.full(x + 1, y), b)}[xf]
+        if xf == 0:
+            return {1: mean(g, h), 2: h, 3: mean(self.full(x, y + 1), h)}[yf]
+        if (xf, yf) == (1, 1):
+            return mean(b, h)
+        s = clip((self.across(x, y + 1) + 16) >> 5)
+        m = clip((self.down(x + 1, y) + 16) >> 5)
+        if xf != 2 and yf != 2:
+            return mean(b if yf == 1 else s, h if xf == 1 else m)
+        j = clip((self.six_tap([self.across(x, y + k - 2) for k in range(6)]) + 512) >> 10)
+        return {(2, 1): mean(b, j), (1, 2): mean(h, j), (3, 2): mean(j, m), (2, 3): mean(j, s),
+                (2, 2): j}[(xf, yf)]
+
+    def block(self, x, y, width, height, mv):
+        sample = self.sample
+        return [[sample(4 * (x + c) + mv[0], 4 * (y + r) + mv[1]) for c in range(width)]
+                for r in range(height)]
+
+
+def satd(source, prediction):
+    """Sum of SATD4 over the 4x4 blocks of two equal lists of rows"""
+    total = 0
+    for by in range(0, len(source), 4):
+        for bx in range(0, len(source[0]), 4):
+            # Transform rows, then columns, with the butterflies of H
+            rows = []
+            for r in range(4):
+                d = [int(source[by + r][bx + c]) - prediction[by + r][bx + c] for c in range(4)]
+                s0, s1, d0, d1 = d[0] + d[1], d[2] + d[3], d[0] - d[1], d[2] - d[3]
+                rows.append((s0 + s1, s0 - s1, d0 - d1, d0 + d1))
+            block = 0
+            for c in range(4):
+                s0, s1 = rows[0][c] + rows[1][c], rows[2][c] + rows[3][c]
+                d0, d1 = rows[0][c] - rows[1][c], rows[2][c] - rows[3][c]
+                block += abs(s0 + s1) + abs(s0 - s1) + abs(d0 - d1) + abs(d0 + d1)
+            total += block >> 1
+    return total
 
 
 class Checker:
@@ -219,7 +319,7 @@ class Checker:
         for entry in trace:
             self.by_frame.setdefault(entry['frame'], {})[(entry['col'], entry['row'])] = entry
         self.errors = []
-        self.counts = {'searches': 0, 'residuals': 0, 'intra': 0}
+        self.counts = {'searches': 0, 'refinements': 0, 'choices': 0, 'residuals': 0, 'intra': 0}
 
     def neighbour(self, frame, col, row, cur_row):
         if col < 0 or col >= self.cols or row < 0:
@@ -230,7 +330,13 @@ class Checker:
 
     @staticmethod
     def inter(entry):
-        return entry is not None and entry['kind'] in ('P_SKIP', 'P_16X16')
+        return entry is not None and entry['kind'] in INTER_KINDS
+
+    def motion(self, entry, block):
+        """(ref, mv) of a 4x4 block of a final record or an S2 choice, ref -1 when intra"""
+        if not self.inter(entry):
+            return (-1, [0, 0])
+        return (entry['refs'][quadrant_of(block)], list(entry['mvs'][block]))
 
     def source_planes(self, frame):
         planes = []
@@ -265,10 +371,10 @@ class Checker:
 
             # Form the modified predictor
             vectors = []
-            for dcol in (-1, 0, 1):
+            for dcol, corner in ((-1, 15), (0, 12), (1, 12)):
                 other = self.neighbour(frame, col + dcol, row - 1, row)
-                use = self.inter(other) and other['ref'] == ref_idx
-                vectors.append(other['mv'] if use else [0, 0])
+                ref, mv = self.motion(other, corner)
+                vectors.append(mv if ref == ref_idx else [0, 0])
             mvp = [median(*(vector[axis] for vector in vectors)) for axis in range(2)]
             if mvp != found['mvp']:
                 self.fail(frame, col, row, 'mvp ref %d' % ref_idx, found['mvp'], mvp)
@@ -310,69 +416,198 @@ class Checker:
                               found['parts'][part], best[part][1])
         self.counts['searches'] += 1
 
-    def check_decisions(self, frame, col, row, entry, source, references):
+    def check_refinement(self, frame, col, row, entry, source, samplers):
         lam = motion_lambda(entry['qp'])
-        block = source[16 * row:16 * row + 16, 16 * col:16 * col + 16]
-        searches = entry['search']
+        block = source[16 * row:16 * row + 16, 16 * col:16 * col + 16].tolist()
+        for ref_idx, sampler in enumerate(samplers):
+            search = entry['search'][ref_idx]
+            mvp = search['mvp']
+            for part, (px, py, pw, ph) in enumerate(PARTITIONS):
+                rows = [line[px:px + pw] for line in block[py:py + ph]]
+                vector = [4 * search['parts'][part][0], 4 * search['parts'][part][1]]
+                for step in (2, 1):
+                    best = None
+                    for j in (-1, 0, 1):
+                        for i in (-1, 0, 1):
+                            candidate = [vector[0] + step * i, vector[1] + step * j]
+                            prediction = sampler.block(16 * col + px, 16 * row + py, pw, ph,
+                                                       candidate)
+                            cost = satd(rows, prediction) + lam * (
+                                se_length(candidate[0] - mvp[0]) + se_length(candidate[1] - mvp[1]))
+                            key = (cost, 3 * (j + 1) + (i + 1))
+                            if best is None or key < best[0]:
+                                best = (key, candidate)
+                    vector = best[1]
+                expected = [vector[0], vector[1], best[0][0]]
+                if expected != entry['refined'][ref_idx][part]:
+                    self.fail(frame, col, row, 'refinement of partition %d ref %d' % (part, ref_idx),
+                              entry['refined'][ref_idx][part], expected)
+        self.counts['refinements'] += 1
 
-        # Repeat the S2 choice
-        costs = [search['parts'][0][2] + (lam if len(searches) == 2 else 0) for search in searches]
-        best_ref = 0 if len(costs) == 1 or costs[0] <= costs[1] else 1
+    def expected_choice(self, entry, lam, previous_count, skip_mv, skip_satd):
+        refined = entry['refined']
+        refs = range(len(refined))
+        two = 1 if len(refined) == 2 else 0
+        level = self.regs['LEVEL_IDC']
+        limit = 16 if level >= 31 else 32 if level == 30 else None
+        budget = None if limit is None else limit - previous_count
+
+        def allowed(count):
+            return budget is None or count <= budget
+
+        def best_ref(part):
+            ref = 0
+            for other in refs:
+                if refined[other][part][2] < refined[ref][part][2]:
+                    ref = other
+            return ref
+
+        def vector(ref, part):
+            return [refined[ref][part][0], refined[ref][part][1]]
+
+        modes = []
+
+        # 16x16, 16x8 and 8x16
+        ref = best_ref(0)
+        modes.append(('P_16X16', refined[ref][0][2] + lam * (1 + two), 1, None, [ref] * 4,
+                      [vector(ref, 0)] * 16))
+        for kind, first, quadrants in (('P_16X8', 1, ((0, 1), (2, 3))),
+                                       ('P_8X16', 3, ((0, 2), (1, 3)))):
+            cost = lam * (3 + 2 * two)
+            quadrant_refs = [0] * 4
+            mvs = [None] * 16
+            for half in range(2):
+                part = first + half
+                ref = best_ref(part)
+                cost += refined[ref][part][2]
+                for quadrant in quadrants[half]:
+                    quadrant_refs[quadrant] = ref
+                px, py, pw, ph = PARTITIONS[part]
+                for block in range(16):
+                    bx, by = 4 * (block % 4), 4 * (block // 4)
+                    if px <= bx < px + pw and py <= by < py + ph:
+                        mvs[block] = vector(ref, part)
+            modes.append((kind, cost, 2, None, quadrant_refs, mvs))
+
+        # P_8x8, first with every sub-type, then with 8x8 only
+        def sub_parts(quadrant, sub):
+            qx, qy = quadrant % 2, quadrant // 2
+            if sub == 0:
+                return [5 + quadrant]
+            if sub == 1:
+                return [9 + 2 * quadrant, 10 + 2 * quadrant]
+            if sub == 2:
+                return [17 + 2 * quadrant, 18 + 2 * quadrant]
+            return [25 + 4 * (2 * qy + y) + 2 * qx + x for y in range(2) for x in range(2)]
+
+        def eight_by_eight(subs_allowed):
+            total = lam * (3 + 4 * two)
+            count = 0
+            names, quadrant_refs, mvs = [], [], [None] * 16
+            for quadrant in range(4):
+                per_ref = []
+                for ref in refs:
+                    best = None
+                    for sub in subs_allowed:
+                        cost = sum(refined[ref][part][2] for part in sub_parts(quadrant, sub))
+                        cost += lam if sub == 0 else 3 * lam
+                        if best is None or cost < best[0]:
+                            best = (cost, sub)
+                    per_ref.append(best)
+                ref = 1 if len(per_ref) == 2 and per_ref[1][0] < per_ref[0][0] else 0
+                cost, sub = per_ref[ref]
+                total += cost
+                count += (1, 2, 2, 4)[sub]
+                names.append(('8X8', '8X4', '4X8', '4X4')[sub])
+                quadrant_refs.append(ref)
+                for part in sub_parts(quadrant, sub):
+                    px, py, pw, ph = PARTITIONS[part]
+                    for block in range(16):
+                        bx, by = 4 * (block % 4), 4 * (block // 4)
+                        if px <= bx < px + pw and py <= by < py + ph:
+                            mvs[block] = vector(ref, part)
+            return ('P_8X8', total, count, names, quadrant_refs, mvs)
+
+        full = eight_by_eight([0, 1, 2, 3])
+        limited = not allowed(full[2])
+        modes.append(eight_by_eight([0]) if limited else full)
+        limited = limited or not all(allowed(mode[2]) for mode in modes)
+
+        best = None
+        for mode in modes:
+            if allowed(mode[2]) and (best is None or mode[1] < best[1]):
+                best = mode
+        j_best = best[1] if best else 262143
+        if allowed(1) and skip_satd <= j_best and skip_satd <= 256 + 64 * lam:
+            best = ('P_SKIP', skip_satd, 1, None, [0] * 4, [list(skip_mv)] * 16)
+        if best is None:
+            best = (None, 262143, 0, None, [-1] * 4, [[0, 0]] * 16)
+        return {'kind': best[0], 'sub_kinds': best[3], 'refs': best[4], 'mvs': best[5],
+                'skip_mv': list(skip_mv), 'cost': min(best[1], 262143), 'count': best[2],
+                'budget': budget, 'limited': limited,
+                'mode_costs': {mode[0]: mode[1] for mode in modes}}
+
+    def check_decisions(self, frame, col, row, entry, source, samplers):
+        lam = motion_lambda(entry['qp'])
+        block = source[16 * row:16 * row + 16, 16 * col:16 * col + 16].tolist()
+
+        # Take the S2 neighbours and the previous count in decoding order
         left_s2 = self.by_frame[frame][(col - 1, row)]['s2'] if col > 0 else None
+        if col > 0:
+            previous = self.by_frame[frame][(col - 1, row)]['s2']['count']
+        elif row > 0:
+            previous = self.by_frame[frame][(self.cols - 1, row - 1)]['s2']['count']
+        else:
+            previous = 0
         up = self.neighbour(frame, col, row - 1, row)
         up_right = self.neighbour(frame, col + 1, row - 1, row)
         up_left = self.neighbour(frame, col - 1, row - 1, row)
+
+        # Repeat the S2 choice
         skip_mv = self.skip(left_s2, up, up_right, up_left)
-        prediction = block_at(references[0], 16 * col + skip_mv[0] // 4,
-                              16 * row + skip_mv[1] // 4, 16, 16)
-        sad_skip = sad(block, prediction)
-        if sad_skip <= costs[best_ref] and sad_skip <= 256 + 64 * lam:
-            expected = {'kind': 'P_SKIP', 'ref': 0, 'mv': skip_mv, 'cost': sad_skip}
-        else:
-            part = searches[best_ref]['parts'][0]
-            expected = {'kind': 'P_16X16', 'ref': best_ref, 'mv': [4 * part[0], 4 * part[1]],
-                        'cost': costs[best_ref]}
-        expected['skip_mv'] = skip_mv
+        prediction = samplers[0].block(16 * col, 16 * row, 16, 16, skip_mv)
+        skip_satd = satd(block, prediction)
+        if skip_satd != entry['skip_satd']:
+            self.fail(frame, col, row, 'skip SATD', entry['skip_satd'], skip_satd)
+        expected = self.expected_choice(entry, lam, previous, skip_mv, skip_satd)
         if expected != entry['s2']:
             self.fail(frame, col, row, 'S2 choice', entry['s2'], expected)
+        self.counts['choices'] += 1
 
         # Derive the allowed final kinds
         left = self.neighbour(frame, col - 1, row, row)
         exact = self.skip(left, up, up_right, up_left)
         s2 = entry['s2']
-        if entry['j_intra'] < s2['cost']:
+        if s2['kind'] is None or entry['j_intra'] < s2['cost']:
             kinds = ('I16', 'PCM')
         elif s2['kind'] == 'P_SKIP':
-            kinds = ('P_SKIP',) if exact == s2['mv'] else ('P_16X16',)
-        elif s2['ref'] == 0 and s2['mv'] == exact and entry['nonzero_levels'] == 0:
+            kinds = ('P_SKIP',) if exact == s2['skip_mv'] else ('P_16X16',)
+        elif (s2['kind'] == 'P_16X16' and s2['refs'][0] == 0 and s2['mvs'][0] == exact
+              and entry['nonzero_levels'] == 0):
             kinds = ('P_SKIP',)
         else:
-            kinds = ('P_16X16', 'PCM')
+            kinds = (s2['kind'], 'PCM')
         if entry['kind'] not in kinds:
             self.fail(frame, col, row, 'final kind', entry['kind'], kinds)
-        if self.inter(entry) and (entry['mv'] != s2['mv'] or entry['ref'] != s2['ref']):
-            self.fail(frame, col, row, 'final vector', entry['mv'], s2['mv'])
+        if self.inter(entry) and (entry['mvs'] != s2['mvs'] or entry['refs'] != s2['refs']):
+            self.fail(frame, col, row, 'final vectors', (entry['refs'], entry['mvs']),
+                      (s2['refs'], s2['mvs']))
 
     def skip(self, left, up, up_right, up_left):
         if left is None or up is None:
             return [0, 0]
-        for other in (left, up):
-            if self.inter(other) and other['ref'] == 0 and other['mv'] == [0, 0]:
+        a = self.motion(left, 3)
+        b = self.motion(up, 12)
+        for ref, mv in (a, b):
+            if ref == 0 and mv == [0, 0]:
                 return [0, 0]
-        if up_right is None:
-            up_right = up_left
-        entries = []
-        for other in (left, up, up_right):
-            if self.inter(other):
-                entries.append((True, other['ref'], other['mv']))
-            else:
-                entries.append((other is not None, -1, [0, 0]))
-        if not entries[1][0] and not entries[2][0] and entries[0][0]:
-            entries = [entries[0]] * 3
-        same = [item for item in entries if item[1] == 0]
+        c = self.motion(up_right, 12) if up_right is not None else None
+        if c is None:
+            c = self.motion(up_left, 15) if up_left is not None else (-1, [0, 0])
+        same = [item for item in (a, b, c) if item[0] == 0]
         if len(same) == 1:
-            return list(same[0][2])
-        return [median(*(item[2][axis] for item in entries)) for axis in range(2)]
+            return list(same[0][1])
+        return [median(a[1][axis], b[1][axis], c[1][axis]) for axis in range(2)]
 
     def intra_prediction(self, frame, col, row):
         pictures = self.unfiltered if self.unfiltered is not None else self.recon
@@ -390,7 +625,7 @@ class Checker:
                          else chroma_candidates(top, left, corner))
         return preds
 
-    def check_residual(self, frame, col, row, entry, source, references, intra_ok):
+    def check_residual(self, frame, col, row, entry, source, references, samplers, intra_ok):
         kind = entry['kind']
         coefficients = entry.get('coefficients')
         if coefficients is None:
@@ -398,7 +633,7 @@ class Checker:
         luma = source[0][16 * row:16 * row + 16, 16 * col:16 * col + 16]
         chroma = [plane[8 * row:8 * row + 8, 8 * col:8 * col + 8] for plane in source[1:]]
         s2 = entry.get('s2')
-        intra = entry['idr'] or entry['j_intra'] < s2['cost']
+        intra = entry['idr'] or s2['kind'] is None or entry['j_intra'] < s2['cost']
 
         # Find the prediction the residual was taken from
         if intra:
@@ -430,10 +665,16 @@ class Checker:
                 self.fail(frame, col, row, 'levels of a skipped residual', 'non-zero', 'zero')
             return
         else:
-            ref = references[s2['ref']]
-            luma_pred = block_at(ref[0], 16 * col + s2['mv'][0] // 4, 16 * row + s2['mv'][1] // 4,
-                                 16, 16)
-            chroma_pred = [chroma_motion(plane, col, row, s2['mv']) for plane in ref[1:]]
+            luma_pred = [[0] * 16 for _ in range(16)]
+            for block in range(16):
+                bx, by = 4 * (block % 4), 4 * (block // 4)
+                sampler = samplers[s2['refs'][quadrant_of(block)]]
+                part = sampler.block(16 * col + bx, 16 * row + by, 4, 4, s2['mvs'][block])
+                for r in range(4):
+                    luma_pred[by + r][bx:bx + 4] = part[r]
+            chroma_pred = [chroma_motion([reference[1 + component] for reference in references],
+                                         s2['refs'], col, row, s2['mvs'])
+                           for component in range(2)]
             deadzone = self.regs['DEADZONE_INTER']
 
         # Quantize the residual again
@@ -474,7 +715,7 @@ class Checker:
                 for row in range(self.rows):
                     for col in range(self.cols):
                         self.check_residual(frame, col, row, entries[(col, row)], source, [],
-                                            intra_ok)
+                                            [], intra_ok)
                 continue
 
             active = len(entries[(0, 0)]['search'])
@@ -482,13 +723,16 @@ class Checker:
                           for index in range(active)]
             luma_refs = [reference[0] for reference in references]
             decimated = [self.decimate(reference) for reference in luma_refs]
+            samplers = [QuarterSampler(reference) for reference in luma_refs]
             for row in range(self.rows):
                 for col in range(self.cols):
                     entry = entries[(col, row)]
                     if (row * self.cols + col) % search_stride == frame % search_stride:
                         self.check_search(frame, col, row, entry, source[0], luma_refs, decimated)
-                    self.check_decisions(frame, col, row, entry, source[0], luma_refs)
-                    self.check_residual(frame, col, row, entry, source, references, intra_ok)
+                        self.check_refinement(frame, col, row, entry, source[0], samplers)
+                    self.check_decisions(frame, col, row, entry, source[0], samplers)
+                    self.check_residual(frame, col, row, entry, source, references, samplers,
+                                        intra_ok)
         return self.counts
 
 
@@ -514,6 +758,7 @@ if __name__ == '__main__':
                                 unfiltered_path=sys.argv[8] if len(sys.argv) == 9 else None)
     for line in errors[:20]:
         print(line)
-    print('crosscheck: %(searches)d searches, %(residuals)d residuals, %(intra)d intra' % counts)
+    print('crosscheck: %(searches)d searches, %(refinements)d refinements, %(choices)d inter '
+          'choices, %(residuals)d residuals, %(intra)d intra' % counts)
     print('crosscheck: %d mismatches' % len(errors))
     sys.exit(1 if errors else 0)

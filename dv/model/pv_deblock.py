@@ -78,14 +78,20 @@ def _edge(plane, x0, y0, length, vertical, strength, index_a, index_b, chroma):
         plane[y0:y0 + 4, cols] = q.T
 
 
+def _motion(rec, block):
+    return rec['refs'][2 * (block // 8) + (block % 4) // 2], rec['mvs'][block]
+
+
 def _strength(rec_p, blk_p, rec_q, blk_q, mb_edge):
     if rec_p['kind'] in INTRA_KINDS or rec_q['kind'] in INTRA_KINDS:
         return 4 if mb_edge else 3
     if rec_p['luma_nz'][blk_p] or rec_q['luma_nz'][blk_q]:
         return 2
-    if rec_p['ref'] != rec_q['ref']:
+    ref_p, mv_p = _motion(rec_p, blk_p)
+    ref_q, mv_q = _motion(rec_q, blk_q)
+    if ref_p != ref_q:
         return 1
-    if abs(rec_p['mv'][0] - rec_q['mv'][0]) >= 4 or abs(rec_p['mv'][1] - rec_q['mv'][1]) >= 4:
+    if abs(mv_p[0] - mv_q[0]) >= 4 or abs(mv_p[1] - mv_q[1]) >= 4:
         return 1
     return 0
 

@@ -3,6 +3,7 @@
 import numpy as np
 
 import pv_cavlc
+import pv_inter
 import pv_intra
 import pv_search
 import pv_xform
@@ -32,12 +33,10 @@ REGISTER_LIMITS = {
 
 PCM_BOUND_BASE = 1127
 PCM_BOUND_LIMIT = 3200
-SKIP_SAD_BASE = 256
-SKIP_SAD_LAMBDA = 64
 INTRA_LAMBDA = 8
-CHROMA_PAD = 64
 
-INTER_KINDS = ('P_SKIP', 'P_16X16')
+INTER_KINDS = pv_inter.INTER_KINDS
+MB_TYPE_P = {'P_16X16': 0, 'P_16X8': 1, 'P_8X16': 2, 'P_8X8': 3}
 
 
 def resolve_registers(regs):
@@ -71,65 +70,6 @@ def pad_planes(planes, width, height):
         extra_cols = width // scale - plane.shape[1]
         padded.append(np.pad(plane, ((0, extra_rows), (0, extra_cols)), mode='edge'))
     return padded
-
-
-def median3(a, b, c):
-    return a + b + c - min(a, b, c) - max(a, b, c)
-
-
-def median_vector(vectors):
-    return tuple(median3(*(vector[axis] for vector in vectors)) for axis in range(2))
-
-
-def is_inter(rec):
-    return rec is not None and rec['kind'] in INTER_KINDS
-
-
-def exact_predictor(left, up, up_right, up_left, ref_idx):
-    """16x16 vector predictor of the H.264 standard, clause 8.4.1.3"""
-    if up_right is None:
-        up_right = up_left
-    neighbours = []
-    for rec in (left, up, up_right):
-        if is_inter(rec):
-            neighbours.append((True, rec['ref'], tuple(rec['mv'])))
-        else:
-            neighbours.append((rec is not None, -1, (0, 0)))
-    if not neighbours[1][0] and not neighbours[2][0] and neighbours[0][0]:
-        neighbours = [neighbours[0]] * 3
-    matches = [entry for entry in neighbours if entry[1] == ref_idx]
-    if len(matches) == 1:
-        return matches[0][2]
-    return median_vector([entry[2] for entry in neighbours])
-
-
-def skip_vector(left, up, up_right, up_left):
-    """P_Skip vector of the H.264 standard, clause 8.4.1.1"""
-    if left is None or up is None:
-        return (0, 0)
-    for rec in (left, up):
-        if is_inter(rec) and rec['ref'] == 0 and tuple(rec['mv']) == (0, 0):
-            return (0, 0)
-    return exact_predictor(left, up, up_right, up_left, 0)
-
-
-def modified_predictor(up, up_right, up_left, ref_idx):
-    vectors = []
-    for rec in (up_left, up, up_right):
-        use = is_inter(rec) and rec['ref'] == ref_idx
-        vectors.append(tuple(rec['mv']) if use else (0, 0))
-    return median_vector(vectors)
-
-
-def chroma_prediction(plane_padded, col, row, mv):
-    """Eighth-sample chroma prediction of one 8x8 block, H.264 standard clause 8.4.2.2.2"""
-    x_frac = mv[0] & 7
-    y_frac = mv[1] & 7
-    x0 = CHROMA_PAD + 8 * col + (mv[0] >> 3)
-    y0 = CHROMA_PAD + 8 * row + (mv[1] >> 3)
-    area = plane_padded[y0:y0 + 9, x0:x0 + 9]
-    return ((8 - x_frac) * (8 - y_frac) * area[:8, :8] + x_frac * (8 - y_frac) * area[:8, 1:]
-            + (8 - x_frac) * y_frac * area[1:, :8] + x_frac * y_frac * area[1:, 1:] + 32) >> 6
 
 
 def pcm_bound(level_arrays):
@@ -294,8 +234,8 @@ class Picture:
         self.qpc = chroma_qp(qp, self.regs['CHROMA_QP_OFFSET'])
         self.num_active = len(refs)
         self.search_refs = [pv_search.Reference(ref[0]) for ref in refs]
-        self.chroma_refs = [[np.pad(plane.astype(np.int64), CHROMA_PAD, mode='edge')
-                             for plane in ref[1:]] for ref in refs]
+        self.luma_refs = [ref[0].astype(np.int64) for ref in refs]
+        self.chroma_refs = [tuple(plane.astype(np.int64) for plane in ref[1:]) for ref in refs]
         self.coefficients = coefficients
 
         slice_rows = self.regs['SLICE_ROWS'] or self.rows
@@ -303,6 +243,8 @@ class Picture:
         self.recon = [np.zeros_like(plane) for plane in source]
         self.records = [[None] * self.cols for _ in range(self.rows)]
         self.s2_choice = [[None] * self.cols for _ in range(self.rows)]
+        self.previous_count = 0
+        self.vector_limit = pv_inter.vector_limit(self.regs['LEVEL_IDC'])
         self.trace = []
         self.output = None
         self.skip_run = 0
@@ -348,22 +290,24 @@ class Picture:
 
         s2 = None if self.idr else self.inter_stage(col, row, luma, trace)
         intra = self.intra_modes(col, row, luma, chroma, trace)
-        if s2 is None or intra['j_intra'] < s2['cost']:
+        if s2 is None or s2['kind'] is None or intra['j_intra'] < s2['cost']:
             rec = self.code_intra(luma, chroma, intra)
         else:
             rec = self.code_inter(col, row, luma, chroma, s2, trace)
 
         # Replace the macroblock by its samples when the size bound fails
         if rec['kind'] == 'PCM':
-            rec.update(recon=(luma, chroma[0], chroma[1]), qp=0, ref=-1, mv=(0, 0), cbp=0,
-                       luma_nz=[16] * 16, chroma_nz=[16] * 8)
+            rec.update(recon=(luma, chroma[0], chroma[1]), qp=0, refs=[-1] * 4,
+                       mvs=[(0, 0)] * 16, sub_kinds=None, cbp=0, luma_nz=[16] * 16,
+                       chroma_nz=[16] * 8)
 
         self.recon[0][y0:y0 + 16, x0:x0 + 16] = rec['recon'][0]
         for component in range(2):
             self.recon[1 + component][8 * row:8 * row + 8, 8 * col:8 * col + 8] = (
                 rec['recon'][1 + component])
         self.records[row][col] = rec
-        trace.update(kind=rec['kind'], ref=rec['ref'], mv=list(rec['mv']), cbp=rec['cbp'],
+        trace.update(kind=rec['kind'], sub_kinds=rec['sub_kinds'], refs=list(rec['refs']),
+                     mvs=[list(mv) for mv in rec['mvs']], cbp=rec['cbp'],
                      i16_mode=rec.get('i16_mode'), chroma_mode=rec.get('chroma_mode'),
                      deblock_qp=rec['qp'], pcm_bound=rec.get('pcm_bound'),
                      nonzero_levels=rec.get('nonzero_levels', 0),
@@ -380,7 +324,7 @@ class Picture:
         # Search every active reference
         searches = []
         for ref_idx, reference in enumerate(self.search_refs):
-            mvp = modified_predictor(up, up_right, up_left, ref_idx)
+            mvp = pv_inter.modified_predictor(up, up_right, up_left, ref_idx)
             coarse = pv_search.coarse_search(reference, luma_decimated, col, row,
                                              regs['SEARCH_X'], regs['SEARCH_Y'])
             centers = [(2 * point['dx'], 2 * point['dy']) for point in coarse]
@@ -392,28 +336,22 @@ class Picture:
                              'parts': [list(part) for part in parts]})
         trace['search'] = searches
 
-        # Pick the reference, reference 0 on a tie
-        ref_bit = self.lam if self.num_active == 2 else 0
-        costs = [search['parts'][0][2] + ref_bit for search in searches]
-        best_ref = 1 if len(costs) == 2 and costs[1] < costs[0] else 0
-        best = searches[best_ref]['parts'][0]
-        j_best = costs[best_ref]
-
-        # Test P_Skip. S2 runs while S3 still works on the left macroblock, so the skip
-        # vector takes that neighbour as S2 chose it. S3 repairs any difference.
+        # Refine, test P_Skip and choose the mode. S2 runs while S3 still works on the left
+        # macroblock, so the skip vector takes that neighbour as S2 chose it. S3 repairs any
+        # difference.
         left = self.s2_choice[row][col - 1] if col > 0 else None
-        skip_mv = skip_vector(left, up, up_right, up_left)
-        sad_skip = int(np.abs(luma - self.luma_prediction(col, row, 0, skip_mv)).sum())
-        if sad_skip <= j_best and sad_skip <= SKIP_SAD_BASE + SKIP_SAD_LAMBDA * self.lam:
-            choice = {'kind': 'P_SKIP', 'ref': 0, 'mv': skip_mv, 'cost': sad_skip}
-        else:
-            choice = {'kind': 'P_16X16', 'ref': best_ref, 'mv': (4 * best[0], 4 * best[1]),
-                      'cost': j_best}
-        choice['skip_mv'] = skip_mv
+        skip_mv = pv_inter.skip_vector(left, up, up_right, up_left)
+        choice = pv_inter.inter_decision(self.luma_refs, luma, col, row, searches, self.lam,
+                                         self.previous_count, self.vector_limit, skip_mv)
+        self.previous_count = choice['count']
         self.s2_choice[row][col] = choice
-        trace.update(j_ref=costs, sad_skip=sad_skip,
-                     s2={key: list(value) if isinstance(value, tuple) else value
-                         for key, value in choice.items()})
+        trace['refined'] = choice['refined']
+        trace['skip_satd'] = choice['skip_satd']
+        trace['s2'] = {'kind': choice['kind'], 'sub_kinds': choice['sub_kinds'],
+                       'refs': choice['refs'], 'mvs': [list(mv) for mv in choice['mvs']],
+                       'skip_mv': list(skip_mv), 'cost': choice['cost'], 'count': choice['count'],
+                       'budget': choice['budget'], 'limited': choice['limited'],
+                       'mode_costs': choice['mode_costs']}
         return choice
 
     def intra_modes(self, col, row, luma, chroma, trace):
@@ -449,11 +387,6 @@ class Picture:
                 'luma_pred': luma_preds[i16_mode],
                 'chroma_pred': [preds[chroma_mode] for preds in chroma_preds]}
 
-    def luma_prediction(self, col, row, ref_idx, mv):
-        if mv[0] % 4 or mv[1] % 4:
-            raise AssertionError('fractional vector %s' % (mv,))
-        return self.search_refs[ref_idx].block(16 * col + (mv[0] >> 2), 16 * row + (mv[1] >> 2))
-
     def code_chroma(self, chroma, preds, deadzone):
         dc_levels, ac_levels, recon = [], [], []
         for component in range(2):
@@ -479,7 +412,8 @@ class Picture:
         cbp_luma = 15 if np.any(ac_levels) else 0
         all_levels = [dc_levels, ac_levels] + c_dc + c_ac
         bound = pcm_bound(all_levels)
-        rec = {'kind': 'I16' if bound <= PCM_BOUND_LIMIT else 'PCM', 'ref': -1, 'mv': (0, 0),
+        rec = {'kind': 'I16' if bound <= PCM_BOUND_LIMIT else 'PCM',
+               'refs': [-1] * 4, 'mvs': [(0, 0)] * 16, 'sub_kinds': None,
                'qp': self.qp, 'i16_mode': intra['i16_mode'],
                'chroma_mode': intra['chroma_mode'], 'cbp': cbp_luma | (cbp_chroma << 4),
                'pcm_bound': bound, 'nonzero_levels': count_nonzero(all_levels),
@@ -491,13 +425,15 @@ class Picture:
 
     def code_inter(self, col, row, luma, chroma, s2, trace):
         left = self.record(col - 1, row, row)
-        exact_skip = skip_vector(left, *self.upper_records(col, row))
+        exact_skip = pv_inter.skip_vector(left, *self.upper_records(col, row))
         trace['exact_skip_mv'] = list(exact_skip)
-        luma_pred = self.luma_prediction(col, row, s2['ref'], s2['mv'])
-        chroma_pred = [chroma_prediction(plane, col, row, s2['mv'])
-                       for plane in self.chroma_refs[s2['ref']]]
-        rec = {'kind': 'P_16X16', 'ref': s2['ref'], 'mv': tuple(s2['mv']), 'qp': self.qp,
-               'cbp': 0, 'luma_nz': [0] * 16, 'chroma_nz': [0] * 8,
+        kind = 'P_16X16' if s2['kind'] == 'P_SKIP' else s2['kind']
+        refs = list(s2['refs'])
+        mvs = [tuple(mv) for mv in s2['mvs']]
+        luma_pred = pv_inter.predict_luma(self.luma_refs, col, row, refs, mvs)
+        chroma_pred = pv_inter.predict_chroma(self.chroma_refs, col, row, refs, mvs)
+        rec = {'kind': kind, 'sub_kinds': s2['sub_kinds'], 'refs': refs, 'mvs': mvs,
+               'qp': self.qp, 'cbp': 0, 'luma_nz': [0] * 16, 'chroma_nz': [0] * 8,
                'luma_levels': np.zeros((16, 4, 4), dtype=np.int64),
                'chroma_dc': [np.zeros((2, 2), dtype=np.int64)] * 2,
                'chroma_ac': [np.zeros((4, 4, 4), dtype=np.int64)] * 2,
@@ -505,7 +441,7 @@ class Picture:
 
         # Repair a skip whose vector no longer matches the exact one
         if s2['kind'] == 'P_SKIP':
-            if tuple(exact_skip) == tuple(s2['mv']):
+            if tuple(exact_skip) == tuple(s2['skip_mv']):
                 rec.update(kind='P_SKIP', pcm_bound=None)
             else:
                 rec['pcm_bound'] = PCM_BOUND_BASE
@@ -527,7 +463,8 @@ class Picture:
                    recon=(np.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1]))
 
         # Promote to P_Skip when nothing is left to code
-        if nonzero == 0 and s2['ref'] == 0 and tuple(s2['mv']) == tuple(exact_skip):
+        if (nonzero == 0 and kind == 'P_16X16' and refs[0] == 0
+                and mvs[0] == tuple(exact_skip)):
             rec.update(kind='P_SKIP', pcm_bound=None)
             trace['skip_promoted'] = True
             return rec
@@ -602,6 +539,29 @@ class Picture:
             count_b = None if up is None else up['chroma_nz'][base + block + 2]
         return combine_nc(count_a, count_b)
 
+    def write_prediction(self, writer, col, row, rec):
+        writer.ue(MB_TYPE_P[rec['kind']])
+        if rec['kind'] == 'P_8X8':
+            for sub_kind in rec['sub_kinds']:
+                writer.ue(pv_inter.SUB_KINDS.index(sub_kind))
+
+        # Write one ref_idx_l0 per partition, or per quadrant of P_8x8
+        partitions = pv_inter.coded_partitions(rec)
+        if self.num_active > 1:
+            if rec['kind'] == 'P_8X8':
+                ref_list = rec['refs']
+            else:
+                ref_list = [partition[4] for partition in partitions]
+            for ref_idx in ref_list:
+                writer.te(ref_idx, 1)
+
+        # Write mvd_l0 of every partition and sub-partition
+        left = self.record(col - 1, row, row)
+        predictors = pv_inter.mv_predictors(rec, left, *self.upper_records(col, row))
+        for partition, mvp in zip(partitions, predictors):
+            writer.se(partition[5][0] - mvp[0])
+            writer.se(partition[5][1] - mvp[1])
+
     def write_mb(self, writer, col, row):
         rec = self.records[row][col]
         kind = rec['kind']
@@ -630,13 +590,7 @@ class Picture:
             writer.ue(intra_offset + 1 + rec['i16_mode'] + 4 * cbp_chroma + (12 if cbp_luma else 0))
             writer.ue(rec['chroma_mode'])
         else:
-            writer.ue(0)
-            if self.num_active > 1:
-                writer.te(rec['ref'], 1)
-            left = self.record(col - 1, row, row)
-            mvp = exact_predictor(left, *self.upper_records(col, row), rec['ref'])
-            writer.se(rec['mv'][0] - mvp[0])
-            writer.se(rec['mv'][1] - mvp[1])
+            self.write_prediction(writer, col, row, rec)
             writer.ue(INTER_CODE_BY_CBP[rec['cbp']])
         if rec['cbp'] == 0 and kind != 'I16':
             return

@@ -433,12 +433,14 @@ def choose_mode(refined, lam, previous_count, limit, skip_mv, skip_satd):
     # The sub-type is chosen per reference first, then the reference. Scanning references in
     # the outer loop with a strict compare gives the same pair, since ties keep the earlier.
     full = p8x8(range(4))
-    if not fits(full['count']):
+    limited = not fits(full['count'])
+    if limited:
         full = p8x8([0])
     candidates.append(full)
 
     # Choose among the modes within the budget
     allowed = [candidate for candidate in candidates if fits(candidate['count'])]
+    limited = limited or len(allowed) < len(candidates)
     best = min(allowed, key=lambda candidate: candidate['cost']) if allowed else None
     j_best = best['cost'] if best else COST_LIMIT
 
@@ -455,6 +457,7 @@ def choose_mode(refined, lam, previous_count, limit, skip_mv, skip_satd):
     choice['skip_mv'] = tuple(skip_mv)
     choice['mode_costs'] = {candidate['kind']: candidate['cost'] for candidate in candidates}
     choice['budget'] = budget
+    choice['limited'] = limited
     return choice
 
 

@@ -17,7 +17,9 @@ GEN_CASES = os.path.join(ROOT, 'dv', 'tests', 'cases', 'gen_cases.py')
 MODEL = os.path.join(HERE, 'pv_model.py')
 
 sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.dirname(GEN_CASES))
 from crosscheck import crosscheck
+from gen_cases import missing_features
 
 
 def wait_for_ffmpeg(seconds):
@@ -115,8 +117,16 @@ def run_case(case, casedir, workdir, stride):
     if errors:
         first = errors[0] if len(errors[0]) <= 240 else errors[0][:240] + ' ...'
         return 'cross-check: %s (%d mismatches)' % (first, len(errors)), None
-    return None, ('bit-exact, cross-checked %(searches)d searches, %(residuals)d residuals, '
-                  '%(intra)d intra choices' % counts)
+
+    # Fail a case that misses a feature it targets
+    with open(trace) as handle:
+        entries = [json.loads(line) for line in handle]
+    missing = missing_features(name, entries, width, height)
+    if missing:
+        return 'targets not reached: %s' % ', '.join(missing), None
+    return None, ('bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
+                  '%(choices)d inter choices, %(residuals)d residuals, %(intra)d intra choices'
+                  % counts)
 
 
 def main():

@@ -210,6 +210,155 @@ CASES = [
      {'QP_I': 30, 'QP_P': 30, 'NUM_REFS_MINUS1': 1, 'IDR_PERIOD': 0}, []),
 ]
 
+def _sample_bilinear(canvas, xs, ys):
+    x0 = np.clip(np.floor(xs).astype(int), 0, canvas.shape[1] - 2)
+    y0 = np.clip(np.floor(ys).astype(int), 0, canvas.shape[0] - 2)
+    fx = xs - x0
+    fy = ys - y0
+    top = canvas[y0, x0] * (1 - fx) + canvas[y0, x0 + 1] * fx
+    bottom = canvas[y0 + 1, x0] * (1 - fx) + canvas[y0 + 1, x0 + 1] * fx
+    return top * (1 - fy) + bottom * fy
+
+
+def zoom_pan(size, frames, seed, zoom, pan):
+    """Fine texture under a slow zoom and a sub-sample pan, so vectors vary across the picture"""
+    width, height = size
+    rng = np.random.default_rng(seed)
+    margin = 64
+    canvas = (_smooth_texture(rng, height + 2 * margin, width + 2 * margin, 3) * 0.7
+              + _smooth_texture(rng, height + 2 * margin, width + 2 * margin, 11) * 0.3)
+    y, x = np.mgrid[0:height, 0:width].astype(np.float64)
+    out = []
+    for index in range(frames):
+        scale = zoom ** index
+        xs = margin + width / 2 + (x - width / 2) * scale + pan[0] * index
+        ys = margin + height / 2 + (y - height / 2) * scale + pan[1] * index
+        out.append(_frame(np.rint(_sample_bilinear(canvas, xs, ys)), 3 * index, -2 * index))
+    return out
+
+
+def sprites(size, frames, seed, count, blink):
+    """Small textured sprites moving in their own directions over a slowly panning background
+
+    Every third sprite shows only in even pictures, so those areas match the reference two
+    pictures back better than the previous one.
+    """
+    width, height = size
+    rng = np.random.default_rng(seed)
+    background = panning_texture(size, frames, seed + 100, (1, 0))
+    shapes = []
+    for number in range(count):
+        sprite_w, sprite_h = [(4, 4), (8, 4), (4, 8), (8, 8), (12, 8), (6, 10)][number % 6]
+        texture = rng.integers(0, 256, size=(sprite_h, sprite_w))
+        shapes.append((texture, rng.uniform(0, width - sprite_w), rng.uniform(0, height - sprite_h),
+                       rng.uniform(-5, 5), rng.uniform(-4, 4), blink and number % 3 == 0))
+    out = []
+    for index in range(frames):
+        luma = background[index][0].astype(np.int64)
+        for texture, x0, y0, vx, vy, blinking in shapes:
+            if blinking and index % 2:
+                continue
+            px = int(round(x0 + vx * index)) % (width - texture.shape[1])
+            py = int(round(y0 + vy * index)) % (height - texture.shape[0])
+            luma[py:py + texture.shape[0], px:px + texture.shape[1]] = texture
+        out.append(_frame(luma, 5, -5))
+    return out
+
+
+def shuffled_blocks(size, frames, seed, reach):
+    """Noise whose 4x4 blocks each move by their own small vector from one picture to the next"""
+    width, height = size
+    rng = np.random.default_rng(seed)
+    luma = rng.integers(16, 240, size=(height, width))
+
+    # Keep chroma flat, since chroma taken from the moved luma would not follow the vectors
+    flat = np.full((height // 2, width // 2), 128, dtype=np.uint8)
+    out = [(luma.astype(np.uint8), flat, flat)]
+    for _ in range(frames - 1):
+        padded = np.pad(luma, reach, mode='edge')
+        moved = np.empty_like(luma)
+        for y in range(0, height, 4):
+            for x in range(0, width, 4):
+                dx, dy = rng.integers(-reach, reach + 1, size=2)
+                moved[y:y + 4, x:x + 4] = padded[reach + y + dy:reach + y + dy + 4,
+                                                 reach + x + dx:reach + x + dx + 4]
+        luma = moved
+        out.append((luma.astype(np.uint8), flat, flat))
+    return out
+
+
+SOURCES['zoom'] = zoom_pan
+SOURCES['sprites'] = sprites
+SOURCES['shuffle'] = shuffled_blocks
+
+# Inter partition cases. Each one lists the features its model trace must reach.
+INTER_CASES = [
+    ('zoom_quarter_qp24', QCIF, 4, ('zoom', 11, 0.985, (0.75, -0.5)),
+     {'QP_I': 24, 'QP_P': 24}, []),
+    ('sprites_2ref_qp20', QCIF, 5, ('sprites', 12, 40, True),
+     {'QP_I': 26, 'QP_P': 20, 'NUM_REFS_MINUS1': 1, 'LEVEL_IDC': 21}, []),
+    ('zoom_out_edges_2ref', QCIF, 4, ('zoom', 13, 1.04, (0.0, 0.0)),
+     {'QP_I': 26, 'QP_P': 26, 'NUM_REFS_MINUS1': 1}, []),
+    ('shuffle_level31_mv_limit', QCIF, 3, ('shuffle', 14, 2),
+     {'QP_I': 30, 'QP_P': 16, 'LEVEL_IDC': 31}, []),
+    ('sprites_level30_2ref', QCIF, 4, ('sprites', 15, 90, True),
+     {'QP_I': 28, 'QP_P': 16, 'LEVEL_IDC': 30, 'NUM_REFS_MINUS1': 1}, []),
+]
+CASES += INTER_CASES
+
+INTER_TARGETS = {
+    'zoom_quarter_qp24': ('quarter_positions', 'P_16X16'),
+    'sprites_2ref_qp20': ('P_16X8', 'P_8X16', 'P_8X8', 'P_SKIP', '8X8', '8X4', '4X8', '4X4',
+                          'ref_1', 'mixed_refs'),
+    'zoom_out_edges_2ref': ('edge_left', 'edge_right', 'edge_top', 'edge_bottom', 'ref_1'),
+    'shuffle_level31_mv_limit': ('vector_limit', 'no_inter_candidate', '4X4'),
+    'sprites_level30_2ref': ('full_budget', 'ref_1', 'mixed_refs', '8X4', '4X8'),
+}
+
+
+def reached_features(trace, width, height):
+    """Features a model trace reaches, as names used in INTER_TARGETS"""
+    features = set()
+    previous = None
+    for entry in trace:
+        # Note two macroblocks in a row that use 16 vectors each
+        count = entry['s2']['count'] if entry.get('s2') else 0
+        if previous is not None and previous + count == 32 and entry['mb'] > 0:
+            features.add('full_budget')
+        previous = count
+
+        if entry.get('s2') and entry['s2']['limited']:
+            features.add('vector_limit')
+        if entry.get('s2') and entry['s2']['kind'] is None:
+            features.add('no_inter_candidate')
+        if entry['kind'] in ('I16', 'PCM'):
+            continue
+        features.add(entry['kind'])
+        features.update(entry['sub_kinds'] or ())
+        features.update('ref_%d' % ref for ref in entry['refs'])
+        if len(set(entry['refs'])) > 1:
+            features.add('mixed_refs')
+        for block, (mv_x, mv_y) in enumerate(entry['mvs']):
+            features.add('quarter_%d_%d' % (mv_x & 3, mv_y & 3))
+            x = 16 * entry['col'] + 4 * (block % 4) + (mv_x >> 2)
+            y = 16 * entry['row'] + 4 * (block // 4) + (mv_y >> 2)
+            coded_width = 16 * ((width + 15) // 16)
+            coded_height = 16 * ((height + 15) // 16)
+            for name, outside in (('edge_left', x < 0), ('edge_right', x + 4 > coded_width),
+                                  ('edge_top', y < 0), ('edge_bottom', y + 4 > coded_height)):
+                if outside:
+                    features.add(name)
+    if all('quarter_%d_%d' % (fx, fy) in features for fx in range(4) for fy in range(4)):
+        features.add('quarter_positions')
+    return features
+
+
+def missing_features(name, trace, width, height):
+    """Targets of an inter case that its trace does not reach, empty for other cases"""
+    reached = reached_features(trace, width, height)
+    return [target for target in INTER_TARGETS.get(name, ()) if target not in reached]
+
+
 # Crop in units of two luma samples for sizes that are not whole macroblocks
 CROPS = {(176, 136): (0, 4), (60, 44): (2, 2)}
 
