@@ -169,6 +169,25 @@ def read_i420_bytes(data, width, height, count):
     return out
 
 
+# Inter partition cases, whose model traces must reach the features they target
+INTER_TOP_CASES = [
+    {"name": "zoom_quarter_qp24", "frames": 4},
+    {"name": "sprites_2ref_qp20", "frames": 5},
+    {"name": "zoom_out_edges_2ref", "frames": 4},
+    {"name": "shuffle_level31_mv_limit", "frames": 3},
+    {"name": "sprites_level30_2ref", "frames": 4},
+]
+CASES += INTER_TOP_CASES
+
+
+def check_targets(case, work, width, height):
+    """Reasons why the model run of a case misses the features the case targets"""
+    with open(os.path.join(work, "model_trace.jsonl")) as f:
+        trace = [json.loads(line) for line in f]
+    missing = gen_cases.missing_features(case["name"], trace, width, height)
+    return [f"model trace does not reach {', '.join(missing)}"] if missing else []
+
+
 def split_nals(data):
     starts = [m.start() for m in re.finditer(b"\x00\x00\x00\x01", data)]
     if data and (not starts or starts[0] != 0):
@@ -208,7 +227,8 @@ def run_model(work, tag, regs, yuv_path, width, height, count, force):
     recon = os.path.join(work, f"{tag}_recon.yuv")
     cmd = [sys.executable, os.path.join(ROOT, "dv", "model", "pv_model.py"), "encode",
            "--regs", regs_path, "--input", yuv_path, "--width", str(width),
-           "--height", str(height), "--frames", str(count), "--out", stream, "--recon", recon]
+           "--height", str(height), "--frames", str(count), "--out", stream, "--recon", recon,
+           "--trace", os.path.join(work, f"{tag}_trace.jsonl")]
     if force:
         cmd += ["--force-idr", ",".join(str(k) for k in sorted(force))]
     result = subprocess.run(cmd, capture_output=True, text=True)
@@ -479,6 +499,7 @@ def run_case(case, args):
         failed.add(too_big[0])
     if case.get("abandon") and not failed:
         reasons.append("no NAL unit of the case fills the ring")
+    reasons += check_targets(case, work, width, height)
     if change:
         with open(os.path.join(work, "regs_change.txt"), "w") as f:
             for address, data in field_regs(expected_regs, width, height, ring_size)[2]:
