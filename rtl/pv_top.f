@@ -33,7 +33,13 @@ rtl/pv_xfm_inv.sv
 rtl/pv_xfm_mc.sv
 rtl/pv_xfm.sv
 rtl/pv_syn_tables_pkg.sv
+rtl/pv_syn_pkg.sv
 rtl/pv_syn_cavlc.sv
+rtl/pv_syn_nb.sv
+rtl/pv_syn_mvp.sv
+rtl/pv_syn_hdr.sv
+rtl/pv_syn_mb.sv
+rtl/pv_syn_pack.sv
 rtl/pv_syn.sv
 rtl/pv_cabac_nal.sv
 rtl/pv_cabac_ring.sv
