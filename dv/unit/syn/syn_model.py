@@ -1,182 +1,218 @@
 #!/usr/bin/env python3
-"""Macroblock stimulus and the CAVLC bitstream of H.264 clauses 7.3 and 9.1 to 9.2."""
+"""Macroblock stimulus and the expected NAL units of the syntax testbench."""
 import argparse
 import random
+import sys
 from pathlib import Path
 
-# Table 9-5 coeff_token as (length, code) by nC class, TotalCoeff, TrailingOnes
-CT = [
-    "1:1 0 0 0 6:5 2:1 0 0 8:7 6:4 3:1 0 9:7 8:6 7:5 5:3 10:7 9:6 8:5 6:3 11:7 10:6 9:5 7:4 "
-    "13:15 11:6 10:5 8:4 13:11 13:14 11:5 9:4 13:8 13:10 13:13 10:4 14:15 14:14 13:9 11:4 "
-    "14:11 14:10 14:13 13:12 15:15 15:14 14:9 14:12 15:11 15:10 15:13 14:8 16:15 15:1 15:9 15:12 "
-    "16:11 16:14 16:13 15:8 16:7 16:10 16:9 16:12 16:4 16:6 16:5 16:8",
-    "2:3 0 0 0 6:11 2:2 0 0 6:7 5:7 3:3 0 7:7 6:10 6:9 4:5 8:7 6:6 6:5 4:4 8:4 7:6 7:5 5:6 "
-    "9:7 8:6 8:5 6:8 11:15 9:6 9:5 6:4 11:11 11:14 11:13 7:4 12:15 11:10 11:9 9:4 "
-    "12:11 12:14 12:13 11:12 12:8 12:10 12:9 11:8 13:15 13:14 13:13 12:12 13:11 13:10 13:9 13:12 "
-    "13:7 14:11 13:6 13:8 14:9 14:8 14:10 13:1 14:7 14:6 14:5 14:4",
-    "4:15 0 0 0 6:15 4:14 0 0 6:11 5:15 4:13 0 6:8 5:12 5:14 4:12 7:15 5:10 5:11 4:11 "
-    "7:11 5:8 5:9 4:10 7:9 6:14 6:13 4:9 7:8 6:10 6:9 4:8 8:15 7:14 7:13 5:13 "
-    "8:11 8:14 7:10 6:12 9:15 8:10 8:13 7:12 9:11 9:14 8:9 8:12 9:8 9:10 9:13 8:8 "
-    "10:13 9:7 9:9 9:12 10:9 10:12 10:11 10:10 10:5 10:8 10:7 10:6 10:1 10:4 10:3 10:2",
-]
-CDC = "2:1 0 0 0 6:7 1:1 0 0 6:4 6:6 3:1 0 6:3 7:3 7:2 6:5 6:2 8:3 8:2 7:0"
-TZ = [
-    "1:1 3:3 3:2 4:3 4:2 5:3 5:2 6:3 6:2 7:3 7:2 8:3 8:2 9:3 9:2 9:1",
-    "3:7 3:6 3:5 3:4 3:3 4:5 4:4 4:3 4:2 5:3 5:2 6:3 6:2 6:1 6:0",
-    "4:5 3:7 3:6 3:5 4:4 4:3 3:4 3:3 4:2 5:3 5:2 6:1 5:1 6:0",
-    "5:3 3:7 4:5 4:4 3:6 3:5 3:4 4:3 3:3 4:2 5:2 5:1 5:0",
-    "4:5 4:4 4:3 3:7 3:6 3:5 3:4 3:3 4:2 5:1 4:1 5:0",
-    "6:1 5:1 3:7 3:6 3:5 3:4 3:3 3:2 4:1 3:1 6:0",
-    "6:1 5:1 3:5 3:4 3:3 2:3 3:2 4:1 3:1 6:0",
-    "6:1 4:1 5:1 3:3 2:3 2:2 3:2 3:1 6:0",
-    "6:1 6:0 4:1 2:3 2:2 3:1 2:1 5:1",
-    "5:1 5:0 3:1 2:3 2:2 2:1 4:1",
-    "4:0 4:1 3:1 3:2 1:1 3:3",
-    "4:0 4:1 2:1 1:1 3:1",
-    "3:0 3:1 1:1 2:1",
-    "2:0 2:1 1:1",
-    "1:0 1:1",
-]
-CTZ = ["1:1 2:1 3:1 3:0", "1:1 2:1 2:0", "1:1 1:0"]
-RB = ["1:1 1:0", "1:1 2:1 2:0", "2:3 2:2 2:1 2:0", "2:3 2:2 2:1 3:1 3:0",
-      "2:3 2:2 3:3 3:2 3:1 3:0", "2:3 3:0 3:1 3:3 3:2 3:5 3:4",
-      "3:7 3:6 3:5 3:4 3:3 3:2 3:1 4:1 5:1 6:1 7:1 8:1 9:1 10:1 11:1"]
-INTER_CBP = [0, 16, 1, 2, 4, 8, 32, 3, 5, 10, 12, 15, 47, 7, 11, 13, 14, 6, 9, 31, 35, 37, 42, 44,
-             33, 34, 36, 40, 39, 43, 45, 46, 17, 18, 20, 24, 19, 21, 26, 28, 23, 27, 29, 30, 22,
-             25, 38, 41]
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+import pv_cavlc  # noqa: E402
+import pv_inter  # noqa: E402
+from pv_bits import BitWriter  # noqa: E402
+from pv_encoder import combine_nc  # noqa: E402
+from pv_tables import INTER_CODE_BY_CBP, LUMA_CODING_ORDER  # noqa: E402
+
+# Record kinds as pv_mb_kind_e numbers them, and the model's names
+KIND_CODE = {"P_SKIP": 0, "P_16X16": 1, "P_16X8": 2, "P_8X16": 3, "P_8X8": 4, "I16": 7, "PCM": 8}
+MB_TYPE_P = {"P_16X16": 0, "P_16X8": 1, "P_8X16": 2, "P_8X8": 3}
+SUB_KINDS = pv_inter.SUB_KINDS
+INTRA = ("I16", "PCM")
+MV_LIMIT = 2047
 
 
-def parse(row):
-    out = []
-    for item in row.split():
-        if ":" in item:
-            length, code = item.split(":")
-            out.append((int(length), int(code)))
+# Neighbour patterns the stimulus must reach, counted from the partitions the model codes
+PATTERNS = (
+    "A left of the picture", "A in the left macroblock", "A inside the macroblock",
+    "B above the slice top", "B in the upper macroblock", "B inside the macroblock",
+    "C in the upper macroblock", "C in the upper-right macroblock", "C inside the macroblock",
+    "C not yet coded, D used", "C right of the macroblock, D used",
+    "C past the last column, D used", "C above the slice top",
+    "D in the upper-left macroblock", "D in the left macroblock", "D in the upper macroblock",
+    "D inside the macroblock", "B and C replaced by A", "intra neighbour A", "intra neighbour B",
+    "intra neighbour C", "other reference neighbour", "16X8 part 0 directional",
+    "16X8 part 1 directional", "8X16 part 0 directional", "8X16 part 1 directional",
+    "16X8 part 0 not directional", "16X8 part 1 not directional", "8X16 part 0 not directional",
+    "8X16 part 1 not directional",
+)
+
+
+def region(x, y):
+    if 0 <= x < 16 and 0 <= y < 16:
+        return "inside the macroblock"
+    if y >= 0:
+        return "in the left macroblock"
+    if x < 0:
+        return "in the upper-left macroblock"
+    return "in the upper macroblock" if x < 16 else "in the upper-right macroblock"
+
+
+def note_patterns(patterns, mb, left, up, up_right, up_left):
+    """Count which neighbour rules each coded partition of mb meets"""
+    current = [None] * 16
+    for x, y, width, height, ref_idx, mv, shape, part in pv_inter.coded_partitions(mb):
+        spots = {"A": (x - 1, y), "B": (x, y - 1), "C": (x + width, y - 1), "D": (x - 1, y - 1)}
+        found = {name: pv_inter.locate(*spot, current, left, up, up_right, up_left)
+                 for name, spot in spots.items()}
+        cx, cy = spots["C"]
+        if found["A"] is None:
+            patterns.add("A left of the picture")
         else:
-            out.append(None)
-    return out
-
-
-CT_T = [parse(r) for r in CT] + [[(6, 3)] * 4 + [(6, 3)] * 64]
-# The nC >= 8 class is a 6-bit fixed-length code: xxxxyy with TotalCoeff-1 and TrailingOnes, 000011 for 0
-CT_T[3] = [(6, 3), None, None, None]
-for total in range(1, 17):
-    for ones in range(4):
-        CT_T[3].append((6, ((total - 1) << 2) | ones) if ones <= total else None)
-CDC_T = parse(CDC)
-TZ_T = [parse(r) for r in TZ]
-CTZ_T = [parse(r) for r in CTZ]
-RB_T = [parse(r) for r in RB]
-
-MB_P_SKIP, MB_P_16X16, MB_I16, MB_PCM = 0, 1, 7, 8
-
-
-class Bits:
-    def __init__(self):
-        self.bits = []
-
-    def u(self, n, v):
-        for i in range(n - 1, -1, -1):
-            self.bits.append((v >> i) & 1)
-
-    def ue(self, v):
-        code = v + 1
-        n = code.bit_length()
-        self.u(n - 1, 0)
-        self.u(n, code)
-
-    def se(self, v):
-        self.ue(2 * v - 1 if v > 0 else -2 * v)
-
-    def vlc(self, entry):
-        length, code = entry
-        self.u(length, code)
-
-    def align(self):
-        while len(self.bits) % 8:
-            self.bits.append(0)
-
-    def trailing(self):
-        self.bits.append(1)
-        self.align()
-
-
-def residual_block(bs, coeffs, nc, max_coeff):
-    """CAVLC of one block, coeffs in scan order (clause 9.2)."""
-    nz = [i for i, c in enumerate(coeffs) if c]
-    total = len(nz)
-    rev = [coeffs[i] for i in reversed(nz)]
-    ones = 0
-    for c in rev:
-        if abs(c) == 1 and ones < 3:
-            ones += 1
+            patterns.add("A " + region(*spots["A"]))
+        patterns.add("B above the slice top" if found["B"] is None else "B " + region(x, y - 1))
+        used_c = found["C"]
+        if used_c is not None:
+            patterns.add("C " + region(cx, cy))
         else:
-            break
-    if nc == -1:
-        bs.vlc(CDC_T[4 * total + ones])
-    else:
-        cls = 0 if nc < 2 else 1 if nc < 4 else 2 if nc < 8 else 3
-        bs.vlc(CT_T[cls][4 * total + ones])
-    if total == 0:
-        return 0
-    for i in range(ones):
-        bs.u(1, 1 if rev[i] < 0 else 0)
-    suffix = 1 if total > 10 and ones < 3 else 0
-    for i in range(ones, total):
-        level = rev[i]
-        code = 2 * level - 2 if level > 0 else -2 * level - 1
-        if i == ones and ones < 3:
-            code -= 2
-        if suffix == 0:
-            if code < 14:
-                prefix, slen, sval = code, 0, 0
-            elif code < 30:
-                prefix, slen, sval = 14, 4, code - 14
+            if cy >= 0:
+                patterns.add("C not yet coded, D used" if cx < 16
+                             else "C right of the macroblock, D used")
+            elif up is None:
+                patterns.add("C above the slice top")
+            elif cx >= 16:
+                patterns.add("C past the last column, D used")
+            used_c = found["D"]
+            if used_c is not None:
+                patterns.add("D " + region(*spots["D"]))
+        if found["B"] is None and used_c is None and found["A"] is not None:
+            patterns.add("B and C replaced by A")
+        for name, entry in (("A", found["A"]), ("B", found["B"]), ("C", used_c)):
+            if entry is not None and entry[0] == -1:
+                patterns.add("intra neighbour " + name)
+            elif entry is not None and entry[0] != ref_idx:
+                patterns.add("other reference neighbour")
+        if shape:
+            rule = {("16X8", 0): found["B"], ("16X8", 1): found["A"], ("8X16", 0): found["A"],
+                    ("8X16", 1): used_c}[(shape, part)]
+            taken = rule is not None and rule[0] == ref_idx
+            patterns.add(f"{shape} part {part} {'directional' if taken else 'not directional'}")
+        for block in range(16):
+            if x <= 4 * (block % 4) < x + width and y <= 4 * (block // 4) < y + height:
+                current[block] = (ref_idx, tuple(mv))
+
+
+def bits_of(writer):
+    return [int(bit) for bit in "".join(writer.bits)]
+
+
+def write_prediction(bs, mb, num_refs, left, up, up_right, up_left, patterns):
+    """mb_type, sub_mb_type, ref_idx_l0 and mvd_l0 of an inter macroblock"""
+    kind = mb["kind"]
+    note_patterns(patterns, mb, left, up, up_right, up_left)
+    bs.ue(MB_TYPE_P[kind])
+    if kind == "P_8X8":
+        for sub_kind in mb["sub_kinds"]:
+            bs.ue(SUB_KINDS.index(sub_kind))
+    partitions = pv_inter.coded_partitions(mb)
+    if num_refs == 2:
+        refs = mb["refs"] if kind == "P_8X8" else [partition[4] for partition in partitions]
+        for ref_idx in refs:
+            bs.te(ref_idx, 1)
+    predictors = pv_inter.mv_predictors(mb, left, up, up_right, up_left)
+    for partition, mvp in zip(partitions, predictors):
+        bs.se(partition[5][0] - mvp[0])
+        bs.se(partition[5][1] - mvp[1])
+
+
+def write_residual(bs, mb, left, up):
+    """CAVLC residual from the coefficient buffer entries, returning the TotalCoeff arrays"""
+    kind = mb["kind"]
+    cbp = mb["cbp"]
+    coef = mb["coef"]
+    tc = [[0] * 16, [0] * 4, [0] * 4]
+
+    def nc_luma(block):
+        x, y = block % 4, block // 4
+        count_a = tc[0][block - 1] if x else (left["tc"][0][block + 3] if left else None)
+        count_b = tc[0][block - 4] if y else (up["tc"][0][block + 12] if up else None)
+        return combine_nc(count_a, count_b)
+
+    def nc_chroma(component, block):
+        x, y = block % 2, block // 2
+        own = tc[1 + component]
+        count_a = own[block - 1] if x else (left["tc"][1 + component][block + 1] if left else None)
+        count_b = own[block - 2] if y else (up["tc"][1 + component][block + 2] if up else None)
+        return combine_nc(count_a, count_b)
+
+    if kind == "I16":
+        pv_cavlc.residual_block(bs, coef[16], nc_luma(0), 16)
+    for index, block in enumerate(LUMA_CODING_ORDER):
+        if cbp >> (index // 4) & 1:
+            if kind == "I16":
+                tc[0][block] = pv_cavlc.residual_block(bs, coef[block][1:], nc_luma(block), 15)
             else:
-                prefix, slen, sval = 15, 12, code - 30
-        elif code < (15 << suffix):
-            prefix, slen, sval = code >> suffix, suffix, code & ((1 << suffix) - 1)
-        else:
-            prefix, slen, sval = 15, 12, code - (15 << suffix)
-        assert sval < (1 << slen) or slen == 0
-        bs.u(prefix, 0)
-        bs.u(1, 1)
-        bs.u(slen, sval)
-        if suffix == 0:
-            suffix = 1
-        if abs(level) > (3 << (suffix - 1)) and suffix < 6:
-            suffix += 1
-    zeros = (nz[-1] + 1) - total
-    if total < max_coeff:
-        bs.vlc((CTZ_T if nc == -1 else TZ_T)[total - 1][zeros])
-    left = zeros
-    positions = list(reversed(nz))
-    for i in range(total - 1):
-        if left == 0:
-            break
-        run = positions[i] - positions[i + 1] - 1
-        bs.vlc(RB_T[min(left, 7) - 1][run])
-        left -= run
-    return total
+                tc[0][block] = pv_cavlc.residual_block(bs, coef[block], nc_luma(block), 16)
+    if cbp >> 4:
+        for component in range(2):
+            pv_cavlc.residual_block(bs, coef[17 + component][:4], -1, 4)
+    if cbp >> 4 == 2:
+        for component in range(2):
+            for block in range(4):
+                tc[1 + component][block] = pv_cavlc.residual_block(
+                    bs, coef[19 + 4 * component + block][1:], nc_chroma(component, block), 15)
+    return tc
 
 
-def median(a, b, c):
-    return a + b + c - min(a, b, c) - max(a, b, c)
+def parameter_sets(cfg):
+    sps = BitWriter()
+    sps.put(66, 8)
+    sps.put(0xC0, 8)
+    sps.put(cfg["level"], 8)
+    for value in (0, 0, 2, 2):
+        sps.ue(value)
+    sps.flag(0)
+    sps.ue(cfg["cols"] - 1)
+    sps.ue(cfg["rows"] - 1)
+    sps.flag(1)
+    sps.flag(1)
+    crop = cfg["crop_right"] or cfg["crop_bottom"]
+    sps.flag(crop)
+    if crop:
+        for value in (0, cfg["crop_right"], 0, cfg["crop_bottom"]):
+            sps.ue(value)
+    sps.flag(0)
+    sps.trailing()
+    pps = BitWriter()
+    for value in (0, 0):
+        pps.ue(value)
+    pps.flag(0)
+    pps.flag(0)
+    for value in (0, 0, 0):
+        pps.ue(value)
+    pps.flag(0)
+    pps.put(0, 2)
+    pps.se(0)
+    pps.se(0)
+    pps.se(cfg["chroma_qp_offset"])
+    for value in (1, 0, 0):
+        pps.flag(value)
+    pps.trailing()
+    return [(0x67, bits_of(sps), 1), (0x68, bits_of(pps), 1)]
 
 
-def blk_raster(b):
-    return ((b >> 3) & 1) * 8 + ((b >> 1) & 1) * 4 + ((b >> 2) & 1) * 2 + (b & 1)
+def slice_header(bs, pic_cfg, cfg, first_mb, qp):
+    idr = pic_cfg["idr"]
+    bs.ue(first_mb)
+    bs.ue(7 if idr else 5)
+    bs.ue(0)
+    bs.put(pic_cfg["frame_num"], 4)
+    if idr:
+        bs.ue(pic_cfg["idr_pic_id"])
+    else:
+        two = pic_cfg["num_refs"] == 2
+        bs.flag(two)
+        if two:
+            bs.ue(1)
+        bs.flag(0)
+    bs.put(0, 2 if idr else 1)
+    bs.se(qp - 26)
+    bs.ue(cfg["deblock_idc"])
+    if cfg["deblock_idc"] != 1:
+        bs.se(cfg["alpha"])
+        bs.se(cfg["beta"])
 
 
-class Picture:
-    """State of one picture: coded macroblocks by address."""
-
-    def __init__(self, cols):
-        self.cols = cols
-        self.mbs = {}
-
-
-def code_picture(pic_cfg, mbs, cfg):
+def code_picture(pic_cfg, mbs, cfg, patterns):
     """Return the NAL units of one picture as (type, bits, end flags), and None for TOK_FRAME_END.
 
     Only the first pic_cfg["coded"] macroblocks reach the coder. With close mode 2 the slice is
@@ -184,50 +220,8 @@ def code_picture(pic_cfg, mbs, cfg):
     frame flag."""
     mbs = mbs[:pic_cfg["coded"]]
     cols = cfg["cols"]
-    nals = []
     idr = pic_cfg["idr"]
-    if idr:
-        sps = Bits()
-        sps.u(8, 66)
-        sps.u(8, 0xC0)
-        sps.u(8, cfg["level"])
-        sps.ue(0)
-        sps.ue(0)
-        sps.ue(2)
-        sps.ue(2)
-        sps.u(1, 0)
-        sps.ue(cols - 1)
-        sps.ue(cfg["rows"] - 1)
-        sps.u(1, 1)
-        sps.u(1, 1)
-        crop = cfg["crop_right"] or cfg["crop_bottom"]
-        sps.u(1, int(bool(crop)))
-        if crop:
-            sps.ue(0)
-            sps.ue(cfg["crop_right"])
-            sps.ue(0)
-            sps.ue(cfg["crop_bottom"])
-        sps.u(1, 0)
-        sps.trailing()
-        nals.append((0x67, sps.bits, 1))
-        pps = Bits()
-        for v in (0, 0):
-            pps.ue(v)
-        pps.u(1, 0)
-        pps.u(1, 0)
-        pps.ue(0)
-        pps.ue(0)
-        pps.ue(0)
-        pps.u(1, 0)
-        pps.u(2, 0)
-        pps.se(0)
-        pps.se(0)
-        pps.se(cfg["chroma_qp_offset"])
-        pps.u(1, 1)
-        pps.u(1, 0)
-        pps.u(1, 0)
-        pps.trailing()
-        nals.append((0x68, pps.bits, 1))
+    nals = parameter_sets(cfg) if idr else []
     slice_rows = cfg["slice_rows"] or cfg["rows"]
     coded = {}
     bs = None
@@ -236,36 +230,18 @@ def code_picture(pic_cfg, mbs, cfg):
     for mb in mbs:
         addr = mb["row"] * cols + mb["col"]
         slice_id = mb["row"] // slice_rows
+
+        # Close the open slice and start the next one
         if mb["row"] % slice_rows == 0 and mb["col"] == 0:
             if bs is not None:
                 if skip_run:
                     bs.ue(skip_run)
                 bs.trailing()
-                nals.append((0x65 if idr else 0x61, bs.bits, 3))
-            bs = Bits()
+                nals.append((0x65 if idr else 0x61, bits_of(bs), 3))
+            bs = BitWriter()
             skip_run = 0
-            bs.ue(addr)
-            bs.ue(7 if idr else 5)
-            bs.ue(0)
-            bs.u(4, pic_cfg["frame_num"])
-            if idr:
-                bs.ue(pic_cfg["idr_pic_id"])
-            else:
-                two = pic_cfg["num_refs"] == 2
-                bs.u(1, int(two))
-                if two:
-                    bs.ue(1)
-                bs.u(1, 0)
-            if idr:
-                bs.u(2, 0)
-            else:
-                bs.u(1, 0)
-            bs.se(mb["qp"] - 26)
+            slice_header(bs, pic_cfg, cfg, addr, mb["qp"])
             qp_prev = mb["qp"]
-            bs.ue(cfg["deblock_idc"])
-            if cfg["deblock_idc"] != 1:
-                bs.se(cfg["alpha"])
-                bs.se(cfg["beta"])
 
         def neighbour(dx, dy):
             c, r = mb["col"] + dx, mb["row"] + dy
@@ -279,91 +255,34 @@ def code_picture(pic_cfg, mbs, cfg):
         left, up = neighbour(-1, 0), neighbour(0, -1)
         kind = mb["kind"]
         tc = [[0] * 16, [0] * 4, [0] * 4]
-        if kind == MB_P_SKIP:
+        if kind == "P_SKIP":
             skip_run += 1
         else:
             if not idr:
                 bs.ue(skip_run)
                 skip_run = 0
             cbp = mb["cbp"]
-            if kind == MB_PCM:
+            if kind == "PCM":
                 bs.ue(30 if not idr else 25)
-                bs.align()
+                bs.align_zero()
                 for e in range(32):
                     for k in range(16 if e < 16 else 8):
-                        bs.u(8, mb["coef"][e][k] & 0xFF)
+                        bs.put(mb["coef"][e][k] & 0xFF, 8)
                 tc = [[16] * 16, [16] * 4, [16] * 4]
             else:
-                if kind == MB_I16:
-                    t = 1 + mb["i16"] + 4 * (cbp >> 4) + (12 if cbp & 15 else 0)
-                    bs.ue(t + (0 if idr else 5))
+                if kind == "I16":
+                    mb_type = 1 + mb["i16"] + 4 * (cbp >> 4) + (12 if cbp & 15 else 0)
+                    bs.ue(mb_type + (0 if idr else 5))
                     bs.ue(mb["cmode"])
                 else:
-                    bs.ue(0)
-                    if pic_cfg["num_refs"] == 2:
-                        bs.u(1, 1 - mb["ref"])
-                    # Exact predictor, clause 8.4.1.3, 16x16 partition
-                    def part(n, blk):
-                        if n is None:
-                            return None
-                        if n["intra"]:
-                            return (-1, 0, 0)
-                        return (n["ref"], n["mv"][0], n["mv"][1])
-                    a = part(left, 3)
-                    b = part(up, 12)
-                    c = part(neighbour(1, -1), 12)
-                    if c is None:
-                        c = part(neighbour(-1, -1), 15)
-                    if b is None and c is None and a is not None:
-                        b = c = a
-                    a = a or (-1, 0, 0)
-                    b = b or (-1, 0, 0)
-                    c = c or (-1, 0, 0)
-                    same = [n for n in (a, b, c) if n[0] == mb["ref"]]
-                    if len(same) == 1:
-                        px, py = same[0][1], same[0][2]
-                    else:
-                        px = median(a[1], b[1], c[1])
-                        py = median(a[2], b[2], c[2])
-                    bs.se(mb["mvx"] - px)
-                    bs.se(mb["mvy"] - py)
-                    bs.ue(INTER_CBP.index(cbp))
-                if kind == MB_I16 or cbp:
-                    delta = mb["qp"] - qp_prev
-                    bs.se(delta)
+                    write_prediction(bs, mb, pic_cfg["num_refs"], left, up, neighbour(1, -1),
+                                     neighbour(-1, -1), patterns)
+                    bs.ue(INTER_CODE_BY_CBP[cbp])
+                if kind == "I16" or cbp:
+                    bs.se(mb["qp"] - qp_prev)
                     qp_prev = mb["qp"]
-
-                    def nc_luma(raster):
-                        x, y = raster % 4, raster // 4
-                        na = tc[0][raster - 1] if x else (left["tc"][0][raster + 3] if left else None)
-                        nb = tc[0][raster - 4] if y else (up["tc"][0][raster + 12] if up else None)
-                        return combine(na, nb)
-
-                    def nc_chroma(comp, blk):
-                        x, y = blk % 2, blk // 2
-                        na = tc[1 + comp][blk - 1] if x else (left["tc"][1 + comp][blk + 1] if left else None)
-                        nb = tc[1 + comp][blk - 2] if y else (up["tc"][1 + comp][blk + 2] if up else None)
-                        return combine(na, nb)
-
-                    if kind == MB_I16:
-                        residual_block(bs, mb["coef"][16], nc_luma(0), 16)
-                    for b in range(16):
-                        r = blk_raster(b)
-                        if cbp & (1 << (b >> 2)):
-                            if kind == MB_I16:
-                                tc[0][r] = residual_block(bs, mb["coef"][r][1:], nc_luma(r), 15)
-                            else:
-                                tc[0][r] = residual_block(bs, mb["coef"][r], nc_luma(r), 16)
-                    if cbp >> 4:
-                        for comp in range(2):
-                            residual_block(bs, mb["coef"][17 + comp][:4], -1, 4)
-                    if cbp >> 4 == 2:
-                        for comp in range(2):
-                            for blk in range(4):
-                                tc[1 + comp][blk] = residual_block(
-                                    bs, mb["coef"][19 + 4 * comp + blk][1:], nc_chroma(comp, blk), 15)
-        coded[addr] = {"slice": slice_id, "intra": kind in (MB_I16, MB_PCM), "ref": mb["ref"],
-                       "mv": (mb["mvx"], mb["mvy"]), "tc": tc}
+                    tc = write_residual(bs, mb, left, up)
+        coded[addr] = dict(mb, slice=slice_id, tc=tc)
     if bs is None:
         nals.append(None)
         return nals
@@ -371,21 +290,11 @@ def code_picture(pic_cfg, mbs, cfg):
         bs.ue(skip_run)
     bs.trailing()
     if pic_cfg["close"] == 2:
-        nals.append((0x65 if idr else 0x61, bs.bits, 3))
+        nals.append((0x65 if idr else 0x61, bits_of(bs), 3))
         nals.append(None)
     else:
-        nals.append((0x65 if idr else 0x61, bs.bits, 7))
+        nals.append((0x65 if idr else 0x61, bits_of(bs), 7))
     return nals
-
-
-def combine(na, nb):
-    if na is not None and nb is not None:
-        return (na + nb + 1) >> 1
-    if na is not None:
-        return na
-    if nb is not None:
-        return nb
-    return 0
 
 
 def random_level(rng):
@@ -402,17 +311,83 @@ def worst_level(rng):
     return rng.choice([-1, 1]) * rng.randint(1000, 2063)
 
 
-def worst_mb(rng, kind, col, row, qp, runs):
+def random_vector(rng, spread):
+    return (rng.randint(-spread, spread), rng.randint(-spread, spread))
+
+
+def set_motion(rng, mb, kind, num_refs, spread):
+    """Partitions, sub-types, quadrant references and the vector of every 4x4 block"""
+    mb["kind"] = kind
+    mb["sub_kinds"] = [SUB_KINDS[0]] * 4
+    refs = [0] * 4
+    mvs = [None] * 16
+
+    def fill(x, y, width, height, vector):
+        for by in range(y, y + height):
+            for bx in range(x, x + width):
+                mvs[4 * by + bx] = vector
+
+    # Draw vectors near a shared one so that neighbours often match or tie
+    base = random_vector(rng, spread)
+
+    def draw():
+        pick = rng.random()
+        if pick < 0.3:
+            return base
+        if pick < 0.8:
+            return (base[0] + rng.randint(-6, 6), base[1] + rng.randint(-6, 6))
+        return random_vector(rng, spread)
+
+    def draw_ref():
+        return rng.randrange(num_refs)
+
+    if kind in ("P_SKIP", "P_16X16") + INTRA:
+        refs = [0 if kind == "P_SKIP" else draw_ref()] * 4
+        fill(0, 0, 4, 4, draw())
+    elif kind == "P_16X8":
+        for half in range(2):
+            ref = draw_ref()
+            refs[2 * half] = refs[2 * half + 1] = ref
+            fill(0, 2 * half, 4, 2, draw())
+    elif kind == "P_8X16":
+        for half in range(2):
+            ref = draw_ref()
+            refs[half] = refs[half + 2] = ref
+            fill(2 * half, 0, 2, 4, draw())
+    else:
+        for quadrant in range(4):
+            sub_kind = rng.randrange(4)
+            mb["sub_kinds"][quadrant] = SUB_KINDS[sub_kind]
+            refs[quadrant] = draw_ref()
+            qx, qy = 2 * (quadrant % 2), 2 * (quadrant // 2)
+            if sub_kind == 0:
+                fill(qx, qy, 2, 2, draw())
+            elif sub_kind == 1:
+                fill(qx, qy, 2, 1, draw())
+                fill(qx, qy + 1, 2, 1, draw())
+            elif sub_kind == 2:
+                fill(qx, qy, 1, 2, draw())
+                fill(qx + 1, qy, 1, 2, draw())
+            else:
+                for block in range(4):
+                    fill(qx + block % 2, qy + block // 2, 1, 1, draw())
+    mb["refs"] = refs
+    mb["mvs"] = [tuple(max(-MV_LIMIT - 1, min(MV_LIMIT, v)) for v in mv) for mv in mvs]
+
+
+def worst_mb(rng, kind, col, row, qp, runs, num_refs):
     """Every one of the 384 coded coefficients non-zero, with the longest level codes.
 
     With runs set, the first coded position of every block is zero instead, so every block also
-    codes total_zeros and the longest chain of run_before codes, which takes the most cycles."""
+    codes total_zeros and the longest chain of run_before codes, which takes the most cycles.
+    An inter macroblock is P_8x8 with 4x4 sub-partitions and vectors of alternating extremes,
+    the longest header the layer can code."""
     coef = [[0] * 16 for _ in range(32)]
-    first = 1 if kind == MB_I16 else 0
+    first = 1 if kind == "I16" else 0
     for e in range(16):
         for k in range(first, 16):
             coef[e][k] = worst_level(rng)
-    if kind == MB_I16:
+    if kind == "I16":
         coef[16] = [worst_level(rng) for _ in range(16)]
     for e in (17, 18):
         for k in range(4):
@@ -422,34 +397,37 @@ def worst_mb(rng, kind, col, row, qp, runs):
             coef[e][k] = worst_level(rng)
     if runs:
         for e in range(27):
-            coef[e][1 if (e < 16 and kind == MB_I16) or e >= 19 else 0] = 0
-    mb = {"kind": kind, "col": col, "row": row, "i16": 2, "cmode": 0, "ref": 0,
-          "mvx": rng.randint(-375, 375), "mvy": rng.randint(-183, 183), "cbp": 47, "qp": qp,
-          "coef": coef}
-    if kind == MB_I16:
-        mb["mvx"], mb["mvy"] = 0, 0
+            coef[e][1 if (e < 16 and kind == "I16") or e >= 19 else 0] = 0
+    mb = {"col": col, "row": row, "i16": 2, "cmode": 0, "cbp": 47, "qp": qp, "coef": coef}
+    set_motion(rng, mb, kind, num_refs, 64)
+    if kind == "P_8X8":
+        mb["sub_kinds"] = [SUB_KINDS[3]] * 4
+        mb["refs"] = [quadrant % num_refs for quadrant in range(4)]
+        sign = 1 if rng.random() < 0.5 else -1
+        mb["mvs"] = [(sign * (MV_LIMIT if block % 2 else -MV_LIMIT),
+                      sign * (-MV_LIMIT if block % 2 else MV_LIMIT)) for block in range(16)]
     return mb
 
 
-def random_mb(rng, kind, col, row, qp, dense=False):
+def random_mb(rng, kind, col, row, qp, num_refs, dense=False):
     coef = [[0] * 16 for _ in range(32)]
-    mb = {"kind": kind, "col": col, "row": row, "i16": rng.randrange(4), "cmode": rng.randrange(4),
-          "ref": 0, "mvx": 0, "mvy": 0, "cbp": 0, "qp": qp, "coef": coef}
-    if kind == MB_PCM:
+    mb = {"col": col, "row": row, "i16": rng.randrange(4), "cmode": rng.randrange(4), "cbp": 0,
+          "qp": qp, "coef": coef}
+    set_motion(rng, mb, kind, num_refs, rng.choice([8, 40, 400]))
+    if kind == "PCM":
         for e in range(32):
             for k in range(16 if e < 16 else 8):
                 coef[e][k] = rng.randrange(256)
         return mb
-    if kind == MB_P_SKIP:
-        mb["mvx"], mb["mvy"] = rng.randint(-40, 40), rng.randint(-20, 20)
+    if kind == "P_SKIP":
         return mb
     density = 0.95 if dense else rng.choice([0.0, 0.05, 0.2, 0.5])
-    first = 1 if kind == MB_I16 else 0
+    first = 1 if kind == "I16" else 0
     for e in range(16):
         for k in range(first, 16):
             if rng.random() < density:
                 coef[e][k] = random_level(rng)
-    if kind == MB_I16:
+    if kind == "I16":
         for k in range(16):
             if rng.random() < max(density, 0.3):
                 coef[16][k] = random_level(rng)
@@ -467,7 +445,7 @@ def random_mb(rng, kind, col, row, qp, dense=False):
         blocks = [(b8 // 2) * 8 + (b8 % 2) * 2 + d for d in (0, 1, 4, 5)]
         if any(coef[r][k] for r in blocks for k in range(16)):
             luma |= 1 << b8
-    if kind == MB_I16:
+    if kind == "I16":
         luma = 15 if luma else 0
     if any(coef[e][k] for e in range(19, 27) for k in range(16)):
         chroma = 2
@@ -476,9 +454,13 @@ def random_mb(rng, kind, col, row, qp, dense=False):
     else:
         chroma = 0
     mb["cbp"] = luma | (chroma << 4)
-    if kind == MB_P_16X16:
-        mb["mvx"], mb["mvy"] = rng.randint(-375, 375), rng.randint(-183, 183)
     return mb
+
+
+# Kinds drawn for P pictures: the 16x16 pictures of the first plan rows, then every partition
+KINDS_16X16 = ["P_SKIP", "P_SKIP", "P_16X16", "P_16X16", "I16"]
+KINDS_ALL = ["P_SKIP", "P_16X16", "P_16X8", "P_16X8", "P_8X16", "P_8X16", "P_8X8", "P_8X8",
+             "P_8X8", "I16", "PCM"]
 
 
 def main():
@@ -490,40 +472,57 @@ def main():
     cfg = {"cols": 5, "rows": 3, "level": 40, "crop_right": 0, "crop_bottom": 4,
            "chroma_qp_offset": -2, "slice_rows": 2, "deblock_idc": 0, "alpha": -1, "beta": 2}
     pictures = []
+    patterns = set()
     total = cfg["cols"] * cfg["rows"]
-    # IDR picture, P pictures with one and two references, then pictures cut short by an error.
-    # Fields: idr, frame_num, idr_pic_id, refs, qp, coded macroblocks, close mode, worst-case
-    # macroblocks. Close mode 0 is a normal end, 1 closes the slice at frame end after an error,
-    # 2 closes the slice a slot before frame end, 3 ends the frame with the slice still open.
-    plan = [(True, 0, 0, 1, 28, total, 0, {(2, 0): False, (0, 3): True}),
-            (False, 1, 0, 1, 30, total, 0, {}),
-            (False, 2, 0, 2, 26, total, 0, {}),
-            (False, 3, 0, 1, 30, total, 0, {(2, 0): True}),
-            (False, 4, 0, 1, 27, 7, 1, {(1, 0): False}),
-            (True, 0, 1, 1, 28, 0, 1, {}),
-            (False, 1, 0, 2, 29, 10, 2, {}),
-            (False, 2, 0, 1, 31, 12, 3, {})]
-    for idr, frame_num, idr_pic_id, refs, qp, coded, close, worst in plan:
+    # IDR picture, P pictures with one and two references and every partition, then pictures
+    # cut short by an error. Fields: idr, frame_num, idr_pic_id, refs, qp, coded macroblocks,
+    # close mode, kinds drawn, worst-case macroblocks. Close mode 0 is a normal end, 1 closes the
+    # slice at frame end after an error, 2 closes the slice a slot before frame end, 3 ends the
+    # frame with the slice still open.
+    plan = [(True, 0, 0, 1, 28, total, 0, None, {(2, 0): False, (0, 3): True}),
+            (False, 1, 0, 1, 30, total, 0, KINDS_16X16, {}),
+            (False, 2, 0, 2, 26, total, 0, KINDS_16X16, {}),
+            (False, 3, 0, 1, 30, total, 0, KINDS_16X16, {(2, 0): True}),
+            (False, 4, 0, 1, 29, total, 0, KINDS_ALL, {}),
+            (False, 5, 0, 2, 27, total, 0, KINDS_ALL, {(2, 0): True}),
+            (False, 6, 0, 2, 31, total, 0, KINDS_ALL, {(1, 4): False}),
+            (False, 7, 0, 1, 26, total, 0, KINDS_ALL, {(0, 0): True}),
+            (False, 8, 0, 2, 30, total, 0, KINDS_ALL, {}),
+            (False, 9, 0, 2, 28, total, 0, KINDS_ALL, {}),
+            (False, 10, 0, 1, 33, total, 0, KINDS_ALL, {}),
+            (False, 11, 0, 2, 25, total, 0, KINDS_ALL, {}),
+            (False, 12, 0, 1, 29, total, 0, KINDS_ALL, {}),
+            (False, 13, 0, 2, 30, total, 0, KINDS_ALL, {}),
+            (False, 14, 0, 1, 27, 7, 1, KINDS_16X16, {(1, 0): False}),
+            (True, 0, 1, 1, 28, 0, 1, None, {}),
+            (False, 1, 0, 2, 29, 10, 2, KINDS_ALL, {}),
+            (False, 2, 0, 1, 31, 12, 3, KINDS_ALL, {})]
+    for idr, frame_num, idr_pic_id, refs, qp, coded, close, kinds, worst in plan:
         mbs = []
         for row in range(cfg["rows"]):
             for col in range(cfg["cols"]):
                 if idr:
-                    kind = MB_PCM if (row, col) == (1, 2) else MB_I16
+                    kind = "PCM" if (row, col) == (1, 2) else "I16"
                 else:
-                    kind = rng.choice([MB_P_SKIP, MB_P_SKIP, MB_P_16X16, MB_P_16X16, MB_I16])
-                    if (row, col) == (2, 1):
-                        kind = MB_PCM
-                    if row == 2 and col >= 3:
-                        kind = MB_P_SKIP
+                    kind = rng.choice(kinds)
+                    if kinds is KINDS_16X16 and (row, col) == (2, 1):
+                        kind = "PCM"
+
                     # Leave a skip run open where a slice or picture is cut
-                    if (row, col) in ((1, 3), (1, 4), (1, 1)):
-                        kind = MB_P_SKIP
+                    cut = close != 0 or kinds is KINDS_16X16
+                    if cut and row == 2 and col >= 3:
+                        kind = "P_SKIP"
+                    if cut and (row, col) in ((1, 3), (1, 4), (1, 1)):
+                        kind = "P_SKIP"
                 dense = (not idr and (row, col) == (0, 1)) or (idr and (row, col) == (0, 3))
                 if (row, col) in worst:
-                    kind = MB_I16 if idr else MB_P_16X16
-                    mb = worst_mb(rng, kind, col, row, qp, worst[(row, col)])
+                    if idr:
+                        kind = "I16"
+                    else:
+                        kind = "P_16X16" if kinds is KINDS_16X16 else "P_8X8"
+                    mb = worst_mb(rng, kind, col, row, qp, worst[(row, col)], refs)
                 else:
-                    mb = random_mb(rng, kind, col, row, qp, dense)
+                    mb = random_mb(rng, kind, col, row, qp, refs, dense)
                 has_up = row % cfg["slice_rows"] != 0
                 has_left = col > 0
                 luma_modes = [2] + [0] * has_up + [1] * has_left + [3] * (has_up and has_left)
@@ -531,22 +530,26 @@ def main():
                 if (row, col) not in worst:
                     mb["i16"] = rng.choice(luma_modes)
                     mb["cmode"] = rng.choice(chroma_modes)
-                if refs == 2 and kind in (MB_P_16X16, MB_P_SKIP):
-                    mb["ref"] = rng.randrange(2) if kind == MB_P_16X16 else 0
                 mbs.append(mb)
         pic = {"idr": idr, "frame_num": frame_num, "idr_pic_id": idr_pic_id, "num_refs": refs,
                "coded": coded, "close": close}
-        pictures.append((pic, mbs, code_picture(pic, mbs, cfg)))
+        pictures.append((pic, mbs, code_picture(pic, mbs, cfg, patterns)))
     out = Path(args.out)
+    kinds_seen = set()
     with open(out / "stim.txt", "w") as f:
         f.write("G {cols} {rows} {level} {crop_right} {crop_bottom} {chroma_qp_offset} {slice_rows} "
                 "{deblock_idc} {alpha} {beta}\n".format(**cfg))
         for pic, mbs, _ in pictures:
             f.write(f"F {int(pic['idr'])} {pic['frame_num']} {pic['idr_pic_id']} {pic['num_refs']} "
                     f"{pic['coded']} {pic['close']}\n")
+            for mb in mbs[:pic["coded"]]:
+                kinds_seen.add(mb["kind"] if mb["kind"] != "P_8X8" else tuple(mb["sub_kinds"]))
             for mb in mbs:
-                f.write(f"M {mb['col']} {mb['row']} {mb['kind']} {mb['i16']} {mb['cmode']} {mb['ref']} "
-                        f"{mb['mvx']} {mb['mvy']} {mb['cbp']} {mb['qp']}\n")
+                refs = sum(ref << quadrant for quadrant, ref in enumerate(mb["refs"]))
+                subs = " ".join(str(SUB_KINDS.index(sub_kind)) for sub_kind in mb["sub_kinds"])
+                f.write(f"M {mb['col']} {mb['row']} {KIND_CODE[mb['kind']]} {mb['i16']} "
+                        f"{mb['cmode']} {mb['cbp']} {mb['qp']} {refs} {subs}\n")
+                f.write("V " + " ".join(f"{x} {y}" for x, y in mb["mvs"]) + "\n")
                 f.write("C " + " ".join(f"{v & 0xFFFF:04x}" for e in mb["coef"] for v in e) + "\n")
     with open(out / "expected.txt", "w") as f:
         count = 0
@@ -574,7 +577,20 @@ def main():
                     payload.append(b)
                     zeros = zeros + 1 if b == 0 else 0
                 f.write(bytes([0, 0, 0, 1, header]) + bytes(payload))
+    sub_kinds = sorted({s for k in kinds_seen if isinstance(k, tuple) for s in k})
+    kinds = sorted(k for k in kinds_seen if isinstance(k, str)) + ["P_8X8"] * bool(sub_kinds)
     print(f"gen: {len(pictures)} pictures, {count} NAL units")
+    print(f"gen: kinds {' '.join(kinds)}, sub-types {' '.join(sub_kinds)}")
+    print(f"gen: {len(patterns)} of {len(PATTERNS)} neighbour patterns reached")
+
+    # Refuse stimulus that misses a kind, a sub-type or a neighbour pattern
+    missing = [name for name in PATTERNS if name not in patterns]
+    missing += [kind for kind in KIND_CODE if kind not in kinds]
+    missing += [sub_kind for sub_kind in SUB_KINDS if sub_kind not in sub_kinds]
+    for name in missing:
+        print(f"gen: not reached: {name}")
+    if missing:
+        sys.exit(1)
 
 
 if __name__ == "__main__":

@@ -5,9 +5,9 @@ module tb_syn;
 
   localparam int unsigned SLOT = 800;
   localparam int unsigned MAX_MBS = 64;
-  localparam int unsigned MAX_PICS = 8;
-  localparam int unsigned MAX_NALS = 32;
-  localparam int unsigned WATCHDOG = 200_000;
+  localparam int unsigned MAX_PICS = 24;
+  localparam int unsigned MAX_NALS = 64;
+  localparam int unsigned WATCHDOG = 400_000;
 
   logic               clk = 1'b0;
   logic               rst_n;
@@ -59,9 +59,10 @@ module tb_syn;
   int           mb_kind          [MAX_PICS] [MAX_MBS];
   int           mb_i16           [MAX_PICS] [MAX_MBS];
   int           mb_cmode         [MAX_PICS] [MAX_MBS];
-  int           mb_ref           [MAX_PICS] [MAX_MBS];
-  int           mb_mvx           [MAX_PICS] [MAX_MBS];
-  int           mb_mvy           [MAX_PICS] [MAX_MBS];
+  int           mb_refs          [MAX_PICS] [MAX_MBS];
+  int           mb_sub           [MAX_PICS] [MAX_MBS] [4];
+  int           mb_mvx           [MAX_PICS] [MAX_MBS] [16];
+  int           mb_mvy           [MAX_PICS] [MAX_MBS] [16];
   int           mb_cbp           [MAX_PICS] [MAX_MBS];
   int           mb_qp            [MAX_PICS] [MAX_MBS];
   logic  [15:0] mb_coef          [MAX_PICS] [MAX_MBS] [32][16];
@@ -158,18 +159,32 @@ module tb_syn;
       end else if (tag == "M") begin
         code = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %d %d\n",
+            "%d %d %d %d %d %d %d %d %d %d %d %d\n",
             a[0],
             a[1],
             mb_kind[pic][mb],
             mb_i16[pic][mb],
             mb_cmode[pic][mb],
-            mb_ref[pic][mb],
-            mb_mvx[pic][mb],
-            mb_mvy[pic][mb],
             mb_cbp[pic][mb],
-            mb_qp[pic][mb]
+            mb_qp[pic][mb],
+            mb_refs[pic][mb],
+            mb_sub[pic][mb][0],
+            mb_sub[pic][mb][1],
+            mb_sub[pic][mb][2],
+            mb_sub[pic][mb][3]
         );
+        if (code != 12) begin
+          $display("TEST FAILED: unparsed macroblock line in stim.txt");
+          $finish;
+        end
+      end else if (tag == "V") begin
+        for (int b = 0; b < 16; b++) begin
+          code = $fscanf(fd, "%d %d", mb_mvx[pic][mb][b], mb_mvy[pic][mb][b]);
+          if (code != 2) begin
+            $display("TEST FAILED: unparsed vector line in stim.txt");
+            $finish;
+          end
+        end
       end else if (tag == "C") begin
         for (int e = 0; e < 32; e++) begin
           for (int k = 0; k < 16; k++) begin
@@ -346,10 +361,11 @@ module tb_syn;
           rec.kind <= mb_kind_e'(mb_kind[pic][s3_mb]);
           rec.i16_mode <= 2'(mb_i16[pic][s3_mb]);
           rec.chroma_mode <= 2'(mb_cmode[pic][s3_mb]);
-          rec.ref_idx <= {4{mb_ref[pic][s3_mb][0]}};
+          rec.ref_idx <= 4'(mb_refs[pic][s3_mb]);
+          for (int q = 0; q < 4; q++) rec.sub_kind[q] <= sub_kind_e'(mb_sub[pic][s3_mb][q]);
           for (int b = 0; b < 16; b++) begin
-            rec.mv[b].x <= MV_W'(mb_mvx[pic][s3_mb]);
-            rec.mv[b].y <= MV_W'(mb_mvy[pic][s3_mb]);
+            rec.mv[b].x <= MV_W'(mb_mvx[pic][s3_mb][b]);
+            rec.mv[b].y <= MV_W'(mb_mvy[pic][s3_mb][b]);
           end
           rec.qp  <= qp_t'(mb_qp[pic][s3_mb]);
           rec.cbp <= 6'(mb_cbp[pic][s3_mb]);
