@@ -371,7 +371,13 @@ checks it.
        code request at cycle 140, transform and quantization in 106 cycles,
        final record and done at cycle 250
    * - pv_syn
-     - done at cycle 776 for every macroblock
+     - The upper neighbour entries are read in cycles 1 and 2. The vector
+       predictors are formed in 16 partition steps, one per cycle whatever the
+       partitioning, and are ready in cycle 24. The macroblock layer waits for
+       them before the first mvd_l0. ``o_done`` is high in cycle 777 for every
+       macroblock. The latest end of the syntax in the unit testbench is cycle
+       703, for P_8x8 with 4x4 sub-partitions and a full residual after a slice
+       end and a slice header (``make test-syn``)
    * - pv_dbf
      - one line filtered per cycle, 192 lines per macroblock, done at cycle
        266. 24 beats in 4 bursts per macroblock through a write buffer of 128

@@ -50,6 +50,8 @@ module pv_syn_mvp
   endfunction
 
   // Step sequence
+  // All 16 steps run for every macroblock, so the differences are ready at the same cycle
+  // whatever the partitioning. Steps without a partition leave the table alone.
   logic      [       SEQ_W-1:0] seq_r;
   logic                         running_r;
   logic      [PART_COUNT_W-1:0] count_r;
@@ -128,7 +130,7 @@ module pv_syn_mvp
     if (pick_c.src == SRC_NONE) pick_c = pick_d;
   end
 
-  // Stage 1: partition and neighbour positions
+  // Partition and neighbour positions
   logic                       s1_valid_r;
   syn_dir_e                   s1_dir_r;
   logic                       s1_ref_r;
@@ -193,7 +195,7 @@ module pv_syn_mvp
     end
   end
 
-  // Stage 2: neighbour motion
+  // Neighbour motion
   logic                         s2_valid_r;
   syn_dir_e                     s2_dir_r;
   logic                         s2_ref_r;
@@ -232,7 +234,7 @@ module pv_syn_mvp
     else pick = PICK_MEDIAN;
   end
 
-  // Stage 3: predictor choice
+  // Predictor choice
   logic                   s3_valid_r;
   mv_t                    s3_mv_r;
   logic  [PART_IDX_W-1:0] s3_slot_r;
@@ -248,7 +250,7 @@ module pv_syn_mvp
     for (int n = 0; n < 3; n++) s3_cand_r[n] <= cand[n].mv;
   end
 
-  // Stage 4: predictor
+  // Predictor
   logic                  s4_valid_r;
   mv_t                   s4_mv_r;
   mv_t                   s4_mvp_r;

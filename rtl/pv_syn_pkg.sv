@@ -22,7 +22,7 @@ package pv_syn_pkg;
     logic [CODE_VALUE_W-1:0] value;
   } syn_code_t;
 
-  // Header jobs, in the order they can follow each other inside one slot
+  // Header jobs
   typedef enum logic [1:0] {
     JOB_PARAM_SETS,
     JOB_CLOSE,

@@ -60,12 +60,12 @@ module tb_syn;
   int           mb_i16           [MAX_PICS] [MAX_MBS];
   int           mb_cmode         [MAX_PICS] [MAX_MBS];
   int           mb_refs          [MAX_PICS] [MAX_MBS];
-  int           mb_sub           [MAX_PICS] [MAX_MBS] [4];
+  int           mb_sub           [MAX_PICS] [MAX_MBS] [ 4];
   int           mb_mvx           [MAX_PICS] [MAX_MBS] [16];
   int           mb_mvy           [MAX_PICS] [MAX_MBS] [16];
   int           mb_cbp           [MAX_PICS] [MAX_MBS];
   int           mb_qp            [MAX_PICS] [MAX_MBS];
-  logic  [15:0] mb_coef          [MAX_PICS] [MAX_MBS] [32][16];
+  logic  [15:0] mb_coef          [MAX_PICS] [MAX_MBS] [32] [16];
   string        exp_kind         [MAX_NALS];
   string        exp_bits         [MAX_NALS];
   int           exp_header       [MAX_NALS];
@@ -87,6 +87,11 @@ module tb_syn;
   int           done_count;
   int           coded_total;
   int           done_late;
+  int           done_cycle;
+  int           done_moved;
+  int           mvp_cycle;
+  int           mvp_moved;
+  logic         mvp_done_q;
   int           cycle;
   int           byte_fd;
   logic  [ 7:0] byte_acc;
@@ -409,6 +414,21 @@ module tb_syn;
       if (done) begin
         done_count++;
         if (32'(slot_cycle) >= STAGE_DONE_CYCLE) done_late++;
+        if (done_cycle < 0) done_cycle = 32'(slot_cycle);
+        else if (32'(slot_cycle) != done_cycle) done_moved++;
+      end
+    end
+  end
+
+  // Check that the vector predictors are ready at one slot cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mvp_done_q <= 1'b0;
+    end else begin
+      mvp_done_q <= u_dut.mvp_done;
+      if (u_dut.mvp_done && !mvp_done_q) begin
+        if (mvp_cycle < 0) mvp_cycle = 32'(slot_cycle);
+        else if (32'(slot_cycle) != mvp_cycle) mvp_moved++;
       end
     end
   end
@@ -421,6 +441,10 @@ module tb_syn;
     done_count = 0;
     coded_total = 0;
     done_late = 0;
+    done_cycle = -1;
+    done_moved = 0;
+    mvp_cycle = -1;
+    mvp_moved = 0;
     finish_worst = 0;
     finish_worst_pic = 0;
     finish_worst_mb = 0;
@@ -449,6 +473,9 @@ module tb_syn;
     $display("tb_syn: %0d NAL units and frame ends, %0d done pulses, %0d late", nal_count,
              done_count, done_late);
     $display(
+        "tb_syn: done at slot cycle %0d (%0d elsewhere), predictors ready at %0d (%0d elsewhere)",
+        done_cycle, done_moved, mvp_cycle, mvp_moved);
+    $display(
         "tb_syn: latest macroblock finish at slot cycle %0d (picture %0d, macroblock %0d), limit %0d",
         finish_worst, finish_worst_pic, finish_worst_mb, STAGE_DONE_CYCLE);
     for (int pic = 0; pic < num_pics; pic++) coded_total += pic_coded[pic];
@@ -462,6 +489,8 @@ module tb_syn;
           coded_total,
           done_late
       );
+    else if (done_moved != 0 || mvp_moved != 0 || mvp_cycle < 0)
+      $display("TEST FAILED: done or the predictors moved within the slot");
     else if (finish_worst >= STAGE_DONE_CYCLE)
       $display("TEST FAILED: a macroblock finished at slot cycle %0d", finish_worst);
     else if ($system(
