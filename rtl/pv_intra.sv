@@ -78,7 +78,7 @@ module pv_intra
   logic      right_avail_r;
   logic      idr_r;
   pv_inter_t inter_next_r;
-  // The S2 cost and block vectors beyond block 0 are only partly used
+  // The macroblock address of the captured decision is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   pv_inter_t inter_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -532,20 +532,20 @@ module pv_intra
   end
 
   // Register the requests to pv_xfm
-  logic            mc_valid_r;
-  logic            mc_ref_r;
-  mv_t             mc_mv_r;
-  logic            pred_stage_r;
-  logic      [4:0] pred_stage_row_r;
-  logic            pred_valid_r;
-  logic      [4:0] pred_row_r;
-  logic            code_valid_r;
-  res_mode_e       code_mode_r;
+  logic             mc_valid_r;
+  logic      [ 3:0] mc_ref_r;
+  mv_t       [15:0] mc_mv_r;
+  logic             pred_stage_r;
+  logic      [ 4:0] pred_stage_row_r;
+  logic             pred_valid_r;
+  logic      [ 4:0] pred_row_r;
+  logic             code_valid_r;
+  res_mode_e        code_mode_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mc_valid_r       <= 1'b0;
-      mc_ref_r         <= 1'b0;
+      mc_ref_r         <= '0;
       mc_mv_r          <= '0;
       pred_stage_r     <= 1'b0;
       pred_stage_row_r <= '0;
@@ -555,13 +555,17 @@ module pv_intra
       code_mode_r      <= RES_NONE;
     end else begin
       mc_valid_r <= 1'b0;
-      mc_ref_r   <= 1'b0;
+      mc_ref_r   <= '0;
       mc_mv_r    <= '0;
       if (active_r && i_slot_cycle == slot_cycle_t'(INTRA_MC_CYCLE - 1) && !idr_r && inter_r.valid)
       begin
         mc_valid_r <= 1'b1;
-        mc_ref_r   <= inter_r.kind != MB_P_SKIP && inter_r.ref_idx[0];
-        mc_mv_r    <= inter_r.kind == MB_P_SKIP ? inter_r.skip_mv : inter_r.mv[0];
+        if (inter_r.kind == MB_P_SKIP) begin
+          mc_mv_r <= {16{inter_r.skip_mv}};
+        end else begin
+          mc_ref_r <= inter_r.ref_idx;
+          mc_mv_r  <= inter_r.mv;
+        end
       end
 
       pred_stage_r     <= pred_gen_r && intra_r;
@@ -629,7 +633,8 @@ module pv_intra
       record.kind = MB_P_SKIP;
       for (int b = 0; b < 16; b++) record.mv[b] = skip_mv;
     end else begin
-      record.kind      = MB_P_16X16;
+      record.kind      = inter_r.kind;
+      record.sub_kind  = inter_r.kind == MB_P_8X8 ? inter_r.sub_kind : '0;
       record.ref_idx   = inter_r.ref_idx;
       record.mv        = inter_r.mv;
       record.cbp       = summary_r.cbp;

@@ -19,12 +19,13 @@ package pv_s3_pkg;
   // Rows of one macroblock held by S3: luma 0 to 15, then chroma 16 to 23
   localparam int unsigned S3_ROWS = 24;
 
-  // Requests from pv_intra to pv_xfm. Chroma prediction rows carry Cb in
-  // pix[7:0] and Cr in pix[15:8].
+  // Requests from pv_intra to pv_xfm. Compensation takes the vector of every
+  // luma 4x4 block and the reference of every 8x8 quadrant, both in raster
+  // order. Chroma prediction rows carry Cb in pix[7:0] and Cr in pix[15:8].
   typedef struct packed {
     logic mc_valid;
-    logic mc_ref;
-    mv_t mc_mv;
+    logic [3:0] mc_ref;
+    mv_t [15:0] mc_mv;
     logic pred_valid;
     logic [4:0] pred_row;
     logic [15:0][PIX_W-1:0] pred;

@@ -4,10 +4,11 @@ module tb_xfm;
   import pv_pkg::*;
   import pv_s3_pkg::*;
 
-  localparam int NUM_CASES = 240;
-  localparam int CASE_WORDS = 1968;
+  localparam int NUM_CASES = 320;
+  localparam int CASE_WORDS = 2000;
   localparam int PARAM_BASE = 0;
-  localparam int SRC_BASE = 16;
+  localparam int MV_BASE = 16;
+  localparam int SRC_BASE = 48;
   localparam int FME_BASE = SRC_BASE + 384;
   localparam int INTRA_BASE = FME_BASE + 256;
   localparam int COEF_BASE = INTRA_BASE + 384;
@@ -18,10 +19,10 @@ module tb_xfm;
   localparam int SLOT = 320;
   localparam int BUBBLE_EVERY = 9;
   localparam int NUM_SLOTS = NUM_CASES + NUM_CASES / (BUBBLE_EVERY - 1) + 4;
-  localparam int MC_CYCLE = 2;
-  localparam int PRED_CYCLE = 40;
-  localparam int CODE_CYCLE = 100;
-  localparam int FME_CYCLE = 150;
+  localparam int MC_CYCLE = INTRA_MC_CYCLE;
+  localparam int PRED_CYCLE = INTRA_PRED_CYCLE;
+  localparam int CODE_CYCLE = INTRA_CODE_CYCLE;
+  localparam int FME_CYCLE = 260;
   localparam int WATCHDOG = (NUM_SLOTS + 4) * SLOT;
 
   logic clk = 1'b0;
@@ -108,9 +109,11 @@ module tb_xfm;
       mode = res_mode_e'(word(cur, PARAM_BASE));
       if (cyc_r == MC_CYCLE && mode != RES_INTRA16) begin
         s3_req.mc_valid = 1'b1;
-        s3_req.mc_mv.x  = MV_W'(word(cur, PARAM_BASE + 7));
-        s3_req.mc_mv.y  = MV_W'(word(cur, PARAM_BASE + 8));
-        s3_req.mc_ref   = word(cur, PARAM_BASE + 9) != 0;
+        s3_req.mc_ref   = 4'(word(cur, PARAM_BASE + 7));
+        for (int b = 0; b < 16; b++) begin
+          s3_req.mc_mv[b].x = MV_W'(word(cur, MV_BASE + 2 * b));
+          s3_req.mc_mv[b].y = MV_W'(word(cur, MV_BASE + 2 * b + 1));
+        end
       end
       if (cyc_r >= PRED_CYCLE && cyc_r < PRED_CYCLE + 24 && mode == RES_INTRA16) begin
         s3_req.pred_valid = 1'b1;
@@ -323,7 +326,7 @@ module tb_xfm;
     end
     checked++;
     if (word(index, SUMMARY_BASE) != 0) pcm_seen++;
-    if (word(index, PARAM_BASE + 10) != 0) clipped_seen++;
+    if (word(index, PARAM_BASE + 8) != 0) clipped_seen++;
     if (word(index, SUMMARY_BASE + 1) != 0) zero_seen++;
     if (errors != 0) begin
       failures++;

@@ -2,19 +2,26 @@
 """Transform, quantization and chroma compensation reference for the xfm testbench."""
 import argparse
 import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import pv_encoder  # noqa: E402
+import pv_inter  # noqa: E402
+import pv_tables  # noqa: E402
+import pv_xform  # noqa: E402
 
 PIC_MB_COLS = 6
 PIC_MB_ROWS = 5
 CHROMA_W = PIC_MB_COLS * 8
 CHROMA_H = PIC_MB_ROWS * 8
-NUM_CASES = 240
+NUM_CASES = 320
 SEED = 20240611
 
 MODE_NONE, MODE_INTER, MODE_INTRA16 = 0, 1, 2
 
-PARAM_WORDS = 16
+PARAM_WORDS = 48
 SRC_WORDS = 24 * 16
 FME_WORDS = 16 * 16
 INTRA_WORDS = 24 * 16
@@ -24,229 +31,69 @@ SUMMARY_WORDS = 32
 CASE_WORDS = (PARAM_WORDS + SRC_WORDS + FME_WORDS + INTRA_WORDS + COEF_WORDS
               + RECON_WORDS + SUMMARY_WORDS)
 
-CF = np.array([[1, 1, 1, 1], [2, 1, -1, -2], [1, -1, -1, 1], [1, -2, 2, -1]], dtype=np.int64)
-HAD4 = np.array([[1, 1, 1, 1], [1, 1, -1, -1], [1, -1, -1, 1], [1, -1, 1, -1]], dtype=np.int64)
-HAD2 = np.array([[1, 1], [1, -1]], dtype=np.int64)
-
-# Quantization multipliers by QP % 6: both indices even, both odd, other
-MF = [(13107, 5243, 8066), (11916, 4660, 7490), (10082, 4194, 6554),
-      (9362, 3647, 5825), (8192, 3355, 5243), (7282, 2893, 4559)]
-# normAdjust4x4 by QP % 6, same three classes (H.264 clause 8.5.9)
-NORM = [(10, 16, 13), (11, 18, 14), (13, 20, 16), (14, 23, 18), (16, 25, 20), (18, 29, 23)]
-# H.264 Table 8-15 for qPI from 30
-QPC_TABLE = [29, 30, 31, 32, 32, 33, 34, 34, 35, 35, 36, 36, 37, 37, 37, 38, 38, 38, 39, 39, 39, 39]
-ZIGZAG = [0, 1, 4, 8, 5, 2, 3, 6, 9, 12, 13, 10, 7, 11, 14, 15]
-LEVEL_LIMIT = 2063
-
-
-def position_class(i, j):
-    if i % 2 == 0 and j % 2 == 0:
-        return 0
-    if i % 2 == 1 and j % 2 == 1:
-        return 1
-    return 2
+ZIGZAG = list(pv_tables.ZIGZAG)
+LEVEL_LIMIT = pv_xform.LEVEL_LIMIT
+MODES = ("P_16X16", "P_16X8", "P_8X16", "P_8X8")
 
 
 def chroma_qp(qp, offset):
-    qpi = min(max(qp + offset, 0), 51)
-    return qpi if qpi < 30 else QPC_TABLE[qpi - 30]
-
-
-def quantize(coef, qp, deadzone, dc):
-    """Quantize an array; dc selects MF0, 2f and qbits + 1."""
-    qbits = 15 + qp // 6
-    f = (deadzone << qbits) >> 10
-    out = np.zeros(coef.shape, dtype=np.int64)
-    clipped = 0
-    for idx in np.ndindex(coef.shape):
-        w = int(coef[idx])
-        if dc:
-            mag = (abs(w) * MF[qp % 6][0] + 2 * f) >> (qbits + 1)
-        else:
-            mag = (abs(w) * MF[qp % 6][position_class(*idx)] + f) >> qbits
-        if mag > LEVEL_LIMIT:
-            mag = LEVEL_LIMIT
-            clipped += 1
-        out[idx] = -mag if w < 0 else mag
-    return out, clipped
-
-
-def scale_ac(c, qp, dc_value):
-    """H.264 clause 8.5.12.1 with flat weights; dc_value replaces c00 when given."""
-    d = np.zeros((4, 4), dtype=np.int64)
-    for i in range(4):
-        for j in range(4):
-            if i == 0 and j == 0 and dc_value is not None:
-                d[i, j] = dc_value
-                continue
-            ls = 16 * NORM[qp % 6][position_class(i, j)]
-            if qp >= 24:
-                d[i, j] = (int(c[i, j]) * ls) << (qp // 6 - 4)
-            else:
-                d[i, j] = (int(c[i, j]) * ls + (1 << (3 - qp // 6))) >> (4 - qp // 6)
-    return d
-
-
-def inverse_core(d):
-    """H.264 clause 8.5.12.2."""
-    f = np.zeros((4, 4), dtype=np.int64)
-    for i in range(4):
-        e0 = d[i, 0] + d[i, 2]
-        e1 = d[i, 0] - d[i, 2]
-        e2 = (d[i, 1] >> 1) - d[i, 3]
-        e3 = d[i, 1] + (d[i, 3] >> 1)
-        f[i] = [e0 + e3, e1 + e2, e1 - e2, e0 - e3]
-    h = np.zeros((4, 4), dtype=np.int64)
-    for j in range(4):
-        g0 = f[0, j] + f[2, j]
-        g1 = f[0, j] - f[2, j]
-        g2 = (f[1, j] >> 1) - f[3, j]
-        g3 = f[1, j] + (f[3, j] >> 1)
-        h[:, j] = [g0 + g3, g1 + g2, g1 - g2, g0 - g3]
-    return (h + 32) >> 6
-
-
-def luma_dc_scale(c, qp):
-    """H.264 clause 8.5.10."""
-    f = HAD4 @ c @ HAD4
-    ls = 16 * NORM[qp % 6][0]
-    if qp >= 36:
-        return (f * ls) << (qp // 6 - 6)
-    return (f * ls + (1 << (5 - qp // 6))) >> (6 - qp // 6)
-
-
-def chroma_dc_scale(c, qp):
-    """H.264 clause 8.5.11.2 for 4:2:0."""
-    f = HAD2 @ c @ HAD2
-    ls = 16 * NORM[qp % 6][0]
-    return ((f * ls) << (qp // 6)) >> 5
-
-
-def chroma_mc(ref, mb_col, mb_row, mvx, mvy):
-    """H.264 clause 8.4.2.2.2 on one chroma plane with edge clamping."""
-    h, w = ref.shape
-    out = np.zeros((8, 8), dtype=np.int64)
-    xf, yf = mvx & 7, mvy & 7
-    for y in range(8):
-        for x in range(8):
-            xi = 8 * mb_col + (mvx >> 3) + x
-            yi = 8 * mb_row + (mvy >> 3) + y
-
-            def sample(xx, yy):
-                return int(ref[min(max(yy, 0), h - 1), min(max(xx, 0), w - 1)])
-            a, b = sample(xi, yi), sample(xi + 1, yi)
-            c, d = sample(xi, yi + 1), sample(xi + 1, yi + 1)
-            out[y, x] = ((8 - xf) * (8 - yf) * a + xf * (8 - yf) * b
-                         + (8 - xf) * yf * c + xf * yf * d + 32) >> 6
-    return out
+    return pv_tables.chroma_qp(qp, offset)
 
 
 def code_macroblock(src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, qpc, deadzone):
     """Return coefficient entries, reconstruction planes and the summary."""
     entries = np.zeros((32, 16), dtype=np.int64)
-    recon_y = np.zeros((16, 16), dtype=np.int64)
-    recon_c = [np.zeros((8, 8), dtype=np.int64), np.zeros((8, 8), dtype=np.int64)]
-    clipped = 0
-    levels_y = {}
-    luma_nz = [0] * 16
-    chroma_nz = [0] * 8
-    bound = 1127
-    any_level = False
-
-    def add_bound(levels):
-        nonlocal bound, any_level
-        for v in np.asarray(levels).flatten():
-            if v != 0:
-                any_level = True
-                bound += min(28, 2 * abs(int(v)) + 7) + 3
-
     resid_y = src_y.astype(np.int64) - pred_y
-    dc_y = np.zeros((4, 4), dtype=np.int64)
-    for by in range(4):
-        for bx in range(4):
-            w = CF @ resid_y[4 * by:4 * by + 4, 4 * bx:4 * bx + 4] @ CF.T
-            lv, n = quantize(w, qp, deadzone, False)
-            clipped += n
-            if mode == MODE_INTRA16:
-                dc_y[by, bx] = w[0, 0]
-                lv[0, 0] = 0
-            if mode == MODE_NONE:
-                lv[:] = 0
-            levels_y[(by, bx)] = lv
-            flat = lv.flatten()
-            entries[4 * by + bx] = [flat[ZIGZAG[k]] for k in range(16)]
-            luma_nz[4 * by + bx] = int(np.count_nonzero(lv))
-            add_bound(lv)
-
-    dc_levels_y = None
     if mode == MODE_INTRA16:
-        yd = (HAD4 @ dc_y @ HAD4) >> 1
-        dc_levels_y, n = quantize(yd, qp, deadzone, True)
-        clipped += n
-        flat = dc_levels_y.flatten()
-        entries[16] = [flat[ZIGZAG[k]] for k in range(16)]
-        add_bound(dc_levels_y)
+        dc_y, levels_y, decoded_y = pv_xform.code_luma_intra16(resid_y, qp, deadzone)
+        entries[16] = dc_y.ravel()[ZIGZAG]
+        luma_levels = [dc_y, levels_y]
+    else:
+        levels_y, decoded_y = pv_xform.code_luma_inter(resid_y, qp, deadzone)
+        luma_levels = [levels_y]
+    entries[0:16] = levels_y.reshape(16, 16)[:, ZIGZAG]
 
-    chroma_levels = []
-    chroma_dc_levels = []
+    chroma_dc, chroma_ac, recon_c = [], [], []
     for comp, (src, pred) in enumerate(((src_cb, pred_cb), (src_cr, pred_cr))):
-        resid = src.astype(np.int64) - pred
-        dc = np.zeros((2, 2), dtype=np.int64)
-        blocks = {}
-        for by in range(2):
-            for bx in range(2):
-                w = CF @ resid[4 * by:4 * by + 4, 4 * bx:4 * bx + 4] @ CF.T
-                lv, n = quantize(w, qpc, deadzone, False)
-                clipped += n
-                dc[by, bx] = w[0, 0]
-                lv[0, 0] = 0
-                if mode == MODE_NONE:
-                    lv[:] = 0
-                blocks[(by, bx)] = lv
-                flat = lv.flatten()
-                entries[19 + 4 * comp + 2 * by + bx] = [flat[ZIGZAG[k]] for k in range(16)]
-                chroma_nz[4 * comp + 2 * by + bx] = int(np.count_nonzero(lv))
-                add_bound(lv)
-        dcq, n = quantize(HAD2 @ dc @ HAD2, qpc, deadzone, True)
-        clipped += n
-        if mode == MODE_NONE:
-            dcq[:] = 0
-        entries[17 + comp, 0:4] = dcq.flatten()
-        add_bound(dcq)
-        chroma_levels.append(blocks)
-        chroma_dc_levels.append(dcq)
+        dc, ac, decoded = pv_xform.code_chroma(src.astype(np.int64) - pred, qpc, deadzone)
+        entries[17 + comp, 0:4] = dc.ravel()
+        entries[19 + 4 * comp:23 + 4 * comp] = ac.reshape(4, 16)[:, ZIGZAG]
+        chroma_dc.append(dc)
+        chroma_ac.append(ac)
+        recon_c.append(np.clip(pred + decoded, 0, 255))
+    recon_y = np.clip(pred_y + decoded_y, 0, 255)
+    all_levels = luma_levels + chroma_dc + chroma_ac
 
-    # Reconstruction as a decoder would do it
-    dc_scaled_y = luma_dc_scale(dc_levels_y, qp) if dc_levels_y is not None else None
-    for by in range(4):
-        for bx in range(4):
-            dcv = int(dc_scaled_y[by, bx]) if dc_scaled_y is not None else None
-            r = inverse_core(scale_ac(levels_y[(by, bx)], qp, dcv))
-            p = pred_y[4 * by:4 * by + 4, 4 * bx:4 * bx + 4]
-            recon_y[4 * by:4 * by + 4, 4 * bx:4 * bx + 4] = np.clip(p + r, 0, 255)
-    for comp, pred in enumerate((pred_cb, pred_cr)):
-        dcs = chroma_dc_scale(chroma_dc_levels[comp], qpc)
-        for by in range(2):
-            for bx in range(2):
-                r = inverse_core(scale_ac(chroma_levels[comp][(by, bx)], qpc, int(dcs[by, bx])))
-                p = pred[4 * by:4 * by + 4, 4 * bx:4 * bx + 4]
-                recon_c[comp][4 * by:4 * by + 4, 4 * bx:4 * bx + 4] = np.clip(p + r, 0, 255)
+    # An empty macroblock codes nothing and keeps its prediction
+    if mode == MODE_NONE:
+        entries[:] = 0
+        all_levels = [np.zeros_like(levels) for levels in all_levels]
+        levels_y = np.zeros_like(levels_y)
+        chroma_dc = [np.zeros_like(dc) for dc in chroma_dc]
+        chroma_ac = [np.zeros_like(ac) for ac in chroma_ac]
+        recon_y = pred_y.astype(np.int64)
+        recon_c = [pred_cb.astype(np.int64), pred_cr.astype(np.int64)]
 
-    luma_ac_any = any(np.count_nonzero(levels_y[k]) for k in levels_y)
+    luma_nz = pv_encoder.nonzero_counts(levels_y)
+    chroma_nz = pv_encoder.nonzero_counts(chroma_ac[0]) + pv_encoder.nonzero_counts(chroma_ac[1])
     if mode == MODE_INTRA16:
-        cbp_luma = 15 if luma_ac_any else 0
+        cbp_luma = 15 if np.any(levels_y) else 0
     else:
         cbp_luma = 0
         for b8 in range(4):
-            for by in range(2):
-                for bx in range(2):
-                    if np.count_nonzero(levels_y[(2 * (b8 // 2) + by, 2 * (b8 % 2) + bx)]):
-                        cbp_luma |= 1 << b8
-    chroma_ac_any = any(np.count_nonzero(chroma_levels[c][k]) for c in range(2) for k in chroma_levels[c])
-    chroma_dc_any = any(np.count_nonzero(chroma_dc_levels[c]) for c in range(2))
-    cbp_chroma = 2 if chroma_ac_any else (1 if chroma_dc_any else 0)
+            if any(np.any(levels_y[pv_tables.LUMA_CODING_ORDER[4 * b8 + b4]]) for b4 in range(4)):
+                cbp_luma |= 1 << b8
+    if any(np.any(ac) for ac in chroma_ac):
+        cbp_chroma = 2
+    elif any(np.any(dc) for dc in chroma_dc):
+        cbp_chroma = 1
+    else:
+        cbp_chroma = 0
+    clipped = sum(int(np.count_nonzero(np.abs(levels) == LEVEL_LIMIT)) for levels in all_levels)
+    bound = pv_encoder.pcm_bound(all_levels)
+    any_level = pv_encoder.count_nonzero(all_levels) != 0
 
-    pcm = mode != MODE_NONE and bound > 3200
+    pcm = mode != MODE_NONE and bound > pv_encoder.PCM_BOUND_LIMIT
     if pcm:
         entries[:] = 0
         entries[0:16] = src_y
@@ -257,6 +104,60 @@ def code_macroblock(src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, q
     summary = dict(pcm=int(pcm), all_zero=int(not any_level), cbp=(cbp_chroma << 4) | cbp_luma,
                    luma_nz=luma_nz, chroma_nz=chroma_nz, clipped=clipped, bound=bound)
     return entries, recon_y, recon_c, summary
+
+
+def random_vector(rng):
+    """Quarter-sample vector over the whole range, often near its ends."""
+    if rng.random() < 0.3:
+        return (int(rng.choice([-1, 1])) * int(rng.integers(330, 376)),
+                int(rng.choice([-1, 1])) * int(rng.integers(150, 184)))
+    return (int(rng.integers(-375, 376)), int(rng.integers(-183, 184)))
+
+
+def random_motion(rng, kind, num_refs=2, vector=None):
+    """Sub-types, quadrant references and block vectors of an inter partition kind.
+
+    vector, when given, is used for every partition.
+    """
+    sub_kinds = [0, 0, 0, 0]
+    if kind == "P_8X8":
+        sub_kinds = [int(rng.integers(0, 4)) for _ in range(4)]
+        parts = [part for q in range(4) for part in pv_inter.quadrant_partitions(q, sub_kinds[q])]
+        part_quadrants = [[q] for q in range(4) for _ in pv_inter.quadrant_partitions(q, sub_kinds[q])]
+    else:
+        parts = {"P_16X16": [0], "P_16X8": [1, 2], "P_8X16": [3, 4]}[kind]
+        part_quadrants = {"P_16X16": [[0, 1, 2, 3]], "P_16X8": [[0, 1], [2, 3]],
+                          "P_8X16": [[0, 2], [1, 3]]}[kind]
+    refs = [0, 0, 0, 0]
+    mvs = [(0, 0)] * 16
+    chosen = {}
+    for part, quadrants in zip(parts, part_quadrants):
+        ref = chosen.get(quadrants[0], int(rng.integers(0, num_refs)))
+        for q in quadrants:
+            refs[q] = chosen.setdefault(q, ref)
+        mv = vector if vector is not None else random_vector(rng)
+        for block in pv_inter.partition_blocks(part):
+            mvs[block] = mv
+    return sub_kinds, refs, mvs
+
+
+def support_edges(mb_col, mb_row, mvs, width, height):
+    """Picture edges that the chroma support of any 2x2 block crosses, and window clamps."""
+    edges = set()
+    for block, (mvx, mvy) in enumerate(mvs):
+        x0 = 8 * mb_col + 2 * (block % 4) + (mvx >> 3)
+        y0 = 8 * mb_row + 2 * (block // 4) + (mvy >> 3)
+        if x0 < 0:
+            edges.add("left")
+        if x0 + 2 >= width:
+            edges.add("right")
+        if y0 < 0:
+            edges.add("top")
+        if y0 + 2 >= height:
+            edges.add("bottom")
+        if 2 * (block % 4) + (mvx >> 3) >= 48:
+            edges.add("clamped")
+    return edges
 
 
 def interleave(cb_row, cr_row):
@@ -298,6 +199,11 @@ def main():
     refs = rng.integers(0, 256, size=(2, 2, CHROMA_H, CHROMA_W)).astype(np.int64)
     words = []
     stats = dict(pcm=0, clipped_cases=0, all_zero=0, modes=[0, 0, 0])
+    kinds_seen = {kind: 0 for kind in MODES}
+    sub_kinds_seen = [0, 0, 0, 0]
+    fractions_seen = set()
+    edges_seen = {}
+    mixed_refs = 0
     for case in range(NUM_CASES):
         mode = [MODE_NONE, MODE_INTER, MODE_INTER, MODE_INTRA16, MODE_INTRA16][case % 5]
         qp = int(rng.integers(0, 52)) if case >= 6 else [0, 51, 0, 1, 50, 25][case]
@@ -306,9 +212,8 @@ def main():
         dz_inter = int(rng.choice([171, 341, 0, 512, 1023, int(rng.integers(0, 1024))]))
         mb_col = int(rng.integers(0, PIC_MB_COLS))
         mb_row = int(rng.integers(0, PIC_MB_ROWS))
-        mvx = int(rng.integers(-375, 376))
-        mvy = int(rng.integers(-183, 184))
-        ref = int(rng.integers(0, 2))
+        kind = MODES[(case // 5) % 4]
+        sub_kinds, quadrant_refs, mvs = random_motion(rng, kind)
         kinds = ["random", "smooth", "flat", "extreme", "checker"]
         src_kind = kinds[int(rng.integers(0, len(kinds)))]
         pred_kind = kinds[int(rng.integers(0, len(kinds)))]
@@ -326,9 +231,17 @@ def main():
             qpc_dz = dz_intra
         else:
             pred_y = fme_y
-            pred_cb = chroma_mc(refs[ref, 0], mb_col, mb_row, mvx, mvy)
-            pred_cr = chroma_mc(refs[ref, 1], mb_col, mb_row, mvx, mvy)
+            pred_cb, pred_cr = pv_inter.predict_chroma([(refs[r, 0], refs[r, 1]) for r in range(2)],
+                                                       mb_col, mb_row, quadrant_refs, mvs)
             qpc_dz = dz_inter
+            kinds_seen[kind] += 1
+            if kind == "P_8X8":
+                for sub_kind in sub_kinds:
+                    sub_kinds_seen[sub_kind] += 1
+            fractions_seen.update((mvx & 7, mvy & 7) for mvx, mvy in mvs)
+            for edge in support_edges(mb_col, mb_row, mvs, CHROMA_W, CHROMA_H):
+                edges_seen[edge] = edges_seen.get(edge, 0) + 1
+            mixed_refs += int(len(set(quadrant_refs)) > 1)
         if case % 17 == 9:
             src_y, src_cb, src_cr = pred_y.copy(), pred_cb.copy(), pred_cr.copy()
         elif case >= 6 and case % 2 == 1:
@@ -343,8 +256,11 @@ def main():
         stats["all_zero"] += summary["all_zero"]
         stats["modes"][mode] += 1
 
-        params = [mode, qp, offset & 0x1F, dz_intra, dz_inter, mb_col, mb_row, mvx & 0xFFF,
-                  mvy & 0xFFF, ref, summary["clipped"], summary["bound"], 0, 0, 0, 0]
+        ref_bits = sum(r << q for q, r in enumerate(quadrant_refs))
+        params = [mode, qp, offset & 0x1F, dz_intra, dz_inter, mb_col, mb_row, ref_bits,
+                  summary["clipped"], summary["bound"], 0, 0, 0, 0, 0, 0]
+        params += [v & 0xFFF for mv in mvs for v in mv]
+        assert len(params) == PARAM_WORDS
         words += params
         src_rows = [src_y[r] for r in range(16)] + [interleave(src_cb[r], src_cr[r]) for r in range(8)]
         words += [int(v) for row in src_rows for v in row]
@@ -367,6 +283,21 @@ def main():
         fh.write("\n".join(f"{int(v):02x}" for v in refs.flatten()) + "\n")
     print(f"xfm model: {NUM_CASES} cases, modes none/inter/intra16 {stats['modes']}, "
           f"pcm {stats['pcm']}, with clipped levels {stats['clipped_cases']}, all zero {stats['all_zero']}")
+    print(f"xfm model: compensated partitions {kinds_seen}, P_8x8 sub-types {sub_kinds_seen}, "
+          f"{mixed_refs} with both references")
+    print(f"xfm model: {len(fractions_seen)} of 64 eighth-sample positions, supports past the edges "
+          f"{dict(sorted(edges_seen.items()))}")
+
+    # Stop when the vectors miss a partition, a position or an edge
+    missing = [kind for kind, count in kinds_seen.items() if count == 0]
+    missing += [f"sub-type {k}" for k, count in enumerate(sub_kinds_seen) if count == 0]
+    missing += [f"position {p}" for p in sorted(set((x, y) for x in range(8) for y in range(8)) - fractions_seen)]
+    missing += [edge for edge in ("left", "right", "top", "bottom", "clamped") if edge not in edges_seen]
+    if mixed_refs == 0:
+        missing.append("mixed references")
+    if missing:
+        print(f"xfm model: vectors miss {', '.join(missing)}")
+        sys.exit(1)
 
 
 if __name__ == "__main__":
