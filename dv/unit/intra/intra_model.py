@@ -7,11 +7,16 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "xfm"))
-from xfm_model import MODE_INTER, MODE_INTRA16, MODE_NONE, chroma_mc, chroma_qp, code_macroblock  # noqa: E402
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import pv_inter  # noqa: E402
+from xfm_model import MODE_INTER, MODE_INTRA16, MODE_NONE, chroma_qp, code_macroblock, random_motion  # noqa: E402
 
 SEED = 20240917
 
-MB_P_SKIP, MB_P_16X16, MB_I16, MB_PCM = 0, 1, 7, 8
+# Record kinds as coded in mb_kind_e, and the names the reference model uses
+KIND_CODES = {"P_SKIP": 0, "P_16X16": 1, "P_16X8": 2, "P_8X16": 3, "P_8X8": 4, "I16": 7, "PCM": 8}
+PARTITIONED = ("P_16X8", "P_8X16", "P_8X8")
+COST_LIMIT = 262143
 
 LAMBDA = [0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 2, 2,
           2, 3, 3, 3, 4, 4, 5, 5, 6, 7, 7, 8, 9, 10, 12, 13, 15, 17, 19, 21,
@@ -22,7 +27,7 @@ MAX_COLS = 11
 MAX_ROWS = 9
 
 # Word layout of one macroblock in mbs.hex
-PARAM_WORDS = 32
+PARAM_WORDS = 64
 SRC_WORDS = 24 * 16
 FME_WORDS = 16 * 16
 COEF_WORDS = 32 * 16
@@ -131,37 +136,17 @@ def sad(a, b):
     return int(np.abs(a.astype(np.int64) - b.astype(np.int64)).sum())
 
 
-# Motion of one neighbour block as the skip derivation sees it: (ref, mvx, mvy) or None
-def motion_of(rec, block):
-    if rec is None:
-        return None
-    if rec["kind"] in (MB_P_SKIP, MB_P_16X16):
-        return (rec["ref"], rec["mv"][0], rec["mv"][1])
-    return (-1, 0, 0)
+def bits_of(refs):
+    """Reference index of each quadrant as the record bits, intra as 0."""
+    return sum((ref & 1) << q for q, ref in enumerate(refs) if ref > 0)
 
 
-def median(a, b, c):
-    return a + b + c - min(a, b, c) - max(a, b, c)
+def sub_bits_of(sub_kinds):
+    return sum(sub_kind << (2 * q) for q, sub_kind in enumerate(sub_kinds))
 
 
-# P_Skip vector, H.264 clauses 8.4.1.1 and 8.4.1.3 for a 16x16 partition
-def skip_vector(left, above, above_right, above_left, use_d=True):
-    a = motion_of(left, 3)
-    b = motion_of(above, 12)
-    if above_right is not None or not use_d:
-        c = motion_of(above_right, 12)
-    else:
-        c = motion_of(above_left, 15)
-    if a is None or b is None:
-        return (0, 0)
-    if (a[0] == 0 and a[1:] == (0, 0)) or (b[0] == 0 and b[1:] == (0, 0)):
-        return (0, 0)
-    if c is None:
-        c = (-1, 0, 0)
-    matches = [n for n in (a, b, c) if n[0] == 0]
-    if len(matches) == 1:
-        return matches[0][1:]
-    return (median(a[1], b[1], c[1]), median(a[2], b[2], c[2]))
+def intra_record():
+    return {"kind": "I16", "refs": [-1] * 4, "mvs": [(0, 0)] * 16, "sub_kinds": [0] * 4}
 
 
 def make_picture(rng, width, height, noisy):
@@ -189,7 +174,8 @@ def main():
     ref_bytes = []
     schedule = []
     stats = dict(mbs=0, intra=0, skip=0, repaired=0, promoted=0, inter=0, pcm=0, pictures=0,
-                 upper_left_used=0, cost_ties=0, luma_ties=0, chroma_ties=0, inter_pcm=0)
+                 upper_left_used=0, cost_ties=0, luma_ties=0, chroma_ties=0, inter_pcm=0, no_candidate=0,
+                 repaired_left_parts=0, skip_left_parts=0, kept_unpromoted=0, kinds={}, sub_kinds=[0] * 4)
     luma_modes = [0, 0, 0, 0]
     chroma_modes = [0, 0, 0, 0]
 
@@ -275,32 +261,45 @@ def main():
             rec_above = records.get(mb - cols) if top_ok else None
             rec_above_right = records.get(mb - cols + 1) if right_ok else None
             rec_above_left = records.get(mb - cols - 1) if top_ok and left_ok else None
-            exact_skip = skip_vector(rec_left, rec_above, rec_above_right, rec_above_left)
-            if exact_skip != skip_vector(rec_left, rec_above, rec_above_right, rec_above_left, False):
-                stats["upper_left_used"] += 1
+            exact_skip = pv_inter.skip_vector(rec_left, rec_above, rec_above_right, rec_above_left)
+            upper_left = rec_above_right is None and exact_skip != pv_inter.skip_vector(
+                rec_left, rec_above, None, None)
+            stats["upper_left_used"] += int(upper_left)
 
             # S2 decision, taking the left neighbour as S2 chose it
             inter = None
             if not idr:
                 s2_left = s2_choice.get(mb - 1) if left_ok else None
-                s2_skip = skip_vector(s2_left, rec_above, rec_above_right, rec_above_left)
-                # Favour the cases that need skip repair or the upper-left neighbour
-                upper_left = exact_skip != skip_vector(rec_left, rec_above, rec_above_right, rec_above_left, False)
-                focus = tuple(s2_skip) != tuple(exact_skip) or upper_left
-                draw = rng.random() * (0.5 if focus else 1.0)
-                if draw < 0.45:
-                    kind, ref, mv = MB_P_SKIP, 0, s2_skip
-                elif draw < 0.55:
-                    kind, ref, mv = MB_P_16X16, 0, s2_skip
-                else:
-                    kind = MB_P_16X16
-                    ref = int(rng.integers(0, num_refs))
+                s2_skip = pv_inter.skip_vector(s2_left, rec_above, rec_above_right, rec_above_left)
+                if rng.random() < 0.04:
+                    s2_skip = (s2_skip[0] + int(rng.choice([-4, -1, 1, 4])), s2_skip[1])
+                partitioned_left = any(r is not None and r["kind"] in PARTITIONED for r in (rec_left, s2_left))
+
+                # Favour the cases that need skip repair, a partitioned left or the upper-left
+                focus = tuple(s2_skip) != tuple(exact_skip) or upper_left or partitioned_left
+                draw = rng.random() * (0.6 if focus else 1.0)
+                kind = None
+
+                def small_vector():
                     if rng.random() < 0.3:
-                        mv = (4 * int(rng.choice([-93, 93, -90, 88])), 4 * int(rng.choice([-45, 45, -40, 44])))
-                    else:
-                        mv = (4 * int(rng.integers(-12, 13)), 4 * int(rng.integers(-8, 9)))
+                        return tuple(exact_skip)
+                    if rng.random() < 0.2:
+                        return (int(rng.choice([-375, 375, -360, 352])), int(rng.choice([-183, 183, -160, 176])))
+                    return (int(rng.integers(-48, 49)), int(rng.integers(-32, 33)))
+
+                if draw < 0.35:
+                    kind, sub_kinds, refs, mvs = "P_SKIP", [0] * 4, [0] * 4, [tuple(s2_skip)] * 16
+                elif draw < 0.42:
+                    kind, sub_kinds, refs, mvs = "P_16X16", [0] * 4, [0] * 4, [tuple(s2_skip)] * 16
+                elif draw < 0.45:
+                    kind, sub_kinds, refs, mvs = "P_16X16", [0] * 4, [0] * 4, [tuple(exact_skip)] * 16
+                elif draw < 0.97:
+                    kind = ["P_16X16", "P_16X8", "P_8X16", "P_8X8", "P_8X8"][int(rng.integers(0, 5))]
+                    sub_kinds, refs, mvs = random_motion(rng, kind, num_refs, small_vector)
                 draw = rng.random()
-                if focus and draw < 0.8:
+                if kind is None:
+                    cost = COST_LIMIT
+                elif focus and draw < 0.8:
                     cost = max(0, j_intra - int(rng.integers(0, 100)))
                 elif draw < 0.12:
                     cost = j_intra
@@ -310,38 +309,41 @@ def main():
                     cost = j_intra + int(rng.integers(2, 400))
                 else:
                     cost = max(0, j_intra - int(rng.integers(1, 400)))
-                inter = dict(kind=kind, ref=ref, mv=mv, skip=s2_skip, cost=min(cost, (1 << 18) - 1))
-                s2_choice[mb] = dict(kind=kind, ref=ref, mv=mv)
+                if kind is None:
+                    inter = dict(kind=None, sub_kinds=[0] * 4, refs=[0] * 4, mvs=[(0, 0)] * 16, skip=s2_skip,
+                                 cost=COST_LIMIT)
+                    s2_choice[mb] = intra_record()
+                else:
+                    inter = dict(kind=kind, sub_kinds=sub_kinds, refs=refs, mvs=mvs, skip=s2_skip,
+                                 cost=min(cost, COST_LIMIT))
+                    s2_choice[mb] = dict(kind=kind, refs=refs, mvs=mvs, sub_kinds=sub_kinds)
 
-            intra = idr or j_intra < inter["cost"]
+            intra = idr or inter["kind"] is None or j_intra < inter["cost"]
             stats["cost_ties"] += int(not idr and j_intra == inter["cost"])
+            stats["no_candidate"] += int(not idr and inter["kind"] is None)
 
             # Predictions
             fme_y = np.zeros((16, 16), dtype=np.int64)
-            if inter is not None:
-                mvx, mvy = inter["mv"]
-                for y in range(16):
-                    for x in range(16):
-                        fme_y[y, x] = refs_y[inter["ref"]][clamp(16 * row + y + (mvy >> 2), 0, height - 1),
-                                                          clamp(16 * col + x + (mvx >> 2), 0, width - 1)]
+            if inter is not None and inter["kind"] is not None:
+                fme_y = pv_inter.predict_luma(refs_y, col, row, inter["refs"], inter["mvs"])
             if intra:
                 pred_y = intra16_pred(best_luma, top, left, corner)
                 pred_cb, pred_cr = [chroma_pred(best_chroma, ctop[k], cleft[k], ccorner[k]) for k in range(2)]
                 mode, deadzone = MODE_INTRA16, dz_intra
             else:
                 pred_y = fme_y
-                pred_cb, pred_cr = [chroma_mc(refs_c[inter["ref"]][k], col, row, inter["mv"][0], inter["mv"][1])
-                                    for k in range(2)]
-                mode = MODE_NONE if inter["kind"] == MB_P_SKIP else MODE_INTER
+                pred_cb, pred_cr = pv_inter.predict_chroma(refs_c, col, row, inter["refs"], inter["mvs"])
+                mode = MODE_NONE if inter["kind"] == "P_SKIP" else MODE_INTER
                 deadzone = dz_inter
             entries, mb_recon_y, mb_recon_c, summary = code_macroblock(
                 sy, scb, scr, pred_y, pred_cb, pred_cr, mode, qp, qpc, deadzone)
 
             # Final record
-            rec = dict(kind=MB_I16, ref=0, mv=(0, 0), qp=qp, cbp=summary["cbp"], luma_nz=summary["luma_nz"],
+            rec = dict(intra_record(), qp=qp, cbp=summary["cbp"], luma_nz=summary["luma_nz"],
                        chroma_nz=summary["chroma_nz"], i16=best_luma, chroma=best_chroma)
+            empty = dict(cbp=0, luma_nz=[0] * 16, chroma_nz=[0] * 8)
             if summary["pcm"]:
-                rec.update(kind=MB_PCM, qp=0, cbp=0, luma_nz=[16] * 16, chroma_nz=[16] * 8)
+                rec.update(kind="PCM", qp=0, cbp=0, luma_nz=[16] * 16, chroma_nz=[16] * 8)
                 stats["pcm"] += 1
                 stats["inter_pcm"] += int(not intra)
             elif intra:
@@ -349,19 +351,26 @@ def main():
                 luma_modes[best_luma] += 1
                 chroma_modes[best_chroma] += 1
             elif mode == MODE_NONE:
-                if tuple(inter["mv"]) == tuple(exact_skip):
-                    rec.update(kind=MB_P_SKIP, ref=0, mv=tuple(exact_skip))
-                    stats["skip"] += 1
-                else:
-                    rec.update(kind=MB_P_16X16, ref=0, mv=tuple(inter["mv"]))
-                    stats["repaired"] += 1
-                rec.update(cbp=0, luma_nz=[0] * 16, chroma_nz=[0] * 8)
-            elif inter["ref"] == 0 and tuple(inter["mv"]) == tuple(exact_skip) and summary["all_zero"]:
-                rec.update(kind=MB_P_SKIP, ref=0, mv=tuple(exact_skip), cbp=0, luma_nz=[0] * 16, chroma_nz=[0] * 8)
+                repaired = tuple(inter["skip"]) != tuple(exact_skip)
+                rec.update(empty, kind="P_16X16" if repaired else "P_SKIP", refs=[0] * 4,
+                           mvs=[tuple(inter["skip"])] * 16)
+                stats["repaired" if repaired else "skip"] += 1
+                if partitioned_left:
+                    stats["repaired_left_parts" if repaired else "skip_left_parts"] += 1
+            elif (inter["kind"] == "P_16X16" and inter["refs"] == [0] * 4
+                  and tuple(inter["mvs"][0]) == tuple(exact_skip) and summary["all_zero"]):
+                rec.update(empty, kind="P_SKIP", refs=[0] * 4, mvs=[tuple(exact_skip)] * 16)
                 stats["promoted"] += 1
             else:
-                rec.update(kind=MB_P_16X16, ref=inter["ref"], mv=tuple(inter["mv"]))
+                rec.update(kind=inter["kind"], refs=list(inter["refs"]), mvs=list(inter["mvs"]),
+                           sub_kinds=list(inter["sub_kinds"]) if inter["kind"] == "P_8X8" else [0] * 4)
                 stats["inter"] += 1
+                stats["kinds"][inter["kind"]] = stats["kinds"].get(inter["kind"], 0) + 1
+                if inter["kind"] == "P_8X8":
+                    for sub_kind in inter["sub_kinds"]:
+                        stats["sub_kinds"][sub_kind] += 1
+                if summary["all_zero"] and all(tuple(v) == tuple(exact_skip) for v in inter["mvs"]):
+                    stats["kept_unpromoted"] += 1
             records[mb] = rec
             stats["mbs"] += 1
 
@@ -372,11 +381,14 @@ def main():
             # Stimulus and expected values of the macroblock
             params = [pic_index, mb, col, row, int(slice_top), int(slice_first), qp, int(inter is not None)]
             if inter is not None:
-                params += [inter["kind"], inter["ref"], inter["mv"][0] & 0xFFF, inter["mv"][1] & 0xFFF,
-                           inter["skip"][0] & 0xFFF, inter["skip"][1] & 0xFFF, inter["cost"]]
+                kind_code = KIND_CODES[inter["kind"]] if inter["kind"] is not None else KIND_CODES["P_16X16"]
+                params += [kind_code, bits_of(inter["refs"]), inter["skip"][0] & 0xFFF, inter["skip"][1] & 0xFFF,
+                           inter["cost"], sub_bits_of(inter["sub_kinds"]), 0]
+                mv_words = [v & 0xFFF for mv in inter["mvs"] for v in mv]
             else:
                 params += [0] * 7
-            params += [int(mb == cols * rows - 1)]
+                mv_words = [0] * 32
+            params += [int(mb == cols * rows - 1)] + mv_words
             words = params + [0] * (PARAM_WORDS - len(params))
             src_rows = [sy[r] for r in range(16)]
             for r in range(8):
@@ -390,8 +402,9 @@ def main():
                 words += [int(v) for v in mb_recon_y[r]]
             for r in range(8):
                 words += [int(mb_recon_c[k][r, x]) for x in range(8) for k in range(2)]
-            record = [rec["kind"], rec["i16"], rec["chroma"], rec["ref"], rec["mv"][0] & 0xFFF,
-                      rec["mv"][1] & 0xFFF, rec["qp"], rec["cbp"]] + rec["luma_nz"] + rec["chroma_nz"]
+            record = [KIND_CODES[rec["kind"]], rec["i16"], rec["chroma"], bits_of(rec["refs"]), rec["qp"],
+                      rec["cbp"], sub_bits_of(rec["sub_kinds"]), 0] + rec["luma_nz"] + rec["chroma_nz"]
+            record += [v & 0xFFF for mv in rec["mvs"] for v in mv]
             words += record + [0] * (RECORD_WORDS - len(record))
             assert len(words) == MB_WORDS
             mb_words += words
@@ -418,11 +431,27 @@ def main():
         fh.write(f"{len(PICTURES)} {stats['mbs']} {len(schedule)}\n")
     print(f"intra model: {stats['pictures']} pictures, {stats['mbs']} macroblocks in {len(schedule)} slots")
     print(f"intra model: intra {stats['intra']}, I_PCM {stats['pcm']}, P_Skip {stats['skip']}, "
-          f"repaired {stats['repaired']}, promoted {stats['promoted']}, P_L0_16x16 {stats['inter']}")
+          f"repaired {stats['repaired']}, promoted {stats['promoted']}, other inter {stats['inter']}")
+    print(f"intra model: inter kinds {dict(sorted(stats['kinds'].items()))}, P_8x8 sub-types "
+          f"{stats['sub_kinds']}, no inter candidate {stats['no_candidate']}")
+    print(f"intra model: with a partitioned left neighbour {stats['skip_left_parts']} skips kept and "
+          f"{stats['repaired_left_parts']} repaired, {stats['kept_unpromoted']} empty inter macroblocks "
+          f"on the skip vector left unpromoted")
     print(f"intra model: luma modes {luma_modes}, chroma modes {chroma_modes}")
     print(f"intra model: ties luma {stats['luma_ties']}, chroma {stats['chroma_ties']}, intra or inter "
           f"{stats['cost_ties']}, skip vectors from the upper-left {stats['upper_left_used']}, "
           f"inter I_PCM {stats['inter_pcm']}")
+
+    # Stop when the vectors miss a case the testbench must see
+    needed = dict(skip=stats["skip"], repaired=stats["repaired"], promoted=stats["promoted"],
+                  repaired_left_parts=stats["repaired_left_parts"], skip_left_parts=stats["skip_left_parts"],
+                  no_candidate=stats["no_candidate"], kept_unpromoted=stats["kept_unpromoted"])
+    needed.update({kind: stats["kinds"].get(kind, 0) for kind in ("P_16X16",) + PARTITIONED})
+    needed.update({f"sub-type {k}": count for k, count in enumerate(stats["sub_kinds"])})
+    missing = [name for name, count in needed.items() if count == 0]
+    if missing:
+        print(f"intra model: vectors miss {', '.join(missing)}")
+        sys.exit(1)
 
 
 if __name__ == "__main__":

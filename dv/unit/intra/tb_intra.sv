@@ -8,13 +8,15 @@ module tb_intra;
   localparam int MAX_PICS = 32;
   localparam int MAX_MBS = 1024;
   localparam int MAX_SLOTS = 2048;
-  localparam int MB_WORDS = 1632;
+  localparam int MB_WORDS = 1664;
   localparam int PARAM_BASE = 0;
-  localparam int SRC_BASE = 32;
+  localparam int PARAM_MV_BASE = 16;
+  localparam int SRC_BASE = 64;
   localparam int FME_BASE = SRC_BASE + 384;
   localparam int COEF_BASE = FME_BASE + 256;
   localparam int RECON_BASE = COEF_BASE + 512;
   localparam int RECORD_BASE = RECON_BASE + 384;
+  localparam int RECORD_MV_BASE = RECORD_BASE + 32;
   localparam int FRAME_WORDS = 16;
   localparam int CHROMA_W = 88;
   localparam int CHROMA_H = 72;
@@ -157,13 +159,14 @@ module tb_intra;
         inter.valid     = 1'b1;
         inter.mb_idx    = mb_idx_t'(mb_word(s2_mb, PARAM_BASE + 1));
         inter.kind      = mb_kind_e'(mb_word(s2_mb, PARAM_BASE + 8));
-        inter.ref_idx   = {4{mb_word(s2_mb, PARAM_BASE + 9) != 0}};
-        inter.skip_mv.x = MV_W'(mb_word(s2_mb, PARAM_BASE + 12));
-        inter.skip_mv.y = MV_W'(mb_word(s2_mb, PARAM_BASE + 13));
-        inter.cost      = cost_t'(mb_word(s2_mb, PARAM_BASE + 14));
+        inter.ref_idx   = 4'(mb_word(s2_mb, PARAM_BASE + 9));
+        inter.skip_mv.x = MV_W'(mb_word(s2_mb, PARAM_BASE + 10));
+        inter.skip_mv.y = MV_W'(mb_word(s2_mb, PARAM_BASE + 11));
+        inter.cost      = cost_t'(mb_word(s2_mb, PARAM_BASE + 12));
+        inter.sub_kind  = 8'(mb_word(s2_mb, PARAM_BASE + 13));
         for (int b = 0; b < 16; b++) begin
-          inter.mv[b].x = MV_W'(mb_word(s2_mb, PARAM_BASE + 10));
-          inter.mv[b].y = MV_W'(mb_word(s2_mb, PARAM_BASE + 11));
+          inter.mv[b].x = MV_W'(mb_word(s2_mb, PARAM_MV_BASE + 2 * b));
+          inter.mv[b].y = MV_W'(mb_word(s2_mb, PARAM_MV_BASE + 2 * b + 1));
         end
       end
     end
@@ -340,7 +343,17 @@ module tb_intra;
   int kind_seen[9];
   int repaired;
   int promoted;
-  string kind_name[9] = '{"P_Skip", "P_L0_16x16", "", "", "", "", "", "I16", "I_PCM"};
+  string kind_name[9] = '{
+      "P_Skip",
+      "P_L0_16x16",
+      "P_L0_L0_16x8",
+      "P_L0_L0_8x16",
+      "P_8x8",
+      "",
+      "",
+      "I16",
+      "I_PCM"
+  };
 
   task automatic report(int index, inout int errors, input string text);
     errors++;
@@ -373,13 +386,16 @@ module tb_intra;
              "record address %0d (%0d, %0d)", got_rec.mb_idx, got_rec.mb_col, got_rec.mb_row));
     if (int'(got_rec.kind) != kind)
       report(index, errors, $sformatf("kind %0d, expected %0d", got_rec.kind, kind));
-    if (int'(got_rec.qp) != mb_word(index, base + 6))
-      report(index, errors, $sformatf("qp %0d, expected %0d", got_rec.qp, mb_word(index, base + 6)
+    if (int'(got_rec.qp) != mb_word(index, base + 4))
+      report(index, errors, $sformatf("qp %0d, expected %0d", got_rec.qp, mb_word(index, base + 4)
              ));
     if (got_rec.transform_8x8 !== 1'b0) report(index, errors, "transform_8x8 set");
-    if (kind != int'(MB_PCM) && int'(got_rec.cbp) != mb_word(index, base + 7))
-      report(index, errors, $sformatf("cbp %0d, expected %0d", got_rec.cbp, mb_word(index, base + 7)
+    if (kind != int'(MB_PCM) && int'(got_rec.cbp) != mb_word(index, base + 5))
+      report(index, errors, $sformatf("cbp %0d, expected %0d", got_rec.cbp, mb_word(index, base + 5)
              ));
+    if (int'(got_rec.sub_kind) != mb_word(index, base + 6))
+      report(index, errors, $sformatf(
+             "sub_kind %b, expected %b", got_rec.sub_kind, 8'(mb_word(index, base + 6))));
     if (kind == int'(MB_I16) && (int'(got_rec.i16_mode) != mb_word(
             index, base + 1
         ) || int'(got_rec.chroma_mode) != mb_word(
@@ -396,28 +412,22 @@ module tb_intra;
                  index, base + 2
              )
              ));
-    if ((kind == int'(MB_P_SKIP) || kind == int'(MB_P_16X16)) && got_rec.ref_idx != {4{mb_word(
-            index, base + 3
-        ) != 0}})
+    if (int'(got_rec.ref_idx) != mb_word(index, base + 3))
       report(index, errors, $sformatf(
-             "ref_idx %b, expected %0d", got_rec.ref_idx, mb_word(index, base + 3)));
+             "ref_idx %b, expected %b", got_rec.ref_idx, 4'(mb_word(index, base + 3))));
     for (int b = 0; b < 16; b++) begin
-      if (int'(got_rec.mv[b].x) != signed_mv(
-              mb_word(index, base + 4)
-          ) || int'(got_rec.mv[b].y) != signed_mv(
-              mb_word(index, base + 5)
-          ))
+      int expected_x;
+      int expected_y;
+      expected_x = signed_mv(mb_word(index, RECORD_MV_BASE + 2 * b));
+      expected_y = signed_mv(mb_word(index, RECORD_MV_BASE + 2 * b + 1));
+      if (int'(got_rec.mv[b].x) != expected_x || int'(got_rec.mv[b].y) != expected_y)
         report(index, errors, $sformatf(
                "mv[%0d] (%0d, %0d), expected (%0d, %0d)",
                b,
                got_rec.mv[b].x,
                got_rec.mv[b].y,
-               signed_mv(
-                   mb_word(index, base + 4)
-               ),
-               signed_mv(
-                   mb_word(index, base + 5)
-               )
+               expected_x,
+               expected_y
                ));
     end
     for (int b = 0; b < 16; b++) begin
@@ -588,6 +598,8 @@ module tb_intra;
     @(posedge clk);
     $display("tb_intra: %0d checked: P_Skip %0d, P_L0_16x16 %0d, I16 %0d, I_PCM %0d", checked,
              kind_seen[MB_P_SKIP], kind_seen[MB_P_16X16], kind_seen[MB_I16], kind_seen[MB_PCM]);
+    $display("tb_intra: P_L0_L0_16x8 %0d, P_L0_L0_8x16 %0d, P_8x8 %0d", kind_seen[MB_P_16X8],
+             kind_seen[MB_P_8X16], kind_seen[MB_P_8X8]);
     $display("tb_intra: %0d skip repairs, %0d skip promotions", repaired, promoted);
     if (checked != num_mbs)
       $display("TEST FAILED: only %0d of %0d macroblocks checked", checked, num_mbs);
@@ -596,7 +608,8 @@ module tb_intra;
     else if (cwin_errors != 0)
       $display("TEST FAILED: %0d chroma window requests out of range", cwin_errors);
     else if (stray_writes != 0) $display("TEST FAILED: %0d outputs in bubble slots", stray_writes);
-    else if (kind_seen[MB_P_SKIP] == 0 || kind_seen[MB_P_16X16] == 0 || kind_seen[MB_I16] == 0
+    else if (kind_seen[MB_P_SKIP] == 0 || kind_seen[MB_P_16X16] == 0 || kind_seen[MB_P_16X8] == 0
+             || kind_seen[MB_P_8X16] == 0 || kind_seen[MB_P_8X8] == 0 || kind_seen[MB_I16] == 0
              || kind_seen[MB_PCM] == 0 || repaired == 0 || promoted == 0)
       $display("TEST FAILED: vectors miss a macroblock kind, a skip repair or a promotion");
     else $display("TEST PASSED");

@@ -117,7 +117,7 @@ def random_vector(rng):
 def random_motion(rng, kind, num_refs=2, vector=None):
     """Sub-types, quadrant references and block vectors of an inter partition kind.
 
-    vector, when given, is used for every partition.
+    vector, when given, is called for the vector of each partition.
     """
     sub_kinds = [0, 0, 0, 0]
     if kind == "P_8X8":
@@ -135,7 +135,7 @@ def random_motion(rng, kind, num_refs=2, vector=None):
         ref = chosen.get(quadrants[0], int(rng.integers(0, num_refs)))
         for q in quadrants:
             refs[q] = chosen.setdefault(q, ref)
-        mv = vector if vector is not None else random_vector(rng)
+        mv = vector() if vector is not None else random_vector(rng)
         for block in pv_inter.partition_blocks(part):
             mvs[block] = mv
     return sub_kinds, refs, mvs
