@@ -13,6 +13,8 @@ package pv_s3_pkg;
   localparam int unsigned LEVEL_W = 13;
   localparam int signed LEVEL_MAX = 2063;
   localparam int unsigned PCM_BOUND_W = 16;
+
+  typedef logic signed [15:0][LEVEL_W-1:0] levels_t;
   localparam int unsigned PCM_BOUND_BASE = 1127;
   localparam int unsigned PCM_BOUND_LIMIT = 3200;
 

@@ -31,6 +31,9 @@ rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv
 rtl/pv_xfm_inv.sv
 rtl/pv_xfm_mc.sv
+rtl/pv_xfm_dc.sv
+rtl/pv_xfm_sum.sv
+rtl/pv_xfm_rows.sv
 rtl/pv_xfm.sv
 rtl/pv_syn_tables_pkg.sv
 rtl/pv_syn_cavlc.sv

@@ -37,11 +37,9 @@ module pv_xfm
   localparam int unsigned SUM_STEP = XFM_CODE_CYCLES - 1;
   localparam int unsigned STEP_W = 8;
   localparam int unsigned DC_W = 28;
-  localparam int unsigned ROW_BITS = 16 * PIX_W;
   localparam int unsigned LEVEL_ROW_BITS = 16 * LEVEL_W;
 
   typedef logic [15:0][PIX_W-1:0] row_t;
-  typedef logic signed [15:0][LEVEL_W-1:0] levels_t;
 
   // Slot state
   logic          active_r;
@@ -68,38 +66,6 @@ module pv_xfm
       chroma_rem_r <= qp_mod6(qpc);
       chroma_div_r <= qp_div6(qpc);
     end
-  end
-
-  // Source fetch, 16 luma rows then 8 chroma rows
-  logic [            4:0]      fetch_r;
-  logic                        fetching_r;
-  logic [SRC_LATENCY-1:0]      src_pending_r;
-  logic [SRC_LATENCY-1:0][4:0] src_row_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fetching_r <= 1'b0;
-      fetch_r    <= '0;
-    end else if (i_s3.start && !i_s3.bubble) begin
-      fetching_r <= 1'b1;
-      fetch_r    <= '0;
-    end else if (fetching_r) begin
-      if (fetch_r == 5'(S3_ROWS - 1)) fetching_r <= 1'b0;
-      fetch_r <= fetch_r + 5'd1;
-    end
-  end
-
-  always_comb begin
-    o_src_req        = '0;
-    o_src_req.valid  = fetching_r;
-    o_src_req.chroma = fetch_r[4];
-    o_src_req.row    = fetch_r[3:0];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) src_pending_r <= '0;
-    else src_pending_r <= {src_pending_r[SRC_LATENCY-2:0], fetching_r};
-    src_row_r <= {src_row_r[SRC_LATENCY-2:0], fetch_r};
   end
 
   // Sequencer
@@ -166,71 +132,15 @@ module pv_xfm
     else inv_enter <= inv_read;
   end
 
-  // Source rows of the macroblock, four RAMs by row modulo 4
+  // Source and prediction rows
   logic       pcm_use;
   logic [4:2] pcm_row;
   logic [2:0] src_rd_group;
   row_t [3:0] src_rows;
-  row_t       src_wr_row;
-  logic [4:0] src_wr_index;
-
-  // Cr entries 24 to 31 read the chroma rows again
-  assign pcm_row      = pcm_entry[4:3] == 2'b11 ? pcm_entry[4:2] - 3'd2 : pcm_entry[4:2];
-
-  assign pcm_use      = pcm_read;
-  assign src_rd_group = pcm_use ? pcm_row[4:2] : step_r[4:2];
-  assign src_wr_index = src_row_r[SRC_LATENCY-1];
-
-  // Split interleaved chroma into Cb and Cr halves
-  always_comb begin
-    src_wr_row = i_src_rsp.pix;
-    if (src_wr_index[4]) begin
-      for (int j = 0; j < 8; j++) begin
-        src_wr_row[j]   = i_src_rsp.pix[2*j];
-        src_wr_row[8+j] = i_src_rsp.pix[2*j+1];
-      end
-    end
-  end
-
-  for (genvar k = 0; k < 4; k++) begin : g_src
-    pv_ram_1r1w #(
-        .WIDTH(ROW_BITS),
-        .DEPTH(8)
-    ) u_src (
-        .i_clk    (i_clk),
-        .i_wr_en  (src_pending_r[SRC_LATENCY-1] && i_src_rsp.valid && src_wr_index[1:0] == 2'(k)),
-        .i_wr_addr(src_wr_index[4:2]),
-        .i_wr_data(src_wr_row),
-        .i_rd_en  (fwd_read || pcm_use),
-        .i_rd_addr(src_rd_group),
-        .o_rd_data(src_rows[k])
-    );
-  end
-
-  // Luma prediction from pv_fme, banked
-  row_t [3:0] fme_rows;
+  row_t [3:0] pred_rows;
   logic [2:0] pred_rd_group;
   logic       pred_rd_en;
-
-  assign pred_rd_en    = fwd_read || inv_group_read;
-  assign pred_rd_group = inv_group_read ? inv_offset[4:2] : step_r[4:2];
-
-  for (genvar k = 0; k < 4; k++) begin : g_fme
-    pv_ram_1r1w #(
-        .WIDTH(ROW_BITS),
-        .DEPTH(8)
-    ) u_fme (
-        .i_clk    (i_clk),
-        .i_wr_en  (i_pred_wr.valid && i_pred_wr.row[1:0] == 2'(k)),
-        .i_wr_addr({i_bank, i_pred_wr.row[3:2]}),
-        .i_wr_data(i_pred_wr.pix),
-        .i_rd_en  (pred_rd_en),
-        .i_rd_addr({~i_bank, pred_rd_group[1:0]}),
-        .o_rd_data(fme_rows[k])
-    );
-  end
-
-  // Intra and chroma prediction of this slot
+  logic       fetch_busy;
   logic       mc_row_valid;
   logic [2:0] mc_row;
   row_t       mc_pix;
@@ -238,8 +148,38 @@ module pv_xfm
   logic       local_wr_en;
   logic [4:0] local_wr_row;
   row_t       local_wr_pix;
-  row_t [3:0] local_rows;
-  logic       use_fme_r;
+
+  // Cr entries 24 to 31 read the chroma rows again
+  assign pcm_row       = pcm_entry[4:3] == 2'b11 ? pcm_entry[4:2] - 3'd2 : pcm_entry[4:2];
+
+  assign pcm_use       = pcm_read;
+  assign src_rd_group  = pcm_use ? pcm_row[4:2] : step_r[4:2];
+  assign pred_rd_en    = fwd_read || inv_group_read;
+  assign pred_rd_group = inv_group_read ? inv_offset[4:2] : step_r[4:2];
+  assign local_wr_en   = i_s3_req.pred_valid || mc_row_valid;
+  assign local_wr_row  = i_s3_req.pred_valid ? i_s3_req.pred_row : {2'b10, mc_row};
+  assign local_wr_pix  = i_s3_req.pred_valid ? i_s3_req.pred : mc_pix;
+
+  pv_xfm_rows u_rows (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_fetch        (i_s3.start && !i_s3.bubble),
+      .o_src_req      (o_src_req),
+      .i_src_rsp      (i_src_rsp),
+      .o_fetch_busy   (fetch_busy),
+      .i_bank         (i_bank),
+      .i_pred_wr      (i_pred_wr),
+      .i_local_wr_en  (local_wr_en),
+      .i_local_wr_row (local_wr_row),
+      .i_local_wr_pix (local_wr_pix),
+      .i_src_rd_en    (fwd_read || pcm_use),
+      .i_src_rd_group (src_rd_group),
+      .i_pred_rd_en   (pred_rd_en),
+      .i_pred_rd_group(pred_rd_group),
+      .i_inter        (mode_r != RES_INTRA16),
+      .o_src_rows     (src_rows),
+      .o_pred_rows    (pred_rows)
+  );
 
   pv_xfm_mc u_mc (
       .i_clk      (i_clk),
@@ -256,30 +196,6 @@ module pv_xfm
       .o_pix      (mc_pix),
       .o_busy     (mc_busy)
   );
-
-  assign local_wr_en  = i_s3_req.pred_valid || mc_row_valid;
-  assign local_wr_row = i_s3_req.pred_valid ? i_s3_req.pred_row : {2'b10, mc_row};
-  assign local_wr_pix = i_s3_req.pred_valid ? i_s3_req.pred : mc_pix;
-
-  for (genvar k = 0; k < 4; k++) begin : g_local
-    pv_ram_1r1w #(
-        .WIDTH(ROW_BITS),
-        .DEPTH(8)
-    ) u_local (
-        .i_clk    (i_clk),
-        .i_wr_en  (local_wr_en && local_wr_row[1:0] == 2'(k)),
-        .i_wr_addr(local_wr_row[4:2]),
-        .i_wr_data(local_wr_pix),
-        .i_rd_en  (pred_rd_en),
-        .i_rd_addr(pred_rd_group),
-        .o_rd_data(local_rows[k])
-    );
-  end
-
-  // Luma comes from pv_fme for inter macroblocks
-  always_ff @(posedge i_clk) begin
-    if (pred_rd_en) use_fme_r <= mode_r != RES_INTRA16 && pred_rd_group < 3'd4;
-  end
 
   // Block tags: 0 to 15 luma, 19 to 26 chroma AC in coefficient buffer order
   function automatic logic [4:0] block_tag(input logic [4:0] index);
@@ -301,12 +217,10 @@ module pv_xfm
   endfunction
 
   // Residual of the entering block
-  row_t        [ 3:0]            pred_rows;
   logic        [15:0][PIX_W-1:0] src_block;
   logic        [15:0][PIX_W-1:0] fwd_pred_block;
   logic signed [15:0][      9:0] resid;
 
-  assign pred_rows      = use_fme_r ? fme_rows : local_rows;
   assign src_block      = block_of(src_rows, fwd_index[1:0]);
   assign fwd_pred_block = block_of(pred_rows, fwd_index[1:0]);
 
@@ -335,98 +249,23 @@ module pv_xfm
       .o_coef (fdct_coef)
   );
 
-  // Collect DC coefficients
-  logic signed [15:0][15:0] luma_dc_r;
-  logic signed [ 7:0][15:0] chroma_dc_r;
-
-  always_ff @(posedge i_clk) begin
-    if (fdct_valid) begin
-      if (fdct_tag < 5'd16) luma_dc_r[fdct_tag[3:0]] <= fdct_coef[0];
-      else chroma_dc_r[3'(fdct_tag-5'd19)] <= fdct_coef[0];
-    end
-  end
-
-  // Forward Hadamard transforms of the DC arrays
-  function automatic logic signed [3:0][19:0] hadamard4(input logic signed [3:0][19:0] v);
-    logic signed [3:0][19:0] result;
-    result[0] = v[0] + v[1] + v[2] + v[3];
-    result[1] = v[0] + v[1] - v[2] - v[3];
-    result[2] = v[0] - v[1] - v[2] + v[3];
-    result[3] = v[0] - v[1] + v[2] - v[3];
-    return result;
-  endfunction
-
-  function automatic logic signed [15:0][19:0] hadamard4x4(input logic signed [15:0][19:0] v);
-    logic signed [15:0][19:0] rows;
-    logic signed [15:0][19:0] result;
-    for (int i = 0; i < 4; i++) begin
-      logic signed [3:0][19:0] line;
-      for (int j = 0; j < 4; j++) line[j] = v[4*i+j];
-      line = hadamard4(line);
-      for (int j = 0; j < 4; j++) rows[4*i+j] = line[j];
-    end
-    for (int j = 0; j < 4; j++) begin
-      logic signed [3:0][19:0] line;
-      for (int i = 0; i < 4; i++) line[i] = rows[4*i+j];
-      line = hadamard4(line);
-      for (int i = 0; i < 4; i++) result[4*i+j] = line[i];
-    end
-    return result;
-  endfunction
-
-  function automatic logic signed [3:0][19:0] hadamard2x2(input logic signed [3:0][19:0] c);
-    logic signed [3:0][19:0] result;
-    result[0] = c[0] + c[1] + c[2] + c[3];
-    result[1] = c[0] - c[1] + c[2] - c[3];
-    result[2] = c[0] + c[1] - c[2] - c[3];
-    result[3] = c[0] - c[1] - c[2] + c[3];
-    return result;
-  endfunction
-
-  logic signed [15:0][19:0] luma_dc_wide;
-  logic signed [15:0][19:0] luma_dc_hadamard;
-  logic signed [ 3:0][19:0] cb_dc_wide;
-  logic signed [ 3:0][19:0] cr_dc_wide;
-  logic signed [ 3:0][19:0] cb_dc_hadamard;
-  logic signed [ 3:0][19:0] cr_dc_hadamard;
-
-  always_comb begin
-    for (int p = 0; p < 16; p++) luma_dc_wide[p] = 20'($signed(luma_dc_r[p]));
-    for (int p = 0; p < 4; p++) begin
-      cb_dc_wide[p] = 20'($signed(chroma_dc_r[p]));
-      cr_dc_wide[p] = 20'($signed(chroma_dc_r[4+p]));
-    end
-  end
-
-  assign luma_dc_hadamard = hadamard4x4(luma_dc_wide);
-  assign cb_dc_hadamard   = hadamard2x2(cb_dc_wide);
-  assign cr_dc_hadamard   = hadamard2x2(cr_dc_wide);
-
-  // Register the DC transforms ahead of the quantizer. The last luma DC lands
-  // at step 18 and the last chroma DC at step 26, so both are settled a cycle
-  // before their DC step.
-  logic signed [15:0][17:0] luma_dc_coef_r;
-  logic signed [15:0][17:0] chroma_dc_coef_r;
-
-  always_ff @(posedge i_clk) begin
-    chroma_dc_coef_r <= '0;
-    for (int p = 0; p < 16; p++) luma_dc_coef_r[p] <= 18'($signed(luma_dc_hadamard[p]) >>> 1);
-    for (int p = 0; p < 4; p++) begin
-      chroma_dc_coef_r[p]   <= 18'($signed(cb_dc_hadamard[p]));
-      chroma_dc_coef_r[4+p] <= 18'($signed(cr_dc_hadamard[p]));
-    end
-  end
+  // DC transforms, fed by the forward transform and the quantizer
+  logic signed [15:0][    17:0] luma_dc_coef;
+  logic signed [15:0][    17:0] chroma_dc_coef;
+  levels_t                      chroma_dc_level;
+  logic signed [15:0][DC_W-1:0] luma_dc_scaled;
+  logic signed [ 7:0][DC_W-1:0] chroma_dc_scaled;
 
   // Quantizer input, blocks then the two DC arrays
-  logic                     quant_in_valid;
-  logic        [ 4:0]       quant_in_tag;
-  logic signed [15:0][17:0] quant_in_coef;
-  logic                     quant_in_chroma;
-  logic                     quant_in_dc;
-  logic                     quant_in_skip_pos0;
-  logic                     quant_in_zero;
-  logic                     luma_dc_step;
-  logic                     chroma_dc_step;
+  logic                         quant_in_valid;
+  logic        [ 4:0]           quant_in_tag;
+  logic signed [15:0][    17:0] quant_in_coef;
+  logic                         quant_in_chroma;
+  logic                         quant_in_dc;
+  logic                         quant_in_skip_pos0;
+  logic                         quant_in_zero;
+  logic                         luma_dc_step;
+  logic                         chroma_dc_step;
 
   // Decode the DC steps a cycle early
   always_ff @(posedge i_clk) begin
@@ -453,13 +292,13 @@ module pv_xfm
       quant_in_dc        = 1'b1;
       quant_in_skip_pos0 = 1'b0;
       quant_in_zero      = mode_r != RES_INTRA16;
-      quant_in_coef      = luma_dc_coef_r;
+      quant_in_coef      = luma_dc_coef;
     end else if (chroma_dc_step) begin
       quant_in_tag       = 5'd17;
       quant_in_chroma    = 1'b1;
       quant_in_dc        = 1'b1;
       quant_in_skip_pos0 = 1'b0;
-      quant_in_coef      = chroma_dc_coef_r;
+      quant_in_coef      = chroma_dc_coef;
     end
   end
 
@@ -488,8 +327,6 @@ module pv_xfm
 
   // Keep levels for the inverse pass
   levels_t inv_level;
-  levels_t luma_dc_level_r;
-  levels_t chroma_dc_level_r;
 
   pv_ram_1r1w #(
       .WIDTH(LEVEL_ROW_BITS),
@@ -504,63 +341,26 @@ module pv_xfm
       .o_rd_data(inv_level)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (quant_valid && quant_tag == 5'd16) luma_dc_level_r <= quant_level;
-    if (quant_valid && quant_tag == 5'd17) chroma_dc_level_r <= quant_level;
-  end
-
-  // Scale the DC levels for reconstruction. Only the product bits that reach
-  // the DC_W result are kept, which gives the same result as a full-width
-  // product because every step is modular.
-  localparam int unsigned LUMA_DC_PROD_W = DC_W + 6;
-  localparam int unsigned CHROMA_DC_PROD_W = DC_W + 1;
-
-  logic signed [15:0][    19:0] luma_dc_level_wide;
-  logic signed [ 3:0][    19:0] cb_dc_level_wide;
-  logic signed [ 3:0][    19:0] cr_dc_level_wide;
-  logic signed [15:0][    19:0] luma_dc_inv_r;
-  logic signed [ 7:0][    19:0] chroma_dc_inv_r;
-  logic signed [15:0][DC_W-1:0] luma_dc_scaled_r;
-  logic signed [ 7:0][DC_W-1:0] chroma_dc_scaled_r;
-
-  always_comb begin
-    for (int p = 0; p < 16; p++) luma_dc_level_wide[p] = 20'($signed(luma_dc_level_r[p]));
-    for (int p = 0; p < 4; p++) begin
-      cb_dc_level_wide[p] = 20'($signed(chroma_dc_level_r[p]));
-      cr_dc_level_wide[p] = 20'($signed(chroma_dc_level_r[4+p]));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic signed [3:0][19:0] cb_inv;
-    logic signed [3:0][19:0] cr_inv;
-    cb_inv = hadamard2x2(cb_dc_level_wide);
-    cr_inv = hadamard2x2(cr_dc_level_wide);
-    luma_dc_inv_r <= hadamard4x4(luma_dc_level_wide);
-    for (int p = 0; p < 4; p++) begin
-      chroma_dc_inv_r[p]   <= cb_inv[p];
-      chroma_dc_inv_r[4+p] <= cr_inv[p];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic signed [5:0] luma_scale;
-    logic signed [5:0] chroma_scale;
-    luma_scale   = $signed({1'b0, dequant_scale(luma_rem_r, 2'd0)});
-    chroma_scale = $signed({1'b0, dequant_scale(chroma_rem_r, 2'd0)});
-    for (int p = 0; p < 16; p++) begin
-      logic signed [LUMA_DC_PROD_W-1:0] product;
-      product = (LUMA_DC_PROD_W'($signed(luma_dc_inv_r[p])) * LUMA_DC_PROD_W'(luma_scale)) <<<
-          (luma_div_r + 4'd4);
-      luma_dc_scaled_r[p] <= DC_W'((product + LUMA_DC_PROD_W'(32)) >>> 6);
-    end
-    for (int p = 0; p < 8; p++) begin
-      logic signed [CHROMA_DC_PROD_W-1:0] product;
-      product = (CHROMA_DC_PROD_W'($signed(chroma_dc_inv_r[p])) *
-                 CHROMA_DC_PROD_W'(chroma_scale)) <<< chroma_div_r;
-      chroma_dc_scaled_r[p] <= DC_W'(product >>> 1);
-    end
-  end
+  pv_xfm_dc #(
+      .DC_W(DC_W)
+  ) u_dc (
+      .i_clk             (i_clk),
+      .i_fdct_valid      (fdct_valid),
+      .i_fdct_tag        (fdct_tag),
+      .i_fdct_dc         (fdct_coef[0]),
+      .i_quant_valid     (quant_valid),
+      .i_quant_tag       (quant_tag),
+      .i_quant_level     (quant_level),
+      .i_luma_rem        (luma_rem_r),
+      .i_luma_div        (luma_div_r),
+      .i_chroma_rem      (chroma_rem_r),
+      .i_chroma_div      (chroma_div_r),
+      .o_luma_dc_coef    (luma_dc_coef),
+      .o_chroma_dc_coef  (chroma_dc_coef),
+      .o_chroma_dc_level (chroma_dc_level),
+      .o_luma_dc_scaled  (luma_dc_scaled),
+      .o_chroma_dc_scaled(chroma_dc_scaled)
+  );
 
   // Inverse path
   logic        [     4:0] inv_index_r;
@@ -576,8 +376,7 @@ module pv_xfm
   assign inv_tag = block_tag(inv_index_r);
   assign inv_chroma = inv_tag >= 5'd19;
   assign inv_use_dc = inv_chroma || mode_r == RES_INTRA16;
-  assign inv_dc     = inv_chroma ? chroma_dc_scaled_r[3'(inv_tag - 5'd19)]
-                                 : luma_dc_scaled_r[inv_tag[3:0]];
+  assign inv_dc = inv_chroma ? chroma_dc_scaled[3'(inv_tag-5'd19)] : luma_dc_scaled[inv_tag[3:0]];
 
   logic                   recon_valid;
   logic [ 4:0]            recon_index;
@@ -627,97 +426,32 @@ module pv_xfm
   end
 
   // Residual summary
-  localparam int unsigned LEVEL_COST_W = 5;
-  localparam int unsigned BLOCK_BOUND_W = LEVEL_COST_W + 4;
+  logic [PCM_BOUND_W-1:0]      bound;
+  logic                        pcm_r;
+  logic                        all_zero;
+  logic [            5:0]      cbp;
+  logic [           15:0][4:0] luma_nz;
+  logic [            7:0][4:0] chroma_nz;
 
-  logic                                       summary_valid_r;
-  logic [              4:0]                   summary_tag_r;
-  logic [             15:0]                   level_nonzero_r;
-  logic [             15:0][LEVEL_COST_W-1:0] level_cost_r;
-  logic                                       count_valid_r;
-  logic [              4:0]                   count_tag_r;
-  logic                                       count_any_r;
-  logic [              4:0]                   level_count_r;
-  logic [BLOCK_BOUND_W-1:0]                   block_bound_r;
-  logic [  PCM_BOUND_W-1:0]                   bound_r;
-  logic                                       pcm_r;
-  logic [              3:0]                   luma_cbp_r;
-  logic                                       luma_ac_any_r;
-  logic                                       chroma_dc_any_r;
-  logic                                       chroma_ac_any_r;
-  logic                                       any_level_r;
-  logic [             15:0][             4:0] luma_nz_r;
-  logic [              7:0][             4:0] chroma_nz_r;
-
-  // Price each level, capped cost plus three
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) summary_valid_r <= 1'b0;
-    else summary_valid_r <= quant_valid;
-    summary_tag_r <= quant_tag;
-    for (int p = 0; p < 16; p++) begin
-      logic [LEVEL_W-1:0] magnitude;
-      logic [LEVEL_W+1:0] cost;
-      magnitude = quant_level[p][LEVEL_W-1] ? LEVEL_W'(-quant_level[p]) : LEVEL_W'(quant_level[p]);
-      cost = {magnitude, 1'b0} + (LEVEL_W + 2)'(7);
-      level_nonzero_r[p] <= quant_level[p] != '0;
-      if (quant_level[p] == '0) level_cost_r[p] <= '0;
-      else
-        level_cost_r[p] <= LEVEL_COST_W'(cost > (LEVEL_W + 2)'(28) ? 28 : cost) + LEVEL_COST_W'(3);
-    end
-  end
-
-  // Count and sum the block
-  always_ff @(posedge i_clk) begin
-    logic [              4:0] count;
-    logic [BLOCK_BOUND_W-1:0] total;
-    count = '0;
-    total = '0;
-    for (int p = 0; p < 16; p++) begin
-      count = count + 5'(level_nonzero_r[p]);
-      total = total + BLOCK_BOUND_W'(level_cost_r[p]);
-    end
-    if (!i_rst_n) count_valid_r <= 1'b0;
-    else count_valid_r <= summary_valid_r;
-    count_tag_r   <= summary_tag_r;
-    count_any_r   <= |level_nonzero_r;
-    level_count_r <= count;
-    block_bound_r <= total;
-  end
-
-  // Accumulate the summary. The code_valid branch clears it while the
-  // pipeline above is empty, because the previous macroblock has ended.
-  always_ff @(posedge i_clk) begin
-    if (i_s3_req.code_valid) begin
-      bound_r         <= PCM_BOUND_W'(PCM_BOUND_BASE);
-      luma_cbp_r      <= '0;
-      luma_ac_any_r   <= 1'b0;
-      chroma_dc_any_r <= 1'b0;
-      chroma_ac_any_r <= 1'b0;
-      any_level_r     <= 1'b0;
-      luma_nz_r       <= '0;
-      chroma_nz_r     <= '0;
-    end else if (count_valid_r) begin
-      bound_r <= bound_r + PCM_BOUND_W'(block_bound_r);
-      if (count_any_r) any_level_r <= 1'b1;
-      if (count_tag_r < 5'd16) begin
-        luma_nz_r[count_tag_r[3:0]] <= level_count_r;
-        if (count_any_r) begin
-          luma_ac_any_r <= 1'b1;
-          luma_cbp_r[{count_tag_r[3], count_tag_r[1]}] <= 1'b1;
-        end
-      end else if (count_tag_r == 5'd17) begin
-        if (count_any_r) chroma_dc_any_r <= 1'b1;
-      end else if (count_tag_r >= 5'd19) begin
-        chroma_nz_r[3'(count_tag_r-5'd19)] <= level_count_r;
-        if (count_any_r) chroma_ac_any_r <= 1'b1;
-      end
-    end
-  end
+  pv_xfm_sum u_sum (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_s3_req.code_valid),
+      .i_quant_valid(quant_valid),
+      .i_quant_tag  (quant_tag),
+      .i_quant_level(quant_level),
+      .i_intra16    (mode_r == RES_INTRA16),
+      .o_bound      (bound),
+      .o_all_zero   (all_zero),
+      .o_cbp        (cbp),
+      .o_luma_nz    (luma_nz),
+      .o_chroma_nz  (chroma_nz)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) pcm_r <= 1'b0;
     else if (running_r && step_r == STEP_W'(PCM_READ - 1))
-      pcm_r <= bound_r > PCM_BOUND_W'(PCM_BOUND_LIMIT);
+      pcm_r <= bound > PCM_BOUND_W'(PCM_BOUND_LIMIT);
   end
 
   // Coefficient buffer writes
@@ -752,7 +486,7 @@ module pv_xfm
       end else if (running_r && step_r == STEP_W'(CR_DC_STEP)) begin
         o_coef_wr.valid <= 1'b1;
         o_coef_wr.blk   <= 5'd18;
-        for (int k = 0; k < 4; k++) o_coef_wr.level[k] <= 16'($signed(chroma_dc_level_r[4+k]));
+        for (int k = 0; k < 4; k++) o_coef_wr.level[k] <= 16'($signed(chroma_dc_level[4+k]));
       end else if (running_r && step_r >= STEP_W'(ZERO_STEP) && step_r < STEP_W'(ZERO_STEP + 5)) begin
         o_coef_wr.valid <= 1'b1;
         o_coef_wr.blk   <= 5'(27 + 32'(step_r - STEP_W'(ZERO_STEP)));
@@ -809,11 +543,10 @@ module pv_xfm
     o_s3_rsp.recon       = o_recon_wr.pix;
     o_s3_rsp.sum_valid   = o_done;
     o_s3_rsp.pcm         = pcm_r;
-    o_s3_rsp.all_zero    = !any_level_r;
-    o_s3_rsp.cbp[5:4]    = chroma_ac_any_r ? 2'd2 : (chroma_dc_any_r ? 2'd1 : 2'd0);
-    o_s3_rsp.cbp[3:0]    = mode_r == RES_INTRA16 ? {4{luma_ac_any_r}} : luma_cbp_r;
-    o_s3_rsp.luma_nz     = luma_nz_r;
-    o_s3_rsp.chroma_nz   = chroma_nz_r;
+    o_s3_rsp.all_zero    = all_zero;
+    o_s3_rsp.cbp         = cbp;
+    o_s3_rsp.luma_nz     = luma_nz;
+    o_s3_rsp.chroma_nz   = chroma_nz;
   end
 
   always_ff @(posedge i_clk) begin
@@ -830,7 +563,7 @@ module pv_xfm
   // One macroblock at a time, after its source has landed
   a_code_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_s3_req.code_valid |-> !running_r && !fetching_r && src_pending_r == '0 && !mc_busy);
+    i_s3_req.code_valid |-> !running_r && !fetch_busy && !mc_busy);
 
   a_code_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -847,7 +580,7 @@ module pv_xfm
   // A new slot never finds the sequencer running
   a_slot_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_s3.start |-> !running_r && !fetching_r);
+    i_s3.start |-> !running_r && !fetch_busy);
 
   // Coefficient and reconstruction writes stay inside the layouts
   a_recon_row :

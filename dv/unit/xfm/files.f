@@ -8,5 +8,8 @@ rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv
 rtl/pv_xfm_inv.sv
 rtl/pv_xfm_mc.sv
+rtl/pv_xfm_dc.sv
+rtl/pv_xfm_sum.sv
+rtl/pv_xfm_rows.sv
 rtl/pv_xfm.sv
 dv/unit/xfm/tb_xfm.sv
