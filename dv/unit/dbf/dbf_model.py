@@ -76,15 +76,22 @@ def strength(pic, xp, yp, xq, yq, mb_edge):
     rec_q = pic.recs[(yq // 16) * pic.cols + xq // 16]
     blk_p = ((yp % 16) // 4) * 4 + (xp % 16) // 4
     blk_q = ((yq % 16) // 4) * 4 + (xq % 16) // 4
+    place = "edge" if mb_edge else "inner"
     if is_intra(rec_p) or is_intra(rec_q):
+        if is_intra(rec_p) != is_intra(rec_q):
+            count(("strength", place, "intra and inter"))
         return 4 if mb_edge else 3
     if coded(rec_p, blk_p) or coded(rec_q, blk_q):
         return 2
     if ref_of(rec_p, blk_p) != ref_of(rec_q, blk_q):
+        count(("strength", place, "references differ"))
         return 1
     mv_p = rec_p["mv"][blk_p]
     mv_q = rec_q["mv"][blk_q]
-    if abs(mv_p[0] - mv_q[0]) >= 4 or abs(mv_p[1] - mv_q[1]) >= 4:
+    spread = max(abs(mv_p[0] - mv_q[0]), abs(mv_p[1] - mv_q[1]))
+    if spread in (3, 4):
+        count(("strength", place, f"vectors {spread} apart"))
+    if spread >= 4:
         return 1
     return 0
 
@@ -92,9 +99,14 @@ def strength(pic, xp, yp, xq, yq, mb_edge):
 # Lines that the filter changed, by plane and bS, and strong luma filters
 STATS = {}
 
+# Strength rules met over the whole run
+STRENGTH_SEEN = {}
+
 
 def count(key):
     STATS[key] = STATS.get(key, 0) + 1
+    if key[0] == "strength":
+        STRENGTH_SEEN[key] = STRENGTH_SEEN.get(key, 0) + 1
 
 
 def filter_line(samples, bs, qp_av, offset_a, offset_b, chroma):
@@ -371,6 +383,20 @@ def main():
     with open(os.path.join(args.outdir, "cases.txt"), "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
     print(f"gen: wrote {len(CASES)} cases to {args.outdir}/cases.txt")
+
+    # Fail when the cases miss a strength rule between inter partitions
+    missing = []
+    for place in ("edge", "inner"):
+        for rule in ("intra and inter", "references differ", "vectors 3 apart", "vectors 4 apart"):
+            seen = STRENGTH_SEEN.get(("strength", place, rule), 0)
+            if place == "inner" and rule == "intra and inter":
+                continue
+            print(f"gen: {place} lines where {rule}: {seen}")
+            if seen == 0:
+                missing.append(f"{place} {rule}")
+    if missing:
+        print(f"gen: cases miss {', '.join(missing)}")
+        return 1
     return 0
 
 
