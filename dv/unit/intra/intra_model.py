@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""S3 reference model: intra choice, skip repair and promotion, I_PCM and transforms."""
+"""S3 vectors: intra choice, skip repair and promotion, I_PCM and transforms, from the reference model."""
 import argparse
 import os
 import sys
@@ -9,6 +9,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "xfm"))
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 import pv_inter  # noqa: E402
+import pv_intra  # noqa: E402
 from xfm_model import MODE_INTER, MODE_INTRA16, MODE_NONE, chroma_qp, code_macroblock, random_motion  # noqa: E402
 
 SEED = 20240917
@@ -66,70 +67,12 @@ def clamp(v, lo, hi):
     return lo if v < lo else hi if v > hi else v
 
 
-# Intra 16x16 prediction, H.264 clause 8.3.3
 def intra16_pred(mode, top, left, corner):
-    if mode == 0:
-        return np.tile(top, (16, 1))
-    if mode == 1:
-        return np.tile(left.reshape(16, 1), (1, 16))
-    if mode == 2:
-        if top is not None and left is not None:
-            dc = (int(top.sum()) + int(left.sum()) + 16) >> 5
-        elif left is not None:
-            dc = (int(left.sum()) + 8) >> 4
-        elif top is not None:
-            dc = (int(top.sum()) + 8) >> 4
-        else:
-            dc = 128
-        return np.full((16, 16), dc, dtype=np.int64)
-    h = sum((x + 1) * (int(top[8 + x]) - int(top[6 - x] if x < 7 else corner)) for x in range(8))
-    v = sum((y + 1) * (int(left[8 + y]) - int(left[6 - y] if y < 7 else corner)) for y in range(8))
-    a = 16 * (int(left[15]) + int(top[15]))
-    b = (5 * h + 32) >> 6
-    c = (5 * v + 32) >> 6
-    out = np.zeros((16, 16), dtype=np.int64)
-    for y in range(16):
-        for x in range(16):
-            out[y, x] = clamp((a + b * (x - 7) + c * (y - 7) + 16) >> 5, 0, 255)
-    return out
+    return pv_intra.luma16_predictions(top, left, corner)[mode]
 
 
-# Chroma intra prediction for 4:2:0, H.264 clause 8.3.4
 def chroma_pred(mode, top, left, corner):
-    out = np.zeros((8, 8), dtype=np.int64)
-    if mode == 0:
-        for by in range(2):
-            for bx in range(2):
-                t = int(top[4 * bx:4 * bx + 4].sum()) if top is not None else None
-                s = int(left[4 * by:4 * by + 4].sum()) if left is not None else None
-                if (bx, by) in ((0, 0), (1, 1)):
-                    if t is not None and s is not None:
-                        dc = (t + s + 4) >> 3
-                    elif s is not None:
-                        dc = (s + 2) >> 2
-                    elif t is not None:
-                        dc = (t + 2) >> 2
-                    else:
-                        dc = 128
-                elif (bx, by) == (1, 0):
-                    dc = (t + 2) >> 2 if t is not None else (s + 2) >> 2 if s is not None else 128
-                else:
-                    dc = (s + 2) >> 2 if s is not None else (t + 2) >> 2 if t is not None else 128
-                out[4 * by:4 * by + 4, 4 * bx:4 * bx + 4] = dc
-        return out
-    if mode == 1:
-        return np.tile(left.reshape(8, 1), (1, 8))
-    if mode == 2:
-        return np.tile(top, (8, 1))
-    h = sum((x + 1) * (int(top[4 + x]) - int(top[2 - x] if x < 3 else corner)) for x in range(4))
-    v = sum((y + 1) * (int(left[4 + y]) - int(left[2 - y] if y < 3 else corner)) for y in range(4))
-    a = 16 * (int(left[7]) + int(top[7]))
-    b = (34 * h + 32) >> 6
-    c = (34 * v + 32) >> 6
-    for y in range(8):
-        for x in range(8):
-            out[y, x] = clamp((a + b * (x - 3) + c * (y - 3) + 16) >> 5, 0, 255)
-    return out
+    return pv_intra.chroma_predictions(top, left, corner)[mode]
 
 
 def sad(a, b):
