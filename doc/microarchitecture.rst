@@ -367,9 +367,11 @@ checks it.
    * - pv_fme
      - ``o_inter`` and ``o_done`` at cycle 58
    * - pv_intra, pv_xfm
-     - chroma compensation request at cycle 2, prediction rows from cycle 110,
-       code request at cycle 140, transform and quantization in 106 cycles,
-       final record and done at cycle 250
+     - chroma compensation request at cycle 2, then 48 chroma window reads at
+       cycles 5 to 52 (three support rows of each 2x2 block, blocks in raster
+       order), prediction rows from cycle 110, code request at cycle 140,
+       transform and quantization in 106 cycles, final record and done at
+       cycle 250
    * - pv_syn
      - done at cycle 776 for every macroblock
    * - pv_dbf

@@ -24,6 +24,8 @@ module tb_xfm;
   localparam int CODE_CYCLE = INTRA_CODE_CYCLE;
   localparam int FME_CYCLE = 260;
   localparam int WATCHDOG = (NUM_SLOTS + 4) * SLOT;
+  localparam int CWIN_READS = 48;
+  localparam int CWIN_FIRST = MC_CYCLE + 3;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -185,11 +187,18 @@ module tb_xfm;
   end
 
   // Check chroma window requests against the port contract
+  int cwin_count;
+  int cwin_first;
+  int cwin_last;
+
   always @(posedge clk) begin
     if (!rst_n) cwin_errors = 0;
     else if (cwin_req.valid && cur >= 0) begin
       int col;
       int row;
+      if (cwin_count == 0) cwin_first = cyc_r;
+      cwin_last = cyc_r;
+      cwin_count++;
       col = word(cur, PARAM_BASE + 5);
       row = word(cur, PARAM_BASE + 6);
       if (int'(cwin_req.x) % 8 != 0 || int'(cwin_req.x) < 8 * col - 48 || int'(cwin_req.x) > 8 * col + 40
@@ -217,6 +226,9 @@ module tb_xfm;
     done_count  = 0;
     done_cycle  = -1;
     got_summary = '0;
+    cwin_count  = 0;
+    cwin_first  = -1;
+    cwin_last   = -1;
   endfunction
 
   // Compare one macroblock with the model
@@ -276,6 +288,15 @@ module tb_xfm;
             );
         end
       end
+    end
+    if (res_mode_e'(word(
+            index, PARAM_BASE
+        )) == RES_INTRA16 ? cwin_count != 0 : cwin_count != CWIN_READS ||
+            cwin_first != CWIN_FIRST || cwin_last != CWIN_FIRST + CWIN_READS - 1) begin
+      errors++;
+      $display(
+          "  case %0d: %0d chroma window reads from cycle %0d to %0d, expected %0d from cycle %0d",
+          index, cwin_count, cwin_first, cwin_last, CWIN_READS, CWIN_FIRST);
     end
     if (done_count != 1 || done_cycle != CODE_CYCLE + XFM_CODE_CYCLES) begin
       errors++;
