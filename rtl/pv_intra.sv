@@ -531,22 +531,19 @@ module pv_intra
     end
   end
 
-  // Register the requests to pv_xfm
-  logic             mc_valid_r;
-  logic      [ 3:0] mc_ref_r;
-  mv_t       [15:0] mc_mv_r;
-  logic             pred_stage_r;
-  logic      [ 4:0] pred_stage_row_r;
-  logic             pred_valid_r;
-  logic      [ 4:0] pred_row_r;
-  logic             code_valid_r;
-  res_mode_e        code_mode_r;
+  // Register the requests to pv_xfm. The vectors are taken straight from the
+  // captured decision, which holds for the whole slot, to save a second copy.
+  logic            mc_valid_r;
+  logic            pred_stage_r;
+  logic      [4:0] pred_stage_row_r;
+  logic            pred_valid_r;
+  logic      [4:0] pred_row_r;
+  logic            code_valid_r;
+  res_mode_e       code_mode_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mc_valid_r       <= 1'b0;
-      mc_ref_r         <= '0;
-      mc_mv_r          <= '0;
       pred_stage_r     <= 1'b0;
       pred_stage_row_r <= '0;
       pred_valid_r     <= 1'b0;
@@ -554,27 +551,16 @@ module pv_intra
       code_valid_r     <= 1'b0;
       code_mode_r      <= RES_NONE;
     end else begin
-      mc_valid_r <= 1'b0;
-      mc_ref_r   <= '0;
-      mc_mv_r    <= '0;
-      if (active_r && i_slot_cycle == slot_cycle_t'(INTRA_MC_CYCLE - 1) && !idr_r && inter_r.valid)
-      begin
-        mc_valid_r <= 1'b1;
-        if (inter_r.kind == MB_P_SKIP) begin
-          mc_mv_r <= {16{inter_r.skip_mv}};
-        end else begin
-          mc_ref_r <= inter_r.ref_idx;
-          mc_mv_r  <= inter_r.mv;
-        end
-      end
+      mc_valid_r <= active_r && i_slot_cycle == slot_cycle_t'(INTRA_MC_CYCLE - 1) && !idr_r
+          && inter_r.valid;
 
-      pred_stage_r     <= pred_gen_r && intra_r;
+      pred_stage_r <= pred_gen_r && intra_r;
       pred_stage_row_r <= pred_gen_r && intra_r ? pred_gen_step_r : '0;
-      pred_valid_r     <= pred_stage_r;
-      pred_row_r       <= pred_stage_row_r;
+      pred_valid_r <= pred_stage_r;
+      pred_row_r <= pred_stage_row_r;
 
-      code_valid_r     <= 1'b0;
-      code_mode_r      <= RES_NONE;
+      code_valid_r <= 1'b0;
+      code_mode_r <= RES_NONE;
       if (active_r && i_slot_cycle == slot_cycle_t'(INTRA_CODE_CYCLE - 1)) begin
         code_valid_r <= 1'b1;
         code_mode_r  <= intra_r ? RES_INTRA16 : (no_residual_r ? RES_NONE : RES_INTER);
@@ -585,8 +571,8 @@ module pv_intra
   always_comb begin
     o_s3_req            = '0;
     o_s3_req.mc_valid   = mc_valid_r;
-    o_s3_req.mc_ref     = mc_ref_r;
-    o_s3_req.mc_mv      = mc_mv_r;
+    o_s3_req.mc_ref     = inter_r.kind == MB_P_SKIP ? '0 : inter_r.ref_idx;
+    o_s3_req.mc_mv      = inter_r.kind == MB_P_SKIP ? {16{inter_r.skip_mv}} : inter_r.mv;
     o_s3_req.pred_valid = pred_valid_r;
     o_s3_req.pred_row   = pred_row_r;
     o_s3_req.pred       = pred_valid_r ? gen_pred : '0;
