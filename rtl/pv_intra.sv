@@ -551,8 +551,10 @@ module pv_intra
       code_valid_r     <= 1'b0;
       code_mode_r      <= RES_NONE;
     end else begin
+      // Skip compensation when S2 left no inter candidate, because its vectors
+      // then carry no meaning and need not lie inside the window.
       mc_valid_r <= active_r && i_slot_cycle == slot_cycle_t'(INTRA_MC_CYCLE - 1) && !idr_r
-          && inter_r.valid;
+          && inter_r.valid && inter_r.cost != '1;
 
       pred_stage_r <= pred_gen_r && intra_r;
       pred_stage_row_r <= pred_gen_r && intra_r ? pred_gen_step_r : '0;

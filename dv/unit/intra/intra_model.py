@@ -253,8 +253,9 @@ def main():
                 else:
                     cost = max(0, j_intra - int(rng.integers(1, 400)))
                 if kind is None:
-                    inter = dict(kind=None, sub_kinds=[0] * 4, refs=[0] * 4, mvs=[(0, 0)] * 16, skip=s2_skip,
-                                 cost=COST_LIMIT)
+                    # Vectors without a candidate are out of range, so any use of them shows
+                    inter = dict(kind=None, sub_kinds=[0] * 4, refs=[1] * 4, mvs=[(2047, -2048)] * 16,
+                                 skip=s2_skip, cost=COST_LIMIT)
                     s2_choice[mb] = intra_record()
                 else:
                     inter = dict(kind=kind, sub_kinds=sub_kinds, refs=refs, mvs=mvs, skip=s2_skip,
