@@ -369,9 +369,10 @@ checks it.
    * - pv_intra, pv_xfm
      - chroma compensation request at cycle 2, then 48 chroma window reads at
        cycles 5 to 52 (three support rows of each 2x2 block, blocks in raster
-       order), prediction rows from cycle 110, code request at cycle 140,
-       transform and quantization in 106 cycles, final record and done at
-       cycle 250
+       order). There are no reads in IDR pictures or when S2 has no inter
+       candidate. Intra prediction rows follow from cycle 110 and the code
+       request at cycle 140. Transform and quantization take 106 cycles, and
+       the final record and done come at cycle 250
    * - pv_syn
      - done at cycle 776 for every macroblock
    * - pv_dbf
