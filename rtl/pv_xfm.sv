@@ -345,6 +345,7 @@ module pv_xfm
       .DC_W(DC_W)
   ) u_dc (
       .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
       .i_fdct_valid      (fdct_valid),
       .i_fdct_tag        (fdct_tag),
       .i_fdct_dc         (fdct_coef[0]),

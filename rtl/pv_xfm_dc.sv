@@ -6,6 +6,7 @@ module pv_xfm_dc
     parameter int unsigned DC_W = 28
 ) (
     input  logic                         i_clk,
+    input  logic                         i_rst_n,
     input  logic                         i_fdct_valid,
     input  logic        [ 4:0]           i_fdct_tag,
     input  logic signed [15:0]           i_fdct_dc,
@@ -172,5 +173,12 @@ module pv_xfm_dc
   assign o_chroma_dc_level  = chroma_dc_level_r;
   assign o_luma_dc_scaled   = luma_dc_scaled_r;
   assign o_chroma_dc_scaled = chroma_dc_scaled_r;
+
+`ifndef SYNTHESIS
+  // DC coefficients come only from luma and chroma AC blocks
+  a_dc_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fdct_valid |-> i_fdct_tag < 5'd16 || (i_fdct_tag >= 5'd19 && i_fdct_tag <= 5'd26));
+`endif
 
 endmodule

@@ -137,4 +137,18 @@ module pv_xfm_rows
 
   assign o_pred_rows = use_fme_r ? fme_rows : local_rows;
 
+`ifndef SYNTHESIS
+  // Source rows come back at the fixed latency, one fetch per macroblock
+  a_src_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    src_pending_r[SRC_LATENCY-1] |-> i_src_rsp.valid);
+
+  a_fetch_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fetch |-> !o_fetch_busy);
+
+  a_local_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_local_wr_en |-> i_local_wr_row < 5'(S3_ROWS));
+`endif
+
 endmodule

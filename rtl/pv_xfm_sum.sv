@@ -110,4 +110,11 @@ module pv_xfm_sum
   assign o_luma_nz   = luma_nz_r;
   assign o_chroma_nz = chroma_nz_r;
 
+`ifndef SYNTHESIS
+  // The summary is cleared only between macroblocks
+  a_clear_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear |-> !i_quant_valid && !summary_valid_r && !count_valid_r);
+`endif
+
 endmodule
