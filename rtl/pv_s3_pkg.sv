@@ -13,10 +13,11 @@ package pv_s3_pkg;
   localparam int unsigned LEVEL_W = 13;
   localparam int signed LEVEL_MAX = 2063;
   localparam int unsigned PCM_BOUND_W = 16;
-
-  typedef logic signed [15:0][LEVEL_W-1:0] levels_t;
   localparam int unsigned PCM_BOUND_BASE = 1127;
   localparam int unsigned PCM_BOUND_LIMIT = 3200;
+
+  // Levels of one 4x4 block in raster order
+  typedef logic signed [15:0][LEVEL_W-1:0] levels_t;
 
   // Rows of one macroblock held by S3: luma 0 to 15, then chroma 16 to 23
   localparam int unsigned S3_ROWS = 24;
