@@ -78,7 +78,7 @@ module pv_intra
   logic      right_avail_r;
   logic      idr_r;
   pv_inter_t inter_next_r;
-  // The S2 cost and block vectors beyond block 0 are only partly used
+  // The macroblock address of the captured decision is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   pv_inter_t inter_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -531,10 +531,9 @@ module pv_intra
     end
   end
 
-  // Register the requests to pv_xfm
+  // Register the requests to pv_xfm. The vectors are taken straight from the
+  // captured decision, which holds for the whole slot, to save a second copy.
   logic            mc_valid_r;
-  logic            mc_ref_r;
-  mv_t             mc_mv_r;
   logic            pred_stage_r;
   logic      [4:0] pred_stage_row_r;
   logic            pred_valid_r;
@@ -545,8 +544,6 @@ module pv_intra
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mc_valid_r       <= 1'b0;
-      mc_ref_r         <= 1'b0;
-      mc_mv_r          <= '0;
       pred_stage_r     <= 1'b0;
       pred_stage_row_r <= '0;
       pred_valid_r     <= 1'b0;
@@ -554,23 +551,18 @@ module pv_intra
       code_valid_r     <= 1'b0;
       code_mode_r      <= RES_NONE;
     end else begin
-      mc_valid_r <= 1'b0;
-      mc_ref_r   <= 1'b0;
-      mc_mv_r    <= '0;
-      if (active_r && i_slot_cycle == slot_cycle_t'(INTRA_MC_CYCLE - 1) && !idr_r && inter_r.valid)
-      begin
-        mc_valid_r <= 1'b1;
-        mc_ref_r   <= inter_r.kind != MB_P_SKIP && inter_r.ref_idx[0];
-        mc_mv_r    <= inter_r.kind == MB_P_SKIP ? inter_r.skip_mv : inter_r.mv[0];
-      end
+      // Skip compensation when S2 left no inter candidate, because its vectors
+      // then carry no meaning and need not lie inside the window.
+      mc_valid_r <= active_r && i_slot_cycle == slot_cycle_t'(INTRA_MC_CYCLE - 1) && !idr_r
+          && inter_r.valid && inter_r.cost != '1;
 
-      pred_stage_r     <= pred_gen_r && intra_r;
+      pred_stage_r <= pred_gen_r && intra_r;
       pred_stage_row_r <= pred_gen_r && intra_r ? pred_gen_step_r : '0;
-      pred_valid_r     <= pred_stage_r;
-      pred_row_r       <= pred_stage_row_r;
+      pred_valid_r <= pred_stage_r;
+      pred_row_r <= pred_stage_row_r;
 
-      code_valid_r     <= 1'b0;
-      code_mode_r      <= RES_NONE;
+      code_valid_r <= 1'b0;
+      code_mode_r <= RES_NONE;
       if (active_r && i_slot_cycle == slot_cycle_t'(INTRA_CODE_CYCLE - 1)) begin
         code_valid_r <= 1'b1;
         code_mode_r  <= intra_r ? RES_INTRA16 : (no_residual_r ? RES_NONE : RES_INTER);
@@ -581,8 +573,8 @@ module pv_intra
   always_comb begin
     o_s3_req            = '0;
     o_s3_req.mc_valid   = mc_valid_r;
-    o_s3_req.mc_ref     = mc_ref_r;
-    o_s3_req.mc_mv      = mc_mv_r;
+    o_s3_req.mc_ref     = inter_r.kind == MB_P_SKIP ? '0 : inter_r.ref_idx;
+    o_s3_req.mc_mv      = inter_r.kind == MB_P_SKIP ? {16{inter_r.skip_mv}} : inter_r.mv;
     o_s3_req.pred_valid = pred_valid_r;
     o_s3_req.pred_row   = pred_row_r;
     o_s3_req.pred       = pred_valid_r ? gen_pred : '0;
@@ -629,7 +621,8 @@ module pv_intra
       record.kind = MB_P_SKIP;
       for (int b = 0; b < 16; b++) record.mv[b] = skip_mv;
     end else begin
-      record.kind      = MB_P_16X16;
+      record.kind      = inter_r.kind;
+      record.sub_kind  = inter_r.kind == MB_P_8X8 ? inter_r.sub_kind : '0;
       record.ref_idx   = inter_r.ref_idx;
       record.mv        = inter_r.mv;
       record.cbp       = summary_r.cbp;

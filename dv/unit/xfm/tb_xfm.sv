@@ -4,10 +4,11 @@ module tb_xfm;
   import pv_pkg::*;
   import pv_s3_pkg::*;
 
-  localparam int NUM_CASES = 240;
-  localparam int CASE_WORDS = 1968;
+  localparam int NUM_CASES = 320;
+  localparam int CASE_WORDS = 2000;
   localparam int PARAM_BASE = 0;
-  localparam int SRC_BASE = 16;
+  localparam int MV_BASE = 16;
+  localparam int SRC_BASE = 48;
   localparam int FME_BASE = SRC_BASE + 384;
   localparam int INTRA_BASE = FME_BASE + 256;
   localparam int COEF_BASE = INTRA_BASE + 384;
@@ -18,11 +19,13 @@ module tb_xfm;
   localparam int SLOT = 320;
   localparam int BUBBLE_EVERY = 9;
   localparam int NUM_SLOTS = NUM_CASES + NUM_CASES / (BUBBLE_EVERY - 1) + 4;
-  localparam int MC_CYCLE = 2;
-  localparam int PRED_CYCLE = 40;
-  localparam int CODE_CYCLE = 100;
-  localparam int FME_CYCLE = 150;
+  localparam int MC_CYCLE = INTRA_MC_CYCLE;
+  localparam int PRED_CYCLE = INTRA_PRED_CYCLE;
+  localparam int CODE_CYCLE = INTRA_CODE_CYCLE;
+  localparam int FME_CYCLE = 260;
   localparam int WATCHDOG = (NUM_SLOTS + 4) * SLOT;
+  localparam int CWIN_READS = 48;
+  localparam int CWIN_FIRST = MC_CYCLE + 3;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -108,9 +111,11 @@ module tb_xfm;
       mode = res_mode_e'(word(cur, PARAM_BASE));
       if (cyc_r == MC_CYCLE && mode != RES_INTRA16) begin
         s3_req.mc_valid = 1'b1;
-        s3_req.mc_mv.x  = MV_W'(word(cur, PARAM_BASE + 7));
-        s3_req.mc_mv.y  = MV_W'(word(cur, PARAM_BASE + 8));
-        s3_req.mc_ref   = word(cur, PARAM_BASE + 9) != 0;
+        s3_req.mc_ref   = 4'(word(cur, PARAM_BASE + 7));
+        for (int b = 0; b < 16; b++) begin
+          s3_req.mc_mv[b].x = MV_W'(word(cur, MV_BASE + 2 * b));
+          s3_req.mc_mv[b].y = MV_W'(word(cur, MV_BASE + 2 * b + 1));
+        end
       end
       if (cyc_r >= PRED_CYCLE && cyc_r < PRED_CYCLE + 24 && mode == RES_INTRA16) begin
         s3_req.pred_valid = 1'b1;
@@ -182,11 +187,18 @@ module tb_xfm;
   end
 
   // Check chroma window requests against the port contract
+  int cwin_count;
+  int cwin_first;
+  int cwin_last;
+
   always @(posedge clk) begin
     if (!rst_n) cwin_errors = 0;
     else if (cwin_req.valid && cur >= 0) begin
       int col;
       int row;
+      if (cwin_count == 0) cwin_first = cyc_r;
+      cwin_last = cyc_r;
+      cwin_count++;
       col = word(cur, PARAM_BASE + 5);
       row = word(cur, PARAM_BASE + 6);
       if (int'(cwin_req.x) % 8 != 0 || int'(cwin_req.x) < 8 * col - 48 || int'(cwin_req.x) > 8 * col + 40
@@ -214,6 +226,9 @@ module tb_xfm;
     done_count  = 0;
     done_cycle  = -1;
     got_summary = '0;
+    cwin_count  = 0;
+    cwin_first  = -1;
+    cwin_last   = -1;
   endfunction
 
   // Compare one macroblock with the model
@@ -274,6 +289,15 @@ module tb_xfm;
         end
       end
     end
+    if (res_mode_e'(word(
+            index, PARAM_BASE
+        )) == RES_INTRA16 ? cwin_count != 0 : cwin_count != CWIN_READS ||
+            cwin_first != CWIN_FIRST || cwin_last != CWIN_FIRST + CWIN_READS - 1) begin
+      errors++;
+      $display(
+          "  case %0d: %0d chroma window reads from cycle %0d to %0d, expected %0d from cycle %0d",
+          index, cwin_count, cwin_first, cwin_last, CWIN_READS, CWIN_FIRST);
+    end
     if (done_count != 1 || done_cycle != CODE_CYCLE + XFM_CODE_CYCLES) begin
       errors++;
       $display("  case %0d: done pulsed %0d times, last at cycle %0d, expected once at %0d", index,
@@ -323,7 +347,7 @@ module tb_xfm;
     end
     checked++;
     if (word(index, SUMMARY_BASE) != 0) pcm_seen++;
-    if (word(index, PARAM_BASE + 10) != 0) clipped_seen++;
+    if (word(index, PARAM_BASE + 8) != 0) clipped_seen++;
     if (word(index, SUMMARY_BASE + 1) != 0) zero_seen++;
     if (errors != 0) begin
       failures++;
