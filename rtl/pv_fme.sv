@@ -1,8 +1,9 @@
-// Inter mode choice, P_Skip and luma compensation
+// Fractional refinement, inter mode choice, P_Skip and luma compensation
 // Shared struct ports and wide intermediates are used in part, so unused bits are waived.
 /* verilator lint_off UNUSEDSIGNAL */
 module pv_fme
   import pv_pkg::*;
+  import pv_fme_pkg::*;
 (
     input  logic           i_clk,
     input  logic           i_rst_n,
@@ -22,20 +23,58 @@ module pv_fme
     output logic           o_done
 );
 
-  // Slot schedule in cycles of the S2 slot
-  localparam int unsigned NEIGHBOUR_RD_CYCLE = 1;
-  localparam int unsigned SKIP_MV_CYCLE = 4;
+  // Slot schedule in cycles of the S2 slot, window reads counted at the request
   localparam int unsigned SRC_RD_CYCLE = 1;
-  localparam int unsigned SKIP_RD_CYCLE = 6;
-  localparam int unsigned SAD_CYCLE = 20;
-  localparam int unsigned CHOICE_CYCLE = 37;
-  localparam int unsigned PRED_RD_CYCLE = 38;
-  localparam int unsigned PRED_WR_CYCLE = PRED_RD_CYCLE + LWIN_LATENCY + 1;
-  localparam int unsigned INTER_CYCLE = PRED_WR_CYCLE + 16;
-  localparam int unsigned SKIP_BIAS = 256;
+  localparam int unsigned SKIP_RD_CYCLE = 7;
+  localparam int unsigned PASS_RD_CYCLE = SKIP_RD_CYCLE + 16;
+  localparam int unsigned PASS_READS = 4 * PASS_BLOCKS;
+  localparam int unsigned PASS_END_CYCLE = PASS_RD_CYCLE + PASS_READS;
 
-  typedef logic [PIX_W+4:0] row_sad_t;
+  // Pipeline ages, counted in cycles after the window request
+  localparam int unsigned LEAD = 2;
+  localparam int unsigned INTERP_LATENCY = 7;
+  localparam int unsigned AGE_RSP = LWIN_LATENCY;
+  localparam int unsigned AGE_GRID = AGE_RSP + INTERP_LATENCY;
+  localparam int unsigned AGE_WINDOW = AGE_GRID + 1;
+  localparam int unsigned AGE_PRED = AGE_WINDOW + 1;
+  localparam int unsigned AGE_SATD = AGE_PRED + 5;
+  localparam int unsigned AGE_ACC = AGE_SATD + 1;
+  localparam int unsigned AGE_J = AGE_ACC + 1;
+  localparam int unsigned AGE_ROUND = AGE_J + 1;
+  localparam int unsigned AGE_MC = AGE_ACC - 3;
+  localparam int unsigned AGES = AGE_ROUND + 1;
+
+  localparam int unsigned CHOICE_LATENCY = 11;
+  localparam int unsigned CHOICE_CYCLE = PASS_END_CYCLE - 1 + AGE_ROUND + 1;
+  localparam int unsigned DECISION_CYCLE = CHOICE_CYCLE + CHOICE_LATENCY;
+  localparam int unsigned COMP_RD_CYCLE = DECISION_CYCLE + 1 + LEAD;
+  localparam int unsigned PRED_WR_CYCLE = COMP_RD_CYCLE + 15 + AGE_PRED + 1;
+  localparam int unsigned INTER_CYCLE = PRED_WR_CYCLE + 16;
+
+  // Window limits around the macroblock, in samples
+  localparam int unsigned WIN_LEFT = 96;
+  localparam int unsigned WIN_RIGHT = 80;
+  localparam int unsigned WIN_UP = 48;
+  localparam int unsigned WIN_DOWN = 48;
+
   typedef logic [15:0][PIX_W-1:0] row_t;
+
+  // Block as it moves down the pipeline
+  typedef struct packed {
+    logic         valid;
+    work_e        work;
+    logic         ref_sel;
+    part_idx_t    part;
+    logic [3:0]   blk;
+    logic         first;
+    logic         last;
+    imv_t         base;
+    step_offset_t half_x;
+    step_offset_t half_y;
+    cand_t        sel;
+    logic [4:0]   col_offset;
+    logic [2:0]   row_offset;
+  } tag_t;
 
   // Neighbour as the P_Skip derivation sees it
   typedef struct packed {
@@ -70,17 +109,17 @@ module pv_fme
     return c;
   endfunction
 
-  function automatic cost_t add_sat(cost_t a, cost_t b);
-    logic [COST_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[COST_W] ? '1 : sum[COST_W-1:0];
+  function automatic logic [1:0] quadrant_of(input logic [3:0] blk);
+    return {blk[3], blk[1]};
   endfunction
 
   // Integer search result for the next S2 slot
   logic    ime_next_valid_r;
   mb_idx_t ime_next_mb_r;
-  pv_part_t [NUM_REFS-1:0] ime_next_r;
-  pv_part_t [NUM_REFS-1:0] ime_cur_r;
+  mv_t [NUM_REFS-1:0] mvp_next_r;
+  imv_t [NUM_REFS-1:0][NUM_PARTS-1:0] imv_next_r;
+  mv_t [NUM_REFS-1:0] mvp_r;
+  imv_t [NUM_REFS-1:0][NUM_PARTS-1:0] imv_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_frame_start) begin
@@ -93,7 +132,10 @@ module pv_fme
   always_ff @(posedge i_clk) begin
     if (i_ime_result.valid) begin
       ime_next_mb_r <= i_ime_result.mb_idx;
-      for (int r = 0; r < NUM_REFS; r++) ime_next_r[r] <= i_ime_result.part[r][0];
+      mvp_next_r <= i_ime_result.mvp;
+      for (int r = 0; r < NUM_REFS; r++) begin
+        for (int p = 0; p < NUM_PARTS; p++) imv_next_r[r][p] <= i_ime_result.part[r][p].mv;
+      end
     end
   end
 
@@ -126,7 +168,8 @@ module pv_fme
       row_r      <= i_s2.mb_row;
       top_r      <= i_s2.slice_top;
       lambda_r   <= lambda_of(i_s2.qp);
-      ime_cur_r  <= ime_next_r;
+      mvp_r      <= mvp_next_r;
+      imv_r      <= imv_next_r;
     end
   end
 
@@ -137,11 +180,10 @@ module pv_fme
     at_cycle[c] = active_r && (i_slot_cycle == slot_cycle_t'(c));
   end
 
-  // Final records: a row of bottom blocks by column, and the latest record for the left neighbour
+  // Final records: a row of bottom blocks by column
   column_t    rec_column;
   column_t    column_rd;
   logic [MB_COL_W-1:0] column_rd_addr;
-  pv_mb_rec_t last_rec_r;
 
   always_comb begin
     rec_column           = '0;
@@ -160,34 +202,26 @@ module pv_fme
       .i_wr_en  (i_rec.valid),
       .i_wr_addr(i_rec.mb_col),
       .i_wr_data(rec_column),
-      .i_rd_en  (at_cycle[NEIGHBOUR_RD_CYCLE] || at_cycle[NEIGHBOUR_RD_CYCLE+1]),
+      .i_rd_en  (at_cycle[1] || at_cycle[2]),
       .i_rd_addr(column_rd_addr),
       .o_rd_data(column_rd)
   );
 
-  assign column_rd_addr = (at_cycle[NEIGHBOUR_RD_CYCLE] || col_r == i_cfg.mb_cols - 1'b1) ? col_r :
-      col_r + 1'b1;
+  assign column_rd_addr = (at_cycle[1] || col_r == i_cfg.mb_cols - 1'b1) ? col_r : col_r + 1'b1;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_frame_start) begin
-      last_rec_r <= '0;
-    end else if (i_rec.valid) begin
-      last_rec_r <= i_rec;
-    end
-  end
-
-  // Own choice of the previous macroblock, and the upper neighbour it saw
+  // Own choice of the previous macroblock, and the upper neighbours
   neighbour_t own_r;
   mb_idx_t    own_mb_r;
   logic       own_valid_r;
+  logic [4:0] own_count_r;
   column_t    above_r;
   column_t    above_right_r;
   column_t    above_left_r;
 
   always_ff @(posedge i_clk) begin
-    if (at_cycle[NEIGHBOUR_RD_CYCLE]) above_left_r <= above_r;
-    if (at_cycle[NEIGHBOUR_RD_CYCLE+1]) above_r <= column_rd;
-    if (at_cycle[NEIGHBOUR_RD_CYCLE+2]) above_right_r <= column_rd;
+    if (at_cycle[1]) above_left_r <= above_r;
+    if (at_cycle[2]) above_r <= column_rd;
+    if (at_cycle[3]) above_right_r <= column_rd;
   end
 
   // Derive the P_Skip vector (H.264 clauses 8.4.1.1 and 8.4.1.3)
@@ -207,15 +241,9 @@ module pv_fme
     right_avail = !top_r && (col_r != i_cfg.mb_cols - 1'b1);
     corner_avail = !top_r && (col_r != '0);
 
-    // The final record of the left macroblock wins once S3 has produced it
+    // The left neighbour is always taken as S2 chose it
     left = '0;
-    if (last_rec_r.valid && last_rec_r.mb_idx == mb_r - 1'b1) begin
-      left.inter   = is_inter(last_rec_r.kind);
-      left.ref_sel = last_rec_r.ref_idx[1];
-      left.mv      = last_rec_r.mv[3];
-    end else if (own_valid_r && own_mb_r == mb_r - 1'b1) begin
-      left = own_r;
-    end
+    if (own_valid_r && own_mb_r == mb_r - 1'b1) left = own_r;
     if (!left_avail) left = '0;
 
     above = '0;
@@ -268,22 +296,43 @@ module pv_fme
     end
   end
 
+  // Split the skip vector into whole, half and quarter steps toward zero
+  imv_t         skip_base_r;
+  step_offset_t skip_half_x_r;
+  step_offset_t skip_half_y_r;
+  cand_t        skip_sel_r;
+
+  function automatic void split_component(input logic signed [MV_W-1:0] value,
+                                          output logic signed [IMV_W-1:0] whole,
+                                          output step_offset_t half, output step_offset_t quarter);
+    logic [MV_W-1:0] magnitude;
+    magnitude = value < 0 ? MV_W'(-value) : MV_W'(value);
+    whole = IMV_W'(magnitude >> 2);
+    half = step_offset_t'({1'b0, magnitude[1]});
+    quarter = step_offset_t'({1'b0, magnitude[0]});
+    if (value < 0) begin
+      whole = -whole;
+      half = -half;
+      quarter = -quarter;
+    end
+  endfunction
+
   always_ff @(posedge i_clk) begin
-    if (at_cycle[SKIP_MV_CYCLE]) skip_mv_r <= skip_mv;
+    if (at_cycle[4]) begin
+      imv_t whole;
+      step_offset_t half_x;
+      step_offset_t half_y;
+      step_offset_t quarter_x;
+      step_offset_t quarter_y;
+      skip_mv_r <= skip_mv;
+      split_component(skip_mv.x, whole.x, half_x, quarter_x);
+      split_component(skip_mv.y, whole.y, half_y, quarter_y);
+      skip_base_r <= whole;
+      skip_half_x_r <= half_x;
+      skip_half_y_r <= half_y;
+      skip_sel_r <= cand_t'(3 * (int'(quarter_y) + 1) + int'(quarter_x) + 1);
+    end
   end
-
-  // Best reference by J = SAD + motion cost + ref_idx bit
-  cost_t j0;
-  cost_t j1;
-  logic  best_ref;
-  cost_t best_cost;
-  imv_t  best_imv;
-
-  assign j0 = add_sat(ime_cur_r[0].cost, two_refs_r ? cost_t'(lambda_r) : '0);
-  assign j1 = add_sat(ime_cur_r[1].cost, cost_t'(lambda_r));
-  assign best_ref = two_refs_r && (j1 < j0);
-  assign best_cost = best_ref ? j1 : j0;
-  assign best_imv = best_ref ? ime_cur_r[1].mv : ime_cur_r[0].mv;
 
   // Source rows of the macroblock
   row_t src_rows_r[16];
@@ -306,93 +355,378 @@ module pv_fme
     if (i_src_rsp.valid && active_r) src_rows_r[src_rsp_row[3:0]] <= i_src_rsp.pix;
   end
 
-  // Window reads: the skip block, then the chosen block
-  logic                       choose_skip_r;
-  logic         [        3:0] skip_offset_r;
-  logic         [        3:0] pred_offset_r;
-  pv_lwin_rsp_t               block_r;
-  logic signed  [COORD_W-1:0] skip_x;
-  logic signed  [COORD_W-1:0] skip_y;
-  logic signed  [COORD_W-1:0] pred_x;
-  logic signed  [COORD_W-1:0] pred_y;
+  // Refinement results per reference and partition
+  cand_t [NUM_REFS-1:0][NUM_PARTS-1:0] half_best_r;
+  cand_t [NUM_REFS-1:0][NUM_PARTS-1:0] quarter_best_r;
+  jcost_t [NUM_REFS-1:0][NUM_PARTS-1:0] part_cost_r;
 
-  assign skip_x = coord_t'({col_r, 4'b0000}) + coord_t'(skip_mv_r.x >>> 2);
-  assign skip_y = coord_t'({row_r, 4'b0000}) + coord_t'(skip_mv_r.y >>> 2);
-  assign pred_x = choose_skip_r ? skip_x : coord_t'({col_r, 4'b0000}) + coord_t'(best_imv.x);
-  assign pred_y = choose_skip_r ? skip_y : coord_t'({row_r, 4'b0000}) + coord_t'(best_imv.y);
+  // Decision registers
+  mb_kind_e kind_r;
+  sub_kind_e [3:0] sub_kind_r;
+  logic [3:0] dec_ref_r;
+  part_idx_t [15:0] dec_part_r;
+  cost_t dec_cost_r;
+  logic [4:0] dec_count_r;
+  logic dec_candidate_r;
+  mv_t [15:0] dec_mv_r;
+
+  // Walk the blocks: skip, four passes, then compensation
+  logic [6:0] walk_r;
+  logic [1:0] pass_r;
+  logic walk_on;
+  logic skip_on;
+  logic comp_on;
+  logic [3:0] issue_blk;
+  tag_t issue;
+
+  assign skip_on = active_r && !idr_r && i_slot_cycle >= slot_cycle_t'(SKIP_RD_CYCLE - LEAD) &&
+      i_slot_cycle < slot_cycle_t'(SKIP_RD_CYCLE - LEAD + 16);
+  assign walk_on = active_r && !idr_r && i_slot_cycle >= slot_cycle_t'(PASS_RD_CYCLE - LEAD) &&
+      i_slot_cycle < slot_cycle_t'(PASS_END_CYCLE - LEAD);
+  assign comp_on = active_r && !idr_r && i_slot_cycle >= slot_cycle_t'(COMP_RD_CYCLE - LEAD) &&
+      i_slot_cycle < slot_cycle_t'(COMP_RD_CYCLE - LEAD + 16);
+  assign issue_blk = skip_on ? 4'(i_slot_cycle - slot_cycle_t'(SKIP_RD_CYCLE - LEAD)) :
+      4'(i_slot_cycle - slot_cycle_t'(COMP_RD_CYCLE - LEAD));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !walk_on) begin
+      walk_r <= '0;
+      pass_r <= '0;
+    end else if (walk_r == 7'(PASS_BLOCKS - 1)) begin
+      walk_r <= '0;
+      pass_r <= pass_r + 1'b1;
+    end else begin
+      walk_r <= walk_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    walk_t step;
+    step  = WALK[walk_r];
+    issue = '0;
+    if (skip_on) begin
+      issue.valid = 1'b1;
+      issue.work  = WORK_SKIP;
+      issue.blk   = issue_blk;
+      issue.first = (issue_blk == 4'd0);
+      issue.last  = (issue_blk == 4'd15);
+    end else if (walk_on) begin
+      issue.valid   = two_refs_r || !pass_r[0];
+      issue.work    = pass_r[1] ? WORK_QUARTER : WORK_HALF;
+      issue.ref_sel = pass_r[0];
+      issue.part    = step.part;
+      issue.blk     = step.blk;
+      issue.first   = step.first;
+      issue.last    = step.last;
+    end else if (comp_on) begin
+      issue.valid   = 1'b1;
+      issue.work    = WORK_COMP;
+      issue.blk     = issue_blk;
+      issue.ref_sel = dec_ref_r[quadrant_of(issue_blk)];
+      issue.part    = dec_part_r[issue_blk];
+    end
+  end
+
+  // Fetch the partition vector and its best half step
+  tag_t fetch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fetch_r.valid <= 1'b0;
+    else fetch_r.valid <= issue.valid;
+    if (issue.valid) begin
+      cand_t half;
+      half = half_best_r[issue.ref_sel][issue.part];
+      fetch_r.work    <= issue.work;
+      fetch_r.ref_sel <= issue.ref_sel;
+      fetch_r.part    <= issue.part;
+      fetch_r.blk     <= issue.blk;
+      fetch_r.first   <= issue.first;
+      fetch_r.last    <= issue.last;
+      fetch_r.base    <= imv_r[issue.ref_sel][issue.part];
+      fetch_r.half_x  <= (issue.work == WORK_HALF) ? '0 : cand_x(half);
+      fetch_r.half_y  <= (issue.work == WORK_HALF) ? '0 : cand_y(half);
+      fetch_r.sel     <= quarter_best_r[issue.ref_sel][issue.part];
+      if (issue.work == WORK_SKIP || (issue.work == WORK_COMP && kind_r == MB_P_SKIP)) begin
+        fetch_r.ref_sel <= 1'b0;
+        fetch_r.base    <= skip_base_r;
+        fetch_r.half_x  <= skip_half_x_r;
+        fetch_r.half_y  <= skip_half_y_r;
+        fetch_r.sel     <= skip_sel_r;
+      end
+    end
+  end
+
+  // Place the read: support from 3 samples above and left, kept inside the held window
+  logic signed [COORD_W-1:0] support_x;
+  logic signed [COORD_W-1:0] support_y;
+  logic signed [COORD_W-1:0] limit_x;
+  logic signed [COORD_W-1:0] limit_y;
+  logic signed [COORD_W-1:0] read_x;
+  logic signed [COORD_W-1:0] read_y;
+  coord_t read_x_r;
+  coord_t read_y_r;
+  tag_t read_r;
+
+  assign support_x = coord_t'({col_r, 4'b0000}) + coord_t'({fetch_r.blk[1:0], 2'b00}) +
+      coord_t'(fetch_r.base.x) - coord_t'(3);
+  assign support_y = coord_t'({row_r, 4'b0000}) + coord_t'({fetch_r.blk[3:2], 2'b00}) +
+      coord_t'(fetch_r.base.y) - coord_t'(3);
+  assign limit_x = coord_t'({col_r, 4'b0000}) + coord_t'(WIN_RIGHT);
+  assign limit_y = coord_t'({row_r, 4'b0000}) + coord_t'(WIN_DOWN);
+  assign read_x = (coord_t'({support_x[COORD_W-1:4], 4'b0000}) > limit_x) ? limit_x :
+      coord_t'({support_x[COORD_W-1:4], 4'b0000});
+  assign read_y = (support_y > limit_y) ? limit_y : support_y;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) read_r.valid <= 1'b0;
+    else read_r.valid <= fetch_r.valid;
+    if (fetch_r.valid) begin
+      read_r.work <= fetch_r.work;
+      read_r.ref_sel <= fetch_r.ref_sel;
+      read_r.part <= fetch_r.part;
+      read_r.blk <= fetch_r.blk;
+      read_r.first <= fetch_r.first;
+      read_r.last <= fetch_r.last;
+      read_r.base <= fetch_r.base;
+      read_r.half_x <= fetch_r.half_x;
+      read_r.half_y <= fetch_r.half_y;
+      read_r.sel <= fetch_r.sel;
+      read_r.col_offset <= 5'(support_x - read_x);
+      read_r.row_offset <= 3'(support_y - read_y);
+      read_x_r <= read_x;
+      read_y_r <= read_y;
+    end
+  end
 
   always_comb begin
     o_lwin_req = '0;
-    if (!idr_r && at_cycle[SKIP_RD_CYCLE]) begin
-      o_lwin_req.valid = 1'b1;
-      o_lwin_req.x     = {skip_x[COORD_W-1:4], 4'b0000};
-      o_lwin_req.y     = skip_y;
-    end else if (!idr_r && at_cycle[PRED_RD_CYCLE]) begin
-      o_lwin_req.valid   = 1'b1;
-      o_lwin_req.ref_sel = choose_skip_r ? 1'b0 : best_ref;
-      o_lwin_req.x       = {pred_x[COORD_W-1:4], 4'b0000};
-      o_lwin_req.y       = pred_y;
+    o_lwin_req.valid = read_r.valid;
+    o_lwin_req.ref_sel = read_r.ref_sel;
+    o_lwin_req.x = read_x_r;
+    o_lwin_req.y = read_y_r;
+  end
+
+  // Final vector of each block, from the compensation walk
+  always_ff @(posedge i_clk) begin
+    if (fetch_r.valid && fetch_r.work == WORK_COMP) begin
+      mv_t vector;
+      vector.x = (MV_W'(fetch_r.base.x) <<< 2) + (MV_W'(fetch_r.half_x) <<< 1) + MV_W'(cand_x(fetch_r.sel));
+      vector.y = (MV_W'(fetch_r.base.y) <<< 2) + (MV_W'(fetch_r.half_y) <<< 1) + MV_W'(cand_y(fetch_r.sel));
+      dec_mv_r[fetch_r.blk] <= (kind_r == MB_P_SKIP) ? skip_mv_r : vector;
+    end
+  end
+
+  // Carry the tags down the pipeline
+  tag_t tag_r[AGES+1];
+
+  always_comb tag_r[0] = read_r;
+
+  for (genvar a = 1; a <= AGES; a++) begin : g_age
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) tag_r[a] <= '0;
+      else tag_r[a] <= tag_r[a-1];
+    end
+  end
+
+  // Interpolate the support
+  logic [10:0][10:0][PIX_W-1:0] grid;
+
+  pv_fme_interp u_interp (
+      .i_clk       (i_clk),
+      .i_pix       (i_lwin_rsp.pix),
+      .i_row_offset(tag_r[AGE_RSP].row_offset),
+      .i_col_offset(tag_r[AGE_RSP].col_offset),
+      .o_grid      (grid)
+  );
+
+  // Centre the window on the half step of the block
+  logic [8:0][8:0][PIX_W-1:0] window_r;
+  logic [3:0][3:0][PIX_W-1:0] src_block_r;
+
+  always_ff @(posedge i_clk) begin
+    tag_t tag;
+    tag = tag_r[AGE_GRID];
+    for (int u = 0; u < 9; u++) begin
+      for (int w = 0; w < 9; w++) begin
+        window_r[u][w] <= grid[u+int'(tag.half_y)+1][w+int'(tag.half_x)+1];
+      end
+    end
+    for (int y = 0; y < 4; y++) begin
+      for (int x = 0; x < 4; x++) src_block_r[y][x] <= src_rows_r[{tag.blk[3:2], 2'(y)}][{tag.blk[1:0], 2'(x)}];
+    end
+  end
+
+  // Nine candidate units
+  logic window_quarter;
+  logic window_mixed;
+  logic [NUM_CANDS-1:0][3:0][3:0][PIX_W-1:0] pred;
+  logic [NUM_CANDS-1:0][SATD_W-1:0] satd;
+
+  assign window_quarter = (tag_r[AGE_WINDOW].work != WORK_HALF);
+  assign window_mixed = (tag_r[AGE_WINDOW].half_x != '0) != (tag_r[AGE_WINDOW].half_y != '0);
+
+  for (genvar k = 0; k < NUM_CANDS; k++) begin : g_cand
+    pv_fme_satd #(
+        .CAND(k)
+    ) u_satd (
+        .i_clk    (i_clk),
+        .i_window (window_r),
+        .i_quarter(window_quarter),
+        .i_mixed  (window_mixed),
+        .i_src    (src_block_r),
+        .o_pred   (pred[k]),
+        .o_satd   (satd[k])
+    );
+  end
+
+  // Motion cost of every candidate against the modified predictor
+  logic signed [NUM_CANDS-1:0][1:0][MVD_W-1:0] mv_diff_r;
+  logic [NUM_CANDS-1:0][BITS_W-1:0] mv_bits_r;
+  logic [NUM_CANDS-1:0][MVCOST_W-1:0] mv_cost_r;
+
+  always_ff @(posedge i_clk) begin
+    tag_t tag;
+    logic signed [MVD_W-1:0] centre_x;
+    logic signed [MVD_W-1:0] centre_y;
+    tag = tag_r[AGE_MC];
+    centre_x = (MVD_W'(tag.base.x) <<< 2) + (MVD_W'(tag.half_x) <<< 1) - MVD_W'(mvp_r[tag.ref_sel].x);
+    centre_y = (MVD_W'(tag.base.y) <<< 2) + (MVD_W'(tag.half_y) <<< 1) - MVD_W'(mvp_r[tag.ref_sel].y);
+    for (int k = 0; k < NUM_CANDS; k++) begin
+      logic signed [MVD_W-1:0] step_x;
+      logic signed [MVD_W-1:0] step_y;
+      step_x = MVD_W'(cand_x(cand_t'(k)));
+      step_y = MVD_W'(cand_y(cand_t'(k)));
+      if (tag.work == WORK_HALF) begin
+        step_x = step_x <<< 1;
+        step_y = step_y <<< 1;
+      end
+      mv_diff_r[k][0] <= centre_x + step_x;
+      mv_diff_r[k][1] <= centre_y + step_y;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_lwin_rsp.valid && active_r) block_r <= i_lwin_rsp;
-    if (at_cycle[SKIP_RD_CYCLE]) skip_offset_r <= skip_x[3:0];
-    if (at_cycle[PRED_RD_CYCLE]) pred_offset_r <= pred_x[3:0];
+    for (int k = 0; k < NUM_CANDS; k++) begin
+      mv_bits_r[k] <= se_bits(mv_diff_r[k][0]) + se_bits(mv_diff_r[k][1]);
+      mv_cost_r[k] <= MVCOST_W'(lambda_r) * MVCOST_W'(mv_bits_r[k]);
+    end
   end
 
-  // Shift one block row into place
-  function automatic row_t block_row(pv_lwin_rsp_t block, logic [3:0] row, logic [3:0] offset);
-    row_t out;
-    for (int j = 0; j < 16; j++) out[j] = block.pix[row][int'(offset)+j];
-    return out;
-  endfunction
+  // Accumulate SATD over the partition, then add the motion cost
+  jcost_t [NUM_CANDS-1:0] acc_r;
+  jcost_t [NUM_CANDS-1:0] cand_cost_r;
+  jcost_t skip_satd_r;
 
-  // SAD of the skip block, one row per cycle
-  logic [3:0]  sad_row;
-  row_sad_t    row_sad;
-  logic [COST_W-1:0] sad_skip_r;
-
-  assign sad_row = 4'(i_slot_cycle - slot_cycle_t'(SAD_CYCLE));
-
-  always_comb begin
-    row_t ref_row;
-    ref_row = block_row(block_r, sad_row, skip_offset_r);
-    row_sad = '0;
-    for (int j = 0; j < 16; j++) begin
-      logic [PIX_W-1:0] a;
-      logic [PIX_W-1:0] b;
-      logic [PIX_W-1:0] diff;
-      a = src_rows_r[sad_row][j];
-      b = ref_row[j];
-      diff = (a > b) ? a - b : b - a;
-      row_sad = row_sad + row_sad_t'(diff);
+  always_ff @(posedge i_clk) begin
+    tag_t tag;
+    tag = tag_r[AGE_SATD];
+    if (tag.valid && (tag.work == WORK_HALF || tag.work == WORK_QUARTER)) begin
+      for (int k = 0; k < NUM_CANDS; k++) acc_r[k] <= (tag.first ? '0 : acc_r[k]) + jcost_t'(satd[k]);
     end
+    if (tag.valid && tag.work == WORK_SKIP) begin
+      skip_satd_r <= (tag.first ? '0 : skip_satd_r) + jcost_t'(satd[tag.sel]);
+    end
+    for (int k = 0; k < NUM_CANDS; k++) cand_cost_r[k] <= acc_r[k] + jcost_t'(mv_cost_r[k]);
+  end
+
+  // Find the best of nine, the lower number winning a tie
+  jcost_t [2:0] round_cost_r;
+  cand_t [2:0] round_cand_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < 2; g++) begin
+      jcost_t cost_a;
+      jcost_t cost_b;
+      cand_t cand_a;
+      cand_t cand_b;
+      cost_a = (cand_cost_r[4*g+1] < cand_cost_r[4*g]) ? cand_cost_r[4*g+1] : cand_cost_r[4*g];
+      cand_a = (cand_cost_r[4*g+1] < cand_cost_r[4*g]) ? cand_t'(4 * g + 1) : cand_t'(4 * g);
+      cost_b = (cand_cost_r[4*g+3] < cand_cost_r[4*g+2]) ? cand_cost_r[4*g+3] : cand_cost_r[4*g+2];
+      cand_b = (cand_cost_r[4*g+3] < cand_cost_r[4*g+2]) ? cand_t'(4 * g + 3) : cand_t'(4 * g + 2);
+      round_cost_r[g] <= (cost_b < cost_a) ? cost_b : cost_a;
+      round_cand_r[g] <= (cost_b < cost_a) ? cand_b : cand_a;
+    end
+    round_cost_r[2] <= cand_cost_r[8];
+    round_cand_r[2] <= cand_t'(8);
   end
 
   always_ff @(posedge i_clk) begin
-    if (at_cycle[SAD_CYCLE-1]) begin
-      sad_skip_r <= '0;
-    end else if (active_r && i_slot_cycle >= slot_cycle_t'(SAD_CYCLE) &&
-                 i_slot_cycle < slot_cycle_t'(SAD_CYCLE + 16)) begin
-      sad_skip_r <= sad_skip_r + COST_W'(row_sad);
+    tag_t tag;
+    jcost_t cost;
+    cand_t cand;
+    tag  = tag_r[AGE_ROUND];
+    cost = (round_cost_r[1] < round_cost_r[0]) ? round_cost_r[1] : round_cost_r[0];
+    cand = (round_cost_r[1] < round_cost_r[0]) ? round_cand_r[1] : round_cand_r[0];
+    if (round_cost_r[2] < cost) begin
+      cost = round_cost_r[2];
+      cand = round_cand_r[2];
+    end
+    if (tag.valid && tag.last && tag.work == WORK_HALF) begin
+      half_best_r[tag.ref_sel][tag.part] <= cand;
+    end
+    if (tag.valid && tag.last && tag.work == WORK_QUARTER) begin
+      quarter_best_r[tag.ref_sel][tag.part] <= cand;
+      part_cost_r[tag.ref_sel][tag.part] <= cost;
     end
   end
 
-  // Choose P_Skip against the best 16x16 cost and the fixed bound
-  logic [COST_W+1:0] skip_bound;
+  // Choose the mode under the vector limit
+  logic limit;
+  logic [5:0] budget;
+  logic choice_valid;
+  mb_kind_e choice_kind;
+  sub_kind_e [3:0] choice_sub_kind;
+  logic [3:0] choice_ref;
+  part_idx_t [15:0] choice_part;
+  cost_t choice_cost;
+  logic [4:0] choice_count;
+  logic choice_candidate;
 
-  assign skip_bound = (COST_W + 2)'(SKIP_BIAS) + (COST_W + 2)'({lambda_r, 6'b000000});
+  assign limit = (i_cfg.level_idc >= 8'd30);
+  assign budget = ((i_cfg.level_idc == 8'd30) ? 6'd32 : 6'd16) - 6'(own_count_r);
+
+  pv_fme_choice u_choice (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (at_cycle[CHOICE_CYCLE] && !idr_r),
+      .i_cost     (part_cost_r),
+      .i_lambda   (lambda_r),
+      .i_two_refs (two_refs_r),
+      .i_limit    (limit),
+      .i_budget   (budget),
+      .i_skip_satd(skip_satd_r),
+      .o_valid    (choice_valid),
+      .o_kind     (choice_kind),
+      .o_sub_kind (choice_sub_kind),
+      .o_ref      (choice_ref),
+      .o_part     (choice_part),
+      .o_cost     (choice_cost),
+      .o_count    (choice_count),
+      .o_candidate(choice_candidate)
+  );
 
   always_ff @(posedge i_clk) begin
-    if (at_cycle[CHOICE_CYCLE]) begin
-      choose_skip_r <= (sad_skip_r <= best_cost) && ((COST_W + 2)'(sad_skip_r) <= skip_bound);
+    if (choice_valid) begin
+      kind_r <= choice_kind;
+      sub_kind_r <= choice_sub_kind;
+      dec_ref_r <= choice_ref;
+      dec_part_r <= choice_part;
+      dec_cost_r <= choice_cost;
+      dec_count_r <= choice_count;
+      dec_candidate_r <= choice_candidate;
     end
   end
 
-  // Prediction rows to the S3 buffer
+  // Gather the compensated blocks, then write rows to the S3 buffer
+  logic [3:0][3:0][3:0][3:0][PIX_W-1:0] pred_block_r;
   pv_pred_wr_t pred_wr;
   logic [3:0] pred_row;
+
+  always_ff @(posedge i_clk) begin
+    tag_t tag;
+    tag = tag_r[AGE_PRED];
+    if (tag.valid && tag.work == WORK_COMP) pred_block_r[tag.blk[3:2]][tag.blk[1:0]] <= pred[tag.sel];
+  end
 
   assign pred_row = 4'(i_slot_cycle - slot_cycle_t'(PRED_WR_CYCLE));
 
@@ -402,7 +736,7 @@ module pv_fme
         i_slot_cycle < slot_cycle_t'(PRED_WR_CYCLE + 16)) begin
       pred_wr.valid = 1'b1;
       pred_wr.row   = pred_row;
-      pred_wr.pix   = block_row(block_r, pred_row, pred_offset_r);
+      for (int x = 0; x < 16; x++) pred_wr.pix[x] = pred_block_r[pred_row[3:2]][x/4][pred_row[1:0]][x%4];
     end
   end
 
@@ -410,14 +744,8 @@ module pv_fme
 
   // Decision to S3
   pv_inter_t inter;
-  mv_t       chosen_mv;
 
   always_comb begin
-    chosen_mv   = '0;
-    chosen_mv.x = MV_W'(best_imv.x) <<< 2;
-    chosen_mv.y = MV_W'(best_imv.y) <<< 2;
-    if (choose_skip_r) chosen_mv = skip_mv_r;
-
     inter = '0;
     if (at_cycle[INTER_CYCLE]) begin
       inter.valid  = 1'b1;
@@ -426,11 +754,12 @@ module pv_fme
         inter.kind = MB_P_16X16;
         inter.cost = '1;
       end else begin
-        inter.kind    = choose_skip_r ? MB_P_SKIP : MB_P_16X16;
-        inter.ref_idx = (choose_skip_r || !best_ref) ? 4'b0000 : 4'b1111;
-        for (int b = 0; b < 16; b++) inter.mv[b] = chosen_mv;
-        inter.skip_mv = skip_mv_r;
-        inter.cost    = choose_skip_r ? sad_skip_r : best_cost;
+        inter.kind     = kind_r;
+        inter.sub_kind = sub_kind_r;
+        inter.ref_idx  = dec_ref_r;
+        inter.mv       = dec_mv_r;
+        inter.skip_mv  = skip_mv_r;
+        inter.cost     = dec_cost_r;
       end
     end
   end
@@ -438,31 +767,77 @@ module pv_fme
   assign o_inter = inter;
   assign o_done  = at_cycle[INTER_CYCLE];
 
-  // Keep the choice for the next macroblock's left neighbour
+  // Keep the choice for the next macroblock's left neighbour and vector budget
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_frame_start) begin
       own_valid_r <= 1'b0;
+      own_count_r <= '0;
     end else if (at_cycle[INTER_CYCLE]) begin
       own_valid_r <= !idr_r;
+      own_count_r <= (!idr_r && dec_candidate_r) ? dec_count_r : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (at_cycle[INTER_CYCLE]) begin
       own_mb_r      <= mb_r;
-      own_r.inter   <= 1'b1;
-      own_r.ref_sel <= !choose_skip_r && best_ref;
-      own_r.mv      <= chosen_mv;
+      own_r.inter   <= dec_candidate_r;
+      own_r.ref_sel <= dec_ref_r[1];
+      own_r.mv      <= dec_mv_r[3];
     end
   end
 
 `ifndef SYNTHESIS
-  // Phase, result and vector checks
+  // Window reads in phase A, inside the held window, only in the scheduled cycles
   property p_window_phase_a;
     @(posedge i_clk) disable iff (!i_rst_n)
       o_lwin_req.valid |-> i_slot_cycle < slot_cycle_t'(PHASE_B_CYCLE);
   endproperty
   assert property (p_window_phase_a);
+
+  property p_window_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_lwin_req.valid |-> o_lwin_req.x[3:0] == 4'd0 &&
+      o_lwin_req.x >= coord_t'({col_r, 4'b0000}) - coord_t'(WIN_LEFT) &&
+      o_lwin_req.x <= coord_t'({col_r, 4'b0000}) + coord_t'(WIN_RIGHT) &&
+      o_lwin_req.y >= coord_t'({row_r, 4'b0000}) - coord_t'(WIN_UP) &&
+      o_lwin_req.y <= coord_t'({row_r, 4'b0000}) + coord_t'(WIN_DOWN);
+  endproperty
+  assert property (p_window_range)
+  else $error("read at %0d,%0d for mb %0d,%0d", o_lwin_req.x, o_lwin_req.y, col_r, row_r);
+
+  property p_window_schedule;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_lwin_req.valid |-> active_r && !idr_r &&
+      (i_slot_cycle >= slot_cycle_t'(SKIP_RD_CYCLE) && i_slot_cycle < slot_cycle_t'(PASS_END_CYCLE) ||
+       i_slot_cycle >= slot_cycle_t'(COMP_RD_CYCLE) && i_slot_cycle < slot_cycle_t'(COMP_RD_CYCLE + 16));
+  endproperty
+  assert property (p_window_schedule);
+
+  // The support of every block lies inside the read
+  property p_support_in_read;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      read_r.valid |-> read_r.col_offset <= 5'd22 && read_r.row_offset <= 3'd6;
+  endproperty
+  assert property (p_support_in_read);
+
+  // Decision, compensation and done at their fixed cycles
+  property p_done_schedule;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_done |-> i_slot_cycle == slot_cycle_t'(INTER_CYCLE) && o_inter.valid;
+  endproperty
+  assert property (p_done_schedule);
+
+  property p_choice_schedule;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      choice_valid |-> i_slot_cycle == slot_cycle_t'(DECISION_CYCLE);
+  endproperty
+  assert property (p_choice_schedule);
+
+  property p_done_in_time;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> i_slot_cycle < slot_cycle_t'(STAGE_DONE_CYCLE);
+  endproperty
+  assert property (p_done_in_time);
 
   property p_result_for_slot;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -471,16 +846,18 @@ module pv_fme
   endproperty
   assert property (p_result_for_slot);
 
-  property p_integer_skip;
+  // Every block has left the pipeline before the decision leaves
+  property p_pipeline_empty;
     @(posedge i_clk) disable iff (!i_rst_n)
-      at_cycle[SKIP_RD_CYCLE] && !idr_r |-> skip_mv_r.x[1:0] == '0 && skip_mv_r.y[1:0] == '0;
+      o_done |-> !read_r.valid && !fetch_r.valid;
   endproperty
-  assert property (p_integer_skip);
+  assert property (p_pipeline_empty);
 
-  property p_done_in_time;
-    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> i_slot_cycle < slot_cycle_t'(STAGE_DONE_CYCLE);
-  endproperty
-  assert property (p_done_in_time);
+  initial begin
+    if (PASS_END_CYCLE + AGE_ROUND > CHOICE_CYCLE) $error("choice starts before the last result");
+    if (COMP_RD_CYCLE + 16 > PHASE_B_CYCLE) $error("compensation reads run into phase B");
+    if (INTER_CYCLE >= STAGE_DONE_CYCLE) $error("decision after STAGE_DONE_CYCLE");
+  end
 `endif
 
 endmodule

@@ -24,6 +24,10 @@ rtl/pv_ime_pred.sv
 rtl/pv_ime_coarse.sv
 rtl/pv_ime_fine.sv
 rtl/pv_ime.sv
+rtl/pv_fme_pkg.sv
+rtl/pv_fme_interp.sv
+rtl/pv_fme_satd.sv
+rtl/pv_fme_choice.sv
 rtl/pv_fme.sv
 rtl/pv_intra_pred.sv
 rtl/pv_intra.sv

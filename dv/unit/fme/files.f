@@ -1,7 +1,11 @@
 rtl/pv_pkg.sv
+rtl/pv_fme_pkg.sv
 rtl/fakeregfile_128x64.sv
 rtl/fakeregfile_64x64.sv
 rtl/fakeregfile_32x46.sv
 rtl/pv_ram_1r1w.sv
+rtl/pv_fme_interp.sv
+rtl/pv_fme_satd.sv
+rtl/pv_fme_choice.sv
 rtl/pv_fme.sv
 dv/unit/fme/tb_fme.sv

@@ -1,4 +1,4 @@
-// Inter choice unit testbench
+// pv_fme unit testbench
 module tb_fme;
   import pv_pkg::*;
 
@@ -6,46 +6,30 @@ module tb_fme;
   localparam int REC_CYCLE = 790;
   localparam int IME_CYCLE = 796;
   localparam longint WATCHDOG = 2_000_000;
-  localparam int MAX_ERRORS = 20;
-  localparam int MAX_COLS = 16;
-  localparam int MAX_ROWS = 9;
+  localparam int MAX_ERRORS = 30;
+  localparam int MAX_PIX = 1920 * 64;
+  localparam int MAX_MBS = 256;
+  localparam int MB_FIELDS = 4 + 4 + 164 + 34 + 43 + 256;
+  localparam int COST_MAX = 262143;
 
-  localparam int LAMBDA_TABLE[52] = '{
-    0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 2, 2,
-    2, 3, 3, 3, 4, 4, 5, 5, 6, 7, 7, 8, 9, 10, 12, 13, 15, 17, 19, 21,
-    23, 26, 30, 33, 37, 42, 47, 53, 59, 66, 74, 83
-  };
+  // Documented S2 schedule, cycles of the slot
+  localparam int FIRST_READ_CYCLE = 7;
+  localparam int LAST_READ_CYCLE = 520;
+  localparam int PRED_FIRST_CYCLE = 533;
+  localparam int INTER_CYCLE = 549;
+  localparam int SKIP_READS = 16;
+  localparam int PASS_READS_PER_REF = 224;
+  localparam int COMP_READS = 16;
 
-  typedef struct {
-    string name;
-    int cols;
-    int rows;
-    int refs;
-    int slice_rows;
-  } case_t;
-
-  // Final record as the testbench keeps it
-  typedef struct {
-    bit inter;
-    int kind;
-    int ref_idx[4];
-    int mvx[16];
-    int mvy[16];
-  } rec_t;
-
-  // Expected decision
-  typedef struct {
-    int kind;
-    int ref_sel;
-    int mvx;
-    int mvy;
-    int skip_x;
-    int skip_y;
-    int cost;
-    int sad;
-    int best;
-    byte unsigned pred[16][16];
-  } choice_t;
+  // Field offsets of a macroblock line
+  localparam int F_BUBBLES = 1;
+  localparam int F_QP = 2;
+  localparam int F_TOP = 3;
+  localparam int F_MVP = 4;
+  localparam int F_IMV = 8;
+  localparam int F_REC = 172;
+  localparam int F_EXP = 206;
+  localparam int F_PRED = 249;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -68,37 +52,47 @@ module tb_fme;
   logic           done;
 
   pv_fme u_dut (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_cfg        (cfg),
-    .i_frame      (frame),
-    .i_frame_start(frame_start),
-    .i_s2         (s2),
-    .i_slot_cycle (slot_cycle),
-    .i_ime_result (ime_result),
-    .o_lwin_req   (lwin_req),
-    .i_lwin_rsp   (lwin_rsp),
-    .o_src_req    (src_req),
-    .i_src_rsp    (src_rsp),
-    .i_rec        (rec),
-    .o_inter      (inter),
-    .o_pred_wr    (pred_wr),
-    .o_done       (done)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (cfg),
+      .i_frame      (frame),
+      .i_frame_start(frame_start),
+      .i_s2         (s2),
+      .i_slot_cycle (slot_cycle),
+      .i_ime_result (ime_result),
+      .o_lwin_req   (lwin_req),
+      .i_lwin_rsp   (lwin_rsp),
+      .o_src_req    (src_req),
+      .i_src_rsp    (src_rsp),
+      .i_rec        (rec),
+      .o_inter      (inter),
+      .o_pred_wr    (pred_wr),
+      .o_done       (done)
   );
 
-  // Pictures
-  byte unsigned ref_pic[2][16*MAX_ROWS][16*MAX_COLS];
-  byte unsigned src_pic[16*MAX_ROWS][16*MAX_COLS];
-  case_t cur;
+  // Case settings and macroblock lines
+  int num_cases;
+  int case_fd;
+  int cols;
+  int rows;
+  int refs;
+  int level;
+  int slice_rows;
+  int num_mbs;
+  int mb_line[MAX_MBS][MB_FIELDS];
+  string builddir;
+
+  // Pictures of the current case
+  logic [7:0] src_pic[MAX_PIX];
+  logic [7:0] ref0_pic[MAX_PIX];
+  logic [7:0] ref1_pic[MAX_PIX];
   int width;
   int height;
-  int shift_x;
-  int shift_y;
+
   int errors = 0;
   int checked = 0;
-  int skips = 0;
-  int ref1_picks = 0;
-  int ties = 0;
+  int kinds_seen[8];
+  int no_candidate = 0;
   longint cyc = 0;
 
   function automatic int clip(int v, int lo, int hi);
@@ -106,7 +100,9 @@ module tb_fme;
   endfunction
 
   function automatic int ref_at(int r, int x, int y);
-    return ref_pic[r][clip(y, 0, height - 1)][clip(x, 0, width - 1)];
+    int idx;
+    idx = clip(y, 0, height - 1) * width + clip(x, 0, width - 1);
+    return r == 0 ? int'(ref0_pic[idx]) : int'(ref1_pic[idx]);
   endfunction
 
   task automatic fail(string msg);
@@ -114,233 +110,67 @@ module tb_fme;
     if (errors <= MAX_ERRORS) $display("ERROR: %s (cycle %0d)", msg, cyc);
   endtask
 
-  // Per-macroblock stimulus and results
-  int     ime_x[int][2];
-  int     ime_y[int][2];
-  int     ime_cost[int][2];
-  int     qp_of[int];
-  rec_t   final_rec[int];
-  rec_t   own_rec[int];
-  choice_t expect_of[int];
-  int     s2_slot_of[int];
-
-  function automatic int median(int a, int b, int c);
-    int lo;
-    int hi;
-    lo = a < b ? a : b;
-    hi = a < b ? b : a;
-    return c < lo ? lo : (c > hi ? hi : c);
-  endfunction
-
-  // Neighbour block: reference index, -1 for intra or unavailable, and vector
-  function automatic void block_of(rec_t r, bit avail, int blk, output int ref_idx, output int x,
-                                   output int y);
-    ref_idx = -1;
-    x = 0;
-    y = 0;
-    if (avail && r.inter) begin
-      ref_idx = r.ref_idx[(blk / 8) * 2 + (blk % 4) / 2];
-      x = r.mvx[blk];
-      y = r.mvy[blk];
+  task automatic load_case(int k);
+    int got;
+    string base;
+    got = $fscanf(case_fd, "%d %d %d %d %d %d", cols, rows, refs, level, slice_rows, num_mbs);
+    if (got != 6 || num_mbs > MAX_MBS) begin
+      $display("TEST FAILED: bad header of case %0d", k);
+      $finish;
     end
-  endfunction
-
-  // P_Skip vector, H.264 clauses 8.4.1.1 and 8.4.1.3
-  function automatic void skip_vector(int m, int col, int row, bit top, int slot, output int sx,
-                                      output int sy);
-    bit avail_a;
-    bit avail_b;
-    bit avail_c;
-    bit avail_d;
-    rec_t left;
-    rec_t none;
-    int ra, xa, ya, rb, xb, yb, rc, xc, yc;
-    none.inter = 0;
-    avail_a = col > 0;
-    avail_b = !top;
-    avail_c = !top && col < cur.cols - 1;
-    avail_d = !top && col > 0;
-    left = none;
-    if (avail_a) left = (s2_slot_of.exists(m - 1) && s2_slot_of[m-1] == slot - 1) ? own_rec[m-1] : final_rec[m-1];
-    block_of(left, avail_a, 3, ra, xa, ya);
-    block_of(avail_b ? final_rec[m-cur.cols] : none, avail_b, 12, rb, xb, yb);
-    if (avail_c) block_of(final_rec[m-cur.cols+1], 1'b1, 12, rc, xc, yc);
-    else block_of(avail_d ? final_rec[m-cur.cols-1] : none, avail_d, 15, rc, xc, yc);
-    sx = 0;
-    sy = 0;
-    if (!avail_a || !avail_b) return;
-    if (ra == 0 && xa == 0 && ya == 0) return;
-    if (rb == 0 && xb == 0 && yb == 0) return;
-    if ((ra == 0) + (rb == 0) + (rc == 0) == 1) begin
-      if (ra == 0) begin
-        sx = xa;
-        sy = ya;
-      end else if (rb == 0) begin
-        sx = xb;
-        sy = yb;
-      end else begin
-        sx = xc;
-        sy = yc;
-      end
-    end else begin
-      sx = median(xa, xb, xc);
-      sy = median(ya, yb, yc);
-    end
-  endfunction
-
-  // Reference decision for one macroblock
-  function automatic choice_t decide(int m, int col, int row, bit top, int slot);
-    choice_t c;
-    int lambda;
-    int j[2];
-    int best;
-    int sad;
-    lambda = LAMBDA_TABLE[qp_of[m]];
-    for (int r = 0; r < 2; r++) j[r] = ime_cost[m][r] + ((cur.refs == 2) ? lambda : 0);
-    best = (cur.refs == 2 && j[1] < j[0]) ? 1 : 0;
-    skip_vector(m, col, row, top, slot, c.skip_x, c.skip_y);
-    sad = 0;
-    for (int y = 0; y < 16; y++)
-      for (int x = 0; x < 16; x++) begin
-        int d;
-        d = int'(src_pic[16*row+y][16*col+x]) - ref_at(0, 16 * col + x + c.skip_x / 4, 16 * row + y + c.skip_y / 4);
-        sad += (d < 0) ? -d : d;
-      end
-    c.sad = sad;
-    c.best = best;
-    if (sad <= j[best] && sad <= 256 + 64 * lambda) begin
-      c.kind = MB_P_SKIP;
-      c.ref_sel = 0;
-      c.mvx = c.skip_x;
-      c.mvy = c.skip_y;
-      c.cost = sad;
-    end else begin
-      c.kind = MB_P_16X16;
-      c.ref_sel = best;
-      c.mvx = 4 * ime_x[m][best];
-      c.mvy = 4 * ime_y[m][best];
-      c.cost = j[best];
-    end
-    for (int y = 0; y < 16; y++)
-      for (int x = 0; x < 16; x++)
-        c.pred[y][x] = 8'(ref_at(c.ref_sel, 16 * col + x + c.mvx / 4, 16 * row + y + c.mvy / 4));
-    return c;
-  endfunction
-
-  // Test cases
-  case_t cases[$];
-
-  initial begin
-    cases.push_back('{"176x144 IDR", 11, 9, 0, 0});
-    cases.push_back('{"176x144 two references, slices of 3 rows", 11, 9, 2, 3});
-    cases.push_back('{"176x144 one reference, one slice", 11, 9, 1, 0});
-    cases.push_back('{"64x48 two references, one-row slices", 4, 3, 2, 1});
-    cases.push_back('{"256x64 two references, slices of 2 rows", 16, 4, 2, 2});
-    cases.push_back('{"64x144 two references, one slice", 4, 9, 2, 0});
-  end
-
-  // Stimulus for one picture
-  task automatic setup_case(int k);
-    cur = cases[k];
-    width = 16 * cur.cols;
-    height = 16 * cur.rows;
-    shift_x = int'($urandom_range(16)) - 8;
-    shift_y = int'($urandom_range(8)) - 4;
-    for (int y = 0; y < height; y++)
-      for (int x = 0; x < width; x++) begin
-        src_pic[y][x] = 8'($urandom);
-        ref_pic[1][y][x] = 8'($urandom);
-      end
-
-    // Reference 0 is the source moved by one global vector plus light noise, so that skips happen
-    for (int y = 0; y < height; y++)
-      for (int x = 0; x < width; x++) begin
-        int v;
-        v = int'(src_pic[clip(y - shift_y, 0, height - 1)][clip(x - shift_x, 0, width - 1)]);
-        if ($urandom_range(3) == 0) v = clip(v + int'($urandom_range(2)) - 1, 0, 255);
-        ref_pic[0][y][x] = 8'(v);
-      end
-    ime_x.delete();
-    ime_y.delete();
-    ime_cost.delete();
-    qp_of.delete();
-    final_rec.delete();
-    own_rec.delete();
-    expect_of.delete();
-    s2_slot_of.delete();
-    for (int m = 0; m < cur.cols * cur.rows; m++) begin
-      qp_of[m] = int'($urandom_range(51));
-      for (int r = 0; r < 2; r++) begin
-        case ($urandom_range(4))
-          0: begin
-            ime_x[m][r] = 0;
-            ime_y[m][r] = 0;
-          end
-          4: begin
-            ime_x[m][r] = shift_x;
-            ime_y[m][r] = shift_y;
-          end
-          1: begin
-            ime_x[m][r] = int'($urandom_range(186)) - 93;
-            ime_y[m][r] = int'($urandom_range(90)) - 45;
-          end
-          default: begin
-            ime_x[m][r] = int'($urandom_range(6)) - 3;
-            ime_y[m][r] = int'($urandom_range(6)) - 3;
-          end
-        endcase
-        ime_cost[m][r] = ($urandom_range(3) == 0) ? int'($urandom_range(300)) : int'($urandom_range(20000));
+    for (int m = 0; m < num_mbs; m++) begin
+      for (int f = 0; f < MB_FIELDS; f++) begin
+        got = $fscanf(case_fd, "%d", mb_line[m][f]);
+        if (got != 1) begin
+          $display("TEST FAILED: case %0d macroblock %0d field %0d unreadable", k, m, f);
+          $finish;
+        end
       end
     end
-    $display("case %0d: %s, global motion (%0d,%0d)", k, cur.name, shift_x, shift_y);
+    width  = 16 * cols;
+    height = 16 * rows;
+    base   = $sformatf("%s/case%0d_", builddir, k);
+    $readmemh({base, "src.hex"}, src_pic, 0, width * height - 1);
+    $readmemh({base, "ref0.hex"}, ref0_pic, 0, width * height - 1);
+    $readmemh({base, "ref1.hex"}, ref1_pic, 0, width * height - 1);
+    $display("tb_fme: case %0d, %0dx%0d, %0d references, level %0d, slices of %0d rows, %0d macroblocks",
+             k, width, height, refs, level, slice_rows, num_mbs);
   endtask
 
-  // Final record of a macroblock: mostly what S2 chose, sometimes intra or another partitioning
-  function automatic rec_t final_of(int m, choice_t c);
-    rec_t r;
-    int pick;
-    r.inter = 1;
-    r.kind = c.kind;
-    for (int b = 0; b < 4; b++) r.ref_idx[b] = c.ref_sel;
-    for (int b = 0; b < 16; b++) begin
-      r.mvx[b] = c.mvx;
-      r.mvy[b] = c.mvy;
-    end
-    pick = $urandom_range(9);
-    if (cur.refs == 0 || pick == 0) begin
-      r.inter = 0;
-      r.kind = MB_I16;
-    end else if (pick <= 3) begin
-      r.kind = MB_P_8X8;
-      for (int b = 0; b < 4; b++) r.ref_idx[b] = $urandom_range(cur.refs - 1);
-      for (int b = 0; b < 16; b++) begin
-        r.mvx[b] = 4 * (int'($urandom_range(40)) - 20);
-        r.mvy[b] = 4 * (int'($urandom_range(20)) - 10);
+  function automatic pv_ime_result_t ime_of(int m);
+    pv_ime_result_t r;
+    r = '0;
+    r.valid = 1'b1;
+    r.mb_idx = mb_idx_t'(mb_line[m][0]);
+    for (int k = 0; k < 2; k++) begin
+      r.mvp[k].x = MV_W'(mb_line[m][F_MVP+2*k]);
+      r.mvp[k].y = MV_W'(mb_line[m][F_MVP+2*k+1]);
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        r.part[k][p].mv.x = IMV_W'(mb_line[m][F_IMV+82*k+2*p]);
+        r.part[k][p].mv.y = IMV_W'(mb_line[m][F_IMV+82*k+2*p+1]);
+        r.part[k][p].cost = '1;
       end
-    end else if (pick == 4) begin
-      r.kind = MB_P_16X16;
-      for (int b = 0; b < 16; b++) r.mvx[b] = c.mvx + 4;
     end
     return r;
   endfunction
 
-  function automatic pv_mb_rec_t pack_rec(int m, rec_t r);
+  function automatic pv_mb_rec_t rec_of(int m);
     pv_mb_rec_t p;
     p = '0;
     p.valid = 1'b1;
     p.mb_idx = mb_idx_t'(m);
-    p.mb_col = mb_col_t'(m % cur.cols);
-    p.mb_row = mb_row_t'(m / cur.cols);
-    p.kind = mb_kind_e'(r.kind);
-    for (int b = 0; b < 4; b++) p.ref_idx[b] = 1'(r.ref_idx[b]);
+    p.mb_col = mb_col_t'(m % cols);
+    p.mb_row = mb_row_t'(m / cols);
+    p.kind = mb_kind_e'(mb_line[m][F_REC]);
+    p.ref_idx = 4'(mb_line[m][F_REC+1]);
     for (int b = 0; b < 16; b++) begin
-      p.mv[b].x = MV_W'(r.mvx[b]);
-      p.mv[b].y = MV_W'(r.mvy[b]);
+      p.mv[b].x = MV_W'(mb_line[m][F_REC+2+2*b]);
+      p.mv[b].y = MV_W'(mb_line[m][F_REC+3+2*b]);
     end
     return p;
   endfunction
 
-  // Behavioural window and source
+  // Behavioural window and source with the contract latencies
   typedef struct {
     longint due;
     pv_lwin_rsp_t rsp;
@@ -365,11 +195,15 @@ module tb_fme;
   int cur_mb;
   int cur_col;
   int cur_row;
-  bit cur_top;
   bit cur_valid;
   int pred_rows_seen;
-  bit inter_seen;
-  int window_reads;
+  int inter_count;
+  int done_count;
+  int inter_cycle_seen;
+  int reads;
+  int first_read;
+  int last_read;
+  int src_reads;
 
   initial begin
     rst_n = 1'b0;
@@ -388,22 +222,73 @@ module tb_fme;
     drain = 1;
     frame_on = 1'b0;
     cur_valid = 1'b0;
+    if (!$value$plusargs("builddir=%s", builddir)) builddir = ".";
+    case_fd = $fopen({builddir, "/cases.txt"}, "r");
+    if (case_fd == 0 || $fscanf(case_fd, "%d", num_cases) != 1) begin
+      $display("TEST FAILED: cannot read %s/cases.txt", builddir);
+      $finish;
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
   end
 
-  // Check the slot that just ended
+  // Check the counts and cycles of the slot that just ended
   task automatic close_slot();
-    if (cur_valid) begin
-      if (!inter_seen) fail($sformatf("no decision for mb %0d", cur_mb));
-      if (cur.refs != 0 && pred_rows_seen != 16'hFFFF) fail($sformatf("mb %0d: prediction rows %h", cur_mb, pred_rows_seen));
-      if (cur.refs == 0 && (pred_rows_seen != 0 || window_reads != 0)) fail($sformatf("IDR mb %0d used the window", cur_mb));
+    int expect_reads;
+    if (!cur_valid) begin
+      if (inter_count != 0 || done_count != 0 || reads != 0) fail("activity in a bubble slot");
+      return;
+    end
+    expect_reads = (refs == 0) ? 0 : SKIP_READS + refs * PASS_READS_PER_REF + COMP_READS;
+    if (inter_count != 1 || done_count != 1 || inter_cycle_seen != INTER_CYCLE)
+      fail($sformatf("mb %0d: %0d decisions, %0d done pulses, decision at cycle %0d", cur_mb, inter_count,
+                     done_count, inter_cycle_seen));
+    if (reads != expect_reads) fail($sformatf("mb %0d: %0d window reads, expected %0d", cur_mb, reads, expect_reads));
+    if (refs != 0 && (first_read != FIRST_READ_CYCLE || last_read != LAST_READ_CYCLE))
+      fail($sformatf("mb %0d: window reads from cycle %0d to %0d", cur_mb, first_read, last_read));
+    if (refs != 0 && (pred_rows_seen != 16'hFFFF || src_reads != 16))
+      fail($sformatf("mb %0d: prediction rows %h, %0d source reads", cur_mb, pred_rows_seen, src_reads));
+    if (refs == 0 && (pred_rows_seen != 0 || src_reads != 0)) fail($sformatf("IDR mb %0d read or wrote", cur_mb));
+  endtask
+
+  // Compare a decision with the model
+  task automatic check_inter();
+    int m;
+    m = cur_mb;
+    checked++;
+    if (int'(inter.mb_idx) != mb_line[m][0]) fail($sformatf("decision for mb %0d in the slot of mb %0d", inter.mb_idx, m));
+    if (refs == 0) begin
+      if (int'(inter.cost) != COST_MAX) fail($sformatf("IDR mb %0d cost %0d", m, inter.cost));
+      return;
+    end
+    if (int'(inter.cost) != mb_line[m][F_EXP+41]) begin
+      fail($sformatf("mb %0d cost %0d, expected %0d", m, inter.cost, mb_line[m][F_EXP+41]));
+    end
+    if (int'(inter.skip_mv.x) != mb_line[m][F_EXP+39] || int'(inter.skip_mv.y) != mb_line[m][F_EXP+40]) begin
+      fail($sformatf("mb %0d skip vector (%0d,%0d), expected (%0d,%0d)", m, int'(inter.skip_mv.x),
+                     int'(inter.skip_mv.y), mb_line[m][F_EXP+39], mb_line[m][F_EXP+40]));
+    end
+    if (mb_line[m][F_EXP] == 0) begin
+      no_candidate++;
+      return;
+    end
+    kinds_seen[mb_line[m][F_EXP+1]]++;
+    if (int'(inter.kind) != mb_line[m][F_EXP+1]) fail($sformatf("mb %0d kind %0d, expected %0d", m, inter.kind, mb_line[m][F_EXP+1]));
+    for (int q = 0; q < 4; q++) begin
+      if (int'(inter.sub_kind[q]) != mb_line[m][F_EXP+2+q])
+        fail($sformatf("mb %0d quadrant %0d sub-type %0d, expected %0d", m, q, inter.sub_kind[q], mb_line[m][F_EXP+2+q]));
+    end
+    if (int'(inter.ref_idx) != mb_line[m][F_EXP+6]) fail($sformatf("mb %0d ref_idx %b, expected %b", m, inter.ref_idx, 4'(mb_line[m][F_EXP+6])));
+    for (int b = 0; b < 16; b++) begin
+      if (int'(inter.mv[b].x) != mb_line[m][F_EXP+7+2*b] || int'(inter.mv[b].y) != mb_line[m][F_EXP+8+2*b])
+        fail($sformatf("mb %0d block %0d vector (%0d,%0d), expected (%0d,%0d)", m, b, int'(inter.mv[b].x),
+                       int'(inter.mv[b].y), mb_line[m][F_EXP+7+2*b], mb_line[m][F_EXP+8+2*b]));
     end
   endtask
 
   always @(posedge clk) begin
     cyc++;
-    if (cyc > WATCHDOG) begin
+    if (cyc > WATCHDOG * 4) begin
       $display("TEST FAILED: watchdog after %0d cycles", cyc);
       $finish;
     end
@@ -412,12 +297,15 @@ module tb_fme;
       // Window and source requests of the previous cycle
       if (lwin_req.valid) begin
         lwin_pending_t p;
-        window_reads++;
+        reads++;
+        if (first_read < 0) first_read = sc;
+        last_read = sc;
         if (sc >= PHASE_B_CYCLE) fail("window read in phase B");
-        if (!cur_valid || cur.refs == 0) fail("window read without a macroblock");
+        if (!cur_valid || refs == 0) fail("window read without a macroblock");
         if (int'(lwin_req.x) % 16 != 0 || int'(lwin_req.x) < 16 * cur_col - 96 || int'(lwin_req.x) > 16 * cur_col + 80 ||
             int'(lwin_req.y) < 16 * cur_row - 48 || int'(lwin_req.y) > 16 * cur_row + 48)
           fail($sformatf("window read outside the held window at (%0d,%0d)", int'(lwin_req.x), int'(lwin_req.y)));
+        if (lwin_req.ref_sel && refs != 2) fail("read of reference 1 with one reference");
         p.due = cyc + LWIN_LATENCY - 1;
         p.rsp = '0;
         p.rsp.valid = 1'b1;
@@ -428,52 +316,39 @@ module tb_fme;
       end
       if (src_req.valid) begin
         src_pending_t p;
+        src_reads++;
         if (!cur_valid) fail("source read without a macroblock");
         p.due = cyc + SRC_LATENCY - 1;
         p.rsp = '0;
         p.rsp.valid = 1'b1;
-        for (int j = 0; j < 16; j++) p.rsp.pix[j] = src_pic[16*cur_row+int'(src_req.row)][16*cur_col+j];
+        for (int j = 0; j < 16; j++) p.rsp.pix[j] = src_pic[(16*cur_row+int'(src_req.row))*width+16*cur_col+j];
         src_q.push_back(p);
       end
 
       // Outputs of the previous cycle
       if (pred_wr.valid) begin
-        if (!cur_valid || !expect_of.exists(cur_mb)) begin
-          fail("prediction row without a macroblock");
-        end else begin
-          int row;
-          row = int'(pred_wr.row);
+        int row;
+        row = int'(pred_wr.row);
+        if (!cur_valid) fail("prediction row without a macroblock");
+        else begin
+          if (sc != PRED_FIRST_CYCLE + row) fail($sformatf("prediction row %0d at cycle %0d", row, sc));
           pred_rows_seen |= (1 << row);
-          for (int x = 0; x < 16; x++)
-            if (pred_wr.pix[x] != expect_of[cur_mb].pred[row][x])
-              fail($sformatf("mb %0d prediction row %0d sample %0d is %0d, expected %0d", cur_mb, row, x,
-                             pred_wr.pix[x], expect_of[cur_mb].pred[row][x]));
+          if (mb_line[cur_mb][F_EXP] != 0) begin
+            for (int x = 0; x < 16; x++) begin
+              if (int'(pred_wr.pix[x]) != mb_line[cur_mb][F_PRED+16*row+x])
+                fail($sformatf("mb %0d prediction row %0d sample %0d is %0d, expected %0d", cur_mb, row, x,
+                               pred_wr.pix[x], mb_line[cur_mb][F_PRED+16*row+x]));
+            end
+          end
         end
       end
-      if (done && (!cur_valid || sc >= STAGE_DONE_CYCLE)) fail("done outside the slot budget");
+      if (done) done_count++;
+      if (done && sc >= STAGE_DONE_CYCLE) fail("done after STAGE_DONE_CYCLE");
       if (inter.valid) begin
-        choice_t e;
-        inter_seen = 1'b1;
-        checked++;
-        if (int'(inter.mb_idx) != cur_mb) fail($sformatf("decision for mb %0d in the slot of mb %0d", inter.mb_idx, cur_mb));
-        if (cur.refs == 0) begin
-          if (inter.cost != '1) fail("IDR decision without an all-ones cost");
-        end else begin
-          e = expect_of[cur_mb];
-          if (int'(inter.kind) != e.kind || int'(inter.cost) != e.cost)
-            fail($sformatf("mb %0d kind %0d cost %0d, expected kind %0d cost %0d", cur_mb, inter.kind,
-                           inter.cost, e.kind, e.cost));
-          if (int'(inter.skip_mv.x) != e.skip_x || int'(inter.skip_mv.y) != e.skip_y)
-            fail($sformatf("mb %0d skip vector (%0d,%0d), expected (%0d,%0d)", cur_mb, int'(inter.skip_mv.x),
-                           int'(inter.skip_mv.y), e.skip_x, e.skip_y));
-          for (int b = 0; b < 16; b++)
-            if (int'(inter.mv[b].x) != e.mvx || int'(inter.mv[b].y) != e.mvy)
-              fail($sformatf("mb %0d block %0d vector (%0d,%0d), expected (%0d,%0d)", cur_mb, b,
-                             int'(inter.mv[b].x), int'(inter.mv[b].y), e.mvx, e.mvy));
-          if (inter.ref_idx != (e.ref_sel ? 4'hF : 4'h0)) fail($sformatf("mb %0d ref_idx %b", cur_mb, inter.ref_idx));
-          if (e.kind == MB_P_SKIP) skips++;
-          if (e.ref_sel == 1) ref1_picks++;
-        end
+        inter_count++;
+        inter_cycle_seen = sc;
+        if (!cur_valid) fail("decision in a bubble slot");
+        else check_inter();
       end
 
       // Drive window and source responses
@@ -510,42 +385,47 @@ module tb_fme;
           end else if (pos < seq.size() && seq[pos] >= 0) begin
             cur_valid = 1'b1;
             cur_mb = seq[pos];
-            cur_col = cur_mb % cur.cols;
-            cur_row = cur_mb / cur.cols;
-            cur_top = (cur.slice_rows == 0) ? (cur_row == 0) : (cur_row % cur.slice_rows == 0);
-            s2_slot_of[cur_mb] = slot;
+            cur_col = cur_mb % cols;
+            cur_row = cur_mb / cols;
           end
         end else if (drain > 0) begin
           drain--;
         end
         if (!frame_on && drain == 0) begin
-          if (case_idx >= 0) $display("case %0d done: %0d decisions checked so far, %0d skips, %0d on reference 1, %0d ties",
-                                      case_idx, checked, skips, ref1_picks, ties);
+          if (case_idx >= 0) $display("tb_fme: case %0d done, %0d decisions checked so far, %0d errors", case_idx, checked, errors);
           case_idx++;
-          if (case_idx >= cases.size()) begin
+          if (case_idx >= num_cases) begin
+            $display("tb_fme: kinds checked: %0d P_Skip, %0d P_L0_16x16, %0d P_L0_L0_16x8, %0d P_L0_L0_8x16, %0d P_8x8, %0d without candidate",
+                     kinds_seen[0], kinds_seen[1], kinds_seen[2], kinds_seen[3], kinds_seen[4], no_candidate);
             if (errors == 0 && checked > 0) $display("TEST PASSED: %0d decisions checked", checked);
             else $display("TEST FAILED: %0d errors", errors);
             $finish;
           end else begin
-            setup_case(case_idx);
+            load_case(case_idx);
             frame_on = 1'b1;
             frame_start <= 1'b1;
             slot_base = slot + 1;
             seq.delete();
-            for (int m = 0; m < cur.cols * cur.rows; m++) begin
-              if ($urandom_range(7) == 0) seq.push_back(-1);
+            for (int m = 0; m < num_mbs; m++) begin
+              for (int b = 0; b < mb_line[m][F_BUBBLES]; b++) seq.push_back(-1);
               seq.push_back(m);
             end
-            cfg.mb_cols <= mb_col_t'(cur.cols);
-            cfg.mb_rows <= mb_row_t'(cur.rows);
-            cfg.slice_rows <= mb_row_t'(cur.slice_rows);
-            frame.idr <= (cur.refs == 0);
-            frame.num_refs_active <= 2'(cur.refs);
+            cfg.mb_cols <= mb_col_t'(cols);
+            cfg.mb_rows <= mb_row_t'(rows);
+            cfg.slice_rows <= mb_row_t'(slice_rows);
+            cfg.level_idc <= 8'(level);
+            frame.idr <= (refs == 0);
+            frame.num_refs_active <= 2'(refs);
           end
         end
         pred_rows_seen = 0;
-        inter_seen = 1'b0;
-        window_reads = 0;
+        inter_count = 0;
+        done_count = 0;
+        inter_cycle_seen = -1;
+        reads = 0;
+        first_read = -1;
+        last_read = -1;
+        src_reads = 0;
 
         begin
           pv_strobe_t st;
@@ -556,8 +436,8 @@ module tb_fme;
             st.mb_idx = mb_idx_t'(cur_mb);
             st.mb_col = mb_col_t'(cur_col);
             st.mb_row = mb_row_t'(cur_row);
-            st.slice_top = cur_top;
-            st.qp = qp_t'(qp_of[cur_mb]);
+            st.slice_top = mb_line[cur_mb][F_TOP] != 0;
+            st.qp = qp_t'(mb_line[cur_mb][F_QP]);
           end
           s2 <= st;
         end
@@ -567,61 +447,14 @@ module tb_fme;
       if (sc == IME_CYCLE && frame_on) begin
         int pos;
         pos = slot + 1 - slot_base;
-        if (pos >= 0 && pos < seq.size() && seq[pos] >= 0) begin
-          pv_ime_result_t r;
-          int m;
-          int col;
-          int row;
-          bit top;
-          m = seq[pos];
-          col = m % cur.cols;
-          row = m / cur.cols;
-          top = (cur.slice_rows == 0) ? (row == 0) : (row % cur.slice_rows == 0);
-
-          // Model the macroblock now that the records it depends on are in
-          if (cur.refs != 0) begin
-            choice_t c;
-            c = decide(m, col, row, top, slot + 1);
-            // Make some costs tie with SAD_skip to check the tie rule
-            if ($urandom_range(3) == 0 && c.sad >= ((cur.refs == 2) ? LAMBDA_TABLE[qp_of[m]] : 0)) begin
-              ime_cost[m][c.best] = c.sad - ((cur.refs == 2) ? LAMBDA_TABLE[qp_of[m]] : 0);
-              c = decide(m, col, row, top, slot + 1);
-              if (c.sad <= 256 + 64 * LAMBDA_TABLE[qp_of[m]]) ties++;
-            end
-            expect_of[m] = c;
-            own_rec[m].inter = 1;
-            own_rec[m].kind = c.kind;
-            for (int b = 0; b < 4; b++) own_rec[m].ref_idx[b] = c.ref_sel;
-            for (int b = 0; b < 16; b++) begin
-              own_rec[m].mvx[b] = c.mvx;
-              own_rec[m].mvy[b] = c.mvy;
-            end
-          end
-
-          r = '0;
-          r.valid = 1'b1;
-          r.mb_idx = mb_idx_t'(m);
-          for (int k = 0; k < 2; k++) begin
-            r.part[k][0].mv.x = IMV_W'(ime_x[m][k]);
-            r.part[k][0].mv.y = IMV_W'(ime_y[m][k]);
-            r.part[k][0].cost = cost_t'(ime_cost[m][k]);
-          end
-          ime_result <= r;
-        end
+        if (pos >= 0 && pos < seq.size() && seq[pos] >= 0) ime_result <= ime_of(seq[pos]);
       end
 
       // Final record of the macroblock that S2 handled in the previous slot
       if (sc == REC_CYCLE && frame_on) begin
         int pos;
         pos = slot - 1 - slot_base;
-        if (pos >= 0 && pos < seq.size() && seq[pos] >= 0) begin
-          int m;
-          choice_t c;
-          m = seq[pos];
-          c = expect_of.exists(m) ? expect_of[m] : c;
-          final_rec[m] = final_of(m, c);
-          rec <= pack_rec(m, final_rec[m]);
-        end
+        if (pos >= 0 && pos < seq.size() && seq[pos] >= 0 && refs != 0) rec <= rec_of(seq[pos]);
       end
     end
   end
