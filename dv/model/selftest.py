@@ -147,8 +147,25 @@ def main():
             return 1
         cases = [case for case in cases if case['name'] in args.cases]
 
-    # Run every case
+    # Check the CABAC coder against its own bin decoder
     passed = failed = 0
+    started = time.time()
+    result = subprocess.run([sys.executable, os.path.join(HERE, 'pv_cabac_check.py')],
+                            capture_output=True, text=True)
+    summary = (result.stdout.strip().splitlines() or ['no output'])[-1]
+    cabac_ok = result.returncode == 0 and summary.endswith(' 0 failed')
+    print('selftest: %-28s %5.1f s  %s' % ('cabac_coder', time.time() - started,
+                                           'pass (%s)' % summary if cabac_ok else
+                                           'FAIL ' + summary), flush=True)
+    if cabac_ok:
+        passed += 1
+    else:
+        failed += 1
+        for line in result.stdout.splitlines() + result.stderr.splitlines()[-5:]:
+            if 'FAIL' in line or 'Error' in line:
+                print('selftest:   ' + line)
+
+    # Run every case
     for case in cases:
         started = time.time()
 
