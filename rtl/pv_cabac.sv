@@ -1,8 +1,8 @@
-// Token FIFO, bit writer, NAL packer and ring writer
+// Token FIFO, CABAC coder, NAL packer and ring writer
 module pv_cabac
   import pv_pkg::*;
 #(
-    parameter int unsigned TOKEN_DEPTH = 1024
+    parameter int unsigned TOKEN_DEPTH = 32768
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -62,6 +62,9 @@ module pv_cabac
   pv_token_t               nal_tok;
   logic                    nal_tok_ready;
   logic                    nal_flush;
+  pv_token_t               coder_in;
+  pv_token_t               coder_out;
+  logic                    coder_out_ready;
 
   // Abandon control
   logic                    ring_error;
@@ -205,13 +208,29 @@ module pv_cabac
     end
   end
 
+  // Code CABAC tokens into raw bits, pass the others in order
+  always_comb begin
+    coder_in = nal_tok;
+    coder_in.valid = nal_tok_valid;
+  end
+
+  pv_cabac_coder u_coder (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (nal_flush),
+      .i_tok      (coder_in),
+      .o_tok_ready(nal_tok_ready),
+      .o_tok      (coder_out),
+      .i_tok_ready(coder_out_ready)
+  );
+
   pv_cabac_nal u_nal (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (nal_flush),
-      .i_tok_valid  (nal_tok_valid),
-      .i_tok        (nal_tok),
-      .o_tok_ready  (nal_tok_ready),
+      .i_tok_valid  (coder_out.valid),
+      .i_tok        (coder_out),
+      .o_tok_ready  (coder_out_ready),
       .o_byte_valid (byte_valid),
       .i_byte_ready (byte_ready),
       .o_byte_en    (byte_en),

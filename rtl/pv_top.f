@@ -35,6 +35,13 @@ rtl/pv_xfm.sv
 rtl/pv_syn_tables_pkg.sv
 rtl/pv_syn_cavlc.sv
 rtl/pv_syn.sv
+rtl/pv_cabac_tables_pkg.sv
+rtl/pv_cabac_pkg.sv
+rtl/pv_cabac_bin.sv
+rtl/pv_cabac_ctx.sv
+rtl/pv_cabac_arith.sv
+rtl/pv_cabac_put.sv
+rtl/pv_cabac_coder.sv
 rtl/pv_cabac_nal.sv
 rtl/pv_cabac_ring.sv
 rtl/pv_cabac.sv

@@ -30,7 +30,10 @@ module tb_nal;
 
   always #1 clk = !clk;
 
-  pv_cabac u_dut (
+  // A small token FIFO, so the ring stall overflows it
+  pv_cabac #(
+      .TOKEN_DEPTH(1024)
+  ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
