@@ -73,10 +73,10 @@ module tb_cabac;
 
   // Bin rate
   int           bin_count;
-  int           busy_cycles;
-  int           burst_bins;
-  int           burst_cycles;
-  int           init_cycles;
+  int           work_cycles;
+  int           work_bins;
+  int           stall_cycles;
+  int           same_context;
   int           init_start;
   int           init_max;
   logic  [31:0] aw_addr_q    [         $];
@@ -177,10 +177,10 @@ module tb_cabac;
     bursts = 0;
     aborts = 0;
     bin_count = 0;
-    busy_cycles = 0;
-    burst_bins = 0;
-    burst_cycles = 0;
-    init_cycles = 0;
+    work_cycles = 0;
+    work_bins = 0;
+    stall_cycles = 0;
+    same_context = 0;
     init_max = 0;
     init_start = -1;
     load_files();
@@ -284,29 +284,32 @@ module tb_cabac;
     end
   end
 
-  // Count bins against the cycles in which the coder had work
+  // Count bins against the cycles in which the coder held element, block or coefficient work
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && enable) begin
-      logic bin_issued;
-      logic has_work;
-      bin_issued = u_dut.u_coder.bin_op.valid
-                   && u_dut.u_coder.bin_op.kind inside {OP_REGULAR, OP_BYPASS, OP_TERMINATE};
-      has_work = u_dut.u_coder.u_bin.lvl_active_r || u_dut.u_coder.i_tok.valid;
-      if (bin_issued) bin_count++;
-      if (has_work) busy_cycles++;
-      if (burst_mode && has_work) begin
-        burst_cycles++;
-        if (u_dut.u_coder.u_bin.op_nxt.valid
-            && u_dut.u_coder.u_bin.op_nxt.kind inside {OP_REGULAR, OP_BYPASS, OP_TERMINATE}) begin
-          burst_bins++;
-        end
+      logic bin_now;
+      logic element_work;
+      bin_now = u_dut.u_coder.u_bin.op_nxt.valid
+                && u_dut.u_coder.u_bin.op_nxt.kind inside {OP_REGULAR, OP_BYPASS, OP_TERMINATE};
+      element_work = u_dut.u_coder.u_bin.lvl_active_r
+                     || (u_dut.u_coder.i_tok.valid && u_dut.u_coder.i_tok.kind inside
+                         {TOK_CABAC_SE, TOK_CABAC_BLOCK, TOK_CABAC_COEF, TOK_CABAC_TERM});
+      if (bin_now) bin_count++;
+      if (element_work) begin
+        work_cycles++;
+        if (bin_now) work_bins++;
+        else if (!u_dut.u_coder.room) stall_cycles++;
+      end
+      if (u_dut.u_coder.u_ctx.i_op.valid && u_dut.u_coder.u_ctx.i_op.kind == OP_REGULAR
+          && u_dut.u_coder.u_ctx.i_wr_en
+          && u_dut.u_coder.u_ctx.i_wr_addr == u_dut.u_coder.u_ctx.i_op.ctx) begin
+        same_context++;
       end
       if (u_dut.u_coder.bin_op.valid && u_dut.u_coder.bin_op.kind == OP_ALIGN) init_start <= cycle;
       if (init_start >= 0 && u_dut.u_coder.bin_op.valid
           && u_dut.u_coder.bin_op.kind == OP_ENGINE_INIT) begin
-        init_cycles = cycle - init_start;
-        if (init_cycles > init_max) init_max = init_cycles;
+        if (cycle - init_start + 1 > init_max) init_max = cycle - init_start + 1;
         init_start <= -1;
       end
       if (abort) aborts++;
@@ -322,11 +325,12 @@ module tb_cabac;
     wait (rst_n === 1'b1);
     wait (exp_idx == num_nals || cycle >= WATCHDOG || errors > 20);
     repeat (200) @(posedge clk);
-    $display("tb_cabac: %0d bins in %0d cycles with tokens waiting, %0.3f bins per cycle",
-             bin_count, busy_cycles, real'(bin_count) / real'(busy_cycles));
-    $display("tb_cabac: back-to-back tokens, %0d bins in %0d cycles, %0.3f bins per cycle",
-             burst_bins, burst_cycles, real'(burst_bins) / real'(burst_cycles));
-    $display("tb_cabac: context initialization, alignment to engine start in %0d cycles", init_max);
+    $display("tb_cabac: %0d bins in %0d cycles of element work, %0.3f bins per cycle", work_bins,
+             work_cycles, real'(work_bins) / real'(work_cycles));
+    $display("tb_cabac: %0d of the cycles without a bin were held by the record FIFO",
+             stall_cycles);
+    $display("tb_cabac: %0d back-to-back bins on the same context", same_context);
+    $display("tb_cabac: a context load holds the binarizer for %0d cycles", init_max);
     if (cycle >= WATCHDOG) begin
       fail($sformatf("watchdog at cycle %0d, %0d of %0d NAL units", cycle, exp_idx, num_nals));
     end else if (errors != 0) begin
@@ -335,6 +339,8 @@ module tb_cabac;
       fail($sformatf("%0d of %0d NAL units", exp_idx, num_nals));
     end else if (bin_count != model_bins) begin
       fail($sformatf("%0d bins coded, model %0d", bin_count, model_bins));
+    end else if (same_context == 0) begin
+      fail("no back-to-back bins on one context");
     end else if (aborts != 0) begin
       fail($sformatf("%0d aborts", aborts));
     end else begin
