@@ -316,31 +316,61 @@ module pv_cabac_arith
 
 `ifdef FORMAL
   // Check only after the first reset, because the checker registers start undefined
-  logic checks_on_r = 1'b0;
+  logic                     checks_on_r = 1'b0;
+  logic [OUTSTANDING_W-1:0] fv_shifted_r;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) checks_on_r <= 1'b1;
   end
 
+  // Count the bits shifted out of the low register since the engine started
+  always @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || bits_op_r.kind == LOW_INIT) fv_shifted_r <= '0;
+    else if (bits_op_r.kind inside {LOW_ADD, LOW_BYPASS, LOW_FLUSH}
+             && 32'(fv_shifted_r) + 32'(bits_op_r.count) <= OUTSTANDING_MAX)
+      fv_shifted_r <= fv_shifted_r + OUTSTANDING_W'(bits_op_r.count);
+    else if (bits_op_r.kind inside {LOW_ADD, LOW_BYPASS, LOW_FLUSH})
+      fv_shifted_r <= OUTSTANDING_W'(OUTSTANDING_MAX);
+  end
+
   always @(posedge i_clk) begin
     if (checks_on_r && i_rst_n) begin
       assert (range_r >= RANGE_W'(256) && range_r <= RANGE_W'(510));
-      assert (32'(outstanding_r) <= OUTSTANDING_MAX);
+      if (32'(fv_shifted_r) < OUTSTANDING_MAX) assert (outstanding_r <= fv_shifted_r);
     end
   end
 `endif
 
 `ifndef SYNTHESIS
-  // Normalized range after every bin, bounded outstanding count
+  logic [OUTSTANDING_W-1:0] shifted_r;
+
+  // Count the bits shifted out of the low register since the engine started
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || bits_op_r.kind == LOW_INIT) shifted_r <= '0;
+    else if (bits_op_r.kind inside {LOW_ADD, LOW_BYPASS, LOW_FLUSH}
+             && 32'(shifted_r) + 32'(bits_op_r.count) <= OUTSTANDING_MAX)
+      shifted_r <= shifted_r + OUTSTANDING_W'(bits_op_r.count);
+    else if (bits_op_r.kind inside {LOW_ADD, LOW_BYPASS, LOW_FLUSH})
+      shifted_r <= OUTSTANDING_W'(OUTSTANDING_MAX);
+  end
+
+  // Normalized range after every bin
   property p_range_normalized;
     @(posedge i_clk) disable iff (!i_rst_n) range_r >= RANGE_W'(256) && range_r <= RANGE_W'(510);
   endproperty
   assert property (p_range_normalized);
 
+  // Outstanding bits never exceed the bits shifted out since the engine started
   property p_outstanding_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= OUTSTANDING_MAX;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (32'(shifted_r) < OUTSTANDING_MAX) |-> (outstanding_r <= shifted_r);
   endproperty
   assert property (p_outstanding_bounded);
+
+  property p_outstanding_in_counter;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= OUTSTANDING_MAX;
+  endproperty
+  assert property (p_outstanding_in_counter);
 
   // A carry always finds a pending zero, and the dropped first bit is a zero
   property p_carry_has_pending;
