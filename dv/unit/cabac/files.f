@@ -1,7 +1,7 @@
 rtl/pv_pkg.sv
-rtl/fakeregfile_128x64.sv
-rtl/fakeregfile_64x64.sv
-rtl/fakeregfile_32x46.sv
+rtl/sim/fakeregfile_128x64.sv
+rtl/sim/fakeregfile_64x64.sv
+rtl/sim/fakeregfile_32x46.sv
 rtl/pv_ram_1r1w.sv
 rtl/pv_fifo.sv
 rtl/pv_cabac_tables_pkg.sv
