@@ -156,7 +156,9 @@ module pv_ime
   logic coarse_done;
   logic [DIFF_UNITS-1:0][PIX_W-1:0] coarse_ref;
   logic [DIFF_UNITS-1:0][PIX_W-1:0] fine_ref;
-  logic [DIFF_UNITS-1:0][PIX_W-1:0] diff;
+  // Keep the unit outputs through synthesis so that the netlist shows how many there are
+  (* keep *)
+  logic [DIFF_UNITS-1:0][PIX_W-1:0] shared_diff;
 
   pv_ime_coarse u_coarse (
       .i_clk     (i_clk),
@@ -170,7 +172,7 @@ module pv_ime
       .o_dwin_req(o_dwin_req),
       .i_dwin_rsp(i_dwin_rsp),
       .o_ref     (coarse_ref),
-      .i_diff    (diff),
+      .i_diff    (shared_diff),
       .o_center  (coarse_center),
       .o_done    (coarse_done)
   );
@@ -208,7 +210,7 @@ module pv_ime
       .o_lwin_req(o_lwin_req),
       .i_lwin_rsp(i_lwin_rsp),
       .o_ref     (fine_ref),
-      .i_diff    (diff),
+      .i_diff    (shared_diff),
       .o_part    (fine_part),
       .o_done    (fine_done)
   );
@@ -239,7 +241,7 @@ module pv_ime
     pv_ime_absdiff u_absdiff (
         .i_a   (src_pix),
         .i_b   (ref_pix),
-        .o_diff(diff[u])
+        .o_diff(shared_diff[u])
     );
   end
 

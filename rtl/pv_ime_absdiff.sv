@@ -1,7 +1,4 @@
 // Absolute difference unit
-
-// Keep every unit as its own instance so that the netlist shows how many there are
-(* keep_hierarchy *)
 module pv_ime_absdiff
   import pv_pkg::*;
 (

@@ -34,6 +34,12 @@ ifeq ($(SYN_MOCK_MEMORIES),1)
 export SYNTH_MOCK_LARGE_MEMORIES = 1
 endif
 
+# Map with the lighter area script of the flow. A run of the whole block
+# needs it to finish in reasonable time, at some cost in slack.
+ifeq ($(SYN_ABC_AREA),1)
+export ABC_AREA = 1
+endif
+
 # RAM macros
 SYN_PDK    := $(FLOW_HOME)/platforms/asap7
 SYN_MACROS := $(sort $(notdir $(basename $(wildcard $(SYN_PDK)/lef/fakeram*.lef $(SYN_PDK)/lef/fakeregfile*.lef))))

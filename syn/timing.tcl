@@ -39,6 +39,17 @@ foreach cell $cells {
 }
 puts "cells [llength $cells] (flops $flops, RAM macros $macros)"
 
+# Count the difference units of pv_ime by the output bits kept in the netlist
+set netlist [open $results/1_2_yosys.v r]
+set diff_bits [dict create]
+foreach {match index} [regexp -all -inline {shared_diff\s*\[([0-9]+)\]} [read $netlist]] {
+  dict set diff_bits $index 1
+}
+close $netlist
+if {[dict size $diff_bits] > 0} {
+  puts "difference units [expr {[dict size $diff_bits] / 8}] ([dict size $diff_bits] output bits)"
+}
+
 set stat_file $reports/synth_stat.txt
 if {[file exists $stat_file]} {
   set stat [open $stat_file r]
