@@ -493,8 +493,8 @@ def check_row_credit(path, slot_cycles, mb_cols, reasons):
                 early.append((frame, mb, prefetch, toggled))
     if early:
         frame, mb, prefetch, toggled = early[0]
-        reasons.append(f"row credit: frame {frame} macroblock {mb} prefetched or started at cycle {prefetch}, "
-                       f"its row toggled at {toggled} ({len(early)} macroblocks early)")
+        reasons.append(f"row credit: frame {frame} macroblock {mb} prefetched or started at "
+                       f"cycle {prefetch}, its row toggled at {toggled} ({len(early)} early)")
 
 
 def check_cut_timing(path, slot_cycles, slices, count, cut_frame, stop_mb, reasons):
@@ -818,7 +818,8 @@ def run_resize_case(case, args):
         yuv_path = os.path.join(work, made["input"])
         regs = json.load(open(os.path.join(work, made["regs"])))
         values, stride, writes = field_regs(regs, width, height, ring_size)
-        with open(os.path.join(work, "regs.txt" if tag == "first" else "regs_change.txt"), "w") as f:
+        regs_name = "regs.txt" if tag == "first" else "regs_change.txt"
+        with open(os.path.join(work, regs_name), "w") as f:
             for address, data in writes:
                 f.write(f"{address:03x} {data & 0xFFFFFFFF:08x}\n")
         image, frame_bytes, luma_bytes = to_nv12(read_i420(yuv_path, width, height, frames),
@@ -885,7 +886,8 @@ def run_resize_case(case, args):
         if position + size > len(decoded.stdout):
             reasons.append(f"ffmpeg decoded {k} frames, {count} expected")
             break
-        ffmpeg_frame = read_i420_bytes(decoded.stdout[position:position + size], width, height, 1)[0]
+        picture = decoded.stdout[position:position + size]
+        ffmpeg_frame = read_i420_bytes(picture, width, height, 1)[0]
         position += size
         path = os.path.join(work, f"rec_{k}.bin")
         if not os.path.exists(path):
@@ -894,11 +896,13 @@ def run_resize_case(case, args):
         rtl = untile(open(path, "rb").read(), values["MB_COLS"], values["MB_ROWS"])
         for plane, (a, b, c) in enumerate(zip(rtl, recons[k], ffmpeg_frame)):
             if not np.array_equal(a, b):
-                reasons.append(f"frame {k} plane {plane}: RTL reconstruction differs from the model")
+                reasons.append(f"frame {k} plane {plane}: RTL reconstruction differs from the "
+                               "model")
             if not np.array_equal(b, c):
                 reasons.append(f"frame {k} plane {plane}: ffmpeg decode differs from the model")
     if position != len(decoded.stdout):
-        reasons.append(f"ffmpeg decoded {len(decoded.stdout) - position} bytes beyond {count} frames")
+        reasons.append(f"ffmpeg decoded {len(decoded.stdout) - position} bytes beyond "
+                       f"{count} frames")
 
     # Interrupt causes, exact slots, row latency and row credit with each frame's own size
     timing = os.path.join(work, "timing.txt")
