@@ -117,8 +117,9 @@ schedules and expects it in ERROR_INFO:
    * - source line of row ``r``, 8-macroblock group ``g``
      - ``r * MB_COLS + 8 g``
    * - luma or chroma tile ``(r, c)`` of a reference
-     - ``max(0, r - 3) * MB_COLS + max(0, c - 6)``, the first macroblock of
-       the first row whose window holds the tile
+     - ``max(0, r - 3) * MB_COLS + max(0, c - 6)``. The first row whose
+       window holds the tile is ``r - 3``, and in it the macroblock six
+       columns to the left is the first whose window reaches column ``c``
 
 The expected stream of a read-error case comes from ``pv_sequence.py`` in the
 reference model, which closes the open slice of the failed frame after the
@@ -132,10 +133,10 @@ counted from the last macroblock it holds.
 
 The size-change cases are coded by the same module with each frame's own
 registers. ffmpeg decodes the whole stream at each picture's own size
-(``-noautoscale``). Both cases also check the row credit. A frame must not
-start within 3 cycles of the toggle of its first row (the synchronizer delay),
+(``-noautoscale``). Both cases also check the row credit. A frame must start
+at least 3 cycles (the synchronizer delay) after the toggle of its first row,
 and a macroblock's prefetch slot, which starts two slots before the macroblock
-enters S1, must not start within 3 cycles of the toggle of its row.
+enters S1, must start at least 3 cycles after the toggle of its row.
 
 The interrupt case checks ``o_irq`` at the port. While IRQ_ENABLE is 0,
 ``o_irq`` must stay low. When a set cause is unmasked, ``o_irq`` must still be
