@@ -60,6 +60,29 @@ Top-level cases
      - 1920x32 strip, 2 frames, panning, one-row slices, two references
    * - ``testsrc2_idc1_idr3``
      - 176x144, 4 frames of ``testsrc2``, deblocking off (idc 1), IDR period 3
+   * - ``zoom_quarter_qp24``
+     - 176x144, 4 frames of fine texture under a slow zoom and a pan of
+       (0.75, -0.5) samples per frame, QP 24. The model must use all 16
+       quarter-sample positions
+   * - ``sprites_2ref_qp20``
+     - 176x144, 5 frames, 40 small sprites moving in their own directions,
+       every third one shown only in even frames, two references, QP_P 20,
+       LEVEL_IDC 21 (no vector limit). The model must choose P_L0_L0_16x8,
+       P_L0_L0_8x16, P_8x8, P_Skip, all four sub-types, reference 1 and a
+       P_8x8 whose quadrants use both references
+   * - ``zoom_out_edges_2ref``
+     - 176x144, 4 frames zooming out by 4% per frame, two references. The
+       model must use block vectors that reach past every picture edge, and
+       reference 1
+   * - ``shuffle_level31_mv_limit``
+     - 176x144, 3 frames of noise whose 4x4 blocks move by their own vectors,
+       flat chroma, LEVEL_IDC 31, QP_P 16. The model must use sub-type 4x4,
+       limit a choice by MaxMvsPer2Mb and leave a macroblock with no inter
+       candidate
+   * - ``sprites_level30_2ref``
+     - 176x144, 4 frames, 90 sprites, two references, LEVEL_IDC 30, QP_P 16.
+       The model must code two macroblocks in a row with 16 vectors each,
+       reference 1, mixed references in P_8x8, and sub-types 8x4 and 4x8
    * - ``ring_wrap_4k``
      - ``edges_slices_idc2`` with one-row slices and a 4 KB ring that wraps
        while software frees it
@@ -118,6 +141,17 @@ those of ``dv/coverage/pv_cover_top.sv``.
        edge clamping), top-level P frames
      - ``c_mv_past_left``, ``c_mv_past_right``, ``c_mv_past_top``,
        ``c_mv_past_bottom``
+   * - Fractional refinement, P_L0_L0_16x8, P_L0_L0_8x16, P_8x8 with every
+       sub-type, a reference per quadrant, MaxMvsPer2Mb
+     - ``make model-check`` (cross-check of refinement and mode choice,
+       ffmpeg decode), the top-level cases ``zoom_quarter_qp24``,
+       ``sprites_2ref_qp20``, ``zoom_out_edges_2ref``,
+       ``shuffle_level31_mv_limit`` and ``sprites_level30_2ref``. Each of
+       them fails when the model trace does not reach its targets
+     - ``c_mb_p16x8``, ``c_mb_p8x16``, ``c_mb_p8x8``, ``c_sub_8x8``,
+       ``c_sub_8x4``, ``c_sub_4x8``, ``c_sub_4x4``, ``c_partition_ref1``,
+       ``c_p8x8_mixed_refs``, ``g_quarter[0]`` to ``g_quarter[15]``
+       (position ``4 * yFrac + xFrac``)
    * - Transform, quantization with dead zones, I_PCM fallback
      - ``make test-xfm`` (I_PCM, clipped levels and empty macroblocks are
        required in its vectors), top-level ``testsrc2_force_idr_slices``

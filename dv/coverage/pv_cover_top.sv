@@ -153,6 +153,60 @@ module pv_cover_top
   c_irq :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_irq);
 
+  // Inter partitions, sub-types and references
+  logic        partitioned;
+  logic        p8x8;
+  logic [15:0] quarter_seen;
+  logic [ 3:0] sub_seen;
+
+  assign partitioned = mb_rec.kind inside {MB_P_16X8, MB_P_8X16, MB_P_8X8};
+  assign p8x8 = mb_rec.kind == MB_P_8X8;
+
+  // Mark the quarter-sample position of every block vector of an inter record
+  always_comb begin
+    quarter_seen = '0;
+    if (inter || partitioned) begin
+      for (int block = 0; block < 16; block++) begin
+        quarter_seen[{mb_rec.mv[block].y[1:0], mb_rec.mv[block].x[1:0]}] = 1'b1;
+      end
+    end
+  end
+
+  // Mark the sub-types used by the quadrants of P_8x8
+  always_comb begin
+    sub_seen = '0;
+    for (int quadrant = 0; quadrant < 4; quadrant++) begin
+      if (p8x8) sub_seen[mb_rec.sub_kind[quadrant]] = 1'b1;
+    end
+  end
+
+  c_mb_p16x8 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && mb_rec.kind == MB_P_16X8);
+  c_mb_p8x16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && mb_rec.kind == MB_P_8X16);
+  c_mb_p8x8 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && p8x8);
+  c_sub_8x8 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && sub_seen[SUB_8X8]);
+  c_sub_8x4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && sub_seen[SUB_8X4]);
+  c_sub_4x8 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && sub_seen[SUB_4X8]);
+  c_sub_4x4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && sub_seen[SUB_4X4]);
+  c_partition_ref1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && partitioned && mb_rec.ref_idx != 4'b0000);
+  c_p8x8_mixed_refs :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && p8x8 && mb_rec.ref_idx != 4'b0000 && mb_rec.ref_idx != 4'b1111);
+
+  // Quarter-sample positions, g_quarter[4 * yFrac + xFrac]
+  for (genvar position = 0; position < 16; position++) begin : g_quarter
+    c_quarter :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && quarter_seen[position]);
+  end
+
   // Errors and resets
   c_read_slverr :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
