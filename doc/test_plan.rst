@@ -282,5 +282,7 @@ top-level case reaches are checked by unit tests:
        800-cycle slots
 
 A change of picture size between frames is not run at the top level. No test
-runs rate control, CABAC, intra 4x4 or 8x8, fractional search or intra refresh,
-because those features are not built in this release.
+runs rate control, CABAC, intra 4x4 or 8x8 or intra refresh, because those
+features are not built in this release. Until pv_fme, pv_intra, pv_xfm and pv_syn
+code every partition, the RTL stream differs from the model in every P picture
+that holds a partitioned macroblock or a sub-sample vector.

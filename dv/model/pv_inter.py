@@ -162,12 +162,16 @@ class _Refiner:
             self.planes[vector] = fraction_planes(self.picture, 16 * self.col + vector[0] - 1,
                                                   16 * self.row + vector[1] - 1, 17, 17)
         planes = self.planes[vector]
-        out = []
-        for cx, cy in candidates:
-            ox = (cx >> 2) - vector[0] + 1
-            oy = (cy >> 2) - vector[1] + 1
-            out.append(planes[cy & 3, cx & 3, py + oy:py + oy + height, px + ox:px + ox + width])
-        return np.stack(out)
+
+        # Gather every candidate at once, each from its own fraction plane and offset
+        cx = candidates[:, 0]
+        cy = candidates[:, 1]
+        rows = py + (cy >> 2) - vector[1] + 1
+        cols = px + (cx >> 2) - vector[0] + 1
+        rows = rows[:, np.newaxis, np.newaxis] + np.arange(height)[np.newaxis, :, np.newaxis]
+        cols = cols[:, np.newaxis, np.newaxis] + np.arange(width)[np.newaxis, np.newaxis, :]
+        return planes[(cy & 3)[:, np.newaxis, np.newaxis], (cx & 3)[:, np.newaxis, np.newaxis],
+                      rows, cols]
 
     def refine(self, part, vector, mvp, lam):
         px, py, width, height = PARTITIONS[part]
