@@ -169,13 +169,14 @@ def read_i420_bytes(data, width, height, count):
     return out
 
 
-# Inter partition cases, whose model traces must reach the features they target
+# Inter partition cases, whose model traces must reach the features they target. Their IDR
+# pictures are mostly I_PCM, so the ring must hold a 38 KB NAL unit.
 INTER_TOP_CASES = [
-    {"name": "zoom_quarter_qp24", "frames": 4},
-    {"name": "sprites_2ref_qp20", "frames": 5},
-    {"name": "zoom_out_edges_2ref", "frames": 4},
-    {"name": "shuffle_level31_mv_limit", "frames": 3},
-    {"name": "sprites_level30_2ref", "frames": 4},
+    {"name": "zoom_quarter_qp24", "frames": 4, "ring_size": 0x10000},
+    {"name": "sprites_2ref_qp20", "frames": 5, "ring_size": 0x10000},
+    {"name": "zoom_out_edges_2ref", "frames": 4, "ring_size": 0x10000},
+    {"name": "shuffle_level31_mv_limit", "frames": 3, "ring_size": 0x10000},
+    {"name": "sprites_level30_2ref", "frames": 4, "ring_size": 0x10000},
 ]
 CASES += INTER_TOP_CASES
 
