@@ -57,6 +57,23 @@ def block_at(plane, x, y, width, height):
     return plane[np.ix_(rows, cols)].astype(np.int64)
 
 
+class EdgePadded:
+    """A plane with a margin of repeated edge samples, read like block_at"""
+
+    MARGIN = 128
+
+    def __init__(self, plane):
+        self.plane = plane
+        self.padded = np.pad(plane.astype(np.int64), self.MARGIN, mode='edge')
+
+    def area(self, x, y, width, height):
+        margin = self.MARGIN
+        if (-margin <= x and x + width <= self.plane.shape[1] + margin and -margin <= y
+                and y + height <= self.plane.shape[0] + margin):
+            return self.padded[margin + y:margin + y + height, margin + x:margin + x + width]
+        return block_at(self.plane, x, y, width, height)
+
+
 def median(a, b, c):
     return sorted((a, b, c))[1]
 
@@ -383,7 +400,7 @@ class Checker:
             keys = []
             for dy in range(-(sy >> 1), (sy >> 1) + 1):
                 for dx in range(-(sx >> 1), (sx >> 1) + 1):
-                    area = block_at(decimated[ref_idx], 8 * col + dx, 8 * row + dy, 8, 8)
+                    area = decimated[ref_idx].area(8 * col + dx, 8 * row + dy, 8, 8)
                     keys.append((sad(small, area), dy + 22, dx + 46))
             keys.sort()
             coarse = [{'dx': key[2] - 46, 'dy': key[1] - 22, 'cost': key[0]} for key in keys[:2]]
@@ -400,7 +417,7 @@ class Checker:
                 for j in range(-3, 4):
                     for i in range(-3, 4):
                         vx, vy = cx + i, cy + j
-                        area = block_at(reference, 16 * col + vx, 16 * row + vy, 16, 16)
+                        area = reference.area(16 * col + vx, 16 * row + vy, 16, 16)
                         diff = np.abs(block - area)
                         rate = lam * (se_length(4 * vx - mvp[0]) + se_length(4 * vy - mvp[1]))
                         for part, (px, py, pw, ph) in enumerate(PARTITIONS):
@@ -722,13 +739,15 @@ class Checker:
             references = [[plane.astype(np.int64) for plane in self.recon[frame - 1 - index]]
                           for index in range(active)]
             luma_refs = [reference[0] for reference in references]
-            decimated = [self.decimate(reference) for reference in luma_refs]
+            decimated = [EdgePadded(self.decimate(reference)) for reference in luma_refs]
+            padded_refs = [EdgePadded(reference) for reference in luma_refs]
             samplers = [QuarterSampler(reference) for reference in luma_refs]
             for row in range(self.rows):
                 for col in range(self.cols):
                     entry = entries[(col, row)]
                     if (row * self.cols + col) % search_stride == frame % search_stride:
-                        self.check_search(frame, col, row, entry, source[0], luma_refs, decimated)
+                        self.check_search(frame, col, row, entry, source[0], padded_refs,
+                                          decimated)
                         self.check_refinement(frame, col, row, entry, source[0], samplers)
                     self.check_decisions(frame, col, row, entry, source[0], samplers)
                     self.check_residual(frame, col, row, entry, source, references, samplers,
