@@ -320,6 +320,8 @@ def reached_features(trace, width, height):
     """Features a model trace reaches, as names used in INTER_TARGETS"""
     features = set()
     previous = None
+    coded_width = 16 * ((width + 15) // 16)
+    coded_height = 16 * ((height + 15) // 16)
     for entry in trace:
         # Note two macroblocks in a row that use 16 vectors each
         count = entry['s2']['count'] if entry.get('s2') else 0
@@ -336,14 +338,12 @@ def reached_features(trace, width, height):
         features.add(entry['kind'])
         features.update(entry['sub_kinds'] or ())
         features.update('ref_%d' % ref for ref in entry['refs'])
-        if len(set(entry['refs'])) > 1:
+        if entry['kind'] == 'P_8X8' and len(set(entry['refs'])) > 1:
             features.add('mixed_refs')
         for block, (mv_x, mv_y) in enumerate(entry['mvs']):
             features.add('quarter_%d_%d' % (mv_x & 3, mv_y & 3))
             x = 16 * entry['col'] + 4 * (block % 4) + (mv_x >> 2)
             y = 16 * entry['row'] + 4 * (block // 4) + (mv_y >> 2)
-            coded_width = 16 * ((width + 15) // 16)
-            coded_height = 16 * ((height + 15) // 16)
             for name, outside in (('edge_left', x < 0), ('edge_right', x + 4 > coded_width),
                                   ('edge_top', y < 0), ('edge_bottom', y + 4 > coded_height)):
                 if outside:
