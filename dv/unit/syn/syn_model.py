@@ -7,15 +7,14 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-import pv_cavlc  # noqa: E402
+import numpy as np  # noqa: E402
+import pv_encoder  # noqa: E402
 import pv_inter  # noqa: E402
-from pv_bits import BitWriter  # noqa: E402
-from pv_encoder import combine_nc  # noqa: E402
-from pv_tables import INTER_CODE_BY_CBP, LUMA_CODING_ORDER  # noqa: E402
+from pv_encoder import coefficient_buffer, nonzero_counts  # noqa: E402
+from pv_tables import ZIGZAG  # noqa: E402
 
 # Record kinds as pv_mb_kind_e numbers them, and the model's names
 KIND_CODE = {"P_SKIP": 0, "P_16X16": 1, "P_16X8": 2, "P_8X16": 3, "P_8X8": 4, "I16": 7, "PCM": 8}
-MB_TYPE_P = {"P_16X16": 0, "P_16X8": 1, "P_8X16": 2, "P_8X8": 3}
 SUB_KINDS = pv_inter.SUB_KINDS
 INTRA = ("I16", "PCM")
 MV_LIMIT = 2047
@@ -91,209 +90,106 @@ def note_patterns(patterns, mb, left, up, up_right, up_left):
                 current[block] = (ref_idx, tuple(mv))
 
 
-def bits_of(writer):
-    return [int(bit) for bit in "".join(writer.bits)]
-
-
-def write_prediction(bs, mb, num_refs, left, up, up_right, up_left, patterns):
-    """mb_type, sub_mb_type, ref_idx_l0 and mvd_l0 of an inter macroblock"""
+def model_record(mb):
+    """The macroblock as a record of the model, its levels taken from the coefficient entries"""
     kind = mb["kind"]
-    note_patterns(patterns, mb, left, up, up_right, up_left)
-    bs.ue(MB_TYPE_P[kind])
-    if kind == "P_8X8":
-        for sub_kind in mb["sub_kinds"]:
-            bs.ue(SUB_KINDS.index(sub_kind))
-    partitions = pv_inter.coded_partitions(mb)
-    if num_refs == 2:
-        refs = mb["refs"] if kind == "P_8X8" else [partition[4] for partition in partitions]
-        for ref_idx in refs:
-            bs.te(ref_idx, 1)
-    predictors = pv_inter.mv_predictors(mb, left, up, up_right, up_left)
-    for partition, mvp in zip(partitions, predictors):
-        bs.se(partition[5][0] - mvp[0])
-        bs.se(partition[5][1] - mvp[1])
-
-
-def write_residual(bs, mb, left, up):
-    """CAVLC residual from the coefficient buffer entries, returning the TotalCoeff arrays"""
-    kind = mb["kind"]
-    cbp = mb["cbp"]
     coef = mb["coef"]
-    tc = [[0] * 16, [0] * 4, [0] * 4]
 
-    def nc_luma(block):
-        x, y = block % 4, block // 4
-        count_a = tc[0][block - 1] if x else (left["tc"][0][block + 3] if left else None)
-        count_b = tc[0][block - 4] if y else (up["tc"][0][block + 12] if up else None)
-        return combine_nc(count_a, count_b)
+    def block(entry, first=0):
+        levels = np.zeros(16, dtype=np.int64)
+        for k in range(first, 16):
+            levels[ZIGZAG[k]] = coef[entry][k]
+        return levels.reshape(4, 4)
 
-    def nc_chroma(component, block):
-        x, y = block % 2, block // 2
-        own = tc[1 + component]
-        count_a = own[block - 1] if x else (left["tc"][1 + component][block + 1] if left else None)
-        count_b = own[block - 2] if y else (up["tc"][1 + component][block + 2] if up else None)
-        return combine_nc(count_a, count_b)
-
+    rec = {"kind": kind, "cbp": mb["cbp"], "qp": mb["qp"], "i16_mode": mb["i16"],
+           "chroma_mode": mb["cmode"], "refs": list(mb["refs"]), "mvs": list(mb["mvs"]),
+           "sub_kinds": list(mb["sub_kinds"]) if kind == "P_8X8" else None}
+    if kind == "PCM":
+        rec["recon"] = (np.array(coef[0:16], dtype=np.int64),
+                        np.array([entry[:8] for entry in coef[16:24]], dtype=np.int64),
+                        np.array([entry[:8] for entry in coef[24:32]], dtype=np.int64))
+        rec["luma_nz"] = [16] * 16
+        rec["chroma_nz"] = [16] * 8
+        return rec
+    rec["chroma_dc"] = [np.array(coef[17 + c][:4], dtype=np.int64).reshape(2, 2) for c in range(2)]
+    rec["chroma_ac"] = [np.array([block(19 + 4 * c + b, 1) for b in range(4)]) for c in range(2)]
     if kind == "I16":
-        pv_cavlc.residual_block(bs, coef[16], nc_luma(0), 16)
-    for index, block in enumerate(LUMA_CODING_ORDER):
-        if cbp >> (index // 4) & 1:
-            if kind == "I16":
-                tc[0][block] = pv_cavlc.residual_block(bs, coef[block][1:], nc_luma(block), 15)
-            else:
-                tc[0][block] = pv_cavlc.residual_block(bs, coef[block], nc_luma(block), 16)
-    if cbp >> 4:
-        for component in range(2):
-            pv_cavlc.residual_block(bs, coef[17 + component][:4], -1, 4)
-    if cbp >> 4 == 2:
-        for component in range(2):
-            for block in range(4):
-                tc[1 + component][block] = pv_cavlc.residual_block(
-                    bs, coef[19 + 4 * component + block][1:], nc_chroma(component, block), 15)
-    return tc
-
-
-def parameter_sets(cfg):
-    sps = BitWriter()
-    sps.put(66, 8)
-    sps.put(0xC0, 8)
-    sps.put(cfg["level"], 8)
-    for value in (0, 0, 2, 2):
-        sps.ue(value)
-    sps.flag(0)
-    sps.ue(cfg["cols"] - 1)
-    sps.ue(cfg["rows"] - 1)
-    sps.flag(1)
-    sps.flag(1)
-    crop = cfg["crop_right"] or cfg["crop_bottom"]
-    sps.flag(crop)
-    if crop:
-        for value in (0, cfg["crop_right"], 0, cfg["crop_bottom"]):
-            sps.ue(value)
-    sps.flag(0)
-    sps.trailing()
-    pps = BitWriter()
-    for value in (0, 0):
-        pps.ue(value)
-    pps.flag(0)
-    pps.flag(0)
-    for value in (0, 0, 0):
-        pps.ue(value)
-    pps.flag(0)
-    pps.put(0, 2)
-    pps.se(0)
-    pps.se(0)
-    pps.se(cfg["chroma_qp_offset"])
-    for value in (1, 0, 0):
-        pps.flag(value)
-    pps.trailing()
-    return [(0x67, bits_of(sps), 1), (0x68, bits_of(pps), 1)]
-
-
-def slice_header(bs, pic_cfg, cfg, first_mb, qp):
-    idr = pic_cfg["idr"]
-    bs.ue(first_mb)
-    bs.ue(7 if idr else 5)
-    bs.ue(0)
-    bs.put(pic_cfg["frame_num"], 4)
-    if idr:
-        bs.ue(pic_cfg["idr_pic_id"])
+        rec["luma_dc"] = block(16)
+        rec["luma_ac"] = np.array([block(e, 1) for e in range(16)])
+        luma = rec["luma_ac"]
     else:
-        two = pic_cfg["num_refs"] == 2
-        bs.flag(two)
-        if two:
-            bs.ue(1)
-        bs.flag(0)
-    bs.put(0, 2 if idr else 1)
-    bs.se(qp - 26)
-    bs.ue(cfg["deblock_idc"])
-    if cfg["deblock_idc"] != 1:
-        bs.se(cfg["alpha"])
-        bs.se(cfg["beta"])
+        rec["luma_levels"] = np.array([block(e) for e in range(16)])
+        luma = rec["luma_levels"]
+    rec["luma_nz"] = nonzero_counts(luma)
+    rec["chroma_nz"] = nonzero_counts(rec["chroma_ac"][0]) + nonzero_counts(rec["chroma_ac"][1])
+    return rec
+
+
+def rbsp_units(stream):
+    """(nal header byte, RBSP bits) of every NAL unit of an Annex B stream"""
+    units = []
+    for unit in stream.split(b"\x00\x00\x00\x01")[1:]:
+        rbsp = bytearray()
+        zeros = 0
+        for byte in unit[1:]:
+            if zeros >= 2 and byte == 3:
+                zeros = 0
+                continue
+            rbsp.append(byte)
+            zeros = zeros + 1 if byte == 0 else 0
+        units.append((unit[0], [int(bit) for byte in rbsp for bit in format(byte, "08b")]))
+    return units
+
+
+def model_registers(cfg):
+    return {"MB_COLS": cfg["cols"], "MB_ROWS": cfg["rows"], "LEVEL_IDC": cfg["level"],
+            "CROP_RIGHT": cfg["crop_right"], "CROP_BOTTOM": cfg["crop_bottom"],
+            "CHROMA_QP_OFFSET": cfg["chroma_qp_offset"], "SLICE_ROWS": cfg["slice_rows"],
+            "DEBLOCK_IDC": cfg["deblock_idc"], "ALPHA_OFFSET_DIV2": cfg["alpha"],
+            "BETA_OFFSET_DIV2": cfg["beta"], "NUM_REFS_MINUS1": 1}
 
 
 def code_picture(pic_cfg, mbs, cfg, patterns):
     """Return the NAL units of one picture as (type, bits, end flags), and None for TOK_FRAME_END.
 
-    Only the first pic_cfg["coded"] macroblocks reach the coder. With close mode 2 the slice is
-    closed before the picture ends, so the picture ends with a frame-end marker instead of the
-    frame flag."""
-    mbs = mbs[:pic_cfg["coded"]]
-    cols = cfg["cols"]
+    The model writes every parameter set, slice and macroblock. Only the first pic_cfg["coded"]
+    macroblocks reach the coder. With close mode 2 the slice is closed before the picture ends,
+    so the picture ends with a frame-end marker instead of the frame flag."""
+    encoder = pv_encoder.Encoder(model_registers(cfg))
+    encoder.frame_num = pic_cfg["frame_num"]
     idr = pic_cfg["idr"]
-    nals = parameter_sets(cfg) if idr else []
+    nals = [(header, bits, 1) for header, bits in rbsp_units(encoder.parameter_sets())] if idr else []
+
+    # Give the picture blank planes, since only its syntax is used
+    width, height = 16 * cfg["cols"], 16 * cfg["rows"]
+    planes = (np.zeros((height, width), dtype=np.int64),
+              np.zeros((height // 2, width // 2), dtype=np.int64),
+              np.zeros((height // 2, width // 2), dtype=np.int64))
+    picture = pv_encoder.Picture(encoder, planes, idr, pic_cfg["idr_pic_id"], mbs[0]["qp"],
+                                 [planes] * (0 if idr else pic_cfg["num_refs"]), False)
     slice_rows = cfg["slice_rows"] or cfg["rows"]
-    coded = {}
-    bs = None
-    skip_run = 0
-    qp_prev = 0
-    for mb in mbs:
-        addr = mb["row"] * cols + mb["col"]
-        slice_id = mb["row"] // slice_rows
-
-        # Close the open slice and start the next one
-        if mb["row"] % slice_rows == 0 and mb["col"] == 0:
-            if bs is not None:
-                if skip_run:
-                    bs.ue(skip_run)
-                bs.trailing()
-                nals.append((0x65 if idr else 0x61, bits_of(bs), 3))
-            bs = BitWriter()
-            skip_run = 0
-            slice_header(bs, pic_cfg, cfg, addr, mb["qp"])
-            qp_prev = mb["qp"]
-
-        def neighbour(dx, dy):
-            c, r = mb["col"] + dx, mb["row"] + dy
-            if c < 0 or c >= cols or r < 0:
-                return None
-            n = coded.get(r * cols + c)
-            if n is None or n["slice"] != slice_id:
-                return None
-            return n
-
-        left, up = neighbour(-1, 0), neighbour(0, -1)
-        kind = mb["kind"]
-        tc = [[0] * 16, [0] * 4, [0] * 4]
-        if kind == "P_SKIP":
-            skip_run += 1
-        else:
-            if not idr:
-                bs.ue(skip_run)
-                skip_run = 0
-            cbp = mb["cbp"]
-            if kind == "PCM":
-                bs.ue(30 if not idr else 25)
-                bs.align_zero()
-                for e in range(32):
-                    for k in range(16 if e < 16 else 8):
-                        bs.put(mb["coef"][e][k] & 0xFF, 8)
-                tc = [[16] * 16, [16] * 4, [16] * 4]
-            else:
-                if kind == "I16":
-                    mb_type = 1 + mb["i16"] + 4 * (cbp >> 4) + (12 if cbp & 15 else 0)
-                    bs.ue(mb_type + (0 if idr else 5))
-                    bs.ue(mb["cmode"])
-                else:
-                    write_prediction(bs, mb, pic_cfg["num_refs"], left, up, neighbour(1, -1),
-                                     neighbour(-1, -1), patterns)
-                    bs.ue(INTER_CODE_BY_CBP[cbp])
-                if kind == "I16" or cbp:
-                    bs.se(mb["qp"] - qp_prev)
-                    qp_prev = mb["qp"]
-                    tc = write_residual(bs, mb, left, up)
-        coded[addr] = dict(mb, slice=slice_id, tc=tc)
-    if bs is None:
+    writer = None
+    for mb in mbs[:pic_cfg["coded"]]:
+        col, row = mb["col"], mb["row"]
+        if row % slice_rows == 0 and col == 0:
+            if writer is not None:
+                nals.append(rbsp_units(picture.close_slice(writer))[0] + (3,))
+            writer = picture.open_slice(row * cfg["cols"] + col)
+        rec = model_record(mb)
+        picture.records[row][col] = rec
+        if rec["kind"] in pv_inter.INTER_KINDS and rec["kind"] != "P_SKIP":
+            note_patterns(patterns, rec, picture.record(col - 1, row, row),
+                          *picture.upper_records(col, row))
+        picture.write_mb(writer, col, row)
+    if writer is None:
         nals.append(None)
         return nals
-    if skip_run:
-        bs.ue(skip_run)
-    bs.trailing()
+    header, bits = rbsp_units(picture.close_slice(writer))[0]
     if pic_cfg["close"] == 2:
-        nals.append((0x65 if idr else 0x61, bits_of(bs), 3))
+        nals.append((header, bits, 3))
         nals.append(None)
     else:
-        nals.append((0x65 if idr else 0x61, bits_of(bs), 7))
+        nals.append((header, bits, 7))
     return nals
 
 
@@ -545,12 +441,13 @@ def main():
             for mb in mbs[:pic["coded"]]:
                 kinds_seen.add(mb["kind"] if mb["kind"] != "P_8X8" else tuple(mb["sub_kinds"]))
             for mb in mbs:
+                coef = coefficient_buffer(model_record(mb))
                 refs = sum(ref << quadrant for quadrant, ref in enumerate(mb["refs"]))
                 subs = " ".join(str(SUB_KINDS.index(sub_kind)) for sub_kind in mb["sub_kinds"])
                 f.write(f"M {mb['col']} {mb['row']} {KIND_CODE[mb['kind']]} {mb['i16']} "
                         f"{mb['cmode']} {mb['cbp']} {mb['qp']} {refs} {subs}\n")
                 f.write("V " + " ".join(f"{x} {y}" for x, y in mb["mvs"]) + "\n")
-                f.write("C " + " ".join(f"{v & 0xFFFF:04x}" for e in mb["coef"] for v in e) + "\n")
+                f.write("C " + " ".join(f"{v & 0xFFFF:04x}" for e in coef for v in e) + "\n")
     with open(out / "expected.txt", "w") as f:
         count = 0
         for _, _, nals in pictures:
