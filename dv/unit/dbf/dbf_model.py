@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Deblocking reference model and vector writer for the pv_dbf testbench."""
+"""Deblocking vectors for the pv_dbf testbench, from the reference model where it applies."""
 
 import argparse
 import os
@@ -7,8 +7,12 @@ import sys
 
 import numpy as np
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import pv_deblock  # noqa: E402
+
 # Record kinds as coded in mb_kind_e
 P_SKIP, P_16X16, P_16X8, P_8X16, P_8X8, I4, I8, I16, PCM = range(9)
+MODEL_KINDS = ["P_SKIP", "P_16X16", "P_16X8", "P_8X16", "P_8X8", "I16", "I16", "I16", "PCM"]
 
 # Table 8-16
 ALPHA = [0] * 16 + [4, 4, 5, 6, 7, 8, 9, 10, 12, 13, 15, 17, 20, 22, 25, 28, 32, 36, 40,
@@ -243,6 +247,20 @@ def deblock(pic, cfg, stop=None):
             chroma_edges(plane, False)
 
 
+def model_deblock(pic, cfg):
+    """Filtered planes from the reference model, which has no 8x8 transform or early end."""
+    records = [[None] * pic.cols for _ in range(pic.rows)]
+    for addr, rec in enumerate(pic.recs):
+        records[addr // pic.cols][addr % pic.cols] = {
+            "kind": MODEL_KINDS[rec["kind"]], "qp": rec["qp"], "luma_nz": list(rec["nz"]),
+            "refs": list(rec["ref"]), "mvs": [tuple(mv) for mv in rec["mv"]]}
+    planes = [pic.luma.copy(), pic.cb.copy(), pic.cr.copy()]
+    slice_of_row = [row // cfg["slice_rows"] if cfg["slice_rows"] else 0 for row in range(pic.rows)]
+    pv_deblock.deblock_picture(planes, records, slice_of_row, cfg["idc"], 2 * cfg["alpha"],
+                               2 * cfg["beta"], cfg["cqp"])
+    return planes
+
+
 def tile_rows(pic, addr):
     """24 rows of 16 bytes of one macroblock, as stored in the tile layout."""
     col = addr % pic.cols
@@ -260,9 +278,11 @@ def row_hex(samples):
     return bytes(int(v) for v in samples)[::-1].hex()
 
 
-def random_record(rng, qp_low, qp_high, allow_t8):
+def random_record(rng, qp_low, qp_high, allow_t8, allow_i8=True):
     kind = int(rng.choice([P_SKIP, P_16X16, P_16X8, P_8X16, P_8X8, I4, I8, I16, PCM],
                           p=[0.18, 0.16, 0.1, 0.1, 0.16, 0.1, 0.04, 0.1, 0.06]))
+    if kind == I8 and not allow_i8:
+        kind = I4
     rec = {"kind": kind, "t8": 0, "ref": [0, 0, 0, 0], "mv": [(0, 0)] * 16,
            "qp": int(rng.integers(qp_low, qp_high + 1)), "nz": [0] * 16}
     base = (int(rng.integers(-20, 21)), int(rng.integers(-12, 13)))
@@ -321,24 +341,26 @@ def random_picture(rng, cols, rows, cfg):
         values = base + np.kron(blocks, np.ones((4, 4), dtype=np.int64))
         values = values + rng.integers(-cfg["noise"], cfg["noise"] + 1, size=(height // 2, width // 2))
         plane[:] = np.clip(values, 0, 255)
-    pic.recs = [random_record(rng, cfg["qp_low"], cfg["qp_high"], cfg["t8"])
+    pic.recs = [random_record(rng, cfg["qp_low"], cfg["qp_high"], cfg["t8"], not cfg["no_i8"])
                 for _ in range(cols * rows)]
     return pic
 
 
 CASES = [
     # name, cols, rows, idc, alpha, beta, cqp, slice_rows, qp range, step, noise, t8, bubbles,
-    # ready, macroblocks before an early frame end (0 for none)
-    ("small_idc0", 4, 3, 0, 0, 0, 0, 0, (24, 40), 8, 2, 0, 0.0, 1.0, 0),
-    ("small_strong", 4, 3, 0, 6, 6, 4, 1, (30, 51), 16, 3, 0, 0.2, 0.5, 0),
-    ("small_idc1", 4, 3, 1, 3, -2, 0, 0, (20, 51), 10, 2, 0, 0.1, 0.7, 0),
-    ("small_weak", 4, 3, 2, -6, -6, -6, 2, (20, 51), 6, 1, 0, 0.1, 0.3, 0),
-    ("large_idc2", 11, 9, 2, 2, -3, 2, 3, (18, 51), 10, 2, 1, 0.05, 0.4, 0),
-    ("large_idc0", 11, 9, 0, -4, 5, -12, 4, (0, 51), 12, 3, 1, 0.05, 0.2, 0),
-    ("single_row", 5, 1, 0, 1, 1, 12, 0, (28, 45), 10, 2, 0, 0.1, 0.6, 0),
-    ("column_slices", 4, 5, 2, 0, 6, 0, 1, (26, 51), 12, 2, 1, 0.0, 0.8, 0),
-    ("early_end", 6, 4, 0, 2, 2, 0, 0, (28, 51), 12, 2, 0, 0.1, 0.6, 15),
-    ("early_end_row0", 5, 3, 0, 0, 0, 0, 0, (28, 51), 12, 2, 0, 0.0, 0.7, 3),
+    # ready, macroblocks before an early frame end (0 for none), no intra 8x8
+    ("small_idc0", 4, 3, 0, 0, 0, 0, 0, (24, 40), 8, 2, 0, 0.0, 1.0, 0, 0),
+    ("small_strong", 4, 3, 0, 6, 6, 4, 1, (30, 51), 16, 3, 0, 0.2, 0.5, 0, 0),
+    ("small_idc1", 4, 3, 1, 3, -2, 0, 0, (20, 51), 10, 2, 0, 0.1, 0.7, 0, 0),
+    ("small_weak", 4, 3, 2, -6, -6, -6, 2, (20, 51), 6, 1, 0, 0.1, 0.3, 0, 0),
+    ("large_idc2", 11, 9, 2, 2, -3, 2, 3, (18, 51), 10, 2, 1, 0.05, 0.4, 0, 0),
+    ("large_idc0", 11, 9, 0, -4, 5, -12, 4, (0, 51), 12, 3, 1, 0.05, 0.2, 0, 0),
+    ("single_row", 5, 1, 0, 1, 1, 12, 0, (28, 45), 10, 2, 0, 0.1, 0.6, 0, 0),
+    ("column_slices", 4, 5, 2, 0, 6, 0, 1, (26, 51), 12, 2, 1, 0.0, 0.8, 0, 0),
+    ("early_end", 6, 4, 0, 2, 2, 0, 0, (28, 51), 12, 2, 0, 0.1, 0.6, 15, 0),
+    ("early_end_row0", 5, 3, 0, 0, 0, 0, 0, (28, 51), 12, 2, 0, 0.0, 0.7, 3, 0),
+    ("partitions_idc0", 8, 6, 0, 0, 0, 0, 0, (20, 40), 10, 2, 0, 0.05, 0.7, 0, 1),
+    ("partitions_slices", 6, 5, 2, 3, -3, 3, 2, (24, 45), 8, 2, 0, 0.05, 0.5, 0, 1),
 ]
 
 
@@ -349,15 +371,31 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     lines = [str(len(CASES))]
+    model_cases = 0
     for index, case in enumerate(CASES):
         (name, cols, rows, idc, alpha, beta, cqp, slice_rows, qps, step, noise, t8,
-         bubbles, ready, early) = case
+         bubbles, ready, early, no_i8) = case
         cfg = {"idc": idc, "alpha": alpha, "beta": beta, "cqp": cqp, "slice_rows": slice_rows,
-               "qp_low": qps[0], "qp_high": qps[1], "step": step, "noise": noise, "t8": t8}
+               "qp_low": qps[0], "qp_high": qps[1], "step": step, "noise": noise, "t8": t8,
+               "no_i8": no_i8}
         STATS.clear()
         pic = random_picture(rng, cols, rows, cfg)
         unfiltered = [tile_rows(pic, addr) for addr in range(cols * rows)]
+        use_model = not early and not any(rec["t8"] for rec in pic.recs)
+        if use_model:
+            expected = model_deblock(pic, cfg)
         deblock(pic, cfg, early if early else None)
+
+        # Take the reference model's result and stop when the local filter differs from it
+        if use_model:
+            for plane_name, ours, theirs in zip(("luma", "Cb", "Cr"), (pic.luma, pic.cb, pic.cr),
+                                                expected):
+                if not np.array_equal(ours, theirs):
+                    print(f"gen: case {index} {plane_name} differs from the reference model in "
+                          f"{int(np.count_nonzero(ours != theirs))} samples")
+                    return 1
+                ours[:] = theirs
+            model_cases += 1
         filtered = [tile_rows(pic, addr) for addr in range(cols * rows)]
         changed = sum(int(np.any(a != b)) for u, f in zip(unfiltered, filtered)
                       for a, b in zip(u, f))
@@ -382,7 +420,8 @@ def main():
             lines += [row_hex(r) for r in filtered[addr]]
     with open(os.path.join(args.outdir, "cases.txt"), "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
-    print(f"gen: wrote {len(CASES)} cases to {args.outdir}/cases.txt")
+    print(f"gen: wrote {len(CASES)} cases to {args.outdir}/cases.txt, {model_cases} filtered by the "
+          f"reference model and the others, with the 8x8 transform or an early end, by the local filter")
 
     # Fail when the cases miss a strength rule between inter partitions
     missing = []
