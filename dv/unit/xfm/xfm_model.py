@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Transform, quantization and chroma compensation reference for the xfm testbench."""
+"""Transform, quantization and chroma compensation vectors for the xfm testbench, from the reference model."""
 import argparse
 import os
 import sys
