@@ -223,7 +223,7 @@ def main():
                 draw = rng.random() * (0.6 if focus else 1.0)
                 kind = None
 
-                def small_vector():
+                def small_vector(_name):
                     if rng.random() < 0.3:
                         return tuple(exact_skip)
                     if rng.random() < 0.2:

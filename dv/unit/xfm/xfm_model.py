@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Transform, quantization and chroma compensation vectors for the xfm testbench, from the reference model."""
 import argparse
+import itertools
 import os
 import sys
 
@@ -106,36 +107,51 @@ def code_macroblock(src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, q
     return entries, recon_y, recon_c, summary
 
 
-def random_vector(rng):
-    """Quarter-sample vector over the whole range, often near its ends."""
+def random_vector(rng, fraction=None):
+    """Quarter-sample vector over the whole range, often near its ends.
+
+    fraction, when given, sets the eighth-sample position (x, y) of the vector.
+    """
     if rng.random() < 0.3:
-        return (int(rng.choice([-1, 1])) * int(rng.integers(330, 376)),
-                int(rng.choice([-1, 1])) * int(rng.integers(150, 184)))
-    return (int(rng.integers(-375, 376)), int(rng.integers(-183, 184)))
+        mv = [int(rng.choice([-1, 1])) * int(rng.integers(330, 376)),
+              int(rng.choice([-1, 1])) * int(rng.integers(150, 184))]
+    else:
+        mv = [int(rng.integers(-375, 376)), int(rng.integers(-183, 184))]
+    if fraction is not None:
+        for axis, limit in ((0, 375), (1, 183)):
+            mv[axis] = (mv[axis] & ~7) | fraction[axis]
+            if mv[axis] < -limit:
+                mv[axis] += 8
+            elif mv[axis] > limit:
+                mv[axis] -= 8
+    return tuple(mv)
 
 
 def random_motion(rng, kind, num_refs=2, vector=None):
     """Sub-types, quadrant references and block vectors of an inter partition kind.
 
-    vector, when given, is called for the vector of each partition.
+    vector, when given, is called with the kind or sub-type name for the vector of each partition.
     """
     sub_kinds = [0, 0, 0, 0]
     if kind == "P_8X8":
         sub_kinds = [int(rng.integers(0, 4)) for _ in range(4)]
         parts = [part for q in range(4) for part in pv_inter.quadrant_partitions(q, sub_kinds[q])]
         part_quadrants = [[q] for q in range(4) for _ in pv_inter.quadrant_partitions(q, sub_kinds[q])]
+        names = [f"sub-type {sub_kinds[q]}" for q in range(4)
+                 for _ in pv_inter.quadrant_partitions(q, sub_kinds[q])]
     else:
         parts = {"P_16X16": [0], "P_16X8": [1, 2], "P_8X16": [3, 4]}[kind]
         part_quadrants = {"P_16X16": [[0, 1, 2, 3]], "P_16X8": [[0, 1], [2, 3]],
                           "P_8X16": [[0, 2], [1, 3]]}[kind]
+        names = [kind] * len(parts)
     refs = [0, 0, 0, 0]
     mvs = [(0, 0)] * 16
     chosen = {}
-    for part, quadrants in zip(parts, part_quadrants):
+    for part, quadrants, name in zip(parts, part_quadrants, names):
         ref = chosen.get(quadrants[0], int(rng.integers(0, num_refs)))
         for q in quadrants:
             refs[q] = chosen.setdefault(q, ref)
-        mv = vector() if vector is not None else random_vector(rng)
+        mv = vector(name) if vector is not None else random_vector(rng)
         for block in pv_inter.partition_blocks(part):
             mvs[block] = mv
     return sub_kinds, refs, mvs
@@ -202,6 +218,8 @@ def main():
     kinds_seen = {kind: 0 for kind in MODES}
     sub_kinds_seen = [0, 0, 0, 0]
     fractions_seen = set()
+    quarters_seen = {name: set() for name in MODES + tuple(f"sub-type {k}" for k in range(4))}
+    positions = {name: itertools.cycle(range(64)) for name in quarters_seen}
     edges_seen = {}
     mixed_refs = 0
     for case in range(NUM_CASES):
@@ -213,7 +231,8 @@ def main():
         mb_col = int(rng.integers(0, PIC_MB_COLS))
         mb_row = int(rng.integers(0, PIC_MB_ROWS))
         kind = MODES[(case // 5) % 4]
-        sub_kinds, quadrant_refs, mvs = random_motion(rng, kind)
+        sub_kinds, quadrant_refs, mvs = random_motion(
+            rng, kind, vector=lambda name: random_vector(rng, divmod(next(positions[name]), 8)[::-1]))
         kinds = ["random", "smooth", "flat", "extreme", "checker"]
         src_kind = kinds[int(rng.integers(0, len(kinds)))]
         pred_kind = kinds[int(rng.integers(0, len(kinds)))]
@@ -239,6 +258,11 @@ def main():
                 for sub_kind in sub_kinds:
                     sub_kinds_seen[sub_kind] += 1
             fractions_seen.update((mvx & 7, mvy & 7) for mvx, mvy in mvs)
+            quarters_seen[kind].update((mvx & 3, mvy & 3) for mvx, mvy in mvs)
+            if kind == "P_8X8":
+                for block, (mvx, mvy) in enumerate(mvs):
+                    quadrant = 2 * (block // 8) + (block % 4) // 2
+                    quarters_seen[f"sub-type {sub_kinds[quadrant]}"].add((mvx & 3, mvy & 3))
             for edge in support_edges(mb_col, mb_row, mvs, CHROMA_W, CHROMA_H):
                 edges_seen[edge] = edges_seen.get(edge, 0) + 1
             mixed_refs += int(len(set(quadrant_refs)) > 1)
@@ -285,6 +309,8 @@ def main():
           f"pcm {stats['pcm']}, with clipped levels {stats['clipped_cases']}, all zero {stats['all_zero']}")
     print(f"xfm model: compensated partitions {kinds_seen}, P_8x8 sub-types {sub_kinds_seen}, "
           f"{mixed_refs} with both references")
+    print(f"xfm model: quarter-sample positions per partition "
+          f"{ {name: len(seen) for name, seen in quarters_seen.items()} }")
     print(f"xfm model: {len(fractions_seen)} of 64 eighth-sample positions, supports past the edges "
           f"{dict(sorted(edges_seen.items()))}")
 
@@ -292,6 +318,7 @@ def main():
     missing = [kind for kind, count in kinds_seen.items() if count == 0]
     missing += [f"sub-type {k}" for k, count in enumerate(sub_kinds_seen) if count == 0]
     missing += [f"position {p}" for p in sorted(set((x, y) for x in range(8) for y in range(8)) - fractions_seen)]
+    missing += [f"quarter positions of {name}" for name, seen in quarters_seen.items() if len(seen) < 16]
     missing += [edge for edge in ("left", "right", "top", "bottom", "clamped") if edge not in edges_seen]
     if mixed_refs == 0:
         missing.append("mixed references")
