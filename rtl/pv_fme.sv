@@ -38,14 +38,12 @@ module pv_fme
   localparam int unsigned AGE_WINDOW = AGE_GRID + 1;
   localparam int unsigned AGE_PRED = AGE_WINDOW + 1;
   localparam int unsigned AGE_SATD = AGE_PRED + 5;
-  localparam int unsigned AGE_ACC = AGE_SATD + 1;
-  localparam int unsigned AGE_J = AGE_ACC + 1;
-  localparam int unsigned AGE_ROUND = AGE_J + 1;
-  localparam int unsigned AGE_MC = AGE_ACC - 3;
-  localparam int unsigned AGES = AGE_ROUND + 1;
+  localparam int unsigned AGE_BEST = AGE_SATD + 3;
+  localparam int unsigned AGE_MC = AGE_SATD - 2;
+  localparam int unsigned AGES = AGE_BEST;
 
   localparam int unsigned CHOICE_LATENCY = 11;
-  localparam int unsigned CHOICE_CYCLE = PASS_END_CYCLE - 1 + AGE_ROUND + 1;
+  localparam int unsigned CHOICE_CYCLE = PASS_END_CYCLE + AGE_BEST;
   localparam int unsigned DECISION_CYCLE = CHOICE_CYCLE + CHOICE_LATENCY;
   localparam int unsigned COMP_RD_CYCLE = DECISION_CYCLE + 1 + LEAD;
   localparam int unsigned PRED_WR_CYCLE = COMP_RD_CYCLE + 15 + AGE_PRED + 1;
@@ -75,39 +73,6 @@ module pv_fme
     logic [4:0]   col_offset;
     logic [2:0]   row_offset;
   } tag_t;
-
-  // Neighbour as the P_Skip derivation sees it
-  typedef struct packed {
-    logic inter;
-    logic ref_sel;
-    mv_t  mv;
-  } neighbour_t;
-
-  // One column of the final-record row: bottom-left and bottom-right blocks
-  typedef struct packed {
-    logic inter;
-    logic ref_left;
-    logic ref_right;
-    mv_t  mv_left;
-    mv_t  mv_right;
-  } column_t;
-
-  localparam int unsigned COLUMN_W = $bits(column_t);
-
-  function automatic logic is_inter(mb_kind_e kind);
-    return kind inside {MB_P_SKIP, MB_P_16X16, MB_P_16X8, MB_P_8X16, MB_P_8X8};
-  endfunction
-
-  function automatic logic signed [MV_W-1:0] median3(
-      logic signed [MV_W-1:0] a, logic signed [MV_W-1:0] b, logic signed [MV_W-1:0] c);
-    logic signed [MV_W-1:0] low;
-    logic signed [MV_W-1:0] high;
-    low  = (a < b) ? a : b;
-    high = (a < b) ? b : a;
-    if (c < low) return low;
-    if (c > high) return high;
-    return c;
-  endfunction
 
   function automatic logic [1:0] quadrant_of(input logic [3:0] blk);
     return {blk[3], blk[1]};
@@ -180,159 +145,40 @@ module pv_fme
     at_cycle[c] = active_r && (i_slot_cycle == slot_cycle_t'(c));
   end
 
-  // Final records: a row of bottom blocks by column
-  column_t    rec_column;
-  column_t    column_rd;
-  logic [MB_COL_W-1:0] column_rd_addr;
+  // Own choice of the previous macroblock
+  neighbour_t       own_r;
+  mb_idx_t          own_mb_r;
+  logic             own_valid_r;
+  logic       [4:0] own_count_r;
+  neighbour_t       left;
 
   always_comb begin
-    rec_column           = '0;
-    rec_column.inter     = is_inter(i_rec.kind);
-    rec_column.ref_left  = i_rec.ref_idx[2];
-    rec_column.ref_right = i_rec.ref_idx[3];
-    rec_column.mv_left   = i_rec.mv[12];
-    rec_column.mv_right  = i_rec.mv[15];
-  end
-
-  pv_ram_1r1w #(
-      .WIDTH(COLUMN_W),
-      .DEPTH(MAX_MB_COLS)
-  ) u_column_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_rec.valid),
-      .i_wr_addr(i_rec.mb_col),
-      .i_wr_data(rec_column),
-      .i_rd_en  (at_cycle[1] || at_cycle[2]),
-      .i_rd_addr(column_rd_addr),
-      .o_rd_data(column_rd)
-  );
-
-  assign column_rd_addr = (at_cycle[1] || col_r == i_cfg.mb_cols - 1'b1) ? col_r : col_r + 1'b1;
-
-  // Own choice of the previous macroblock, and the upper neighbours
-  neighbour_t own_r;
-  mb_idx_t    own_mb_r;
-  logic       own_valid_r;
-  logic [4:0] own_count_r;
-  column_t    above_r;
-  column_t    above_right_r;
-  column_t    above_left_r;
-
-  always_ff @(posedge i_clk) begin
-    if (at_cycle[1]) above_left_r <= above_r;
-    if (at_cycle[2]) above_r <= column_rd;
-    if (at_cycle[3]) above_right_r <= column_rd;
-  end
-
-  // Derive the P_Skip vector (H.264 clauses 8.4.1.1 and 8.4.1.3)
-  neighbour_t left;
-  neighbour_t above;
-  neighbour_t corner;
-  logic       left_avail;
-  logic       above_avail;
-  logic       right_avail;
-  logic       corner_avail;
-  mv_t        skip_mv;
-  mv_t        skip_mv_r;
-
-  always_comb begin
-    left_avail = (col_r != '0);
-    above_avail = !top_r;
-    right_avail = !top_r && (col_r != i_cfg.mb_cols - 1'b1);
-    corner_avail = !top_r && (col_r != '0);
-
-    // The left neighbour is always taken as S2 chose it
     left = '0;
     if (own_valid_r && own_mb_r == mb_r - 1'b1) left = own_r;
-    if (!left_avail) left = '0;
-
-    above = '0;
-    if (above_avail) begin
-      above.inter   = above_r.inter;
-      above.ref_sel = above_r.ref_left;
-      above.mv      = above_r.mv_left;
-    end
-
-    // C falls back to D when the upper-right macroblock is unavailable
-    corner = '0;
-    if (right_avail) begin
-      corner.inter   = above_right_r.inter;
-      corner.ref_sel = above_right_r.ref_left;
-      corner.mv      = above_right_r.mv_left;
-    end else if (corner_avail) begin
-      corner.inter   = above_left_r.inter;
-      corner.ref_sel = above_left_r.ref_right;
-      corner.mv      = above_left_r.mv_right;
-    end
-
-    skip_mv = '0;
-    if (left_avail && above_avail && !(left.inter && !left.ref_sel && left.mv == '0) &&
-        !(above.inter && !above.ref_sel && above.mv == '0)) begin
-      logic match_left;
-      logic match_above;
-      logic match_corner;
-      match_left   = left.inter && !left.ref_sel;
-      match_above  = above.inter && !above.ref_sel;
-      match_corner = corner.inter && !corner.ref_sel;
-      case ({
-        match_left, match_above, match_corner
-      })
-        3'b100: skip_mv = left.mv;
-        3'b010: skip_mv = above.mv;
-        3'b001: skip_mv = corner.mv;
-        default: begin
-          skip_mv.x = median3(
-            left.inter ? left.mv.x : '0,
-            above.inter ? above.mv.x : '0,
-            corner.inter ? corner.mv.x : '0
-          );
-          skip_mv.y = median3(
-            left.inter ? left.mv.y : '0,
-            above.inter ? above.mv.y : '0,
-            corner.inter ? corner.mv.y : '0
-          );
-        end
-      endcase
-    end
   end
 
-  // Split the skip vector into whole, half and quarter steps toward zero
+  // Derive the P_Skip vector and split it into steps
+  mv_t          skip_mv_r;
   imv_t         skip_base_r;
   step_offset_t skip_half_x_r;
   step_offset_t skip_half_y_r;
   cand_t        skip_sel_r;
 
-  function automatic void split_component(input logic signed [MV_W-1:0] value,
-                                          output logic signed [IMV_W-1:0] whole,
-                                          output step_offset_t half, output step_offset_t quarter);
-    logic [MV_W-1:0] magnitude;
-    magnitude = value < 0 ? MV_W'(-value) : MV_W'(value);
-    whole = IMV_W'(magnitude >> 2);
-    half = step_offset_t'({1'b0, magnitude[1]});
-    quarter = step_offset_t'({1'b0, magnitude[0]});
-    if (value < 0) begin
-      whole = -whole;
-      half = -half;
-      quarter = -quarter;
-    end
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (at_cycle[4]) begin
-      imv_t whole;
-      step_offset_t half_x;
-      step_offset_t half_y;
-      step_offset_t quarter_x;
-      step_offset_t quarter_y;
-      skip_mv_r <= skip_mv;
-      split_component(skip_mv.x, whole.x, half_x, quarter_x);
-      split_component(skip_mv.y, whole.y, half_y, quarter_y);
-      skip_base_r <= whole;
-      skip_half_x_r <= half_x;
-      skip_half_y_r <= half_y;
-      skip_sel_r <= cand_t'(3 * (int'(quarter_y) + 1) + int'(quarter_x) + 1);
-    end
-  end
+  pv_fme_skip u_skip (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (at_cycle[1]),
+      .i_rec    (i_rec),
+      .i_mb_cols(i_cfg.mb_cols),
+      .i_col    (col_r),
+      .i_top    (top_r),
+      .i_left   (left),
+      .o_skip_mv(skip_mv_r),
+      .o_base   (skip_base_r),
+      .o_half_x (skip_half_x_r),
+      .o_half_y (skip_half_y_r),
+      .o_sel    (skip_sel_r)
+  );
 
   // Source rows of the macroblock
   row_t src_rows_r[16];
@@ -431,21 +277,14 @@ module pv_fme
   tag_t fetch_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) fetch_r.valid <= 1'b0;
-    else fetch_r.valid <= issue.valid;
     if (issue.valid) begin
       cand_t half;
       half = half_best_r[issue.ref_sel][issue.part];
-      fetch_r.work    <= issue.work;
-      fetch_r.ref_sel <= issue.ref_sel;
-      fetch_r.part    <= issue.part;
-      fetch_r.blk     <= issue.blk;
-      fetch_r.first   <= issue.first;
-      fetch_r.last    <= issue.last;
-      fetch_r.base    <= imv_r[issue.ref_sel][issue.part];
-      fetch_r.half_x  <= (issue.work == WORK_HALF) ? '0 : cand_x(half);
-      fetch_r.half_y  <= (issue.work == WORK_HALF) ? '0 : cand_y(half);
-      fetch_r.sel     <= quarter_best_r[issue.ref_sel][issue.part];
+      fetch_r        <= issue;
+      fetch_r.base   <= imv_r[issue.ref_sel][issue.part];
+      fetch_r.half_x <= (issue.work == WORK_HALF) ? '0 : cand_x(half);
+      fetch_r.half_y <= (issue.work == WORK_HALF) ? '0 : cand_y(half);
+      fetch_r.sel    <= quarter_best_r[issue.ref_sel][issue.part];
       if (issue.work == WORK_SKIP || (issue.work == WORK_COMP && kind_r == MB_P_SKIP)) begin
         fetch_r.ref_sel <= 1'b0;
         fetch_r.base    <= skip_base_r;
@@ -454,6 +293,8 @@ module pv_fme
         fetch_r.sel     <= skip_sel_r;
       end
     end
+    if (!i_rst_n) fetch_r.valid <= 1'b0;
+    else fetch_r.valid <= issue.valid;
   end
 
   // Place the read: support from 3 samples above and left, kept inside the held window
@@ -510,8 +351,10 @@ module pv_fme
   always_ff @(posedge i_clk) begin
     if (fetch_r.valid && fetch_r.work == WORK_COMP) begin
       mv_t vector;
-      vector.x = (MV_W'(fetch_r.base.x) <<< 2) + (MV_W'(fetch_r.half_x) <<< 1) + MV_W'(cand_x(fetch_r.sel));
-      vector.y = (MV_W'(fetch_r.base.y) <<< 2) + (MV_W'(fetch_r.half_y) <<< 1) + MV_W'(cand_y(fetch_r.sel));
+      vector.x = (MV_W'(fetch_r.base.x) <<< 2) + (MV_W'(fetch_r.half_x) <<< 1) +
+          MV_W'(cand_x(fetch_r.sel));
+      vector.y = (MV_W'(fetch_r.base.y) <<< 2) + (MV_W'(fetch_r.half_y) <<< 1) +
+          MV_W'(cand_y(fetch_r.sel));
       dec_mv_r[fetch_r.blk] <= (kind_r == MB_P_SKIP) ? skip_mv_r : vector;
     end
   end
@@ -552,7 +395,8 @@ module pv_fme
       end
     end
     for (int y = 0; y < 4; y++) begin
-      for (int x = 0; x < 4; x++) src_block_r[y][x] <= src_rows_r[{tag.blk[3:2], 2'(y)}][{tag.blk[1:0], 2'(x)}];
+      for (int x = 0; x < 4; x++)
+      src_block_r[y][x] <= src_rows_r[{tag.blk[3:2], 2'(y)}][{tag.blk[1:0], 2'(x)}];
     end
   end
 
@@ -563,7 +407,7 @@ module pv_fme
   logic [NUM_CANDS-1:0][SATD_W-1:0] satd;
 
   assign window_quarter = (tag_r[AGE_WINDOW].work != WORK_HALF);
-  assign window_mixed = (tag_r[AGE_WINDOW].half_x != '0) != (tag_r[AGE_WINDOW].half_y != '0);
+  assign window_mixed   = (tag_r[AGE_WINDOW].half_x != '0) != (tag_r[AGE_WINDOW].half_y != '0);
 
   for (genvar k = 0; k < NUM_CANDS; k++) begin : g_cand
     pv_fme_satd #(
@@ -579,94 +423,41 @@ module pv_fme
     );
   end
 
-  // Motion cost of every candidate against the modified predictor
-  logic signed [NUM_CANDS-1:0][1:0][MVD_W-1:0] mv_diff_r;
-  logic [NUM_CANDS-1:0][BITS_W-1:0] mv_bits_r;
-  logic [NUM_CANDS-1:0][MVCOST_W-1:0] mv_cost_r;
-
-  always_ff @(posedge i_clk) begin
-    tag_t tag;
-    logic signed [MVD_W-1:0] centre_x;
-    logic signed [MVD_W-1:0] centre_y;
-    tag = tag_r[AGE_MC];
-    centre_x = (MVD_W'(tag.base.x) <<< 2) + (MVD_W'(tag.half_x) <<< 1) - MVD_W'(mvp_r[tag.ref_sel].x);
-    centre_y = (MVD_W'(tag.base.y) <<< 2) + (MVD_W'(tag.half_y) <<< 1) - MVD_W'(mvp_r[tag.ref_sel].y);
-    for (int k = 0; k < NUM_CANDS; k++) begin
-      logic signed [MVD_W-1:0] step_x;
-      logic signed [MVD_W-1:0] step_y;
-      step_x = MVD_W'(cand_x(cand_t'(k)));
-      step_y = MVD_W'(cand_y(cand_t'(k)));
-      if (tag.work == WORK_HALF) begin
-        step_x = step_x <<< 1;
-        step_y = step_y <<< 1;
-      end
-      mv_diff_r[k][0] <= centre_x + step_x;
-      mv_diff_r[k][1] <= centre_y + step_y;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < NUM_CANDS; k++) begin
-      mv_bits_r[k] <= se_bits(mv_diff_r[k][0]) + se_bits(mv_diff_r[k][1]);
-      mv_cost_r[k] <= MVCOST_W'(lambda_r) * MVCOST_W'(mv_bits_r[k]);
-    end
-  end
-
-  // Accumulate SATD over the partition, then add the motion cost
-  jcost_t [NUM_CANDS-1:0] acc_r;
-  jcost_t [NUM_CANDS-1:0] cand_cost_r;
+  // Cost every candidate and keep the best of nine
+  jcost_t best_cost;
+  cand_t  best_cand;
   jcost_t skip_satd_r;
+
+  pv_fme_best u_best (
+      .i_clk      (i_clk),
+      .i_lambda   (lambda_r),
+      .i_mvp      (mvp_r[tag_r[AGE_MC].ref_sel]),
+      .i_half_pass(tag_r[AGE_MC].work == WORK_HALF),
+      .i_base     (tag_r[AGE_MC].base),
+      .i_half_x   (tag_r[AGE_MC].half_x),
+      .i_half_y   (tag_r[AGE_MC].half_y),
+      .i_acc_en   (tag_r[AGE_SATD].valid && tag_r[AGE_SATD].work inside {WORK_HALF, WORK_QUARTER}),
+      .i_acc_first(tag_r[AGE_SATD].first),
+      .i_satd     (satd),
+      .o_cost     (best_cost),
+      .o_cand     (best_cand)
+  );
 
   always_ff @(posedge i_clk) begin
     tag_t tag;
     tag = tag_r[AGE_SATD];
-    if (tag.valid && (tag.work == WORK_HALF || tag.work == WORK_QUARTER)) begin
-      for (int k = 0; k < NUM_CANDS; k++) acc_r[k] <= (tag.first ? '0 : acc_r[k]) + jcost_t'(satd[k]);
-    end
-    if (tag.valid && tag.work == WORK_SKIP) begin
+    if (tag.valid && tag.work == WORK_SKIP)
       skip_satd_r <= (tag.first ? '0 : skip_satd_r) + jcost_t'(satd[tag.sel]);
-    end
-    for (int k = 0; k < NUM_CANDS; k++) cand_cost_r[k] <= acc_r[k] + jcost_t'(mv_cost_r[k]);
-  end
-
-  // Find the best of nine, the lower number winning a tie
-  jcost_t [2:0] round_cost_r;
-  cand_t [2:0] round_cand_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < 2; g++) begin
-      jcost_t cost_a;
-      jcost_t cost_b;
-      cand_t cand_a;
-      cand_t cand_b;
-      cost_a = (cand_cost_r[4*g+1] < cand_cost_r[4*g]) ? cand_cost_r[4*g+1] : cand_cost_r[4*g];
-      cand_a = (cand_cost_r[4*g+1] < cand_cost_r[4*g]) ? cand_t'(4 * g + 1) : cand_t'(4 * g);
-      cost_b = (cand_cost_r[4*g+3] < cand_cost_r[4*g+2]) ? cand_cost_r[4*g+3] : cand_cost_r[4*g+2];
-      cand_b = (cand_cost_r[4*g+3] < cand_cost_r[4*g+2]) ? cand_t'(4 * g + 3) : cand_t'(4 * g + 2);
-      round_cost_r[g] <= (cost_b < cost_a) ? cost_b : cost_a;
-      round_cand_r[g] <= (cost_b < cost_a) ? cand_b : cand_a;
-    end
-    round_cost_r[2] <= cand_cost_r[8];
-    round_cand_r[2] <= cand_t'(8);
   end
 
   always_ff @(posedge i_clk) begin
     tag_t tag;
-    jcost_t cost;
-    cand_t cand;
-    tag  = tag_r[AGE_ROUND];
-    cost = (round_cost_r[1] < round_cost_r[0]) ? round_cost_r[1] : round_cost_r[0];
-    cand = (round_cost_r[1] < round_cost_r[0]) ? round_cand_r[1] : round_cand_r[0];
-    if (round_cost_r[2] < cost) begin
-      cost = round_cost_r[2];
-      cand = round_cand_r[2];
-    end
-    if (tag.valid && tag.last && tag.work == WORK_HALF) begin
-      half_best_r[tag.ref_sel][tag.part] <= cand;
-    end
+    tag = tag_r[AGE_BEST];
+    if (tag.valid && tag.last && tag.work == WORK_HALF)
+      half_best_r[tag.ref_sel][tag.part] <= best_cand;
     if (tag.valid && tag.last && tag.work == WORK_QUARTER) begin
-      quarter_best_r[tag.ref_sel][tag.part] <= cand;
-      part_cost_r[tag.ref_sel][tag.part] <= cost;
+      quarter_best_r[tag.ref_sel][tag.part] <= best_cand;
+      part_cost_r[tag.ref_sel][tag.part] <= best_cost;
     end
   end
 
@@ -682,7 +473,7 @@ module pv_fme
   logic [4:0] choice_count;
   logic choice_candidate;
 
-  assign limit = (i_cfg.level_idc >= 8'd30);
+  assign limit  = (i_cfg.level_idc >= 8'd30);
   assign budget = ((i_cfg.level_idc == 8'd30) ? 6'd32 : 6'd16) - 6'(own_count_r);
 
   pv_fme_choice u_choice (
@@ -725,7 +516,8 @@ module pv_fme
   always_ff @(posedge i_clk) begin
     tag_t tag;
     tag = tag_r[AGE_PRED];
-    if (tag.valid && tag.work == WORK_COMP) pred_block_r[tag.blk[3:2]][tag.blk[1:0]] <= pred[tag.sel];
+    if (tag.valid && tag.work == WORK_COMP)
+      pred_block_r[tag.blk[3:2]][tag.blk[1:0]] <= pred[tag.sel];
   end
 
   assign pred_row = 4'(i_slot_cycle - slot_cycle_t'(PRED_WR_CYCLE));
@@ -736,7 +528,8 @@ module pv_fme
         i_slot_cycle < slot_cycle_t'(PRED_WR_CYCLE + 16)) begin
       pred_wr.valid = 1'b1;
       pred_wr.row   = pred_row;
-      for (int x = 0; x < 16; x++) pred_wr.pix[x] = pred_block_r[pred_row[3:2]][x/4][pred_row[1:0]][x%4];
+      for (int x = 0; x < 16; x++)
+      pred_wr.pix[x] = pred_block_r[pred_row[3:2]][x/4][pred_row[1:0]][x%4];
     end
   end
 
@@ -848,13 +641,11 @@ module pv_fme
 
   // Every block has left the pipeline before the decision leaves
   property p_pipeline_empty;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      o_done |-> !read_r.valid && !fetch_r.valid;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> !read_r.valid && !fetch_r.valid;
   endproperty
   assert property (p_pipeline_empty);
 
   initial begin
-    if (PASS_END_CYCLE + AGE_ROUND > CHOICE_CYCLE) $error("choice starts before the last result");
     if (COMP_RD_CYCLE + 16 > PHASE_B_CYCLE) $error("compensation reads run into phase B");
     if (INTER_CYCLE >= STAGE_DONE_CYCLE) $error("decision after STAGE_DONE_CYCLE");
   end

@@ -3,23 +3,23 @@ module pv_fme_choice
   import pv_pkg::*;
   import pv_fme_pkg::*;
 (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  logic                                       i_start,
-    input  jcost_t        [NUM_REFS-1:0][NUM_PARTS-1:0] i_cost,
-    input  logic          [         6:0]                i_lambda,
-    input  logic                                       i_two_refs,
-    input  logic                                       i_limit,
-    input  logic          [         5:0]                i_budget,
-    input  jcost_t                                     i_skip_satd,
-    output logic                                       o_valid,
-    output mb_kind_e                                   o_kind,
-    output sub_kind_e     [         3:0]                o_sub_kind,
-    output logic          [         3:0]                o_ref,
-    output part_idx_t     [        15:0]                o_part,
-    output cost_t                                      o_cost,
-    output logic          [         4:0]                o_count,
-    output logic                                       o_candidate
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_start,
+    input  jcost_t    [NUM_REFS-1:0][NUM_PARTS-1:0] i_cost,
+    input  logic      [         6:0]                i_lambda,
+    input  logic                                    i_two_refs,
+    input  logic                                    i_limit,
+    input  logic      [         5:0]                i_budget,
+    input  jcost_t                                  i_skip_satd,
+    output logic                                    o_valid,
+    output mb_kind_e                                o_kind,
+    output sub_kind_e [         3:0]                o_sub_kind,
+    output logic      [         3:0]                o_ref,
+    output part_idx_t [        15:0]                o_part,
+    output cost_t                                   o_cost,
+    output logic      [         4:0]                o_count,
+    output logic                                    o_candidate
 );
 
   localparam int unsigned STAGES = 11;
@@ -30,8 +30,8 @@ module pv_fme_choice
 
   // Mode candidate as the final compares see it
   typedef struct packed {
-    logic   allowed;
-    sum_t   cost;
+    logic allowed;
+    sum_t cost;
   } mode_t;
 
   function automatic logic first_wins(input mode_t first, input mode_t second);
@@ -70,12 +70,12 @@ module pv_fme_choice
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       sum_t refs_bits;
-      cost_r       <= i_cost;
-      two_refs_r   <= i_two_refs;
-      limit_r      <= i_limit;
-      budget_r     <= i_budget;
-      skip_satd_r  <= i_skip_satd;
-      refs_bits    = i_two_refs ? sum_t'(1) : sum_t'(0);
+      cost_r      <= i_cost;
+      two_refs_r  <= i_two_refs;
+      limit_r     <= i_limit;
+      budget_r    <= i_budget;
+      skip_satd_r <= i_skip_satd;
+      refs_bits = i_two_refs ? sum_t'(1) : sum_t'(0);
       lambda_1_r   <= sum_t'(i_lambda);
       lambda_3_r   <= sum_t'(i_lambda) * sum_t'(3);
       mode_16x16_r <= sum_t'(i_lambda) * (sum_t'(1) + refs_bits);
@@ -115,7 +115,7 @@ module pv_fme_choice
       for (int h = 0; h < 4; h++) begin
         logic pick;
         pick = two_refs_r && (cost_r[1][1+h] < cost_r[0][1+h]);
-        ref_half_r[h] <= pick;
+        ref_half_r[h]  <= pick;
         half_cost_r[h] <= pick ? sum_t'(cost_r[1][1+h]) : sum_t'(cost_r[0][1+h]);
       end
     end
@@ -152,7 +152,7 @@ module pv_fme_choice
         logic pick;
         pick = two_refs_r && (sub_8x8_r[1][q] < sub_8x8_r[0][q]);
         ref_fallback_r[q] <= pick;
-        fallback_q_r[q] <= pick ? sub_8x8_r[1][q] : sub_8x8_r[0][q];
+        fallback_q_r[q]   <= pick ? sub_8x8_r[1][q] : sub_8x8_r[0][q];
       end
     end
   end
@@ -262,8 +262,15 @@ module pv_fme_choice
     if (valid_r[5]) begin
       quad_pair_r[0] <= quad_cost_r[0] + quad_cost_r[1];
       quad_pair_r[1] <= quad_cost_r[2] + quad_cost_r[3];
-      count_8x8_r <= 5'(sub_count(quad_kind_r[0])) + 5'(sub_count(quad_kind_r[1])) +
-          5'(sub_count(quad_kind_r[2])) + 5'(sub_count(quad_kind_r[3]));
+      count_8x8_r <= 5'(sub_count(
+          quad_kind_r[0]
+      )) + 5'(sub_count(
+          quad_kind_r[1]
+      )) + 5'(sub_count(
+          quad_kind_r[2]
+      )) + 5'(sub_count(
+          quad_kind_r[3]
+      ));
       quad_kind_6_r <= quad_kind_r;
       quad_ref_6_r <= quad_ref_r;
       large_6_r <= large_5_r;
@@ -303,9 +310,9 @@ module pv_fme_choice
         quad_kind_7_r <= quad_kind_6_r;
         quad_ref_7_r <= quad_ref_6_r;
       end
-      ref_16x16_7_r <= ref_16x16_6_r;
-      ref_16x8_7_r <= ref_16x8_6_r;
-      ref_8x16_7_r <= ref_8x16_6_r;
+      ref_16x16_7_r  <= ref_16x16_6_r;
+      ref_16x8_7_r   <= ref_16x8_6_r;
+      ref_8x16_7_r   <= ref_8x16_6_r;
       skip_allowed_r <= !limit_r || budget_r >= 6'd1;
     end
   end

@@ -2,11 +2,11 @@
 module pv_fme_interp
   import pv_pkg::*;
 (
-    input  logic                                   i_clk,
-    input  logic         [15:0][31:0][PIX_W-1:0]   i_pix,
-    input  logic         [2:0]                     i_row_offset,
-    input  logic         [4:0]                     i_col_offset,
-    output logic         [10:0][10:0][PIX_W-1:0]   o_grid
+    input  logic                         i_clk,
+    input  logic [15:0][31:0][PIX_W-1:0] i_pix,
+    input  logic [ 2:0]                  i_row_offset,
+    input  logic [ 4:0]                  i_col_offset,
+    output logic [10:0][10:0][PIX_W-1:0] o_grid
 );
 
   localparam int unsigned PATCH = 10;
@@ -82,21 +82,30 @@ module pv_fme_interp
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < 6; a++) begin
       for (int b = 0; b < 5; b++) begin
-        b_pairs_r[a][b] <= pairs_of({
-          patch_r[a+2][b+5],
-          patch_r[a+2][b+4],
-          patch_r[a+2][b+3],
-          patch_r[a+2][b+2],
-          patch_r[a+2][b+1],
-          patch_r[a+2][b]
-        });
+        b_pairs_r[a][b] <= pairs_of(
+            {
+              patch_r[a+2][b+5],
+              patch_r[a+2][b+4],
+              patch_r[a+2][b+3],
+              patch_r[a+2][b+2],
+              patch_r[a+2][b+1],
+              patch_r[a+2][b]
+            }
+        );
       end
     end
     for (int a = 0; a < 5; a++) begin
       for (int c = 0; c < PATCH; c++) begin
-        v_pairs_r[a][c] <= pairs_of({
-          patch_r[a+5][c], patch_r[a+4][c], patch_r[a+3][c], patch_r[a+2][c], patch_r[a+1][c], patch_r[a][c]
-        });
+        v_pairs_r[a][c] <= pairs_of(
+            {
+              patch_r[a+5][c],
+              patch_r[a+4][c],
+              patch_r[a+3][c],
+              patch_r[a+2][c],
+              patch_r[a+1][c],
+              patch_r[a][c]
+            }
+        );
       end
     end
     for (int a = 0; a < 6; a++) begin
@@ -125,10 +134,12 @@ module pv_fme_interp
 
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < 6; a++) begin
-      for (int b = 0; b < 5; b++) b_half_r[0][a][b] <= clip_pixel((jtap_t'(b_taps_r[a][b]) + 16) >>> 5);
+      for (int b = 0; b < 5; b++)
+      b_half_r[0][a][b] <= clip_pixel((jtap_t'(b_taps_r[a][b]) + 16) >>> 5);
     end
     for (int a = 0; a < 5; a++) begin
-      for (int b = 0; b < 6; b++) h_half_r[0][a][b] <= clip_pixel((jtap_t'(v_taps_r[a][b+2]) + 16) >>> 5);
+      for (int b = 0; b < 6; b++)
+      h_half_r[0][a][b] <= clip_pixel((jtap_t'(v_taps_r[a][b+2]) + 16) >>> 5);
       for (int b = 0; b < 5; b++) begin
         j_pairs_r[a][b].outer  <= jpair_t'(v_taps_r[a][b]) + jpair_t'(v_taps_r[a][b+5]);
         j_pairs_r[a][b].middle <= jpair_t'(v_taps_r[a][b+1]) + jpair_t'(v_taps_r[a][b+4]);

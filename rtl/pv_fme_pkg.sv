@@ -35,6 +35,13 @@ package pv_fme_pkg;
 
   typedef walk_t [PASS_BLOCKS-1:0] walk_table_t;
 
+  // Neighbour as the P_Skip derivation sees it
+  typedef struct packed {
+    logic inter;
+    logic ref_sel;
+    mv_t  mv;
+  } neighbour_t;
+
   // Visit every partition of the 41, each over its 4x4 blocks
   function automatic walk_table_t build_walk();
     walk_table_t table_out;
@@ -45,10 +52,10 @@ package pv_fme_pkg;
     for (int p = 0; p < NUM_PARTS; p++) begin
       count = 0;
       for (int b = 0; b < 16; b++) begin
-        int bx;
-        int by;
-        int q;
-        int half;
+        int   bx;
+        int   by;
+        int   q;
+        int   half;
         logic member;
         bx = b % 4;
         by = b / 4;

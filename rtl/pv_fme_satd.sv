@@ -5,13 +5,13 @@ module pv_fme_satd
 #(
     parameter int unsigned CAND = 4
 ) (
-    input  logic                               i_clk,
-    input  logic        [8:0][8:0][PIX_W-1:0]  i_window,
-    input  logic                               i_quarter,
-    input  logic                               i_mixed,
-    input  logic        [3:0][3:0][PIX_W-1:0]  i_src,
-    output logic        [3:0][3:0][PIX_W-1:0]  o_pred,
-    output logic        [SATD_W-1:0]           o_satd
+    input  logic                              i_clk,
+    input  logic [       8:0][8:0][PIX_W-1:0] i_window,
+    input  logic                              i_quarter,
+    input  logic                              i_mixed,
+    input  logic [       3:0][3:0][PIX_W-1:0] i_src,
+    output logic [       3:0][3:0][PIX_W-1:0] o_pred,
+    output logic [SATD_W-1:0]                 o_satd
 );
 
   localparam int OFFSET_X = int'(CAND % 3) - 1;
@@ -28,7 +28,8 @@ module pv_fme_satd
   typedef logic signed [COL_W-1:0] col_coef_t;
   typedef logic signed [COEF_W-1:0] coef_t;
 
-  function automatic logic [PIX_W-1:0] average(input logic [PIX_W-1:0] a, input logic [PIX_W-1:0] b);
+  function automatic logic [PIX_W-1:0] average(input logic [PIX_W-1:0] a,
+                                               input logic [PIX_W-1:0] b);
     logic [PIX_W:0] sum;
     sum = (PIX_W + 1)'(a) + (PIX_W + 1)'(b) + (PIX_W + 1)'(1);
     return PIX_W'(sum >> 1);

@@ -27,7 +27,9 @@ rtl/pv_ime.sv
 rtl/pv_fme_pkg.sv
 rtl/pv_fme_interp.sv
 rtl/pv_fme_satd.sv
+rtl/pv_fme_best.sv
 rtl/pv_fme_choice.sv
+rtl/pv_fme_skip.sv
 rtl/pv_fme.sv
 rtl/pv_intra_pred.sv
 rtl/pv_intra.sv

@@ -6,6 +6,8 @@ rtl/fakeregfile_32x46.sv
 rtl/pv_ram_1r1w.sv
 rtl/pv_fme_interp.sv
 rtl/pv_fme_satd.sv
+rtl/pv_fme_best.sv
 rtl/pv_fme_choice.sv
+rtl/pv_fme_skip.sv
 rtl/pv_fme.sv
 dv/unit/fme/tb_fme.sv

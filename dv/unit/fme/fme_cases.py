@@ -28,6 +28,9 @@ def texture(rng, height, width):
 
 def make_pictures(rng, width, height, style):
     """Source and two references; reference 0 is the source moved by a global vector"""
+    if style == 'bound':
+        flat = np.full((height, width), 100, dtype=np.uint8)
+        return flat.copy(), flat.copy(), flat.copy(), (0, 0)
     if style == 'flat':
         base = np.full((height + 64, width + 64), 120, dtype=np.uint8)
         for _ in range(width * height // 512):
@@ -61,6 +64,18 @@ def integer_vectors(rng, scenario, shift):
         return far + [shift] * 16
     if scenario == 'uniform':
         return [shift] * 41
+    if scenario in LAYOUTS:
+        exact, near = LAYOUTS[scenario]
+        out = []
+        for part in range(41):
+            if part in exact:
+                out.append(shift)
+            elif part in near:
+                out.append(clamp_vector(shift[0] + 1, shift[1]))
+            else:
+                out.append(clamp_vector(shift[0] + int(rng.choice([-1, 1])) * int(rng.integers(8, 30)),
+                                        shift[1] + int(rng.choice([-1, 1])) * int(rng.integers(8, 15))))
+        return out
     out = []
     for _ in range(41):
         if rng.random() < 0.2:
@@ -69,6 +84,21 @@ def integer_vectors(rng, scenario, shift):
         else:
             out.append(clamp_vector(shift[0] + int(rng.integers(-2, 3)), shift[1] + int(rng.integers(-2, 3))))
     return out
+
+
+def quadrant_4x4(quadrant):
+    qx, qy = quadrant % 2, quadrant // 2
+    return [25 + 4 * (2 * qy + by) + 2 * qx + bx for by in range(2) for bx in range(2)]
+
+
+# Partitions at the true vector and at one sample from it; the others point far away.
+# count12 and count14 leave 4 and 2 vectors of the budget at MaxMvsPer2Mb 16.
+LAYOUTS = {
+    'count12': (quadrant_4x4(0) + quadrant_4x4(1) + [13, 14, 15, 16], [5, 6, 7, 8]),
+    'count14': (quadrant_4x4(0) + quadrant_4x4(1) + quadrant_4x4(2) + [15, 16], [5, 6, 7, 8]),
+    'all4x4': (list(range(25, 41)), [5, 6, 7, 8]),
+    'halves': ([1, 2], [5, 6, 7, 8]),
+}
 
 
 def random_vector(rng):
@@ -101,13 +131,22 @@ def run_case(rng, out, index, case):
     for name, data in (('src', src), ('ref0', ref0), ('ref1', ref1)):
         np.savetxt(os.path.join(out, f'case{index}_{name}.hex'), data.reshape(-1), fmt='%02x')
 
+    # Put one outlier in each macroblock so that SATD_skip lands on 256 + 64 L
+    if case['style'] == 'bound':
+        for mb in range(case['cols'] * case['rows']):
+            col, row = mb % case['cols'], mb // case['cols']
+            lam = LAMBDA[case['qps'][mb % len(case['qps'])]]
+            src[16 * row + 5, 16 * col + 6] = 100 + (256 + 64 * lam) // 8
+        np.savetxt(os.path.join(out, f'case{index}_src.hex'), src.reshape(-1), fmt='%02x')
+
     refs = case['refs']
     limit = pv_inter.vector_limit(case['level'])
     records = {}
     choices = {}
     previous_count = 0
     lines = []
-    seen = {'skip': 0, 'none': 0, 'fallback': 0, 'modes': set(), 'ref1': 0}
+    seen = {'skip': 0, 'none': 0, 'fallback': 0, 'modes': set(), 'ref1': 0, 'fallback_at_4': 0,
+            'pair_at_2': 0, 'skip_at_bound': 0, 'skip_at_tie': 0}
     for mb in range(case['cols'] * case['rows']):
         col, row = mb % case['cols'], mb // case['cols']
         slice_top = row == 0 or (case['slice_rows'] and row % case['slice_rows'] == 0)
@@ -124,6 +163,8 @@ def run_case(rng, out, index, case):
             left = {'kind': 'I16', 'refs': [-1] * 4, 'mvs': [(0, 0)] * 16}
 
         scenario = case['scenario']
+        if isinstance(scenario, list):
+            scenario = scenario[mb % len(scenario)]
         if scenario == 'mixed':
             scenario = ('motion', 'mosaic', 'uniform', 'edge')[int(rng.integers(0, 4))]
         mvps = []
@@ -168,11 +209,19 @@ def run_case(rng, out, index, case):
             seen['modes'].add(kind)
             seen['skip'] += kind == 'P_SKIP'
             seen['ref1'] += any(r == 1 for r in choice['refs'])
+            if kind == 'P_SKIP' and choice['cost'] == 256 + 64 * lam:
+                seen['skip_at_bound'] += 1
+            if kind == 'P_SKIP' and choice['cost'] == min(choice['mode_costs'].values()):
+                seen['skip_at_tie'] += 1
+            if kind in ('P_16X8', 'P_8X16') and choice['budget'] == 2:
+                seen['pair_at_2'] += 1
+
             # Count the P_8x8 choices that the vector limit held to four 8x8 quadrants
             if kind == 'P_8X8' and limit is not None:
                 free = pv_inter.choose_mode(choice['refined'], lam, 0, None, skip_mv, choice['skip_satd'])
                 if free['kind'] == 'P_8X8' and free['count'] > choice['budget']:
                     seen['fallback'] += 1
+                    seen['fallback_at_4'] += choice['budget'] == 4
             subs = choice['sub_kinds'] or ['8X8'] * 4
             ref_bits = sum((1 << q) for q in range(4) if choice['refs'][q] == 1)
             fields += [1, KIND_CODE[kind]] + [SUB_CODE[s] for s in subs] + [ref_bits]
@@ -188,7 +237,9 @@ def run_case(rng, out, index, case):
               f"{len(lines)}")
     print(f"fme cases: case {index} {case['name']}: {len(lines)} macroblocks, {seen['skip']} P_Skip, "
           f"{seen['none']} without inter candidate, {seen['fallback']} held to 8x8, modes {sorted(seen['modes'])}, "
-          f"{seen['ref1']} using reference 1", flush=True)
+          f"{seen['ref1']} using reference 1, {seen['fallback_at_4']} held to 8x8 at a budget of 4, "
+          f"{seen['pair_at_2']} two-vector choices at a budget of 2, {seen['skip_at_bound']} P_Skip at the bound, "
+          f"{seen['skip_at_tie']} P_Skip tied with the best mode", flush=True)
     return header, lines, seen
 
 
@@ -207,6 +258,11 @@ CASES = [
      'slice_rows': 0, 'style': 'noise', 'scenario': 'mixed', 'qps': [0, 10, 28]},
     {'name': 'noise, vector budget at level 30', 'cols': 5, 'rows': 3, 'refs': 1, 'level': 30,
      'slice_rows': 0, 'style': 'noise', 'scenario': 'mosaic', 'qps': [0, 28]},
+    {'name': 'texture, budgets of 4 and 2 at level 31', 'cols': 8, 'rows': 2, 'refs': 1, 'level': 31,
+     'slice_rows': 0, 'style': 'texture', 'scenario': ['count12', 'all4x4', 'halves', 'count14', 'halves'],
+     'qps': [0]},
+    {'name': 'flat with one outlier, P_Skip at its bound', 'cols': 4, 'rows': 2, 'refs': 2, 'level': 40,
+     'slice_rows': 0, 'style': 'bound', 'scenario': 'uniform', 'qps': [0, 28, 20]},
     {'name': 'flat, ties, level 40', 'cols': 4, 'rows': 3, 'refs': 2, 'level': 40, 'slice_rows': 0,
      'style': 'flat', 'scenario': 'mixed', 'qps': [28, 51, 0]},
     {'name': '1920x32 strip, two references', 'cols': 120, 'rows': 2, 'refs': 2, 'level': 40,
@@ -219,22 +275,25 @@ def main():
     os.makedirs(out, exist_ok=True)
     rng = np.random.default_rng(20261220)
     blocks = []
-    totals = {'skip': 0, 'none': 0, 'fallback': 0, 'modes': set()}
+    totals = {'skip': 0, 'none': 0, 'fallback': 0, 'modes': set(), 'fallback_at_4': 0, 'pair_at_2': 0,
+              'skip_at_bound': 0, 'skip_at_tie': 0}
     for index, case in enumerate(CASES):
         header, lines, seen = run_case(rng, out, index, case)
         blocks.append(header + '\n' + '\n'.join(lines))
         totals['skip'] += seen['skip']
         totals['none'] += seen['none']
-        totals['fallback'] += seen['fallback']
+        for key in ('fallback', 'fallback_at_4', 'pair_at_2', 'skip_at_bound', 'skip_at_tie'):
+            totals[key] += seen[key]
         totals['modes'] |= seen['modes']
     with open(os.path.join(out, 'cases.txt'), 'w') as f:
         f.write(f'{len(CASES)}\n' + '\n'.join(blocks) + '\n')
 
     # The cases must reach every mode, P_Skip and an empty budget
     missing = {'P_SKIP', 'P_16X16', 'P_16X8', 'P_8X16', 'P_8X8'} - totals['modes']
-    if missing or totals['none'] == 0 or totals['fallback'] == 0:
-        print(f'fme cases: not reached: {sorted(missing)}, {totals["none"]} without candidate, '
-              f'{totals["fallback"]} held to 8x8')
+    unreached = [key for key in ('none', 'fallback', 'fallback_at_4', 'pair_at_2', 'skip_at_bound',
+                                 'skip_at_tie') if totals[key] == 0]
+    if missing or unreached:
+        print(f'fme cases: not reached: {sorted(missing) + unreached}')
         sys.exit(1)
     print(f'fme cases: wrote {len(CASES)} cases', flush=True)
 

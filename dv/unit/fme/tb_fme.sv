@@ -133,8 +133,9 @@ module tb_fme;
     $readmemh({base, "src.hex"}, src_pic, 0, width * height - 1);
     $readmemh({base, "ref0.hex"}, ref0_pic, 0, width * height - 1);
     $readmemh({base, "ref1.hex"}, ref1_pic, 0, width * height - 1);
-    $display("tb_fme: case %0d, %0dx%0d, %0d references, level %0d, slices of %0d rows, %0d macroblocks",
-             k, width, height, refs, level, slice_rows, num_mbs);
+    $display(
+        "tb_fme: case %0d, %0dx%0d, %0d references, level %0d, slices of %0d rows, %0d macroblocks",
+        k, width, height, refs, level, slice_rows, num_mbs);
   endtask
 
   function automatic pv_ime_result_t ime_of(int m);
@@ -182,7 +183,7 @@ module tb_fme;
   } src_pending_t;
 
   lwin_pending_t lwin_q[$];
-  src_pending_t  src_q[$];
+  src_pending_t src_q[$];
 
   // Slot sequencer state
   int sc;
@@ -241,14 +242,22 @@ module tb_fme;
     end
     expect_reads = (refs == 0) ? 0 : SKIP_READS + refs * PASS_READS_PER_REF + COMP_READS;
     if (inter_count != 1 || done_count != 1 || inter_cycle_seen != INTER_CYCLE)
-      fail($sformatf("mb %0d: %0d decisions, %0d done pulses, decision at cycle %0d", cur_mb, inter_count,
-                     done_count, inter_cycle_seen));
-    if (reads != expect_reads) fail($sformatf("mb %0d: %0d window reads, expected %0d", cur_mb, reads, expect_reads));
+      fail($sformatf(
+           "mb %0d: %0d decisions, %0d done pulses, decision at cycle %0d",
+           cur_mb,
+           inter_count,
+           done_count,
+           inter_cycle_seen
+           ));
+    if (reads != expect_reads)
+      fail($sformatf("mb %0d: %0d window reads, expected %0d", cur_mb, reads, expect_reads));
     if (refs != 0 && (first_read != FIRST_READ_CYCLE || last_read != LAST_READ_CYCLE))
       fail($sformatf("mb %0d: window reads from cycle %0d to %0d", cur_mb, first_read, last_read));
     if (refs != 0 && (pred_rows_seen != 16'hFFFF || src_reads != 16))
-      fail($sformatf("mb %0d: prediction rows %h, %0d source reads", cur_mb, pred_rows_seen, src_reads));
-    if (refs == 0 && (pred_rows_seen != 0 || src_reads != 0)) fail($sformatf("IDR mb %0d read or wrote", cur_mb));
+      fail($sformatf(
+           "mb %0d: prediction rows %h, %0d source reads", cur_mb, pred_rows_seen, src_reads));
+    if (refs == 0 && (pred_rows_seen != 0 || src_reads != 0))
+      fail($sformatf("IDR mb %0d read or wrote", cur_mb));
   endtask
 
   // Compare a decision with the model
@@ -256,7 +265,8 @@ module tb_fme;
     int m;
     m = cur_mb;
     checked++;
-    if (int'(inter.mb_idx) != mb_line[m][0]) fail($sformatf("decision for mb %0d in the slot of mb %0d", inter.mb_idx, m));
+    if (int'(inter.mb_idx) != mb_line[m][0])
+      fail($sformatf("decision for mb %0d in the slot of mb %0d", inter.mb_idx, m));
     if (refs == 0) begin
       if (int'(inter.cost) != COST_MAX) fail($sformatf("IDR mb %0d cost %0d", m, inter.cost));
       return;
@@ -265,24 +275,45 @@ module tb_fme;
       fail($sformatf("mb %0d cost %0d, expected %0d", m, inter.cost, mb_line[m][F_EXP+41]));
     end
     if (int'(inter.skip_mv.x) != mb_line[m][F_EXP+39] || int'(inter.skip_mv.y) != mb_line[m][F_EXP+40]) begin
-      fail($sformatf("mb %0d skip vector (%0d,%0d), expected (%0d,%0d)", m, int'(inter.skip_mv.x),
-                     int'(inter.skip_mv.y), mb_line[m][F_EXP+39], mb_line[m][F_EXP+40]));
+      fail($sformatf(
+           "mb %0d skip vector (%0d,%0d), expected (%0d,%0d)",
+           m,
+           int'(inter.skip_mv.x),
+           int'(inter.skip_mv.y),
+           mb_line[m][F_EXP+39],
+           mb_line[m][F_EXP+40]
+           ));
     end
     if (mb_line[m][F_EXP] == 0) begin
       no_candidate++;
       return;
     end
     kinds_seen[mb_line[m][F_EXP+1]]++;
-    if (int'(inter.kind) != mb_line[m][F_EXP+1]) fail($sformatf("mb %0d kind %0d, expected %0d", m, inter.kind, mb_line[m][F_EXP+1]));
+    if (int'(inter.kind) != mb_line[m][F_EXP+1])
+      fail($sformatf("mb %0d kind %0d, expected %0d", m, inter.kind, mb_line[m][F_EXP+1]));
     for (int q = 0; q < 4; q++) begin
       if (int'(inter.sub_kind[q]) != mb_line[m][F_EXP+2+q])
-        fail($sformatf("mb %0d quadrant %0d sub-type %0d, expected %0d", m, q, inter.sub_kind[q], mb_line[m][F_EXP+2+q]));
+        fail($sformatf(
+             "mb %0d quadrant %0d sub-type %0d, expected %0d",
+             m,
+             q,
+             inter.sub_kind[q],
+             mb_line[m][F_EXP+2+q]
+             ));
     end
-    if (int'(inter.ref_idx) != mb_line[m][F_EXP+6]) fail($sformatf("mb %0d ref_idx %b, expected %b", m, inter.ref_idx, 4'(mb_line[m][F_EXP+6])));
+    if (int'(inter.ref_idx) != mb_line[m][F_EXP+6])
+      fail($sformatf("mb %0d ref_idx %b, expected %b", m, inter.ref_idx, 4'(mb_line[m][F_EXP+6])));
     for (int b = 0; b < 16; b++) begin
       if (int'(inter.mv[b].x) != mb_line[m][F_EXP+7+2*b] || int'(inter.mv[b].y) != mb_line[m][F_EXP+8+2*b])
-        fail($sformatf("mb %0d block %0d vector (%0d,%0d), expected (%0d,%0d)", m, b, int'(inter.mv[b].x),
-                       int'(inter.mv[b].y), mb_line[m][F_EXP+7+2*b], mb_line[m][F_EXP+8+2*b]));
+        fail($sformatf(
+             "mb %0d block %0d vector (%0d,%0d), expected (%0d,%0d)",
+             m,
+             b,
+             int'(inter.mv[b].x),
+             int'(inter.mv[b].y),
+             mb_line[m][F_EXP+7+2*b],
+             mb_line[m][F_EXP+8+2*b]
+             ));
     end
   endtask
 
@@ -304,14 +335,18 @@ module tb_fme;
         if (!cur_valid || refs == 0) fail("window read without a macroblock");
         if (int'(lwin_req.x) % 16 != 0 || int'(lwin_req.x) < 16 * cur_col - 96 || int'(lwin_req.x) > 16 * cur_col + 80 ||
             int'(lwin_req.y) < 16 * cur_row - 48 || int'(lwin_req.y) > 16 * cur_row + 48)
-          fail($sformatf("window read outside the held window at (%0d,%0d)", int'(lwin_req.x), int'(lwin_req.y)));
+          fail(
+              $sformatf(
+              "window read outside the held window at (%0d,%0d)", int'(lwin_req.x), int'(lwin_req.y)
+              ));
         if (lwin_req.ref_sel && refs != 2) fail("read of reference 1 with one reference");
         p.due = cyc + LWIN_LATENCY - 1;
         p.rsp = '0;
         p.rsp.valid = 1'b1;
         for (int i = 0; i < 16; i++)
-          for (int j = 0; j < 32; j++)
-            p.rsp.pix[i][j] = 8'(ref_at(int'(lwin_req.ref_sel), int'(lwin_req.x) + j, int'(lwin_req.y) + i));
+        for (int j = 0; j < 32; j++)
+        p.rsp.pix[i][j] =
+            8'(ref_at(int'(lwin_req.ref_sel), int'(lwin_req.x) + j, int'(lwin_req.y) + i));
         lwin_q.push_back(p);
       end
       if (src_req.valid) begin
@@ -321,7 +356,8 @@ module tb_fme;
         p.due = cyc + SRC_LATENCY - 1;
         p.rsp = '0;
         p.rsp.valid = 1'b1;
-        for (int j = 0; j < 16; j++) p.rsp.pix[j] = src_pic[(16*cur_row+int'(src_req.row))*width+16*cur_col+j];
+        for (int j = 0; j < 16; j++)
+        p.rsp.pix[j] = src_pic[(16*cur_row+int'(src_req.row))*width+16*cur_col+j];
         src_q.push_back(p);
       end
 
@@ -331,13 +367,20 @@ module tb_fme;
         row = int'(pred_wr.row);
         if (!cur_valid) fail("prediction row without a macroblock");
         else begin
-          if (sc != PRED_FIRST_CYCLE + row) fail($sformatf("prediction row %0d at cycle %0d", row, sc));
+          if (sc != PRED_FIRST_CYCLE + row)
+            fail($sformatf("prediction row %0d at cycle %0d", row, sc));
           pred_rows_seen |= (1 << row);
           if (mb_line[cur_mb][F_EXP] != 0) begin
             for (int x = 0; x < 16; x++) begin
               if (int'(pred_wr.pix[x]) != mb_line[cur_mb][F_PRED+16*row+x])
-                fail($sformatf("mb %0d prediction row %0d sample %0d is %0d, expected %0d", cur_mb, row, x,
-                               pred_wr.pix[x], mb_line[cur_mb][F_PRED+16*row+x]));
+                fail($sformatf(
+                     "mb %0d prediction row %0d sample %0d is %0d, expected %0d",
+                     cur_mb,
+                     row,
+                     x,
+                     pred_wr.pix[x],
+                     mb_line[cur_mb][F_PRED+16*row+x]
+                     ));
             end
           end
         end
@@ -392,11 +435,19 @@ module tb_fme;
           drain--;
         end
         if (!frame_on && drain == 0) begin
-          if (case_idx >= 0) $display("tb_fme: case %0d done, %0d decisions checked so far, %0d errors", case_idx, checked, errors);
+          if (case_idx >= 0)
+            $display(
+                "tb_fme: case %0d done, %0d decisions checked so far, %0d errors",
+                case_idx,
+                checked,
+                errors
+            );
           case_idx++;
           if (case_idx >= num_cases) begin
-            $display("tb_fme: kinds checked: %0d P_Skip, %0d P_L0_16x16, %0d P_L0_L0_16x8, %0d P_L0_L0_8x16, %0d P_8x8, %0d without candidate",
-                     kinds_seen[0], kinds_seen[1], kinds_seen[2], kinds_seen[3], kinds_seen[4], no_candidate);
+            $display(
+                "tb_fme: kinds checked: %0d P_Skip, %0d P_L0_16x16, %0d P_L0_L0_16x8, %0d P_L0_L0_8x16, %0d P_8x8, %0d without candidate",
+                kinds_seen[0], kinds_seen[1], kinds_seen[2], kinds_seen[3], kinds_seen[4],
+                no_candidate);
             if (errors == 0 && checked > 0) $display("TEST PASSED: %0d decisions checked", checked);
             else $display("TEST FAILED: %0d errors", errors);
             $finish;
