@@ -176,6 +176,8 @@ P_L0_16x16 and P_Skip, 2 for the two-partition modes, and for P_8x8 the sum
 over its quadrants of 1 (8x8), 2 (8x4 and 4x8) or 4 (4x4). S2 keeps the count
 of the previous macroblock of the picture in decoding order as S2 chose it (0
 for intra, which S2 never chooses, and at the first macroblock of a picture).
+A macroblock for which S2 reports no inter candidate counts 0, and the P_Skip
+test of the next macroblock takes it as an intra neighbour.
 The budget of a macroblock is ``M`` minus that count. When the best P_8x8
 exceeds the budget, every quadrant of P_8x8 takes sub-type 8x8 with its best
 reference for that sub-type, and its cost is recomputed. Modes whose count
