@@ -298,45 +298,43 @@ module pv_fme
   end
 
   // Place the read: support from 3 samples above and left, kept inside the held window
-  logic signed [COORD_W-1:0] support_x;
-  logic signed [COORD_W-1:0] support_y;
-  logic signed [COORD_W-1:0] limit_x;
-  logic signed [COORD_W-1:0] limit_y;
-  logic signed [COORD_W-1:0] read_x;
-  logic signed [COORD_W-1:0] read_y;
+  coord_t origin_x_r;
+  coord_t origin_y_r;
+  coord_t limit_x_r;
+  coord_t limit_y_r;
+  coord_t support_x;
+  coord_t support_y;
+  coord_t read_x;
+  coord_t read_y;
   coord_t read_x_r;
   coord_t read_y_r;
-  tag_t read_r;
-
-  assign support_x = coord_t'({col_r, 4'b0000}) + coord_t'({fetch_r.blk[1:0], 2'b00}) +
-      coord_t'(fetch_r.base.x) - coord_t'(3);
-  assign support_y = coord_t'({row_r, 4'b0000}) + coord_t'({fetch_r.blk[3:2], 2'b00}) +
-      coord_t'(fetch_r.base.y) - coord_t'(3);
-  assign limit_x = coord_t'({col_r, 4'b0000}) + coord_t'(WIN_RIGHT);
-  assign limit_y = coord_t'({row_r, 4'b0000}) + coord_t'(WIN_DOWN);
-  assign read_x = (coord_t'({support_x[COORD_W-1:4], 4'b0000}) > limit_x) ? limit_x :
-      coord_t'({support_x[COORD_W-1:4], 4'b0000});
-  assign read_y = (support_y > limit_y) ? limit_y : support_y;
+  tag_t   read_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) read_r.valid <= 1'b0;
-    else read_r.valid <= fetch_r.valid;
+    if (at_cycle[1]) begin
+      origin_x_r <= coord_t'({col_r, 4'b0000}) - coord_t'(3);
+      origin_y_r <= coord_t'({row_r, 4'b0000}) - coord_t'(3);
+      limit_x_r  <= coord_t'({col_r, 4'b0000}) + coord_t'(WIN_RIGHT);
+      limit_y_r  <= coord_t'({row_r, 4'b0000}) + coord_t'(WIN_DOWN);
+    end
+  end
+
+  assign support_x = origin_x_r + coord_t'({fetch_r.blk[1:0], 2'b00}) + coord_t'(fetch_r.base.x);
+  assign support_y = origin_y_r + coord_t'({fetch_r.blk[3:2], 2'b00}) + coord_t'(fetch_r.base.y);
+  assign read_x = (coord_t'({support_x[COORD_W-1:4], 4'b0000}) > limit_x_r) ? limit_x_r :
+      coord_t'({support_x[COORD_W-1:4], 4'b0000});
+  assign read_y = (support_y > limit_y_r) ? limit_y_r : support_y;
+
+  always_ff @(posedge i_clk) begin
     if (fetch_r.valid) begin
-      read_r.work <= fetch_r.work;
-      read_r.ref_sel <= fetch_r.ref_sel;
-      read_r.part <= fetch_r.part;
-      read_r.blk <= fetch_r.blk;
-      read_r.first <= fetch_r.first;
-      read_r.last <= fetch_r.last;
-      read_r.base <= fetch_r.base;
-      read_r.half_x <= fetch_r.half_x;
-      read_r.half_y <= fetch_r.half_y;
-      read_r.sel <= fetch_r.sel;
+      read_r            <= fetch_r;
       read_r.col_offset <= 5'(support_x - read_x);
       read_r.row_offset <= 3'(support_y - read_y);
-      read_x_r <= read_x;
-      read_y_r <= read_y;
+      read_x_r          <= read_x;
+      read_y_r          <= read_y;
     end
+    if (!i_rst_n) read_r.valid <= 1'b0;
+    else read_r.valid <= fetch_r.valid;
   end
 
   always_comb begin
@@ -640,8 +638,15 @@ module pv_fme
   assert property (p_result_for_slot);
 
   // Every block has left the pipeline before the decision leaves
+  logic pipeline_busy;
+
+  always_comb begin
+    pipeline_busy = fetch_r.valid || read_r.valid;
+    for (int a = 1; a <= AGES; a++) pipeline_busy = pipeline_busy || tag_r[a].valid;
+  end
+
   property p_pipeline_empty;
-    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> !read_r.valid && !fetch_r.valid;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> !pipeline_busy;
   endproperty
   assert property (p_pipeline_empty);
 

@@ -95,11 +95,19 @@ package pv_fme_pkg;
 
   // Offsets of candidate k, k = 3 (j + 1) + (i + 1)
   function automatic step_offset_t cand_x(input cand_t k);
-    return step_offset_t'(int'(k) % 3 - 1);
+    case (k)
+      4'd0, 4'd3, 4'd6: return -2'sd1;
+      4'd2, 4'd5, 4'd8: return 2'sd1;
+      default: return 2'sd0;
+    endcase
   endfunction
 
   function automatic step_offset_t cand_y(input cand_t k);
-    return step_offset_t'(int'(k) / 3 - 1);
+    case (k)
+      4'd0, 4'd1, 4'd2: return -2'sd1;
+      4'd6, 4'd7, 4'd8: return 2'sd1;
+      default: return 2'sd0;
+    endcase
   endfunction
 
   // Count signed Exp-Golomb bits
