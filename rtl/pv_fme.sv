@@ -1,4 +1,4 @@
-// Fractional refinement, inter mode choice, P_Skip and luma compensation
+// S2 refinement, mode choice and compensation
 // Shared struct ports and wide intermediates are used in part, so unused bits are waived.
 /* verilator lint_off UNUSEDSIGNAL */
 module pv_fme
@@ -297,7 +297,9 @@ module pv_fme
     else fetch_r.valid <= issue.valid;
   end
 
-  // Place the read: support from 3 samples above and left, kept inside the held window
+  // Place the read 3 samples above and left of the block. A read past the right or lower
+  // edge of the held window is moved back to that edge, because its 16 rows of 32 samples
+  // still cover the 10 by 10 support.
   coord_t origin_x_r;
   coord_t origin_y_r;
   coord_t limit_x_r;

@@ -46,7 +46,8 @@ module pv_fme_skip
     return c;
   endfunction
 
-  // Split a component into whole, half and quarter steps toward zero
+  // Split a component into whole, half and quarter steps toward zero. The whole part then
+  // stays inside the search range, so the support of every block lies in the held window.
   function automatic void split_component(input logic signed [MV_W-1:0] value,
                                           output logic signed [IMV_W-1:0] whole,
                                           output step_offset_t half, output step_offset_t quarter);
@@ -99,7 +100,7 @@ module pv_fme_skip
 
   assign column_rd_addr = (i_start || i_col == i_mb_cols - 1'b1) ? i_col : i_col + 1'b1;
 
-  // Upper neighbours; the previous upper one becomes the upper-left one
+  // Upper neighbours, the previous upper one kept as upper-left
   column_t above_r;
   column_t above_right_r;
   column_t above_left_r;
