@@ -369,11 +369,11 @@ checks it.
        per cycle: the 16 P_Skip blocks at cycles 7 to 22, the four passes of
        112 blocks at cycles 23 to 470 (half samples on reference 0, then on
        reference 1, then quarter samples in the same order) and the 16
-       compensation blocks at cycles 505 to 520. The reads of reference 1 are
+       compensation blocks at cycles 502 to 517. The reads of reference 1 are
        left out with one active reference, which gives 256 reads per
-       macroblock instead of 480. The mode choice starts at cycle 491,
-       prediction rows are written at cycles 533 to 548, and ``o_inter`` and
-       ``o_done`` come at cycle 549, in IDR pictures as well
+       macroblock instead of 480. The mode choice starts at cycle 488,
+       prediction rows are written at cycles 528 to 543, and ``o_inter`` and
+       ``o_done`` come at cycle 544, in IDR pictures as well
    * - pv_intra, pv_xfm
      - chroma compensation request at cycle 2, prediction rows from cycle 110,
        code request at cycle 140, transform and quantization in 106 cycles,

@@ -32,12 +32,12 @@ module pv_fme
 
   // Pipeline ages, counted in cycles after the window request
   localparam int unsigned LEAD = 2;
-  localparam int unsigned INTERP_LATENCY = 7;
+  localparam int unsigned INTERP_LATENCY = 5;
   localparam int unsigned AGE_RSP = LWIN_LATENCY;
   localparam int unsigned AGE_GRID = AGE_RSP + INTERP_LATENCY;
   localparam int unsigned AGE_WINDOW = AGE_GRID + 1;
   localparam int unsigned AGE_PRED = AGE_WINDOW + 1;
-  localparam int unsigned AGE_SATD = AGE_PRED + 5;
+  localparam int unsigned AGE_SATD = AGE_PRED + 4;
   localparam int unsigned AGE_BEST = AGE_SATD + 3;
   localparam int unsigned AGE_MC = AGE_SATD - 2;
   localparam int unsigned AGES = AGE_BEST;

@@ -74,37 +74,39 @@ module pv_fme_interp
     end
   end
 
-  // Form tap pairs of the horizontal and vertical filters
-  pair_t [5:0][4:0] b_pairs_r;
-  pair_t [4:0][PATCH-1:0] v_pairs_r;
-  logic [5:0][5:0][PIX_W-1:0] full_r[3];
+  // Filter the half samples b and the vertical taps of h and j
+  tap_t [5:0][4:0] b_taps_r;
+  tap_t [4:0][PATCH-1:0] v_taps_r;
+  logic [5:0][5:0][PIX_W-1:0] full_r[2];
 
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < 6; a++) begin
       for (int b = 0; b < 5; b++) begin
-        b_pairs_r[a][b] <= pairs_of(
-            {
-              patch_r[a+2][b+5],
-              patch_r[a+2][b+4],
-              patch_r[a+2][b+3],
-              patch_r[a+2][b+2],
-              patch_r[a+2][b+1],
-              patch_r[a+2][b]
-            }
+        b_taps_r[a][b] <= filter(
+            pairs_of(
+                {
+                  patch_r[a+2][b+5],
+                  patch_r[a+2][b+4],
+                  patch_r[a+2][b+3],
+                  patch_r[a+2][b+2],
+                  patch_r[a+2][b+1],
+                  patch_r[a+2][b]
+                })
         );
       end
     end
     for (int a = 0; a < 5; a++) begin
       for (int c = 0; c < PATCH; c++) begin
-        v_pairs_r[a][c] <= pairs_of(
-            {
-              patch_r[a+5][c],
-              patch_r[a+4][c],
-              patch_r[a+3][c],
-              patch_r[a+2][c],
-              patch_r[a+1][c],
-              patch_r[a][c]
-            }
+        v_taps_r[a][c] <= filter(
+            pairs_of(
+                {
+                  patch_r[a+5][c],
+                  patch_r[a+4][c],
+                  patch_r[a+3][c],
+                  patch_r[a+2][c],
+                  patch_r[a+1][c],
+                  patch_r[a][c]
+                })
         );
       end
     end
@@ -113,53 +115,28 @@ module pv_fme_interp
     end
   end
 
-  // Sum the taps
-  tap_t [5:0][4:0] b_taps_r;
-  tap_t [4:0][PATCH-1:0] v_taps_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int a = 0; a < 6; a++) begin
-      for (int b = 0; b < 5; b++) b_taps_r[a][b] <= filter(b_pairs_r[a][b]);
-    end
-    for (int a = 0; a < 5; a++) begin
-      for (int c = 0; c < PATCH; c++) v_taps_r[a][c] <= filter(v_pairs_r[a][c]);
-    end
-    full_r[1] <= full_r[0];
-  end
-
-  // Round b and h, and pair the vertical taps for j
-  logic [5:0][4:0][PIX_W-1:0] b_half_r[2];
-  logic [4:0][5:0][PIX_W-1:0] h_half_r[2];
-  jpairs_t [4:0][4:0] j_pairs_r;
+  // Round b and h, and filter the vertical taps into j
+  logic [5:0][4:0][PIX_W-1:0] b_half_r;
+  logic [4:0][5:0][PIX_W-1:0] h_half_r;
+  jtap_t [4:0][4:0] j_taps_r;
 
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < 6; a++) begin
       for (int b = 0; b < 5; b++)
-      b_half_r[0][a][b] <= clip_pixel((jtap_t'(b_taps_r[a][b]) + 16) >>> 5);
+      b_half_r[a][b] <= clip_pixel((jtap_t'(b_taps_r[a][b]) + 16) >>> 5);
     end
     for (int a = 0; a < 5; a++) begin
       for (int b = 0; b < 6; b++)
-      h_half_r[0][a][b] <= clip_pixel((jtap_t'(v_taps_r[a][b+2]) + 16) >>> 5);
+      h_half_r[a][b] <= clip_pixel((jtap_t'(v_taps_r[a][b+2]) + 16) >>> 5);
       for (int b = 0; b < 5; b++) begin
-        j_pairs_r[a][b].outer  <= jpair_t'(v_taps_r[a][b]) + jpair_t'(v_taps_r[a][b+5]);
-        j_pairs_r[a][b].middle <= jpair_t'(v_taps_r[a][b+1]) + jpair_t'(v_taps_r[a][b+4]);
-        j_pairs_r[a][b].inner  <= jpair_t'(v_taps_r[a][b+2]) + jpair_t'(v_taps_r[a][b+3]);
+        jpairs_t pair;
+        pair.outer  = jpair_t'(v_taps_r[a][b]) + jpair_t'(v_taps_r[a][b+5]);
+        pair.middle = jpair_t'(v_taps_r[a][b+1]) + jpair_t'(v_taps_r[a][b+4]);
+        pair.inner  = jpair_t'(v_taps_r[a][b+2]) + jpair_t'(v_taps_r[a][b+3]);
+        j_taps_r[a][b] <= jfilter(pair);
       end
     end
-    full_r[2] <= full_r[1];
-  end
-
-  // Sum the taps of j
-  jtap_t [4:0][4:0] j_taps_r;
-  logic [5:0][5:0][PIX_W-1:0] full_late_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int a = 0; a < 5; a++) begin
-      for (int b = 0; b < 5; b++) j_taps_r[a][b] <= jfilter(j_pairs_r[a][b]);
-    end
-    b_half_r[1] <= b_half_r[0];
-    h_half_r[1] <= h_half_r[0];
-    full_late_r <= full_r[2];
+    full_r[1] <= full_r[0];
   end
 
   // Round j and place every plane in the half-sample grid
@@ -167,11 +144,11 @@ module pv_fme_interp
 
   always_ff @(posedge i_clk) begin
     for (int a = 0; a < 6; a++) begin
-      for (int b = 0; b < 6; b++) grid_r[2*a][2*b] <= full_late_r[a][b];
-      for (int b = 0; b < 5; b++) grid_r[2*a][2*b+1] <= b_half_r[1][a][b];
+      for (int b = 0; b < 6; b++) grid_r[2*a][2*b] <= full_r[1][a][b];
+      for (int b = 0; b < 5; b++) grid_r[2*a][2*b+1] <= b_half_r[a][b];
     end
     for (int a = 0; a < 5; a++) begin
-      for (int b = 0; b < 6; b++) grid_r[2*a+1][2*b] <= h_half_r[1][a][b];
+      for (int b = 0; b < 6; b++) grid_r[2*a+1][2*b] <= h_half_r[a][b];
       for (int b = 0; b < 5; b++) grid_r[2*a+1][2*b+1] <= clip_pixel((j_taps_r[a][b] + 512) >>> 10);
     end
   end

@@ -100,33 +100,25 @@ module pv_fme_satd
     end
   end
 
-  // Finish the columns and take magnitudes
-  logic [3:0][3:0][COEF_W-2:0] magnitude_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int x = 0; x < 4; x++) begin
-      coef_t coef[4];
-      coef[0] = coef_t'(col_step_r[0][x]) + coef_t'(col_step_r[2][x]);
-      coef[1] = coef_t'(col_step_r[0][x]) - coef_t'(col_step_r[2][x]);
-      coef[2] = coef_t'(col_step_r[1][x]) - coef_t'(col_step_r[3][x]);
-      coef[3] = coef_t'(col_step_r[1][x]) + coef_t'(col_step_r[3][x]);
-      for (int y = 0; y < 4; y++) begin
-        magnitude_r[y][x] <= (COEF_W - 1)'(coef[y] < 0 ? -coef[y] : coef[y]);
-      end
-    end
-  end
-
-  // Add the magnitudes in two steps
+  // Finish the columns and add the magnitudes by column
   logic [3:0][PART_W-1:0] partial_r;
   logic [SATD_W-1:0] satd_r;
 
   always_ff @(posedge i_clk) begin
-    for (int y = 0; y < 4; y++) begin
-      partial_r[y] <= PART_W'(magnitude_r[y][0]) + PART_W'(magnitude_r[y][1]) +
-          PART_W'(magnitude_r[y][2]) + PART_W'(magnitude_r[y][3]);
+    for (int x = 0; x < 4; x++) begin
+      coef_t coef[4];
+      logic [COEF_W-2:0] magnitude[4];
+      coef[0] = coef_t'(col_step_r[0][x]) + coef_t'(col_step_r[2][x]);
+      coef[1] = coef_t'(col_step_r[0][x]) - coef_t'(col_step_r[2][x]);
+      coef[2] = coef_t'(col_step_r[1][x]) - coef_t'(col_step_r[3][x]);
+      coef[3] = coef_t'(col_step_r[1][x]) + coef_t'(col_step_r[3][x]);
+      for (int y = 0; y < 4; y++) magnitude[y] = (COEF_W - 1)'(coef[y] < 0 ? -coef[y] : coef[y]);
+      partial_r[x] <= PART_W'(magnitude[0]) + PART_W'(magnitude[1]) + PART_W'(magnitude[2]) +
+          PART_W'(magnitude[3]);
     end
   end
 
+  // Add the columns
   always_ff @(posedge i_clk) begin
     logic [PART_W+1:0] total;
     total  = (PART_W + 2)'(partial_r[0]) + (PART_W + 2)'(partial_r[1]) +

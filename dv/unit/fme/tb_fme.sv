@@ -14,9 +14,9 @@ module tb_fme;
 
   // Documented S2 schedule, cycles of the slot
   localparam int FIRST_READ_CYCLE = 7;
-  localparam int LAST_READ_CYCLE = 520;
-  localparam int PRED_FIRST_CYCLE = 533;
-  localparam int INTER_CYCLE = 549;
+  localparam int LAST_READ_CYCLE = 517;
+  localparam int PRED_FIRST_CYCLE = 528;
+  localparam int INTER_CYCLE = 544;
   localparam int SKIP_READS = 16;
   localparam int PASS_READS_PER_REF = 224;
   localparam int COMP_READS = 16;
