@@ -401,6 +401,60 @@ not yet coded. Then coded_block_pattern (me(v)), mb_qp_delta 0 when present,
 and the residual in CAVLC (clause 9.2) with nC from the neighbours of the same
 slice. I_PCM is coded with pcm_alignment_zero_bit and raw samples.
 
+CABAC
+~~~~~
+
+With PROFILE 1 the stream is Main profile and entropy coded with CABAC
+(clause 9.3). The block still rejects PROFILE 1 in this release, and the
+reference model codes it by the rules below. Every decision above applies
+unchanged, so the Main stream of an input differs from its Baseline stream
+only in the syntax below, and the two reconstructions are equal. The fields
+not listed keep the values of the tables above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value with PROFILE 1
+   * - profile_idc
+     - 77
+   * - constraint_set1_flag, constraint_set4_flag, constraint_set5_flag
+     - 1, 1, 1 (the stream obeys Main, frame_mbs_only_flag is 1 and no B
+       slice is coded); constraint_set0, 2 and 3 flags and the reserved bits
+       are 0, so LEVEL_IDC 11 means level 1.1 and never 1b
+   * - level_idc
+     - CODING.LEVEL_IDC, as for Baseline
+   * - entropy_coding_mode_flag
+     - 1
+   * - cabac_init_idc
+     - 0 in every P slice, after dec_ref_pic_marking
+
+Slice data begins with cabac_alignment_one_bit up to the byte boundary. The
+contexts are initialized from the picture QP (SliceQPY) and cabac_init_idc
+(clause 9.3.1.1). In P slices every macroblock begins with mb_skip_flag, and a
+P_Skip macroblock codes nothing else. Every macroblock, skipped or not, ends
+with end_of_slice_flag, which is 1 after the last macroblock of the slice only.
+
+The macroblock layer codes the same elements in the same order as the CAVLC
+layer, with the binarizations of clause 9.3.2: mb_type (the Intra16x16 types
+carry coded_block_pattern), sub_mb_type, ref_idx_l0 when two references are
+active, mvd_l0, intra_chroma_pred_mode, coded_block_pattern for inter
+macroblocks, mb_qp_delta (always 0, so its context increment is always 0) and
+the residual blocks with coded_block_flag. The context increments follow
+clause 9.3.3.1.1 with the left (A) and upper (B) neighbours. A neighbour in
+another slice or outside the picture is unavailable.
+
+An I_PCM macroblock codes mb_type 25 in I slices and 30 in P slices. Its
+terminate bin of 1 flushes the arithmetic coder (clause 9.3.4.5), and
+pcm_alignment_zero_bit, the 384 samples and a new initialization of the
+arithmetic coder alone (clause 9.3.1.2) follow. The contexts keep their
+states.
+
+No cabac_zero_word is written. A picture whose bin count exceeds the bound of
+clause 9.3.4.6 (``32 / 3`` bins per byte of its slice NAL units plus 96 bins
+per macroblock) would need them, and the reference model stops with an error
+on such a picture.
+
 Rules for features not built yet
 --------------------------------
 

@@ -2,6 +2,7 @@
 
 import numpy as np
 
+import pv_cabac_syntax
 import pv_cavlc
 import pv_intra
 import pv_search
@@ -52,7 +53,7 @@ def resolve_registers(regs):
 
     # Refuse modes the model does not cover rather than code something else
     for name in ('PROFILE', 'TRANSFORM_8X8', 'RC_CBR', 'REFRESH_EN'):
-        if values[name]:
+        if values[name] and not (name == 'PROFILE' and pv_cabac_syntax.is_main(values)):
             raise NotImplementedError('%s = %d is not modelled' % (name, values[name]))
     return values
 
@@ -193,6 +194,7 @@ class Encoder:
         self.frame_num = 0
         self.picture_count = 0
         self.unfiltered = None
+        self.tokens = None
 
     def encode_picture(self, planes, force_idr=False, coefficients=False):
         regs = self.regs
@@ -218,16 +220,22 @@ class Encoder:
         self.frame_num = (self.frame_num + 1) % 16
         self.picture_count += 1
         self.unfiltered = tuple(plane.astype(np.uint8) for plane in picture.recon)
+        self.tokens = picture.tokens
         recon = tuple(plane.astype(np.uint8) for plane in picture.output)
         return stream, recon, picture.trace
 
     def parameter_sets(self):
+        sps, pps = self.parameter_set_payloads()
+        return nal_unit(3, 7, sps) + nal_unit(3, 8, pps)
+
+    def parameter_set_payloads(self):
         regs = self.regs
+        main = pv_cabac_syntax.is_main(regs)
         sps = BitWriter()
 
         # Write profile, constraint flags and level
-        sps.put(66, 8)
-        sps.put(0b11000000, 8)
+        sps.put(pv_cabac_syntax.PROFILE_IDC_MAIN if main else 66, 8)
+        sps.put(pv_cabac_syntax.CONSTRAINT_FLAGS_MAIN if main else 0b11000000, 8)
         sps.put(regs['LEVEL_IDC'], 8)
 
         # Write ids, frame_num size, POC type and reference count
@@ -254,11 +262,11 @@ class Encoder:
         sps.flag(0)
         sps.trailing()
 
-        # Write ids, CAVLC, one slice group and one default reference
+        # Write ids, entropy coding mode, one slice group and one default reference
         pps = BitWriter()
         pps.ue(0)
         pps.ue(0)
-        pps.flag(0)
+        pps.flag(main)
         pps.flag(0)
         pps.ue(0)
         pps.ue(0)
@@ -276,7 +284,7 @@ class Encoder:
         pps.flag(0)
         pps.flag(0)
         pps.trailing()
-        return nal_unit(3, 7, sps.payload()) + nal_unit(3, 8, pps.payload())
+        return sps.payload(), pps.payload()
 
 
 class Picture:
@@ -306,6 +314,7 @@ class Picture:
         self.trace = []
         self.output = None
         self.skip_run = 0
+        self.tokens = None
 
     def record(self, col, row, cur_row):
         if col < 0 or col >= self.cols or row < 0:
@@ -319,6 +328,28 @@ class Picture:
                 self.record(col - 1, row - 1, row))
 
     def encode(self):
+        if pv_cabac_syntax.is_main(self.regs):
+            stream = self.encode_main()
+        else:
+            stream = self.encode_baseline()
+
+        # Deblock a copy and keep the unfiltered picture for intra prediction
+        self.output = [plane.copy() for plane in self.recon]
+        regs = self.regs
+        deblock_picture(self.output, self.records, self.slice_of_row, regs['DEBLOCK_IDC'],
+                        2 * regs['ALPHA_OFFSET_DIV2'], 2 * regs['BETA_OFFSET_DIV2'],
+                        regs['CHROMA_QP_OFFSET'])
+        return stream
+
+    def encode_main(self):
+        self.tokens = []
+        if self.idr:
+            sps, pps = self.encoder.parameter_set_payloads()
+            self.tokens += pv_cabac_syntax.rbsp_tokens(7, sps) + pv_cabac_syntax.rbsp_tokens(8, pps)
+        self.tokens += pv_cabac_syntax.encode_slices(self)
+        return pv_cabac_syntax.pack_picture(self.tokens, self.rows * self.cols)
+
+    def encode_baseline(self):
         stream = self.encoder.parameter_sets() if self.idr else b''
         writer = None
         for row in range(self.rows):
@@ -330,13 +361,6 @@ class Picture:
                 self.encode_mb(col, row)
                 self.write_mb(writer, col, row)
         stream += self.close_slice(writer)
-
-        # Deblock a copy and keep the unfiltered picture for intra prediction
-        self.output = [plane.copy() for plane in self.recon]
-        regs = self.regs
-        deblock_picture(self.output, self.records, self.slice_of_row, regs['DEBLOCK_IDC'],
-                        2 * regs['ALPHA_OFFSET_DIV2'], 2 * regs['BETA_OFFSET_DIV2'],
-                        regs['CHROMA_QP_OFFSET'])
         return stream
 
     def encode_mb(self, col, row):
@@ -558,6 +582,8 @@ class Picture:
             writer.flag(0)
         else:
             writer.flag(0)
+        if pv_cabac_syntax.is_main(regs) and not self.idr:
+            writer.ue(pv_cabac_syntax.CABAC_INIT_IDC)
 
         writer.se(self.qp - 26)
         writer.ue(regs['DEBLOCK_IDC'])
@@ -668,10 +694,11 @@ class Picture:
                     pv_cavlc.residual_block(writer, scan, nc, 15)
 
 
-def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None):
+def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None, tokens=None):
     """Encode visible-size (Y, Cb, Cr) frames, return (stream, reconstruction, trace)
 
-    A list passed as unfiltered receives every picture before deblocking.
+    A list passed as unfiltered receives every picture before deblocking, and a list passed
+    as tokens receives the entropy token list of every Main-profile picture.
     """
     encoder = Encoder(regs)
     width, height = visible_size(encoder.regs)
@@ -690,5 +717,7 @@ def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None):
         recon.append(pictures)
         if unfiltered is not None:
             unfiltered.append(encoder.unfiltered)
+        if tokens is not None:
+            tokens.append(encoder.tokens)
         trace.extend(picture_trace)
     return stream, recon, trace

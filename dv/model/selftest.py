@@ -18,6 +18,7 @@ MODEL = os.path.join(HERE, 'pv_model.py')
 
 sys.path.insert(0, HERE)
 from crosscheck import crosscheck
+from pv_cabac_cases import main_cases
 
 
 def wait_for_ffmpeg(seconds):
@@ -140,6 +141,7 @@ def main():
     subprocess.run([sys.executable, GEN_CASES, casedir], check=True)
     with open(os.path.join(casedir, 'cases.json')) as handle:
         cases = json.load(handle)
+    cases += main_cases(cases, casedir)
     if args.cases:
         unknown = set(args.cases) - {case['name'] for case in cases}
         if unknown:
