@@ -1,6 +1,7 @@
 """Main-profile slices in CABAC tokens"""
 
 import pv_cabac as cabac
+import pv_inter
 from pv_bits import nal_unit
 from pv_tables import LUMA_CODING_ORDER, ZIGZAG
 
@@ -20,9 +21,9 @@ RAW_MB_BITS = 3072
 P_INTRA_OFFSET = 5
 I_PCM_I = 25
 
-# P mb_type by partition shape
-P_MB_TYPES = {'16x16': 0, '16x8': 1, '8x16': 2, '8x8': 3}
-SUB_MB_TYPES = {'8x8': 0, '8x4': 1, '4x8': 2, '4x4': 3}
+# P mb_type and sub_mb_type by the kinds of a macroblock record
+P_MB_TYPES = {'P_16X16': 0, 'P_16X8': 1, 'P_8X16': 2, 'P_8X8': 3}
+SUB_MB_TYPES = {'8X8': 0, '8X4': 1, '4X8': 2, '4X4': 3}
 
 
 def is_main(regs):
@@ -46,12 +47,15 @@ def raw_tokens(text):
 
 def inter_partitions(picture, col, row, rec):
     """Shape, sub-macroblock types and (x4, y4, width4, height4, ref_idx, mvd) in coding order"""
-    from pv_encoder import exact_predictor
-
     left = picture.record(col - 1, row, row)
-    mvp = exact_predictor(left, *picture.upper_records(col, row), rec['ref'])
-    mvd = (rec['mv'][0] - mvp[0], rec['mv'][1] - mvp[1])
-    return '16x16', [], [(0, 0, 4, 4, rec['ref'], mvd)]
+    predictors = pv_inter.mv_predictors(rec, left, *picture.upper_records(col, row))
+    partitions = []
+    for (x, y, width, height, ref_idx, mv, _, _), mvp in zip(pv_inter.coded_partitions(rec),
+                                                            predictors):
+        partitions.append((x // 4, y // 4, width // 4, height // 4, ref_idx,
+                           (mv[0] - mvp[0], mv[1] - mvp[1])))
+    sub_types = list(rec['sub_kinds']) if rec['kind'] == 'P_8X8' else []
+    return P_MB_TYPES[rec['kind']], [SUB_MB_TYPES[sub] for sub in sub_types], partitions
 
 
 class MacroblockState:
@@ -272,16 +276,16 @@ class SliceWriter:
 
     def inter(self, rec):
         tokens = self.tokens
-        shape, sub_types, partitions = inter_partitions(self.picture, self.col, self.row, rec)
-        tokens.append(cabac.syntax_element(cabac.SE_MB_TYPE_P, P_MB_TYPES[shape]))
+        mb_type, sub_types, partitions = inter_partitions(self.picture, self.col, self.row, rec)
+        tokens.append(cabac.syntax_element(cabac.SE_MB_TYPE_P, mb_type))
         for sub_type in sub_types:
-            tokens.append(cabac.syntax_element(cabac.SE_SUB_MB_TYPE, SUB_MB_TYPES[sub_type]))
+            tokens.append(cabac.syntax_element(cabac.SE_SUB_MB_TYPE, sub_type))
 
         # Code ref_idx_l0 of every partition, once per 8x8 quadrant for P_8x8
         if self.picture.num_active > 1:
             coded = set()
             for x4, y4, width4, height4, ref_idx, _ in partitions:
-                quadrant = (y4 // 2, x4 // 2) if shape == '8x8' else (y4, x4, width4, height4)
+                quadrant = (y4 // 2, x4 // 2) if sub_types else (y4, x4, width4, height4)
                 if quadrant in coded:
                     continue
                 coded.add(quadrant)
