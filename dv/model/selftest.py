@@ -20,6 +20,7 @@ sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.dirname(GEN_CASES))
 from crosscheck import crosscheck
 from gen_cases import missing_features
+from pv_cabac_cases import main_cases
 
 
 def wait_for_ffmpeg(seconds):
@@ -121,7 +122,7 @@ def run_case(case, casedir, workdir, stride):
     # Fail a case that misses a feature it targets
     with open(trace) as handle:
         entries = [json.loads(line) for line in handle]
-    missing = missing_features(name, entries, width, height)
+    missing = missing_features(case.get('targets_of', name), entries, width, height)
     if missing:
         return 'targets not reached: %s' % ', '.join(missing), None
     return None, ('bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
@@ -150,6 +151,7 @@ def main():
     subprocess.run([sys.executable, GEN_CASES, casedir], check=True)
     with open(os.path.join(casedir, 'cases.json')) as handle:
         cases = json.load(handle)
+    cases += main_cases(cases, casedir)
     if args.cases:
         unknown = set(args.cases) - {case['name'] for case in cases}
         if unknown:
