@@ -377,8 +377,25 @@ checks it.
        266. 24 beats in 4 bursts per macroblock through a write buffer of 128
        beats and 32 requests
    * - pv_cabac
-     - token FIFO of 1,024 entries of 50 bits, one byte per cycle through the
-       NAL packer
+     - Token FIFO of 32,768 entries of 50 bits. Two macroblock rows of 1080p60
+       at 60 Mb/s are 240 macroblocks of 122.5 bits, about 29,400 bits, and
+       the depth covers them when a token carries one coded bit or more on
+       average (a CAVLC token carries up to 32). A denser mix fills the FIFO
+       sooner and ends in the overflow abandon. The CABAC coder takes one bin
+       per cycle, and ``make test-cabac`` measures 0.997 bins per cycle while
+       it holds element, block or coefficient tokens. The cycles without a bin
+       are an 8x8 block token (no coded_block_flag), a coefficient on the last
+       position of its block (no flags), and waits for the record FIFO behind
+       the packer. A ``TOK_CABAC_INIT`` that loads the contexts holds the
+       binarizer for 44 cycles (the alignment bits, 37 rows of 8 contexts
+       through a three-stage pipeline, and the engine start), and an
+       engine-only one for 1 cycle. Because the FIFO decouples the coder from
+       the slots and a slice starts at most once per slot of 800 cycles, the
+       load delays the slice's bins but no slot. Every other token that is not
+       a bin takes 1 cycle. The NAL packer writes one byte per cycle.
+       cabac_zero_words (ITU-T Rec. H.264, clause 7.4.2.10) are not written,
+       so a picture whose bins exceed the bound of that clause gives a
+       stream that breaks it
 
 Reset
 -----

@@ -26,7 +26,7 @@ module pv_cabac_arith
   localparam int unsigned SHIFT_W = 4;
   localparam logic [RANGE_W-1:0] RANGE_INIT = 9'd510;
   localparam logic [SHIFT_W-1:0] FLUSH_BITS = 4'd9;
-  localparam int unsigned OUTSTANDING_MAX = (1 << OUTSTANDING_W) - 1 - 16;
+  localparam longint unsigned OUTSTANDING_MAX = (64'd1 << OUTSTANDING_W) - 64'd17;
 
   typedef enum logic [2:0] {
     LOW_NONE   = 3'd0,
@@ -327,7 +327,7 @@ module pv_cabac_arith
   always @(posedge i_clk) begin
     if (!i_rst_n || i_flush || bits_op_r.kind == LOW_INIT) fv_shifted_r <= '0;
     else if (bits_op_r.kind inside {LOW_ADD, LOW_BYPASS, LOW_FLUSH}
-             && 32'(fv_shifted_r) + 32'(bits_op_r.count) <= OUTSTANDING_MAX)
+             && 64'(fv_shifted_r) + 64'(bits_op_r.count) <= OUTSTANDING_MAX)
       fv_shifted_r <= fv_shifted_r + OUTSTANDING_W'(bits_op_r.count);
     else if (bits_op_r.kind inside {LOW_ADD, LOW_BYPASS, LOW_FLUSH})
       fv_shifted_r <= OUTSTANDING_W'(OUTSTANDING_MAX);
@@ -336,7 +336,7 @@ module pv_cabac_arith
   always @(posedge i_clk) begin
     if (checks_on_r && i_rst_n) begin
       assert (range_r >= RANGE_W'(256) && range_r <= RANGE_W'(510));
-      if (32'(fv_shifted_r) < OUTSTANDING_MAX) assert (outstanding_r <= fv_shifted_r);
+      if (64'(fv_shifted_r) < OUTSTANDING_MAX) assert (outstanding_r <= fv_shifted_r);
     end
   end
 `endif
@@ -348,7 +348,7 @@ module pv_cabac_arith
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || bits_op_r.kind == LOW_INIT) shifted_r <= '0;
     else if (bits_op_r.kind inside {LOW_ADD, LOW_BYPASS, LOW_FLUSH}
-             && 32'(shifted_r) + 32'(bits_op_r.count) <= OUTSTANDING_MAX)
+             && 64'(shifted_r) + 64'(bits_op_r.count) <= OUTSTANDING_MAX)
       shifted_r <= shifted_r + OUTSTANDING_W'(bits_op_r.count);
     else if (bits_op_r.kind inside {LOW_ADD, LOW_BYPASS, LOW_FLUSH})
       shifted_r <= OUTSTANDING_W'(OUTSTANDING_MAX);
@@ -363,12 +363,12 @@ module pv_cabac_arith
   // Outstanding bits never exceed the bits shifted out since the engine started
   property p_outstanding_bounded;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (32'(shifted_r) < OUTSTANDING_MAX) |-> (outstanding_r <= shifted_r);
+      (64'(shifted_r) < OUTSTANDING_MAX) |-> (outstanding_r <= shifted_r);
   endproperty
   assert property (p_outstanding_bounded);
 
   property p_outstanding_in_counter;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= OUTSTANDING_MAX;
+    @(posedge i_clk) disable iff (!i_rst_n) 64'(outstanding_r) <= OUTSTANDING_MAX;
   endproperty
   assert property (p_outstanding_in_counter);
 

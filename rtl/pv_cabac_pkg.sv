@@ -35,7 +35,7 @@ package pv_cabac_pkg;
     REC_ALIGN = 2'd2
   } cabac_rec_e;
 
-  localparam int unsigned RUN_W = 24;
+  localparam int unsigned RUN_W = 32;
   localparam int unsigned LIT_W = 11;
   localparam int unsigned LIT_LEN_W = 4;
 
