@@ -115,6 +115,7 @@ module pv_cabac_bin
   logic       [CTX_ADDR_W-1:0] ueg_ctx;
   logic                        ueg_done;
   logic                        ueg_take;
+  logic                        coef_done;
   logic       [      EG_W-1:0] eg_unit;
 
   // Significance map contexts
@@ -449,6 +450,7 @@ module pv_cabac_bin
     init_step_nxt = init_step_r;
     wait_nxt = (wait_r != '0) ? wait_r - 1'b1 : wait_r;
     ueg_take = 1'b0;
+    coef_done = 1'b0;
     blk_cat_nxt = blk_cat_r;
     blk_pos_nxt = blk_pos_r;
     blk_count_nxt = blk_count_r;
@@ -535,19 +537,26 @@ module pv_cabac_bin
             op_nxt.ctx   = sig_ctx;
             op_nxt.bin   = 1'b0;
             blk_pos_nxt  = blk_pos_r + 1'b1;
+
+            // The final position has no flags, so its coefficient is stored with the zero before it
+            coef_done    = (blk_pos_r + 1'b1 == coef_pos) && (coef_pos == max_last);
           end else if (!coef_last_step_r && blk_pos_r != max_last) begin
             op_nxt.valid = 1'b1;
             op_nxt.ctx = sig_ctx;
             op_nxt.bin = 1'b1;
             coef_last_step_nxt = 1'b1;
           end else begin
-            // The coefficient at the last position has no flags of its own
             op_nxt.valid = coef_last_step_r;
             op_nxt.ctx = last_ctx;
             op_nxt.bin = i_tok.aux[COEF_LAST];
+            coef_done = 1'b1;
+          end
+
+          // Store the level and start the levels after the last coefficient
+          if (coef_done) begin
             o_tok_ready = 1'b1;
             coef_last_step_nxt = 1'b0;
-            blk_pos_nxt = blk_pos_r + 1'b1;
+            blk_pos_nxt = coef_pos + 1'b1;
             blk_count_nxt = blk_count_r + 1'b1;
             coef_wr_en = 1'b1;
             if (i_tok.aux[COEF_LAST]) begin
