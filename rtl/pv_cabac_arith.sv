@@ -213,7 +213,9 @@ module pv_cabac_arith
     end
   end
 
-  // Resolve the outstanding bits against the carry and the new bits
+  // Resolve the outstanding bits against the carry and the new bits. The low register is kept
+  // unbiased and a carry settles the pending run, which writes the same bits as PutBit in
+  // ITU-T Rec. H.264, clause 9.3.4.3.
   always_comb begin
     logic [CHUNK_W-1:0] mask;
     logic [CHUNK_W-1:0] zeros;

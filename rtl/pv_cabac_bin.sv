@@ -223,7 +223,7 @@ module pv_cabac_bin
   assign coef_level = i_tok.value[15:0];
   assign max_last = max_num_coeff(blk_cat_r) - 1'b1;
 
-  // Single-bin and short elements
+  // Binarize single-bin and short elements
   always_comb begin
     logic [7:0] qp_delta;
     logic [7:0] qp_mapped;
@@ -339,7 +339,7 @@ module pv_cabac_bin
     endcase
   end
 
-  // Significance map and level contexts of the open block
+  // Select the significance map and level contexts of the open block
   always_comb begin
     logic [3:0] small_inc;
     small_inc = (blk_cat_r == 3'(CAT_CHROMA_DC)) ? ((blk_pos_r >= POS_W'(2)) ? 4'd2 : 4'(blk_pos_r)) :
@@ -360,7 +360,7 @@ module pv_cabac_bin
         cat_offset_coded_block_flag(i_tok.value[2:0])) + CTX_ADDR_W'(i_tok.value[BLOCK_INC_LSB+:2]);
   end
 
-  // Prefix and suffix of mvd (UEG3) and coeff_abs_level_minus1 (UEG0)
+  // Sequence the prefix and suffix of mvd (UEG3) and coeff_abs_level_minus1 (UEG0)
   always_comb begin
     logic [2:0] gt1_cap;
     logic [2:0] eq1_inc;
@@ -469,7 +469,7 @@ module pv_cabac_bin
     if (!i_room) begin
       op_nxt = '0;
     end else if (lvl_active_r) begin
-      // Levels in reverse scanning order
+      // Code levels in reverse scanning order
       ueg_take = 1'b1;
       op_nxt.valid = ueg_step.valid;
       op_nxt.kind = ueg_step.kind;

@@ -22,6 +22,7 @@ module pv_cabac_ctx
   localparam int unsigned QP_MAX = 51;
   localparam int unsigned PROD_W = 14;
 
+  // Hold the contexts in flops, because a table load writes eight of them per cycle
   cabac_ctx_t                      ctx_r        [NUM_CONTEXTS];
 
   // Initialization pipeline
