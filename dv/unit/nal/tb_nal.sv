@@ -88,6 +88,8 @@ module tb_nal;
   int           cause_overflow;
   int           cause_error;
   int           cause_too_big;
+  int           forced_aborts;
+  int           markers_seen;
   logic  [31:0] seen_wrptr;
   int           rdptr_delay;
   string        builddir;
@@ -350,6 +352,25 @@ module tb_nal;
     end
   end
 
+  // Abandon once while a frame end is inside the CABAC coder, which must then pass it on as a marker
+  initial begin
+    wait (rst_n === 1'b1);
+    while (forced_aborts == 0 && cycle < STALL_FROM) begin
+      @(negedge clk);
+      if (cycle > 2000 && u_dut.u_coder.frames_in_r != '0 && !u_dut.ring_busy && !u_dut.abandon_r) begin
+        $display("tb_nal: cycle %0d abandon forced with a frame end inside the coder", cycle);
+        force u_dut.abandon_start = 1'b1;
+        @(negedge clk);
+        release u_dut.abandon_start;
+        forced_aborts++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && u_dut.u_coder.marks_r != '0 && u_dut.u_coder.i_tok_ready) markers_seen++;
+  end
+
   // Finish when every picture is done, or on the watchdog
   initial begin
     errors = 0;
@@ -367,6 +388,8 @@ module tb_nal;
     cause_overflow = 0;
     cause_error = 0;
     cause_too_big = 0;
+    forced_aborts = 0;
+    markers_seen = 0;
     wait (rst_n === 1'b1);
     wait (frames_done == pic_phase_end[0] || cycle >= WATCHDOG);
     repeat (2000) @(posedge clk);
@@ -374,6 +397,8 @@ module tb_nal;
              nals_seen, skipped, aborts, err_bursts);
     $display("tb_nal: main run, %0d bursts, %0d beats, %0d frames done, %0d rows done", bursts,
              beats, frames_done, rows_done);
+    $display("tb_nal: main run, %0d forced aborts, %0d markers from the coder", forced_aborts,
+             markers_seen);
     if (cycle >= WATCHDOG) begin
       fail($sformatf(
            "watchdog at cycle %0d, %0d of %0d frames done", cycle, frames_done, pic_phase_end[0]));
@@ -385,6 +410,8 @@ module tb_nal;
       fail($sformatf("%0d row done pulses for %0d slice NAL units", rows_done, slices_seen));
     end else if (exp_idx != nal_phase_end[0] && aborts == aborts_at_match) begin
       fail($sformatf("stream ended at NAL %0d of %0d without an abort", exp_idx, nal_phase_end[0]));
+    end else if (forced_aborts == 0 || markers_seen == 0) begin
+      fail($sformatf("no frame end left the coder as a marker (%0d forced aborts)", forced_aborts));
     end else if (cause_overflow == 0 || cause_error == 0 || cause_too_big == 0) begin
       fail($sformatf(
            "abandon causes not all exercised (overflow %0d, bus error %0d, too big %0d)",
