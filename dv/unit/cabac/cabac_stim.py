@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Token streams for the CABAC coder testbench and the NAL units the model codes from them."""
 import argparse
+import subprocess
 import sys
 from pathlib import Path
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv/model"))
 import pv_bits  # noqa: E402
 import pv_cabac  # noqa: E402
 
@@ -16,12 +18,25 @@ STREAMS = (
 )
 
 
+def check_tables(out):
+    """Regenerate the RTL tables from the model's table module and compare them, spaces aside"""
+    fresh = out / "pv_cabac_tables_pkg.sv"
+    subprocess.run([sys.executable, str(ROOT / "rtl/gen/pv_cabac_tables.py"), "--out", str(fresh)],
+                   check=True, stdout=subprocess.DEVNULL)
+    committed = (ROOT / "rtl/pv_cabac_tables_pkg.sv").read_text()
+    if "".join(fresh.read_text().split()) != "".join(committed.split()):
+        sys.exit("stim: rtl/pv_cabac_tables_pkg.sv differs from the tables in dv/model, "
+                 "run rtl/gen/pv_cabac_tables.py")
+    print("stim: rtl/pv_cabac_tables_pkg.sv matches dv/model/pv_cabac_tables.py")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
+    check_tables(out)
 
     tokens = []
     units = []
