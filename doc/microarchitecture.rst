@@ -383,10 +383,10 @@ checks it.
        average (a CAVLC token carries up to 32). A denser mix fills the FIFO
        sooner and ends in the overflow abandon. The CABAC coder takes one bin
        per cycle, and ``make test-cabac`` measures 0.998 bins per cycle while
-       it holds element, block or coefficient tokens. The cycles without a bin
-       are an 8x8 block token (no coded_block_flag), a coefficient on the last
-       position of its block that directly follows another coefficient (no
-       flags), and waits for the record FIFO behind the packer. A ``TOK_CABAC_INIT`` that loads the contexts holds the
+       it holds element, block or coefficient tokens and the packer does not
+       hold it back. The cycles without a bin are an 8x8 block token (no
+       coded_block_flag) and a coefficient on the last position of its block
+       that directly follows another coefficient (no flags). A ``TOK_CABAC_INIT`` that loads the contexts holds the
        binarizer for 44 cycles (the alignment bits, 37 rows of 8 contexts
        through a three-stage pipeline, and the engine start), and an
        engine-only one for 1 cycle. Because the FIFO decouples the coder from

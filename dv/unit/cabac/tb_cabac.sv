@@ -10,6 +10,8 @@ module tb_cabac;
   localparam int unsigned MAX_NALS = 256;
   localparam int unsigned WATCHDOG = 1_000_000;
   localparam int unsigned GAP_PERCENT = 40;
+  localparam int unsigned SLOW_FROM = 30_000;
+  localparam int unsigned SLOW_TO = 45_000;
 
   logic               clk = 1'b0;
   logic               rst_n;
@@ -229,7 +231,9 @@ module tb_cabac;
       b_due_q.delete();
     end else begin
       bs_ready <= ($urandom_range(99) < 80);
-      bs_beat_ready <= ($urandom_range(99) < 90);
+      // Hold the bus back for a while, so the coder waits on the packer
+      if (cycle >= SLOW_FROM && cycle < SLOW_TO) bs_beat_ready <= ($urandom_range(999) < 3);
+      else bs_beat_ready <= ($urandom_range(99) < 90);
       bs_rsp <= '0;
       if (bs_req.valid && bs_ready) begin
         aw_addr_q.push_back(bs_req.addr);
@@ -325,9 +329,11 @@ module tb_cabac;
     wait (rst_n === 1'b1);
     wait (exp_idx == num_nals || cycle >= WATCHDOG || errors > 20);
     repeat (200) @(posedge clk);
-    $display("tb_cabac: %0d bins in %0d cycles of element work, %0.3f bins per cycle", work_bins,
-             work_cycles, real'(work_bins) / real'(work_cycles));
-    $display("tb_cabac: %0d of the cycles without a bin were held by the record FIFO",
+    $display(
+        "tb_cabac: %0d bins in %0d cycles of element work not held by the packer, %0.3f bins per cycle",
+        work_bins, work_cycles - stall_cycles,
+        real'(work_bins) / real'(work_cycles - stall_cycles));
+    $display("tb_cabac: %0d further cycles of element work were held by the record FIFO",
              stall_cycles);
     $display("tb_cabac: %0d back-to-back bins on the same context", same_context);
     $display("tb_cabac: a context load holds the binarizer for %0d cycles", init_max);
