@@ -153,15 +153,25 @@ def main():
     lines.append("  // transIdxLPS by pStateIdx")
     rom_function(lines, "trans_idx_lps", 6, 6, tables.TRANS_LPS)
 
+    # One ROM per lane keeps each inferred memory within the synthesis flow's 4,096-bit limit
+    for lane in range(LANES):
+        lines.append(f"  function automatic logic [15:0] init_lane_{lane}(input logic [1:0] table_sel,")
+        lines.append("                                                 input logic [5:0] row);")
+        lines.append("    case ({table_sel, row})")
+        for table_sel, words in enumerate(init_sets):
+            for row, word in enumerate(words):
+                pair = (word >> (16 * lane)) & 0xFFFF
+                lines.append(f"      {{2'd{table_sel}, 6'd{row}}}: init_lane_{lane} = 16'h{pair:04x};")
+        lines.append(f"      default: init_lane_{lane} = '0;")
+        lines.append("    endcase")
+        lines.append("  endfunction")
+        lines.append("")
+
     lines.append("  // (m, n) of one initialization row, table 0 for I slices, 1 + cabac_init_idc for P")
     lines.append(f"  function automatic logic [{16 * LANES - 1}:0] init_row(input logic [1:0] table_sel,")
     lines.append("                                                 input logic [5:0] row);")
-    lines.append("    case ({table_sel, row})")
-    for table_sel, words in enumerate(init_sets):
-        for row, word in enumerate(words):
-            lines.append(f"      {{2'd{table_sel}, 6'd{row}}}: init_row = {16 * LANES}'h{word:x};")
-    lines.append("      default: init_row = '0;")
-    lines.append("    endcase")
+    calls = ", ".join(f"init_lane_{lane}(table_sel, row)" for lane in reversed(range(LANES)))
+    lines.append(f"    init_row = {{{calls}}};")
     lines.append("  endfunction")
     lines.append("")
     lines.append("endpackage")
