@@ -115,6 +115,7 @@ module pv_cabac_bin
   logic       [CTX_ADDR_W-1:0] ueg_ctx;
   logic                        ueg_done;
   logic                        ueg_take;
+  logic                        coef_done;
   logic       [      EG_W-1:0] eg_unit;
 
   // Significance map contexts
@@ -222,7 +223,7 @@ module pv_cabac_bin
   assign coef_level = i_tok.value[15:0];
   assign max_last = max_num_coeff(blk_cat_r) - 1'b1;
 
-  // Single-bin and short elements
+  // Binarize single-bin and short elements
   always_comb begin
     logic [7:0] qp_delta;
     logic [7:0] qp_mapped;
@@ -338,7 +339,7 @@ module pv_cabac_bin
     endcase
   end
 
-  // Significance map and level contexts of the open block
+  // Select the significance map and level contexts of the open block
   always_comb begin
     logic [3:0] small_inc;
     small_inc = (blk_cat_r == 3'(CAT_CHROMA_DC)) ? ((blk_pos_r >= POS_W'(2)) ? 4'd2 : 4'(blk_pos_r)) :
@@ -359,7 +360,7 @@ module pv_cabac_bin
         cat_offset_coded_block_flag(i_tok.value[2:0])) + CTX_ADDR_W'(i_tok.value[BLOCK_INC_LSB+:2]);
   end
 
-  // Prefix and suffix of mvd (UEG3) and coeff_abs_level_minus1 (UEG0)
+  // Sequence the prefix and suffix of mvd (UEG3) and coeff_abs_level_minus1 (UEG0)
   always_comb begin
     logic [2:0] gt1_cap;
     logic [2:0] eq1_inc;
@@ -449,6 +450,7 @@ module pv_cabac_bin
     init_step_nxt = init_step_r;
     wait_nxt = (wait_r != '0) ? wait_r - 1'b1 : wait_r;
     ueg_take = 1'b0;
+    coef_done = 1'b0;
     blk_cat_nxt = blk_cat_r;
     blk_pos_nxt = blk_pos_r;
     blk_count_nxt = blk_count_r;
@@ -467,7 +469,7 @@ module pv_cabac_bin
     if (!i_room) begin
       op_nxt = '0;
     end else if (lvl_active_r) begin
-      // Levels in reverse scanning order
+      // Code levels in reverse scanning order
       ueg_take = 1'b1;
       op_nxt.valid = ueg_step.valid;
       op_nxt.kind = ueg_step.kind;
@@ -535,19 +537,26 @@ module pv_cabac_bin
             op_nxt.ctx   = sig_ctx;
             op_nxt.bin   = 1'b0;
             blk_pos_nxt  = blk_pos_r + 1'b1;
+
+            // The final position has no flags, so its coefficient is stored with the zero before it
+            coef_done    = (blk_pos_r + 1'b1 == coef_pos) && (coef_pos == max_last);
           end else if (!coef_last_step_r && blk_pos_r != max_last) begin
             op_nxt.valid = 1'b1;
             op_nxt.ctx = sig_ctx;
             op_nxt.bin = 1'b1;
             coef_last_step_nxt = 1'b1;
           end else begin
-            // The coefficient at the last position has no flags of its own
             op_nxt.valid = coef_last_step_r;
             op_nxt.ctx = last_ctx;
             op_nxt.bin = i_tok.aux[COEF_LAST];
+            coef_done = 1'b1;
+          end
+
+          // Store the level and start the levels after the last coefficient
+          if (coef_done) begin
             o_tok_ready = 1'b1;
             coef_last_step_nxt = 1'b0;
-            blk_pos_nxt = blk_pos_r + 1'b1;
+            blk_pos_nxt = coef_pos + 1'b1;
             blk_count_nxt = blk_count_r + 1'b1;
             coef_wr_en = 1'b1;
             if (i_tok.aux[COEF_LAST]) begin
