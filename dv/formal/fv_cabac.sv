@@ -45,4 +45,12 @@ module fv_cabac
       .o_rec      (rec)
   );
 
+  // Reach a resolved run of outstanding bits and a carry into one
+  always @(posedge i_clk) begin
+    if (i_rst_n && !init_r) begin
+      cover (rec_valid && rec.kind == REC_BITS && rec.run_len >= RUN_W'(4));
+      cover (rec_valid && rec.kind == REC_BITS && rec.lead && rec.lead_bit);
+    end
+  end
+
 endmodule
