@@ -378,24 +378,24 @@ checks it.
        beats and 32 requests
    * - pv_cabac
      - Token FIFO of 32,768 entries of 50 bits. Two macroblock rows of 1080p60
-       at 60 Mb/s are 240 macroblocks of 122.5 bits, about 29,400 bits, and
-       the depth covers them when a token carries one coded bit or more on
-       average (a CAVLC token carries up to 32). A denser mix fills the FIFO
-       sooner and ends in the overflow abandon. The CABAC coder takes one bin
-       per cycle, and ``make test-cabac`` measures 0.998 bins per cycle while
-       it holds element, block or coefficient tokens and the packer does not
-       hold it back. The cycles without a bin are an 8x8 block token (no
-       coded_block_flag) and a coefficient on the last position of its block
-       that directly follows another coefficient (no flags). A ``TOK_CABAC_INIT`` that loads the contexts holds the
-       binarizer for 44 cycles (the alignment bits, 37 rows of 8 contexts
-       through a three-stage pipeline, and the engine start), and an
-       engine-only one for 1 cycle. Because the FIFO decouples the coder from
-       the slots and a slice starts at most once per slot of 800 cycles, the
-       load delays the slice's bins but no slot. Every other token that is not
-       a bin takes 1 cycle. The NAL packer writes one byte per cycle.
-       cabac_zero_words (ITU-T Rec. H.264, clause 7.4.2.10) are not written,
-       so a picture whose bins exceed the bound of that clause gives a
-       stream that breaks it
+       at 60 Mb/s are 240 macroblocks of 122.5 bits, about 29,400 bits, and the
+       FIFO holds them when tokens carry one coded bit or more on average (a
+       CAVLC token carries up to 32). A denser mix fills it sooner and ends in
+       the overflow abandon. The CABAC coder codes one bin per cycle, and
+       ``make test-cabac`` measures 0.998 bins per cycle over the cycles in
+       which it holds element, block or coefficient tokens and the packer does
+       not hold it back. The cycles without a bin are spent on 8x8 block
+       tokens, which have no coded_block_flag, and on a coefficient at the last
+       position of its block that directly follows another coefficient, which
+       has no flags. Other tokens take one cycle each. A ``TOK_CABAC_INIT``
+       that loads the contexts holds the binarizer for 44 cycles (alignment
+       bits, 37 rows of 8 contexts through a three-stage pipeline, engine
+       start), and an engine-only one takes 1 cycle. The FIFO decouples the
+       coder from the slots and a slice starts at most once per slot of 800
+       cycles, so the load delays the slice's bins but never a slot. The NAL
+       packer writes one byte per cycle. cabac_zero_words (ITU-T Rec. H.264,
+       clause 7.4.2.10) are not written, so a picture whose bin count exceeds
+       the bound of that clause gives a stream that does not conform.
 
 Reset
 -----
