@@ -483,6 +483,17 @@ module pv_cabac_bin
         else gt1_nxt = (gt1_r == 3'(COUNT_SAT)) ? gt1_r : gt1_r + 1'b1;
         if (lvl_idx_r == '0) begin
           lvl_active_nxt = 1'b0;
+
+          // Take a following block without a coded_block_flag here, since it has no bin of its own
+          if (i_tok.valid && i_tok.kind == TOK_CABAC_BLOCK && !i_tok.value[BLOCK_CBF_CODED]) begin
+            o_tok_ready = 1'b1;
+            blk_cat_nxt = i_tok.value[2:0];
+            blk_pos_nxt = '0;
+            blk_count_nxt = '0;
+            coef_last_step_nxt = 1'b0;
+            gt1_nxt = '0;
+            eq1_nxt = '0;
+          end
         end else begin
           lvl_idx_nxt = lvl_idx_r - 1'b1;
           lvl_abs_m1_nxt = (coef_rd_data[15] ? LEVEL_W'(-coef_rd_data) : coef_rd_data) - 1'b1;
