@@ -7,8 +7,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv/model"))
+import numpy as np  # noqa: E402
 import pv_bits  # noqa: E402
 import pv_cabac  # noqa: E402
+import pv_model  # noqa: E402
 
 # Streams as (seed, keyword arguments of random_tokens)
 STREAMS = (
@@ -16,6 +18,34 @@ STREAMS = (
     (4, {"max_mvd": 64, "max_level": 400, "elements": 300}),
     (5, {"slices": 6, "elements": 120, "outstanding_runs": 4}),
 )
+
+
+# Main-profile pictures coded by the reference model, as registers and frame count
+MAIN_REGS = {"PROFILE": 1, "QP_I": 24, "QP_P": 26, "SLICE_ROWS": 3}
+MAIN_FRAMES = 3
+
+
+def main_profile_tokens():
+    """Token lists of a short 176x144 Main-profile sequence: a drifting ramp with a noisy patch"""
+    rng = np.random.default_rng(5)
+    rows, cols = np.mgrid[0:144, 0:176]
+    frames = []
+    for index in range(MAIN_FRAMES):
+        luma = ((cols * 1.3 + rows * 0.7 + index * 5) % 256).astype(np.uint8)
+        top, left = 40 + 3 * index, 50 + 4 * index
+        luma[top:top + 40, left:left + 50] = rng.integers(0, 256, (40, 50), dtype=np.uint8)
+        cb = (128 + cols[:72, :88] // 8).astype(np.uint8)
+        cr = (100 + rows[:72, :88] // 8).astype(np.uint8)
+        frames.append((luma, cb, cr))
+    pictures = []
+    stream, _, trace = pv_model.encode(MAIN_REGS, frames, tokens=pictures)
+    tokens = [token for picture in pictures for token in picture]
+    if pv_cabac.pack_tokens(tokens) != stream:
+        sys.exit("stim: the Main-profile tokens do not give the model's stream")
+    kinds = sorted({entry["kind"] for entry in trace})
+    print(f"stim: Main-profile sequence, {len(tokens)} tokens, {len(stream)} bytes, "
+          f"macroblock kinds {' '.join(kinds)}")
+    return tokens
 
 
 def check_tables(out):
@@ -52,6 +82,14 @@ def main():
               f"longest bypass run {stats['max_bypass_run']} bins")
         tokens += stream
         units += [unit for unit in coded if unit.unit_type is not None]
+
+    stream = main_profile_tokens()
+    coded, coder = pv_cabac.code_tokens(stream, trace=True)
+    stats = coder.stats
+    bins += stats["decision_bins"] + stats["bypass_bins"]
+    bins += stats["terminate_0"] + stats["terminate_1"]
+    tokens += stream
+    units += [unit for unit in coded if unit.unit_type is not None]
 
     with open(out / "tokens.txt", "w") as handle:
         for token in tokens:

@@ -13,6 +13,9 @@ module tb_cabac;
   localparam int unsigned SLOW_FROM = 30_000;
   localparam int unsigned SLOW_TO = 45_000;
 
+  // Stop short of a full token FIFO, as pv_syn's schedule does, so no run ends in an overflow abandon
+  localparam int unsigned FIFO_LIMIT = 30_000;
+
   logic               clk = 1'b0;
   logic               rst_n;
   pv_cfg_t            cfg;
@@ -208,7 +211,9 @@ module tb_cabac;
       next_token <= 0;
     end else begin
       tok <= '0;
-      if (next_token < num_tokens && (burst_mode || $urandom_range(99) >= GAP_PERCENT)) begin
+      if (next_token < num_tokens && u_dut.fifo_count < FIFO_LIMIT && (burst_mode || $urandom_range(
+              99
+          ) >= GAP_PERCENT)) begin
         tok.valid <= 1'b1;
         tok.kind <= tok_kind_e'(tok_kind[next_token]);
         tok.nbits <= tok_nbits[next_token];
@@ -327,7 +332,7 @@ module tb_cabac;
   // Finish when every NAL unit is in, or on the watchdog
   initial begin
     wait (rst_n === 1'b1);
-    wait (exp_idx == num_nals || cycle >= WATCHDOG || errors > 20);
+    wait (exp_idx == num_nals || cycle >= WATCHDOG || errors > 20 || aborts != 0);
     repeat (200) @(posedge clk);
     $display(
         "tb_cabac: %0d bins in %0d cycles of element work not held by the packer, %0.3f bins per cycle",
