@@ -54,8 +54,8 @@ module pv_fme_choice
     else valid_r <= {valid_r[STAGES-2:0], i_start};
   end
 
-  // Take the costs and the settings
-  jcost_t [NUM_REFS-1:0][NUM_PARTS-1:0] cost_r;
+  // Take the settings. The costs are read in the next cycle straight from the caller, which
+  // must hold them still, to avoid a second copy of 82 costs.
   logic two_refs_r;
   logic limit_r;
   logic [5:0] budget_r;
@@ -70,7 +70,6 @@ module pv_fme_choice
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       sum_t refs_bits;
-      cost_r      <= i_cost;
       two_refs_r  <= i_two_refs;
       limit_r     <= i_limit;
       budget_r    <= i_budget;
@@ -101,22 +100,22 @@ module pv_fme_choice
         for (int q = 0; q < 4; q++) begin
           int top;
           top = 25 + 8 * (q / 2) + 2 * (q % 2);
-          sub_8x8_r[r][q] <= sum_t'(cost_r[r][5+q]) + lambda_1_r;
-          sub_8x4_pair_r[r][q] <= sum_t'(cost_r[r][9+2*q]) + sum_t'(cost_r[r][10+2*q]);
-          sub_4x8_pair_r[r][q] <= sum_t'(cost_r[r][17+2*q]) + sum_t'(cost_r[r][18+2*q]);
-          sub_4x4_pair_r[r][q][0] <= sum_t'(cost_r[r][top]) + sum_t'(cost_r[r][top+1]);
-          sub_4x4_pair_r[r][q][1] <= sum_t'(cost_r[r][top+4]) + sum_t'(cost_r[r][top+5]);
+          sub_8x8_r[r][q] <= sum_t'(i_cost[r][5+q]) + lambda_1_r;
+          sub_8x4_pair_r[r][q] <= sum_t'(i_cost[r][9+2*q]) + sum_t'(i_cost[r][10+2*q]);
+          sub_4x8_pair_r[r][q] <= sum_t'(i_cost[r][17+2*q]) + sum_t'(i_cost[r][18+2*q]);
+          sub_4x4_pair_r[r][q][0] <= sum_t'(i_cost[r][top]) + sum_t'(i_cost[r][top+1]);
+          sub_4x4_pair_r[r][q][1] <= sum_t'(i_cost[r][top+4]) + sum_t'(i_cost[r][top+5]);
         end
       end
 
       // Pick a reference for 16x16 and for each half of 16x8 and 8x16
-      ref_16x16_r <= two_refs_r && (cost_r[1][0] < cost_r[0][0]);
-      cost_16x16_raw_r <= (two_refs_r && (cost_r[1][0] < cost_r[0][0])) ? sum_t'(cost_r[1][0]) : sum_t'(cost_r[0][0]);
+      ref_16x16_r <= two_refs_r && (i_cost[1][0] < i_cost[0][0]);
+      cost_16x16_raw_r <= (two_refs_r && (i_cost[1][0] < i_cost[0][0])) ? sum_t'(i_cost[1][0]) : sum_t'(i_cost[0][0]);
       for (int h = 0; h < 4; h++) begin
         logic pick;
-        pick = two_refs_r && (cost_r[1][1+h] < cost_r[0][1+h]);
+        pick = two_refs_r && (i_cost[1][1+h] < i_cost[0][1+h]);
         ref_half_r[h]  <= pick;
-        half_cost_r[h] <= pick ? sum_t'(cost_r[1][1+h]) : sum_t'(cost_r[0][1+h]);
+        half_cost_r[h] <= pick ? sum_t'(i_cost[1][1+h]) : sum_t'(i_cost[0][1+h]);
       end
     end
   end
@@ -442,6 +441,7 @@ module pv_fme_choice
   end
 
   assign o_valid = valid_r[STAGES-1];
+
   assign o_kind = kind_r;
   assign o_sub_kind = sub_kind_r;
   assign o_ref = ref_r;
@@ -449,5 +449,15 @@ module pv_fme_choice
   assign o_cost = cost_out_r;
   assign o_count = count_r;
   assign o_candidate = candidate_r;
+
+`ifndef SYNTHESIS
+  // Costs held while the first stage reads them
+  property p_cost_held;
+    @(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |-> $stable(
+        i_cost
+    );
+  endproperty
+  assert property (p_cost_held);
+`endif
 
 endmodule
