@@ -127,6 +127,8 @@ def record_fields(rec):
 def run_case(rng, out, index, case):
     width, height = 16 * case['cols'], 16 * case['rows']
     src, ref0, ref1, shift = make_pictures(rng, width, height, case['style'])
+    if case.get('same_refs'):
+        ref1 = ref0.copy()
     refs_pics = [ref0.astype(np.int64), ref1.astype(np.int64)]
     for name, data in (('src', src), ('ref0', ref0), ('ref1', ref1)):
         np.savetxt(os.path.join(out, f'case{index}_{name}.hex'), data.reshape(-1), fmt='%02x')
@@ -173,6 +175,10 @@ def run_case(rng, out, index, case):
         for ref in range(2):
             mvp = pv_inter.modified_predictor(up, up_right, up_left, ref)
             vec = integer_vectors(rng, scenario, shift if ref == 0 else (-shift[0], shift[1]))
+
+            # Identical references with the same vectors and predictor tie on every cost
+            if ref == 1 and case.get('same_refs'):
+                mvp, vec = mvps[0], vectors[0]
             mvps.append(mvp)
             vectors.append(vec)
             searches.append({'mvp': mvp, 'parts': [[v[0], v[1], 0] for v in vec]})
@@ -258,6 +264,12 @@ CASES = [
      'slice_rows': 0, 'style': 'noise', 'scenario': 'mixed', 'qps': [0, 10, 28]},
     {'name': 'noise, vector budget at level 30', 'cols': 5, 'rows': 3, 'refs': 1, 'level': 30,
      'slice_rows': 0, 'style': 'noise', 'scenario': 'mosaic', 'qps': [0, 28]},
+    {'name': 'two identical references, ties between references', 'cols': 6, 'rows': 3, 'refs': 2,
+     'level': 40, 'slice_rows': 0, 'style': 'texture', 'scenario': 'mixed', 'qps': [28, 0, 51],
+     'same_refs': True},
+    {'name': 'two identical references, held to 8x8 at level 31', 'cols': 5, 'rows': 2, 'refs': 2,
+     'level': 31, 'slice_rows': 0, 'style': 'texture', 'scenario': ['count12', 'all4x4', 'halves'],
+     'qps': [0], 'same_refs': True},
     {'name': 'texture, budgets of 4 and 2 at level 31', 'cols': 8, 'rows': 2, 'refs': 1, 'level': 31,
      'slice_rows': 0, 'style': 'texture', 'scenario': ['count12', 'all4x4', 'halves', 'count14', 'halves'],
      'qps': [0]},
