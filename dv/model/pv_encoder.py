@@ -9,6 +9,7 @@ import pv_search
 import pv_xform
 from pv_bits import BitWriter, nal_unit
 from pv_deblock import deblock_picture
+from pv_inter import modified_predictor
 from pv_tables import INTER_CODE_BY_CBP, LAMBDA, LUMA_CODING_ORDER, ZIGZAG, chroma_qp
 
 REGISTER_RESET = {
@@ -323,7 +324,7 @@ class Picture:
         # Search every active reference
         searches = []
         for ref_idx, reference in enumerate(self.search_refs):
-            mvp = pv_inter.modified_predictor(up, up_right, up_left, ref_idx)
+            mvp = modified_predictor(up, up_right, up_left, ref_idx)
             coarse = pv_search.coarse_search(reference, luma_decimated, col, row,
                                              regs['SEARCH_X'], regs['SEARCH_Y'])
             centers = [(2 * point['dx'], 2 * point['dy']) for point in coarse]

@@ -221,9 +221,15 @@ INTER_KINDS = ('P_SKIP',) + MODES
 
 
 def block_motion(rec, block):
-    """(ref_idx, mv) of a 4x4 block of a macroblock record, ref_idx -1 when intra"""
+    """(ref_idx, mv) of a 4x4 block of a macroblock record, ref_idx -1 when intra
+
+    A record with 'ref' and 'mv' instead of 'refs' and 'mvs' gives that one vector for
+    every block.
+    """
     if rec['kind'] not in INTER_KINDS:
         return -1, (0, 0)
+    if 'mvs' not in rec:
+        return rec['ref'], tuple(rec['mv'])
     return rec['refs'][2 * (block // 8) + (block % 4) // 2], tuple(rec['mvs'][block])
 
 
