@@ -319,7 +319,7 @@ module tb_fme;
 
   always @(posedge clk) begin
     cyc++;
-    if (cyc > WATCHDOG * 4) begin
+    if (cyc > WATCHDOG) begin
       $display("TEST FAILED: watchdog after %0d cycles", cyc);
       $finish;
     end
