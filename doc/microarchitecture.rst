@@ -253,7 +253,9 @@ frame.
    * - ``TOK_NAL_END``
      - ``value[NAL_END_TRAILING]`` appends rbsp_trailing_bits;
        ``value[NAL_END_SLICE]`` marks the last NAL unit of a slice and
-       ``value[NAL_END_FRAME]`` the last of a picture
+       ``value[NAL_END_FRAME]`` the last of a picture. The NAL unit is then padded with zero bits
+       to the byte boundary, which also completes the byte after a CABAC
+       flush
    * - ``TOK_PCM_ALIGN``
      - zero bits up to the next byte boundary (pcm_alignment_zero_bit)
    * - ``TOK_CABAC_INIT``
@@ -271,7 +273,7 @@ frame.
      - start of a residual block: ``value[2:0]`` ctxBlockCat
        (``cabac_cat_e``), ``value[3]`` coded_block_flag, ``value[5:4]`` its
        ctxIdxInc, ``value[6]`` 1 when coded_block_flag is coded (it is not for
-       ``CAT_LUMA_8X8``), ``value[13:8]`` the number of ``TOK_CABAC_COEF``
+       ``CAT_LUMA_8X8``), ``value[14:8]`` the number of ``TOK_CABAC_COEF``
        tokens that follow (0 when coded_block_flag is 0)
    * - ``TOK_CABAC_COEF``
      - one non-zero coefficient: ``value[15:0]`` its signed level,

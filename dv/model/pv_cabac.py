@@ -97,7 +97,7 @@ def cbp_element(cbp, luma_increments, chroma_increments):
 
 def block(cat, coded_block_flag, increment, count, flag_coded=True):
     return Token(TOK_CABAC_BLOCK, 0, (cat & 7) | bool(coded_block_flag) << 3
-                 | (increment & 3) << 4 | bool(flag_coded) << 6 | (count & 63) << 8)
+                 | (increment & 3) << 4 | bool(flag_coded) << 6 | (count & 127) << 8)
 
 
 def coefficient(level, position, last):
@@ -514,7 +514,7 @@ class Coder:
             raise TokenError('ctxBlockCat %d' % cat)
         flag = value >> 3 & 1
         flag_coded = value >> 6 & 1
-        count = value >> 8 & 63
+        count = value >> 8 & 127
         if flag_coded == (cat == CAT_LUMA_8X8):
             raise TokenError('coded_block_flag %s coded for ctxBlockCat %d'
                              % ('is' if flag_coded else 'is not', cat))
@@ -651,8 +651,6 @@ def _random_block(rng, cat, max_level):
     else:
         count = rng.randint(1, size)
 
-    # The count field of TOK_CABAC_BLOCK holds 0 to 63, so a full 8x8 block cannot be sent
-    count = min(count, 63)
     for position, level in zip(sorted(rng.sample(range(size), count)),
                                _random_levels(rng, count, max_level)):
         levels[position] = level
