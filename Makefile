@@ -114,7 +114,7 @@ coverage:
 
 # Reference model decoded by ffmpeg against its own reconstruction
 model-check:
-	$(PYTHON) dv/model/selftest.py --build $(BUILD)/model
+	$(PYTHON) dv/model/selftest.py --build $(BUILD)/model --jobs $(TEST_PAR)
 
 test: test-unit model-check test-top
 

@@ -8,6 +8,7 @@ import shutil
 import subprocess
 import sys
 import time
+from concurrent.futures import ProcessPoolExecutor, as_completed
 
 import numpy as np
 
@@ -130,12 +131,24 @@ def run_case(case, casedir, workdir, stride):
                   % counts)
 
 
+def timed_case(case, casedir, workdir, stride):
+    started = time.time()
+
+    # Count an exception as a failed case so the rest still run
+    try:
+        error, detail = run_case(case, casedir, workdir, stride)
+    except Exception as exc:
+        error, detail = '%s: %s' % (type(exc).__name__, exc), None
+    return error, detail, time.time() - started
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--build', default=os.path.join(ROOT, 'build', 'model'))
     parser.add_argument('--wait', type=int, default=300, help='seconds to wait for ffmpeg')
     parser.add_argument('--search-stride', type=int, default=23,
                         help='cross-check the search of every Nth macroblock')
+    parser.add_argument('--jobs', type=int, default=4, help='cases run side by side')
     parser.add_argument('cases', nargs='*', help='case names, all by default')
     args = parser.parse_args()
 
@@ -177,23 +190,21 @@ def main():
             if 'FAIL' in line or 'Error' in line:
                 print('selftest:   ' + line)
 
-    # Run every case
-    for case in cases:
-        started = time.time()
-
-        # Count an exception as a failed case and go on with the rest
-        try:
-            error, detail = run_case(case, casedir, workdir, args.search_stride)
-        except Exception as exc:
-            error, detail = '%s: %s' % (type(exc).__name__, exc), None
-        status = 'FAIL ' + error if error else 'pass (%s)' % detail
-        print('selftest: %-28s %dx%d x%d  %5.1f s  %s' % (
-            case['name'], case['width'], case['height'], case['frames'], time.time() - started,
-            status), flush=True)
-        if error:
-            failed += 1
-        else:
-            passed += 1
+    # Run the cases side by side
+    with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        jobs = {pool.submit(timed_case, case, casedir, workdir, args.search_stride): case
+                for case in cases}
+        for job in as_completed(jobs):
+            case = jobs[job]
+            error, detail, seconds = job.result()
+            status = 'FAIL ' + error if error else 'pass (%s)' % detail
+            print('selftest: %-28s %dx%d x%d  %5.1f s  %s' % (
+                case['name'], case['width'], case['height'], case['frames'], seconds,
+                status), flush=True)
+            if error:
+                failed += 1
+            else:
+                passed += 1
     print('%d passed, %d failed' % (passed, failed))
     return 1 if failed else 0
 
