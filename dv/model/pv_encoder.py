@@ -6,10 +6,12 @@ import pv_cabac_syntax
 import pv_cavlc
 import pv_inter
 import pv_intra
+import pv_macroblock
 import pv_search
-import pv_xform
 from pv_bits import BitWriter, nal_unit
 from pv_deblock import deblock_picture
+from pv_macroblock import (PCM_BOUND_BASE, PCM_BOUND_LIMIT, count_nonzero, nonzero_counts,  # noqa: F401
+                           pcm_bound)
 from pv_tables import INTER_CODE_BY_CBP, LAMBDA, LUMA_CODING_ORDER, ZIGZAG, chroma_qp
 
 REGISTER_RESET = {
@@ -31,10 +33,6 @@ REGISTER_LIMITS = {
     'DEBLOCK_IDC': (0, 2), 'ALPHA_OFFSET_DIV2': (-6, 6), 'BETA_OFFSET_DIV2': (-6, 6),
     'DEADZONE_INTRA': (0, 1023), 'DEADZONE_INTER': (0, 1023),
 }
-
-PCM_BOUND_BASE = 1127
-PCM_BOUND_LIMIT = 3200
-INTRA_LAMBDA = 8
 
 MB_TYPE_P = {'P_16X16': 0, 'P_16X8': 1, 'P_8X16': 2, 'P_8X8': 3}
 
@@ -70,22 +68,6 @@ def pad_planes(planes, width, height):
         extra_cols = width // scale - plane.shape[1]
         padded.append(np.pad(plane, ((0, extra_rows), (0, extra_cols)), mode='edge'))
     return padded
-
-
-def pcm_bound(level_arrays):
-    bound = PCM_BOUND_BASE
-    for levels in level_arrays:
-        magnitude = np.abs(levels[levels != 0])
-        bound += int((np.minimum(28, 2 * magnitude + 7) + 3).sum())
-    return bound
-
-
-def count_nonzero(arrays):
-    return sum(int(np.count_nonzero(levels)) for levels in arrays)
-
-
-def nonzero_counts(blocks):
-    return [int(np.count_nonzero(block)) for block in blocks]
 
 
 def combine_nc(count_a, count_b):
@@ -313,16 +295,14 @@ class Picture:
 
         s2 = None if self.idr else self.inter_stage(col, row, luma, trace)
         intra = self.intra_modes(col, row, luma, chroma, trace)
-        if s2 is None or s2['kind'] is None or intra['j_intra'] < s2['cost']:
+        if pv_macroblock.intra_wins(intra['j_intra'], s2):
             rec = self.code_intra(luma, chroma, intra)
         else:
             rec = self.code_inter(col, row, luma, chroma, s2, trace)
 
         # Replace the macroblock by its samples when the size bound fails
         if rec['kind'] == 'PCM':
-            rec.update(recon=(luma, chroma[0], chroma[1]), qp=0, refs=[-1] * 4,
-                       mvs=[(0, 0)] * 16, sub_kinds=None, cbp=0, luma_nz=[16] * 16,
-                       chroma_nz=[16] * 8)
+            rec.update(pv_macroblock.pcm_fields(), recon=(luma, chroma[0], chroma[1]))
 
         self.recon[0][y0:y0 + 16, x0:x0 + 16] = rec['recon'][0]
         for component in range(2):
@@ -385,65 +365,25 @@ class Picture:
 
         # Predict from unfiltered neighbours
         plane = self.recon[0]
-        luma_preds = pv_intra.luma16_predictions(
-            plane[y0 - 1, x0:x0 + 16] if top_ok else None,
-            plane[y0:y0 + 16, x0 - 1] if left_ok else None,
-            plane[y0 - 1, x0 - 1] if corner_ok else None)
-        chroma_preds = []
+        luma_edges = (plane[y0 - 1, x0:x0 + 16] if top_ok else None,
+                      plane[y0:y0 + 16, x0 - 1] if left_ok else None,
+                      plane[y0 - 1, x0 - 1] if corner_ok else None)
         cx0, cy0 = 8 * col, 8 * row
-        for plane in self.recon[1:]:
-            chroma_preds.append(pv_intra.chroma_predictions(
-                plane[cy0 - 1, cx0:cx0 + 8] if top_ok else None,
-                plane[cy0:cy0 + 8, cx0 - 1] if left_ok else None,
-                plane[cy0 - 1, cx0 - 1] if corner_ok else None))
-
-        # Choose the smallest SAD, lower mode on a tie
-        luma_sads = {mode: int(np.abs(luma - pred).sum()) for mode, pred in luma_preds.items()}
-        chroma_sads = {mode: sum(int(np.abs(chroma[c] - chroma_preds[c][mode]).sum())
-                                 for c in range(2))
-                       for mode in chroma_preds[0]}
-        i16_mode = min(luma_sads, key=lambda mode: (luma_sads[mode], mode))
-        chroma_mode = min(chroma_sads, key=lambda mode: (chroma_sads[mode], mode))
-        j_intra = luma_sads[i16_mode] + INTRA_LAMBDA * self.lam
-        trace.update(i16_sads=luma_sads, chroma_sads=chroma_sads, j_intra=j_intra)
-        return {'i16_mode': i16_mode, 'chroma_mode': chroma_mode, 'j_intra': j_intra,
-                'luma_pred': luma_preds[i16_mode],
-                'chroma_pred': [preds[chroma_mode] for preds in chroma_preds]}
-
-    def code_chroma(self, chroma, preds, deadzone):
-        dc_levels, ac_levels, recon = [], [], []
-        for component in range(2):
-            dc, ac, decoded = pv_xform.code_chroma(chroma[component] - preds[component],
-                                                   self.qpc, deadzone)
-            dc_levels.append(dc)
-            ac_levels.append(ac)
-            recon.append(np.clip(preds[component] + decoded, 0, 255))
-        if any(np.any(ac) for ac in ac_levels):
-            cbp_chroma = 2
-        elif any(np.any(dc) for dc in dc_levels):
-            cbp_chroma = 1
-        else:
-            cbp_chroma = 0
-        return dc_levels, ac_levels, recon, cbp_chroma
+        chroma_edges = [(plane[cy0 - 1, cx0:cx0 + 8] if top_ok else None,
+                         plane[cy0:cy0 + 8, cx0 - 1] if left_ok else None,
+                         plane[cy0 - 1, cx0 - 1] if corner_ok else None)
+                        for plane in self.recon[1:]]
+        intra = pv_intra.choose_modes(luma, chroma, luma_edges, chroma_edges, self.lam)
+        trace.update(i16_sads=intra['i16_sads'], chroma_sads=intra['chroma_sads'],
+                     j_intra=intra['j_intra'])
+        return intra
 
     def code_intra(self, luma, chroma, intra):
-        deadzone = self.regs['DEADZONE_INTRA']
-        luma_pred = intra['luma_pred']
-        dc_levels, ac_levels, decoded = pv_xform.code_luma_intra16(luma - luma_pred, self.qp,
-                                                                   deadzone)
-        c_dc, c_ac, c_recon, cbp_chroma = self.code_chroma(chroma, intra['chroma_pred'], deadzone)
-        cbp_luma = 15 if np.any(ac_levels) else 0
-        all_levels = [dc_levels, ac_levels] + c_dc + c_ac
-        bound = pcm_bound(all_levels)
-        rec = {'kind': 'I16' if bound <= PCM_BOUND_LIMIT else 'PCM',
-               'refs': [-1] * 4, 'mvs': [(0, 0)] * 16, 'sub_kinds': None,
-               'qp': self.qp, 'i16_mode': intra['i16_mode'],
-               'chroma_mode': intra['chroma_mode'], 'cbp': cbp_luma | (cbp_chroma << 4),
-               'pcm_bound': bound, 'nonzero_levels': count_nonzero(all_levels),
-               'luma_dc': dc_levels, 'luma_ac': ac_levels, 'chroma_dc': c_dc, 'chroma_ac': c_ac,
-               'luma_nz': nonzero_counts(ac_levels),
-               'chroma_nz': nonzero_counts(c_ac[0]) + nonzero_counts(c_ac[1]),
-               'recon': (np.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1])}
+        rec = pv_macroblock.code_intra16(luma, chroma, intra['luma_pred'], intra['chroma_pred'],
+                                         self.qp, self.qpc, self.regs['DEADZONE_INTRA'])
+        rec.update(kind='I16' if rec['pcm_bound'] <= PCM_BOUND_LIMIT else 'PCM',
+                   refs=[-1] * 4, mvs=[(0, 0)] * 16, sub_kinds=None, qp=self.qp,
+                   i16_mode=intra['i16_mode'], chroma_mode=intra['chroma_mode'])
         return rec
 
     def code_inter(self, col, row, luma, chroma, s2, trace):
@@ -456,43 +396,27 @@ class Picture:
         luma_pred = pv_inter.predict_luma(self.luma_refs, col, row, refs, mvs)
         chroma_pred = pv_inter.predict_chroma(self.chroma_refs, col, row, refs, mvs)
         rec = {'kind': kind, 'sub_kinds': s2['sub_kinds'], 'refs': refs, 'mvs': mvs,
-               'qp': self.qp, 'cbp': 0, 'luma_nz': [0] * 16, 'chroma_nz': [0] * 8,
-               'luma_levels': np.zeros((16, 4, 4), dtype=np.int64),
-               'chroma_dc': [np.zeros((2, 2), dtype=np.int64)] * 2,
-               'chroma_ac': [np.zeros((4, 4, 4), dtype=np.int64)] * 2,
-               'recon': (luma_pred, chroma_pred[0], chroma_pred[1])}
+               'qp': self.qp}
 
         # Repair a skip whose vector no longer matches the exact one
         if s2['kind'] == 'P_SKIP':
-            if tuple(exact_skip) == tuple(s2['skip_mv']):
-                rec.update(kind='P_SKIP', pcm_bound=None)
-            else:
-                rec['pcm_bound'] = PCM_BOUND_BASE
+            rec.update(pv_macroblock.code_skip(luma_pred, chroma_pred))
+            if pv_macroblock.skip_repaired(s2['skip_mv'], exact_skip):
                 trace['skip_repair'] = True
+            else:
+                rec.update(kind='P_SKIP', pcm_bound=None)
             return rec
 
         # Code the residual
-        deadzone = self.regs['DEADZONE_INTER']
-        levels, decoded = pv_xform.code_luma_inter(luma - luma_pred, self.qp, deadzone)
-        c_dc, c_ac, c_recon, cbp_chroma = self.code_chroma(chroma, chroma_pred, deadzone)
-        cbp_luma = 0
-        for b8 in range(4):
-            if any(np.any(levels[LUMA_CODING_ORDER[4 * b8 + b4]]) for b4 in range(4)):
-                cbp_luma |= 1 << b8
-        nonzero = count_nonzero([levels] + c_dc + c_ac)
-        rec.update(luma_levels=levels, chroma_dc=c_dc, chroma_ac=c_ac, nonzero_levels=nonzero,
-                   cbp=cbp_luma | (cbp_chroma << 4), luma_nz=nonzero_counts(levels),
-                   chroma_nz=nonzero_counts(c_ac[0]) + nonzero_counts(c_ac[1]),
-                   recon=(np.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1]))
+        rec.update(pv_macroblock.code_inter(luma, chroma, luma_pred, chroma_pred, self.qp,
+                                            self.qpc, self.regs['DEADZONE_INTER']))
 
         # Promote to P_Skip when nothing is left to code
-        if (nonzero == 0 and kind == 'P_16X16' and refs[0] == 0
-                and mvs[0] == tuple(exact_skip)):
+        if pv_macroblock.skip_promoted(kind, refs, mvs, rec['nonzero_levels'], exact_skip):
             rec.update(kind='P_SKIP', pcm_bound=None)
             trace['skip_promoted'] = True
             return rec
 
-        rec['pcm_bound'] = pcm_bound([levels] + c_dc + c_ac)
         if rec['pcm_bound'] > PCM_BOUND_LIMIT:
             rec['kind'] = 'PCM'
         return rec

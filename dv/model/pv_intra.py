@@ -4,6 +4,7 @@ import numpy as np
 
 I16_VERTICAL, I16_HORIZONTAL, I16_DC, I16_PLANE = range(4)
 CHROMA_DC, CHROMA_HORIZONTAL, CHROMA_VERTICAL, CHROMA_PLANE = range(4)
+INTRA_LAMBDA = 8
 
 
 def _clip1(values):
@@ -96,3 +97,26 @@ def chroma_predictions(top, left, corner):
     if top is not None and left is not None and corner is not None:
         preds[CHROMA_PLANE] = _plane(top, left, corner, 8)
     return preds
+
+
+def choose_modes(luma, chroma, luma_edges, chroma_edges, lam):
+    """Intra16x16 and chroma modes of a macroblock from its neighbour edges
+
+    An edge set is (top, left, corner), each None when not available, with one set for each
+    chroma component.
+    """
+    luma = np.asarray(luma, dtype=np.int64)
+    chroma = [np.asarray(plane, dtype=np.int64) for plane in chroma]
+    luma_preds = luma16_predictions(*luma_edges)
+    chroma_preds = [chroma_predictions(*edges) for edges in chroma_edges]
+
+    # Choose the smallest SAD, lower mode on a tie
+    luma_sads = {mode: int(np.abs(luma - pred).sum()) for mode, pred in luma_preds.items()}
+    chroma_sads = {mode: sum(int(np.abs(chroma[c] - chroma_preds[c][mode]).sum()) for c in range(2))
+                   for mode in chroma_preds[0]}
+    i16_mode = min(luma_sads, key=lambda mode: (luma_sads[mode], mode))
+    chroma_mode = min(chroma_sads, key=lambda mode: (chroma_sads[mode], mode))
+    return {'i16_mode': i16_mode, 'chroma_mode': chroma_mode, 'i16_sads': luma_sads,
+            'chroma_sads': chroma_sads, 'j_intra': luma_sads[i16_mode] + INTRA_LAMBDA * lam,
+            'luma_pred': luma_preds[i16_mode],
+            'chroma_pred': [preds[chroma_mode] for preds in chroma_preds]}
