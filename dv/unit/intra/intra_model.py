@@ -10,18 +10,16 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 import pv_inter  # noqa: E402
 import pv_intra  # noqa: E402
-from xfm_model import MODE_INTER, MODE_INTRA16, MODE_NONE, chroma_qp, code_macroblock, random_motion  # noqa: E402
+import pv_macroblock  # noqa: E402
+from pv_tables import LAMBDA, chroma_qp  # noqa: E402
+from xfm_model import MODE_INTER, MODE_INTRA16, MODE_NONE, code_macroblock, random_motion  # noqa: E402
 
 SEED = 20240917
 
 # Record kinds as coded in mb_kind_e, and the names the reference model uses
 KIND_CODES = {"P_SKIP": 0, "P_16X16": 1, "P_16X8": 2, "P_8X16": 3, "P_8X8": 4, "I16": 7, "PCM": 8}
 PARTITIONED = ("P_16X8", "P_8X16", "P_8X8")
-COST_LIMIT = 262143
-
-LAMBDA = [0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 2, 2, 2,
-          2, 3, 3, 3, 4, 4, 5, 5, 6, 7, 7, 8, 9, 10, 12, 13, 15, 17, 19, 21,
-          23, 26, 30, 33, 37, 42, 47, 53, 59, 66, 74, 83]
+COST_LIMIT = pv_inter.COST_LIMIT
 
 # Largest picture of the run, which sizes the reference planes
 MAX_COLS = 11
@@ -67,25 +65,13 @@ def clamp(v, lo, hi):
     return lo if v < lo else hi if v > hi else v
 
 
-def intra16_pred(mode, top, left, corner):
-    return pv_intra.luma16_predictions(top, left, corner)[mode]
-
-
-def chroma_pred(mode, top, left, corner):
-    return pv_intra.chroma_predictions(top, left, corner)[mode]
-
-
-def sad(a, b):
-    return int(np.abs(a.astype(np.int64) - b.astype(np.int64)).sum())
-
-
 def bits_of(refs):
     """Reference index of each quadrant as the record bits, intra as 0."""
     return sum((ref & 1) << q for q, ref in enumerate(refs) if ref > 0)
 
 
 def sub_bits_of(sub_kinds):
-    return sum(sub_kind << (2 * q) for q, sub_kind in enumerate(sub_kinds))
+    return sum(sub_kind << (2 * q) for q, sub_kind in enumerate(sub_kinds or []))
 
 
 def intra_record():
@@ -177,27 +163,13 @@ def main():
             ccorner = [int(p[8 * row - 1, 8 * col - 1]) if top_ok and left_ok else None for p in recon_c]
 
             # Intra 16x16 and chroma mode choice
-            luma_allowed = [top_ok, left_ok, True, top_ok and left_ok]
-            best_luma, best_luma_sad = None, None
-            for mode in range(4):
-                if luma_allowed[mode]:
-                    cost = sad(sy, intra16_pred(mode, top, left, corner))
-                    if best_luma_sad is None or cost < best_luma_sad:
-                        best_luma, best_luma_sad = mode, cost
-            chroma_allowed = [True, left_ok, top_ok, top_ok and left_ok]
-            best_chroma, best_chroma_sad = None, None
-            for mode in range(4):
-                if chroma_allowed[mode]:
-                    cost = sum(sad(s, chroma_pred(mode, ctop[k], cleft[k], ccorner[k]))
-                               for k, s in enumerate((scb, scr)))
-                    if best_chroma_sad is None or cost < best_chroma_sad:
-                        best_chroma, best_chroma_sad = mode, cost
-            j_intra = best_luma_sad + 8 * lam
-            luma_costs = [sad(sy, intra16_pred(m, top, left, corner)) for m in range(4) if luma_allowed[m]]
-            chroma_costs = [sum(sad(s, chroma_pred(m, ctop[k], cleft[k], ccorner[k])) for k, s in enumerate((scb, scr)))
-                            for m in range(4) if chroma_allowed[m]]
-            stats["luma_ties"] += int(luma_costs.count(best_luma_sad) > 1)
-            stats["chroma_ties"] += int(chroma_costs.count(best_chroma_sad) > 1)
+            choice = pv_intra.choose_modes(sy, (scb, scr), (top, left, corner),
+                                           list(zip(ctop, cleft, ccorner)), lam)
+            best_luma, best_chroma, j_intra = choice["i16_mode"], choice["chroma_mode"], choice["j_intra"]
+            luma_sads = list(choice["i16_sads"].values())
+            chroma_sads = list(choice["chroma_sads"].values())
+            stats["luma_ties"] += int(luma_sads.count(min(luma_sads)) > 1)
+            stats["chroma_ties"] += int(chroma_sads.count(min(chroma_sads)) > 1)
 
             # Final records of the neighbours
             rec_left = records.get(mb - 1) if left_ok else None
@@ -262,7 +234,7 @@ def main():
                                  cost=min(cost, COST_LIMIT))
                     s2_choice[mb] = dict(kind=kind, refs=refs, mvs=mvs, sub_kinds=sub_kinds)
 
-            intra = idr or inter["kind"] is None or j_intra < inter["cost"]
+            intra = pv_macroblock.intra_wins(j_intra, inter)
             stats["cost_ties"] += int(not idr and j_intra == inter["cost"])
             stats["no_candidate"] += int(not idr and inter["kind"] is None)
 
@@ -271,8 +243,8 @@ def main():
             if inter is not None and inter["kind"] is not None:
                 fme_y = pv_inter.predict_luma(refs_y, col, row, inter["refs"], inter["mvs"])
             if intra:
-                pred_y = intra16_pred(best_luma, top, left, corner)
-                pred_cb, pred_cr = [chroma_pred(best_chroma, ctop[k], cleft[k], ccorner[k]) for k in range(2)]
+                pred_y = choice["luma_pred"]
+                pred_cb, pred_cr = choice["chroma_pred"]
                 mode, deadzone = MODE_INTRA16, dz_intra
             else:
                 pred_y = fme_y
@@ -287,7 +259,7 @@ def main():
                        chroma_nz=summary["chroma_nz"], i16=best_luma, chroma=best_chroma)
             empty = dict(cbp=0, luma_nz=[0] * 16, chroma_nz=[0] * 8)
             if summary["pcm"]:
-                rec.update(kind="PCM", qp=0, cbp=0, luma_nz=[16] * 16, chroma_nz=[16] * 8)
+                rec.update(pv_macroblock.pcm_fields(), kind="PCM")
                 stats["pcm"] += 1
                 stats["inter_pcm"] += int(not intra)
             elif intra:
@@ -295,14 +267,14 @@ def main():
                 luma_modes[best_luma] += 1
                 chroma_modes[best_chroma] += 1
             elif mode == MODE_NONE:
-                repaired = tuple(inter["skip"]) != tuple(exact_skip)
+                repaired = pv_macroblock.skip_repaired(inter["skip"], exact_skip)
                 rec.update(empty, kind="P_16X16" if repaired else "P_SKIP", refs=[0] * 4,
                            mvs=[tuple(inter["skip"])] * 16)
                 stats["repaired" if repaired else "skip"] += 1
                 if partitioned_left:
                     stats["repaired_left_parts" if repaired else "skip_left_parts"] += 1
-            elif (inter["kind"] == "P_16X16" and inter["refs"] == [0] * 4
-                  and tuple(inter["mvs"][0]) == tuple(exact_skip) and summary["all_zero"]):
+            elif pv_macroblock.skip_promoted(inter["kind"], inter["refs"], inter["mvs"],
+                                             summary["nonzero_levels"], exact_skip):
                 rec.update(empty, kind="P_SKIP", refs=[0] * 4, mvs=[tuple(exact_skip)] * 16)
                 stats["promoted"] += 1
             else:

@@ -10,6 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 import pv_encoder  # noqa: E402
 import pv_inter  # noqa: E402
+import pv_macroblock  # noqa: E402
 import pv_tables  # noqa: E402
 import pv_xform  # noqa: E402
 
@@ -32,79 +33,42 @@ SUMMARY_WORDS = 32
 CASE_WORDS = (PARAM_WORDS + SRC_WORDS + FME_WORDS + INTRA_WORDS + COEF_WORDS
               + RECON_WORDS + SUMMARY_WORDS)
 
-ZIGZAG = list(pv_tables.ZIGZAG)
 LEVEL_LIMIT = pv_xform.LEVEL_LIMIT
 MODES = ("P_16X16", "P_16X8", "P_8X16", "P_8X8")
 
 
-def chroma_qp(qp, offset):
-    return pv_tables.chroma_qp(qp, offset)
-
-
 def code_macroblock(src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, qpc, deadzone):
-    """Return coefficient entries, reconstruction planes and the summary."""
-    entries = np.zeros((32, 16), dtype=np.int64)
-    resid_y = src_y.astype(np.int64) - pred_y
+    """Coefficient entries, reconstruction planes and the summary of one macroblock"""
+    chroma = (src_cb, src_cr)
+    chroma_pred = (pred_cb, pred_cr)
     if mode == MODE_INTRA16:
-        dc_y, levels_y, decoded_y = pv_xform.code_luma_intra16(resid_y, qp, deadzone)
-        entries[16] = dc_y.ravel()[ZIGZAG]
-        luma_levels = [dc_y, levels_y]
+        coded = pv_macroblock.code_intra16(src_y, chroma, pred_y, chroma_pred, qp, qpc, deadzone)
+        levels = [coded["luma_dc"], coded["luma_ac"]]
+        kind = "I16"
+    elif mode == MODE_INTER:
+        coded = pv_macroblock.code_inter(src_y, chroma, pred_y, chroma_pred, qp, qpc, deadzone)
+        levels = [coded["luma_levels"]]
+        kind = "P_16X16"
     else:
-        levels_y, decoded_y = pv_xform.code_luma_inter(resid_y, qp, deadzone)
-        luma_levels = [levels_y]
-    entries[0:16] = levels_y.reshape(16, 16)[:, ZIGZAG]
+        coded = pv_macroblock.code_skip(np.asarray(pred_y, dtype=np.int64),
+                                        [np.asarray(pred, dtype=np.int64) for pred in chroma_pred])
+        levels = [coded["luma_levels"]]
+        kind = "P_SKIP"
+    levels += coded["chroma_dc"] + coded["chroma_ac"]
 
-    chroma_dc, chroma_ac, recon_c = [], [], []
-    for comp, (src, pred) in enumerate(((src_cb, pred_cb), (src_cr, pred_cr))):
-        dc, ac, decoded = pv_xform.code_chroma(src.astype(np.int64) - pred, qpc, deadzone)
-        entries[17 + comp, 0:4] = dc.ravel()
-        entries[19 + 4 * comp:23 + 4 * comp] = ac.reshape(4, 16)[:, ZIGZAG]
-        chroma_dc.append(dc)
-        chroma_ac.append(ac)
-        recon_c.append(np.clip(pred + decoded, 0, 255))
-    recon_y = np.clip(pred_y + decoded_y, 0, 255)
-    all_levels = luma_levels + chroma_dc + chroma_ac
-
-    # An empty macroblock codes nothing and keeps its prediction
-    if mode == MODE_NONE:
-        entries[:] = 0
-        all_levels = [np.zeros_like(levels) for levels in all_levels]
-        levels_y = np.zeros_like(levels_y)
-        chroma_dc = [np.zeros_like(dc) for dc in chroma_dc]
-        chroma_ac = [np.zeros_like(ac) for ac in chroma_ac]
-        recon_y = pred_y.astype(np.int64)
-        recon_c = [pred_cb.astype(np.int64), pred_cr.astype(np.int64)]
-
-    luma_nz = pv_encoder.nonzero_counts(levels_y)
-    chroma_nz = pv_encoder.nonzero_counts(chroma_ac[0]) + pv_encoder.nonzero_counts(chroma_ac[1])
-    if mode == MODE_INTRA16:
-        cbp_luma = 15 if np.any(levels_y) else 0
-    else:
-        cbp_luma = 0
-        for b8 in range(4):
-            if any(np.any(levels_y[pv_tables.LUMA_CODING_ORDER[4 * b8 + b4]]) for b4 in range(4)):
-                cbp_luma |= 1 << b8
-    if any(np.any(ac) for ac in chroma_ac):
-        cbp_chroma = 2
-    elif any(np.any(dc) for dc in chroma_dc):
-        cbp_chroma = 1
-    else:
-        cbp_chroma = 0
-    clipped = sum(int(np.count_nonzero(np.abs(levels) == LEVEL_LIMIT)) for levels in all_levels)
-    bound = pv_encoder.pcm_bound(all_levels)
-    any_level = pv_encoder.count_nonzero(all_levels) != 0
-
-    pcm = mode != MODE_NONE and bound > pv_encoder.PCM_BOUND_LIMIT
+    # Replace the residual by the source samples past the size bound
+    pcm = coded["pcm_bound"] > pv_macroblock.PCM_BOUND_LIMIT
     if pcm:
-        entries[:] = 0
-        entries[0:16] = src_y
-        entries[16:24, 0:8] = src_cb
-        entries[24:32, 0:8] = src_cr
-        recon_y = src_y.astype(np.int64)
-        recon_c = [src_cb.astype(np.int64), src_cr.astype(np.int64)]
-    summary = dict(pcm=int(pcm), all_zero=int(not any_level), cbp=(cbp_chroma << 4) | cbp_luma,
-                   luma_nz=luma_nz, chroma_nz=chroma_nz, clipped=clipped, bound=bound)
-    return entries, recon_y, recon_c, summary
+        kind = "PCM"
+        coded["recon"] = tuple(np.asarray(plane, dtype=np.int64) for plane in (src_y, src_cb, src_cr))
+    entries = np.array(pv_encoder.coefficient_buffer(dict(coded, kind=kind)), dtype=np.int64)
+    clipped = sum(int(np.count_nonzero(np.abs(values) == LEVEL_LIMIT)) for values in levels)
+    summary = dict(pcm=int(pcm), nonzero_levels=coded["nonzero_levels"],
+                   all_zero=int(coded["nonzero_levels"] == 0), cbp=coded["cbp"],
+                   luma_nz=coded["luma_nz"], chroma_nz=coded["chroma_nz"], clipped=clipped,
+                   bound=coded["pcm_bound"])
+    recon_y, recon_cb, recon_cr = coded["recon"]
+    return entries, recon_y, [recon_cb, recon_cr], summary
 
 
 def random_vector(rng, fraction=None):
@@ -272,7 +236,7 @@ def main():
             spread = int(rng.choice([2, 8, 32]))
             src_y, src_cb, src_cr = [np.clip(p + rng.integers(-spread, spread + 1, size=p.shape), 0, 255)
                                      for p in (pred_y, pred_cb, pred_cr)]
-        qpc = chroma_qp(qp, offset)
+        qpc = pv_tables.chroma_qp(qp, offset)
         entries, recon_y, recon_c, summary = code_macroblock(
             src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, qpc, qpc_dz)
         stats["pcm"] += summary["pcm"]
