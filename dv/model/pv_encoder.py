@@ -10,8 +10,9 @@ import pv_macroblock
 import pv_search
 from pv_bits import BitWriter, nal_unit
 from pv_deblock import deblock_picture
-from pv_macroblock import (PCM_BOUND_BASE, PCM_BOUND_LIMIT, count_nonzero, nonzero_counts,  # noqa: F401
-                           pcm_bound)
+from pv_macroblock import PCM_BOUND_LIMIT
+# The syn unit model imports nonzero_counts from this module
+from pv_macroblock import nonzero_counts  # noqa: F401
 from pv_tables import INTER_CODE_BY_CBP, LAMBDA, LUMA_CODING_ORDER, ZIGZAG, chroma_qp
 
 REGISTER_RESET = {
