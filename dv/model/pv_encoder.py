@@ -10,6 +10,7 @@ import pv_macroblock
 import pv_search
 from pv_bits import BitWriter, nal_unit
 from pv_deblock import deblock_picture
+from pv_inter import modified_predictor
 from pv_macroblock import PCM_BOUND_LIMIT
 # The syn unit model imports nonzero_counts from this module
 from pv_macroblock import nonzero_counts  # noqa: F401
@@ -328,7 +329,7 @@ class Picture:
         # Search every active reference
         searches = []
         for ref_idx, reference in enumerate(self.search_refs):
-            mvp = pv_inter.modified_predictor(up, up_right, up_left, ref_idx)
+            mvp = modified_predictor(up, up_right, up_left, ref_idx)
             coarse = pv_search.coarse_search(reference, luma_decimated, col, row,
                                              regs['SEARCH_X'], regs['SEARCH_Y'])
             centers = [(2 * point['dx'], 2 * point['dy']) for point in coarse]
