@@ -95,11 +95,13 @@ memory formats, timing and error outcomes. The algorithm specification
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.7% of branches; 45 of 49 cover points hit | `make coverage` |
-| Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +183 ps (pv_cabac) to +1,153 ps (pv_slot) for the ten units run; see `syn/README.rst` for the settings of each row | `make synth UNIT=...` |
+| Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +183 ps (pv_cabac) to +1,153 ps (pv_slot) for the eleven units run; see `syn/README.rst` for the settings of each row | `make synth UNIT=...` |
+| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured, because ABC ran out of memory at 16.9 GB on the flat netlist (see `syn/README.rst`) | `make synth BUILD=build/area SYN_ABC_AREA=1 SYN_MEMORY_MAX_BITS=8192` |
+| Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
 
-Rate control has not been measured because it is not built. pv_ime and the
-whole block have not been synthesized, and the layout (`make pnr`) has not
-been run.
+Rate control has not been measured because it is not built. The whole block
+has not been synthesized to the end, and the layout (`make pnr`) has not been
+run.
 
 ## Known issues
 
@@ -110,5 +112,4 @@ been run.
 | Mode change between frames | only a change of CHROMA_QP_OFFSET is run at the top level, not a change of picture size |
 | Mutants 10 and 14 | survive (pv_fme and pv_intra); both are equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so they are listed rather than waived |
 | Formal proofs | the NAL packer proof is unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded |
-| Synthesis | several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros; `make synth UNIT=pv_ime` stops because Yosys infers two-entry register arrays in pv_ime (up to 2 x 3,520 bits) as memories over the flow's 4,096-bit limit, so pv_ime and the whole block are not synthesized; no layout, hold check or gate-level simulation has been run |
-| pv_ime area | the coarse and fine searches use separate sets of 1,024 difference units instead of sharing them |
+| Synthesis | Several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros. The whole block has not been synthesized to the end, because ABC ran out of memory at 16.9 GB on its flat netlist. No layout, hold check or gate-level simulation has been run. |
