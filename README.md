@@ -67,17 +67,17 @@ its solvers, eqy, Python 3 with NumPy, and ffmpeg.
 | Baseline profile, CAVLC, Annex B byte stream into a ring | built, decoded bit-exact by ffmpeg in every top-level case |
 | IDR and P pictures, one or two references, IDR period, forced IDR | built |
 | Intra16x16 and the four chroma intra modes | built |
-| P_L0_16x16 and P_Skip with whole-sample vectors, skip repair and promotion | built |
-| Integer search: coarse search over the decimated window, fine search of all 41 partitions on both references | built (only the 16x16 result is coded) |
+| P_Skip and every P partition down to 4x4 (16x16, 16x8, 8x16, and 8x8 with 8x4, 4x8 and 4x4 sub-partitions), a reference per 8x8 quadrant, quarter-sample vectors, the MaxMvsPer2Mb limit, skip repair and promotion | built |
+| Integer search: coarse search over the decimated window and fine search of all 41 partitions on both references, sharing one set of 1,024 difference units | built |
+| Half- then quarter-sample refinement of all 41 partitions on both references: nine SATD units fed by one shared 6-tap interpolator, one 4x4 block per cycle, Lagrangian mode choice | built |
 | Transform, quantization with dead zones, I_PCM fallback | built |
 | Deblocking with idc 0, 1 and 2 and filter offsets | built |
 | Slices of a programmed height, frame cropping | built |
 | Exact slots, whole-slot waits for source rows, fixed priming | built |
 | AXI4 manager: 16 reads in flight, deadline-ordered grants, post-reset quiet period | built |
 | APB registers with shadow copies, descriptor queue, row credit, interrupts | built |
-| Error handling: read errors and late reads, reconstruction and bitstream write errors, ring abandon | built; top-level cases inject SLVERR and DECERR on source, window, reconstruction and bitstream traffic and a late read |
+| Error handling: read errors and late reads, reconstruction and bitstream write errors, ring abandon | built; top-level cases inject SLVERR and DECERR on the source, luma window and chroma window clients, on reconstruction and bitstream writes, and a late read |
 | Main and High profiles, CABAC, 8x8 transform, intra 4x4 and 8x8 | not built (PROFILE other than 0 is rejected as an invalid configuration) |
-| Half- and quarter-sample refinement, partitions below 16x16 | not built |
 | Constant bit rate and the I_PCM escape on coder backlog | not built (constant QP only) |
 | Rolling intra refresh | not built |
 
@@ -95,7 +95,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.7% of branches; 45 of 49 cover points hit | `make coverage` |
-| Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +183 ps (pv_cabac) to +1,153 ps (pv_slot) for the eleven units run; see `syn/README.rst` for the settings of each row | `make synth UNIT=...` |
+| Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +446 ps (pv_xfm) to +1,374 ps (pv_xfm_mc) for the units and sub-units in `syn/README.rst`, with the settings of each row there; pv_cabac with the deeper token FIFO misses by 6,449 ps on the FIFO write bus before placement (see known issues) | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured, because ABC ran out of memory at 16.9 GB on the flat netlist (see `syn/README.rst`) | `make synth BUILD=build/area SYN_ABC_AREA=1 SYN_MEMORY_MAX_BITS=8192` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
 
@@ -108,8 +108,15 @@ run.
 | Item | Reason |
 |---|---|
 | Main and High profiles, CABAC, fractional search, smaller partitions, intra 4x4 and 8x8, CBR rate control, intra refresh | not built yet |
-| Error outcomes at the top level | DECERR on a source read, SLVERR on a window read and errors on the chroma window client have no top-level case yet |
-| Mode change between frames | only a change of CHROMA_QP_OFFSET is run at the top level, not a change of picture size |
-| Mutants 10 and 14 | survive (pv_fme and pv_intra); both are equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so they are listed rather than waived |
-| Formal proofs | the NAL packer proof is unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded |
+| Mutant 14 | survives (pv_intra); it is equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so it is listed rather than waived |
+| Mutation table | the modules added for the fractional search (`pv_fme_*`), the CABAC coder (`pv_cabac_bin`, `_ctx`, `_arith`, `_put`, `_coder`) and the split syntax unit (`pv_syn_*`) have no rows drawn on their own lines yet |
+| Formal proofs | the NAL packer and CABAC engine proofs are unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded. The carry and first-bit rules of the CABAC engine are checked in simulation only |
 | Synthesis | Several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros. The whole block has not been synthesized to the end, because ABC ran out of memory at 16.9 GB on its flat netlist. No layout, hold check or gate-level simulation has been run. |
+| CABAC coder rate | 0.998 bins per cycle while coding, below the one bin per cycle asked for: a cycle is lost on an 8x8 block token that does not follow a level phase and on a last-position coefficient that directly follows another (`make test-cabac`) |
+| cabac_zero_words | not written, so a picture whose bin count passes the bound of ITU-T Rec. H.264 clause 7.4.2.10 would not conform; the densest case measured uses 43% of that bound |
+| Token FIFO | 32,768 entries of 50 bits map to 256 register-file macros. Before placement the unbuffered write bus to them gives -6,449 ps in `make synth UNIT=pv_cabac`; the other paths of pv_cabac meet 400 MHz with +210 ps |
+| CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
+| pv_fme synthesis | its four sub-units meet 400 MHz (`make synth UNIT=pv_fme_interp` and the others, see `syn/README.rst`), but pv_fme as a whole timed out in technology mapping after 30 minutes, so its top-level muxes have no timing figure; the pv_xfm figure predates the per-block chroma compensation |
+| pv_syn code table | Yosys infers the 512-entry CAVLC code table as a 5,632-bit ROM, over the flow's 4,096-bit limit, so a whole-block run needs `SYN_MEMORY_MAX_BITS=8192` |
+| Skip repair | the repair of a P_Skip whose left neighbour holds several partitions is modelled and unit-tested (`make test-intra`) but no top-level case reaches it |
+| Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
