@@ -164,7 +164,8 @@ IDR picture with a new SPS and PPS.
    * - 0x028
      - CODING
      - RW, shadowed, IDR
-     - [1:0] PROFILE, 0 Baseline (0); [15:8] LEVEL_IDC (40);
+     - [1:0] PROFILE, 0 Baseline with CAVLC, 1 Main with CABAC (0);
+       [15:8] LEVEL_IDC (40);
        [16] TRANSFORM_8X8 (0); [28:24] CHROMA_QP_OFFSET, signed, -12 to 12 (0)
    * - 0x02C
      - SEARCH
@@ -317,8 +318,8 @@ point the shadowed registers are copied and checked. A frame whose
 configuration is invalid is not coded: its descriptor is removed, its rows are
 subtracted from the credit, and CONFIG_ERROR and FRAME_DONE are set. The
 configuration is invalid when a field lies outside the range in the register
-table, when PROFILE is not 0 (the Main and High profiles are not built in this
-release), when SRC_STRIDE is below the visible width or not a multiple of 128,
+table, when PROFILE is 2 or 3 (the High profile is not built in this release),
+when SRC_STRIDE is below the visible width or not a multiple of 128,
 when a descriptor address is not a multiple of 128, when QP_MIN exceeds QP_MAX,
 or when a buffer address or the ring size breaks its alignment.
 

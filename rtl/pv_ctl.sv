@@ -428,7 +428,7 @@ module pv_ctl
         ISSUE_CHECK: begin
           cfg_bad_r <= cand_cfg.mb_cols < 7'(MIN_MB_COLS) || cand_cfg.mb_cols > 7'(MAX_MB_COLS) ||
                        cand_cfg.mb_rows < 7'd1 || cand_cfg.mb_rows > 7'(MAX_MB_ROWS) ||
-                       cand_cfg.profile != PROFILE_BASELINE ||
+                       cand_cfg.profile > PROFILE_MAIN ||
                        cand_cfg.search_x < 7'd4 || cand_cfg.search_x > 7'(MAX_SEARCH_X) ||
                        cand_cfg.search_y < 6'd4 || cand_cfg.search_y > 6'(MAX_SEARCH_Y) ||
                        cand_cfg.slot_cycles < SLOT_CYCLE_W'(MIN_SLOT_CYCLES) ||

@@ -58,9 +58,15 @@ module pv_syn
   logic [       4:0] cavlc_rd_entry;
   logic              pcm_rd_en;
   logic [       4:0] pcm_rd_entry;
+  logic              cabac_rd_en;
+  logic [       4:0] cabac_rd_entry;
 
-  assign coef_rd_en = cavlc_rd_en || pcm_rd_en;
-  assign coef_rd_entry = pcm_rd_en ? pcm_rd_entry : cavlc_rd_entry;
+  assign coef_rd_en = cavlc_rd_en || pcm_rd_en || cabac_rd_en;
+  always_comb begin
+    if (cabac_rd_en) coef_rd_entry = cabac_rd_entry;
+    else if (pcm_rd_en) coef_rd_entry = pcm_rd_entry;
+    else coef_rd_entry = cavlc_rd_entry;
+  end
 
   pv_ram_1r1w #(
       .WIDTH(COEF_W),
@@ -86,6 +92,7 @@ module pv_syn
   logic no_residual;
   logic p_slice;
   logic two_refs;
+  logic main;
 
   assign avail_left = (s4_r.mb_col != '0);
   assign avail_up = !s4_r.slice_top;
@@ -99,6 +106,7 @@ module pv_syn
   assign no_residual = skip_mb || ((rec_r.kind != MB_I16) && (rec_r.cbp == '0));
   assign p_slice = !i_frame.idr;
   assign two_refs = (i_frame.num_refs_active == 2'd2);
+  assign main = (i_cfg.profile == PROFILE_MAIN);
 
   // Neighbour row
   logic                                 nb_ready;
@@ -199,6 +207,8 @@ module pv_syn
   logic             header_done;
   logic             header_idle;
   logic             mb_start;
+  logic             cavlc_mb_done;
+  logic             cabac_mb_done;
   syn_code_t        header_code;
   syn_code_t        mb_code;
   syn_code_t        code;
@@ -221,7 +231,7 @@ module pv_syn
 
   always_comb begin
     end_flags = '0;
-    end_flags[NAL_END_TRAILING] = 1'b1;
+    end_flags[NAL_END_TRAILING] = !main;
     end_flags[NAL_END_SLICE] = 1'b1;
     end_flags[NAL_END_FRAME] = last_frame_last_r || pend_frame_end_r;
   end
@@ -249,7 +259,7 @@ module pv_syn
   pv_syn_mb u_mb (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_start           (mb_start),
+      .i_start           (mb_start && !main),
       .i_rec             (rec_r),
       .i_p_slice         (p_slice),
       .i_two_refs        (two_refs),
@@ -270,9 +280,39 @@ module pv_syn
       .i_rd_data         (coef_rd_data),
       .o_code            (mb_code),
       .i_code_ready      (code_ready),
-      .o_done            (mb_done),
+      .o_done            (cavlc_mb_done),
       .o_skip_run        (skip_run)
   );
+
+  // CABAC macroblock layer, writing its tokens past the packer
+  pv_token_t cabac_tok;
+  pv_token_t pack_tok;
+
+  pv_syn_cabac u_cabac (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (mb_start && main),
+      .i_rec        (rec_r),
+      .i_p_slice    (p_slice),
+      .i_two_refs   (two_refs),
+      .i_mb_col     (s4_r.mb_col),
+      .i_avail_left (avail_left),
+      .i_avail_up   (avail_up),
+      .i_pack_idle  (pack_idle),
+      .i_mvp_done   (mvp_done),
+      .i_part_count (part_count),
+      .i_mvd_code   (mvd_code),
+      .i_slice_open (slice_opened),
+      .i_slice_qp   (s4_r.qp),
+      .i_slice_close(slice_closed),
+      .o_rd_en      (cabac_rd_en),
+      .o_rd_entry   (cabac_rd_entry),
+      .i_rd_data    (coef_rd_data),
+      .o_tok        (cabac_tok),
+      .o_done       (cabac_mb_done)
+  );
+
+  assign mb_done = main ? cabac_mb_done : cavlc_mb_done;
 
   // Pick the next piece of work
   always_comb begin
@@ -379,8 +419,10 @@ module pv_syn
       .i_mb_clear(i_s4.start),
       .o_mb_bits (mb_bits),
       .o_idle    (pack_idle),
-      .o_tok     (o_tok)
+      .o_tok     (pack_tok)
   );
+
+  assign o_tok = cabac_tok.valid ? cabac_tok : pack_tok;
 
   // Slot completion at a fixed cycle
   always_ff @(posedge i_clk) begin
@@ -402,6 +444,11 @@ module pv_syn
       (mb_active_r && i_slot_cycle == DONE_CYCLE) |-> (mb_finished_r && disp_r == DISP_IDLE && pack_idle);
   endproperty
   assert property (p_mb_inside_slot);
+
+  property p_one_token_source;
+    @(posedge i_clk) disable iff (!i_rst_n) !(cabac_tok.valid && pack_tok.valid);
+  endproperty
+  assert property (p_one_token_source);
 
   property p_one_job_at_a_time;
     @(posedge i_clk) disable iff (!i_rst_n) !(header_start && mb_start);

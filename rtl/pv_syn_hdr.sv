@@ -22,7 +22,7 @@ module pv_syn_hdr
     output logic             o_idle
 );
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     ST_IDLE,
     ST_SPS_NAL,
     ST_SPS_FIXED,
@@ -41,6 +41,7 @@ module pv_syn_hdr
     ST_PPS_TAIL,
     ST_PPS_END,
     ST_CLOSE_RUN,
+    ST_CLOSE_TERM,
     ST_CLOSE_END,
     ST_FRAME_END,
     ST_SH_NAL,
@@ -53,16 +54,19 @@ module pv_syn_hdr
     ST_SH_QP,
     ST_SH_DEBLOCK,
     ST_SH_ALPHA,
-    ST_SH_BETA
+    ST_SH_BETA,
+    ST_SH_CABAC_INIT
   } state_e;
 
   state_e state_r;
   state_e state_nxt;
   logic   cropped;
   logic   two_refs;
+  logic   main;
   logic   advance;
 
-  assign cropped  = (i_cfg.crop_right != '0) || (i_cfg.crop_bottom != '0);
+  assign main = (i_cfg.profile == PROFILE_MAIN);
+  assign cropped = (i_cfg.crop_right != '0) || (i_cfg.crop_bottom != '0);
   assign two_refs = (i_frame.num_refs_active == 2'd2);
 
   // Code of the current state
@@ -73,11 +77,11 @@ module pv_syn_hdr
       ST_SPS_NAL: begin
         o_code.ctrl       = 1'b1;
         o_code.kind       = TOK_NAL_START;
-        o_code.ctrl_value = 8'h67;
+        o_code.ctrl_value = CTRL_VALUE_W'('h67);
       end
       ST_SPS_FIXED: begin
-        o_code.len   = 6'd24;
-        o_code.value = {9'd0, 8'd66, 8'hC0, i_cfg.level_idc};
+        o_code.len = 6'd24;
+        o_code.value = main ? {9'd0, 8'd77, 8'h4C, i_cfg.level_idc} : {9'd0, 8'd66, 8'hC0, i_cfg.level_idc};
       end
       ST_SPS_IDS: begin
         o_code.len   = 6'd9;
@@ -113,16 +117,16 @@ module pv_syn_hdr
       ST_SPS_END, ST_PPS_END: begin
         o_code.ctrl       = 1'b1;
         o_code.kind       = TOK_NAL_END;
-        o_code.ctrl_value = 8'(1 << NAL_END_TRAILING);
+        o_code.ctrl_value = CTRL_VALUE_W'(1 << NAL_END_TRAILING);
       end
       ST_PPS_NAL: begin
         o_code.ctrl       = 1'b1;
         o_code.kind       = TOK_NAL_START;
-        o_code.ctrl_value = 8'h68;
+        o_code.ctrl_value = CTRL_VALUE_W'('h68);
       end
       ST_PPS_FIXED: begin
         o_code.len   = 6'd12;
-        o_code.value = 33'b1_1_0_0_1_1_1_0_00_1_1;
+        o_code.value = {21'd0, 2'b11, main, 9'b0_1_1_1_0_00_1_1};
       end
       ST_PPS_CHROMA_QP: begin
         o_code.exp_golomb = 1'b1;
@@ -136,10 +140,15 @@ module pv_syn_hdr
         o_code.exp_golomb = 1'b1;
         o_code.value = 33'(i_skip_run);
       end
+      ST_CLOSE_TERM: begin
+        o_code.ctrl       = 1'b1;
+        o_code.kind       = TOK_CABAC_TERM;
+        o_code.ctrl_value = CTRL_VALUE_W'(1);
+      end
       ST_CLOSE_END: begin
         o_code.ctrl       = 1'b1;
         o_code.kind       = TOK_NAL_END;
-        o_code.ctrl_value = 8'(i_end_flags);
+        o_code.ctrl_value = CTRL_VALUE_W'(i_end_flags);
       end
       ST_FRAME_END: begin
         o_code.ctrl = 1'b1;
@@ -148,7 +157,7 @@ module pv_syn_hdr
       ST_SH_NAL: begin
         o_code.ctrl       = 1'b1;
         o_code.kind       = TOK_NAL_START;
-        o_code.ctrl_value = i_frame.idr ? 8'h65 : 8'h61;
+        o_code.ctrl_value = i_frame.idr ? CTRL_VALUE_W'('h65) : CTRL_VALUE_W'('h61);
       end
       ST_SH_FIRST_MB: begin
         o_code.exp_golomb = 1'b1;
@@ -171,7 +180,9 @@ module pv_syn_hdr
         o_code.value = two_refs ? 33'b1010_0 : 33'b0_0;
       end
       ST_SH_MARKING: begin
-        o_code.len = i_frame.idr ? 6'd2 : 6'd1;
+        // cabac_init_idc 0 of a Main P slice is the single bit after the marking flag
+        o_code.len   = (i_frame.idr || main) ? 6'd2 : 6'd1;
+        o_code.value = 33'(main && !i_frame.idr);
       end
       ST_SH_QP: begin
         o_code.exp_golomb = 1'b1;
@@ -189,6 +200,11 @@ module pv_syn_hdr
         o_code.exp_golomb = 1'b1;
         o_code.value = 33'(se_map(16'(i_cfg.beta_offset_div2)));
       end
+      ST_SH_CABAC_INIT: begin
+        o_code.ctrl = 1'b1;
+        o_code.kind = TOK_CABAC_INIT;
+        o_code.ctrl_value = {1'b0, i_frame.idr, 2'd0, i_slice_qp[5:0]};
+      end
       default: o_code.valid = 1'b0;
     endcase
   end
@@ -202,7 +218,10 @@ module pv_syn_hdr
       if (i_start) begin
         case (i_job)
           JOB_PARAM_SETS: state_nxt = ST_SPS_NAL;
-          JOB_CLOSE: state_nxt = (i_skip_run != '0) ? ST_CLOSE_RUN : ST_CLOSE_END;
+          JOB_CLOSE: begin
+            if (main) state_nxt = ST_CLOSE_TERM;
+            else state_nxt = (i_skip_run != '0) ? ST_CLOSE_RUN : ST_CLOSE_END;
+          end
           JOB_SLICE: state_nxt = ST_SH_NAL;
           default: state_nxt = ST_FRAME_END;
         endcase
@@ -224,7 +243,7 @@ module pv_syn_hdr
         ST_PPS_FIXED: state_nxt = ST_PPS_CHROMA_QP;
         ST_PPS_CHROMA_QP: state_nxt = ST_PPS_TAIL;
         ST_PPS_TAIL: state_nxt = ST_PPS_END;
-        ST_CLOSE_RUN: state_nxt = ST_CLOSE_END;
+        ST_CLOSE_RUN, ST_CLOSE_TERM: state_nxt = ST_CLOSE_END;
         ST_SH_NAL: state_nxt = ST_SH_FIRST_MB;
         ST_SH_FIRST_MB: state_nxt = ST_SH_TYPE;
         ST_SH_TYPE: state_nxt = ST_SH_FRAME_NUM;
@@ -233,8 +252,12 @@ module pv_syn_hdr
         ST_SH_REFS: state_nxt = ST_SH_MARKING;
         ST_SH_MARKING: state_nxt = ST_SH_QP;
         ST_SH_QP: state_nxt = ST_SH_DEBLOCK;
-        ST_SH_DEBLOCK: state_nxt = (i_cfg.deblock_idc != 2'd1) ? ST_SH_ALPHA : ST_IDLE;
+        ST_SH_DEBLOCK: begin
+          if (i_cfg.deblock_idc != 2'd1) state_nxt = ST_SH_ALPHA;
+          else state_nxt = main ? ST_SH_CABAC_INIT : ST_IDLE;
+        end
         ST_SH_ALPHA: state_nxt = ST_SH_BETA;
+        ST_SH_BETA: state_nxt = main ? ST_SH_CABAC_INIT : ST_IDLE;
         default: state_nxt = ST_IDLE;
       endcase
     end

@@ -21,7 +21,7 @@ module pv_syn_pack
     logic                    ctrl;
     logic                    counted;
     tok_kind_e               kind;
-    logic [7:0]              ctrl_value;
+    logic [CTRL_VALUE_W-1:0] ctrl_value;
     logic [CODE_LEN_W-1:0]   len;
     logic [6:0]              lead;
     logic [CODE_VALUE_W-1:0] value;
@@ -79,13 +79,13 @@ module pv_syn_pack
   end
 
   // Pack codes into tokens of 32 bits
-  logic      [63:0] acc_r;
-  logic      [ 6:0] fill_r;
-  tok_kind_e        ctrl_kind_r;
-  logic      [ 7:0] ctrl_value_r;
-  pv_token_t        tok_nxt;
-  logic      [63:0] acc_nxt;
-  logic      [ 6:0] fill_nxt;
+  logic      [            63:0] acc_r;
+  logic      [             6:0] fill_r;
+  tok_kind_e                    ctrl_kind_r;
+  logic      [CTRL_VALUE_W-1:0] ctrl_value_r;
+  pv_token_t                    tok_nxt;
+  logic      [            63:0] acc_nxt;
+  logic      [             6:0] fill_nxt;
 
   always_comb begin
     logic [6:0] fill_left;

@@ -9,6 +9,8 @@ package pv_syn_pkg;
   localparam int unsigned MAX_PARTS = 16;
   localparam int unsigned PART_IDX_W = 4;
   localparam int unsigned PART_COUNT_W = 5;
+  localparam int unsigned CTRL_VALUE_W = 10;
+  localparam int unsigned ABS_MVD_W = 6;
 
   // One code for the packer, either fixed bits, ue(v) of a code number, or a control token
   typedef struct packed {
@@ -17,7 +19,7 @@ package pv_syn_pkg;
     logic                    exp_golomb;
     logic                    counted;
     tok_kind_e               kind;
-    logic [7:0]              ctrl_value;
+    logic [CTRL_VALUE_W-1:0] ctrl_value;
     logic [CODE_LEN_W-1:0]   len;
     logic [CODE_VALUE_W-1:0] value;
   } syn_code_t;
@@ -38,6 +40,21 @@ package pv_syn_pkg;
     logic [3:0][TC_W-1:0]      tc_luma;
     logic [1:0][1:0][TC_W-1:0] tc_chroma;
   } syn_edge_t;
+
+  // CABAC state of a coded macroblock along its bottom row or right column. The coded block
+  // flags are stored as seen by a neighbour, so an I_PCM macroblock stores ones.
+  typedef struct packed {
+    logic                           skip;
+    logic                           pcm;
+    logic                           chroma_pred;
+    logic [5:0]                     cbp;
+    logic                           luma_dc_cbf;
+    logic [3:0]                     luma_cbf;
+    logic [1:0]                     chroma_dc_cbf;
+    logic [1:0][1:0]                chroma_ac_cbf;
+    logic [1:0]                     ref_above_zero;
+    logic [3:0][1:0][ABS_MVD_W-1:0] abs_mvd;
+  } syn_cabac_edge_t;
 
   // Motion of one neighbouring 4x4 block
   typedef struct packed {

@@ -39,6 +39,8 @@ rtl/pv_xfm_dc.sv
 rtl/pv_xfm_sum.sv
 rtl/pv_xfm_rows.sv
 rtl/pv_xfm.sv
+rtl/pv_cabac_tables_pkg.sv
+rtl/pv_cabac_pkg.sv
 rtl/pv_syn_tables_pkg.sv
 rtl/pv_syn_pkg.sv
 rtl/pv_syn_cavlc.sv
@@ -46,10 +48,9 @@ rtl/pv_syn_nb.sv
 rtl/pv_syn_mvp.sv
 rtl/pv_syn_hdr.sv
 rtl/pv_syn_mb.sv
+rtl/pv_syn_cabac.sv
 rtl/pv_syn_pack.sv
 rtl/pv_syn.sv
-rtl/pv_cabac_tables_pkg.sv
-rtl/pv_cabac_pkg.sv
 rtl/pv_cabac_bin.sv
 rtl/pv_cabac_ctx.sv
 rtl/pv_cabac_arith.sv

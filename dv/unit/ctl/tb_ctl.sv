@@ -690,9 +690,11 @@ module tb_ctl;
     apb_write(REG_SRC_STRIDE, GOOD_STRIDE);
 
     apb_write(REG_CODING, 32'h0000_2801);
-    expect_config_error("PROFILE Main", 9);
+    expect_good("PROFILE Main");
     apb_write(REG_CODING, 32'h0000_2802);
     expect_config_error("PROFILE High", 9);
+    apb_write(REG_CODING, 32'h0000_2803);
+    expect_config_error("PROFILE 3", 9);
     apb_write(REG_CODING, 32'h0C00_2800);
     expect_good("CHROMA_QP_OFFSET 12");
     apb_write(REG_CODING, 32'h1400_2800);

@@ -1,4 +1,6 @@
 rtl/pv_pkg.sv
+rtl/pv_cabac_tables_pkg.sv
+rtl/pv_cabac_pkg.sv
 rtl/pv_syn_tables_pkg.sv
 rtl/pv_syn_pkg.sv
 rtl/sim/fakeregfile_128x64.sv
@@ -10,6 +12,7 @@ rtl/pv_syn_nb.sv
 rtl/pv_syn_mvp.sv
 rtl/pv_syn_hdr.sv
 rtl/pv_syn_mb.sv
+rtl/pv_syn_cabac.sv
 rtl/pv_syn_pack.sv
 rtl/pv_syn.sv
 dv/unit/syn/tb_syn.sv

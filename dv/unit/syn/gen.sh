@@ -5,3 +5,4 @@ here="$(cd "$(dirname "$0")" && pwd)"
 echo "gen: writing stimulus and expected bits to $1"
 mkdir -p "$1"
 python3 "$here/syn_model.py" --seed 5 --out "$1"
+python3 "$here/syn_model.py" --seed 5 --out "$1/main" --main

@@ -8,6 +8,8 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 import numpy as np  # noqa: E402
+import pv_cabac  # noqa: E402
+import pv_cabac_syntax  # noqa: E402
 import pv_encoder  # noqa: E402
 import pv_inter  # noqa: E402
 from pv_encoder import coefficient_buffer, nonzero_counts  # noqa: E402
@@ -143,6 +145,7 @@ def rbsp_units(stream):
 
 def model_registers(cfg):
     return {"MB_COLS": cfg["cols"], "MB_ROWS": cfg["rows"], "LEVEL_IDC": cfg["level"],
+            "PROFILE": cfg["profile"],
             "CROP_RIGHT": cfg["crop_right"], "CROP_BOTTOM": cfg["crop_bottom"],
             "CHROMA_QP_OFFSET": cfg["chroma_qp_offset"], "SLICE_ROWS": cfg["slice_rows"],
             "DEBLOCK_IDC": cfg["deblock_idc"], "ALPHA_OFFSET_DIV2": cfg["alpha"],
@@ -155,6 +158,8 @@ def code_picture(pic_cfg, mbs, cfg, patterns):
     The model writes every parameter set, slice and macroblock. Only the first pic_cfg["coded"]
     macroblocks reach the coder. With close mode 2 the slice is closed before the picture ends,
     so the picture ends with a frame-end marker instead of the frame flag."""
+    if cfg["profile"] == pv_cabac_syntax.PROFILE_MAIN:
+        return code_picture_main(pic_cfg, mbs, cfg, patterns)
     encoder = pv_encoder.Encoder(model_registers(cfg))
     encoder.frame_num = pic_cfg["frame_num"]
     idr = pic_cfg["idr"]
@@ -191,6 +196,55 @@ def code_picture(pic_cfg, mbs, cfg, patterns):
     else:
         nals.append((header, bits, 7))
     return nals
+
+
+def code_picture_main(pic_cfg, mbs, cfg, patterns):
+    """Return the entropy tokens of one Main-profile picture.
+
+    Every slice, including the one an error cuts short, ends with end_of_slice_flag 1 on its
+    last coded macroblock, because the block closes it before the next slice or at frame end."""
+    encoder = pv_encoder.Encoder(model_registers(cfg))
+    encoder.frame_num = pic_cfg["frame_num"]
+    idr = pic_cfg["idr"]
+    tokens = []
+    if idr:
+        sps, pps = encoder.parameter_set_payloads()
+        tokens += pv_cabac_syntax.rbsp_tokens(7, sps) + pv_cabac_syntax.rbsp_tokens(8, pps)
+
+    # Give the picture blank planes, since only its syntax is used
+    width, height = 16 * cfg["cols"], 16 * cfg["rows"]
+    planes = (np.zeros((height, width), dtype=np.int64),
+              np.zeros((height // 2, width // 2), dtype=np.int64),
+              np.zeros((height // 2, width // 2), dtype=np.int64))
+    picture = pv_encoder.Picture(encoder, planes, idr, pic_cfg["idr_pic_id"], mbs[0]["qp"],
+                                 [planes] * (0 if idr else pic_cfg["num_refs"]), False)
+    picture.cabac_states = [[None] * cfg["cols"] for _ in range(cfg["rows"])]
+    slice_rows = cfg["slice_rows"] or cfg["rows"]
+    coded = pic_cfg["coded"]
+    writer = None
+    for index, mb in enumerate(mbs[:coded]):
+        col, row = mb["col"], mb["row"]
+        if row % slice_rows == 0 and col == 0:
+            if writer is not None:
+                tokens += writer.close(False)
+            writer = pv_cabac_syntax.SliceWriter(picture, picture.open_slice(row * cfg["cols"]))
+        rec = model_record(mb)
+        picture.records[row][col] = rec
+        if rec["kind"] in pv_inter.INTER_KINDS and rec["kind"] != "P_SKIP":
+            note_patterns(patterns, rec, picture.record(col - 1, row, row),
+                          *picture.upper_records(col, row))
+        slice_end = index == coded - 1 or (
+            col == cfg["cols"] - 1 and (row % slice_rows == slice_rows - 1 or row == cfg["rows"] - 1))
+        writer.macroblock(col, row, slice_end)
+    if writer is not None:
+        tokens += writer.close(pic_cfg["close"] != 2)
+    if writer is None or pic_cfg["close"] == 2:
+        tokens.append(pv_cabac.frame_end())
+    return tokens
+
+
+def token_line(token):
+    return f"T {token.kind} {token.nbits} {token.value & 0xFFFFFFFF:08x} {token.aux:02x}\n"
 
 
 def random_level(rng):
@@ -359,14 +413,56 @@ KINDS_ALL = ["P_SKIP", "P_16X16", "P_16X8", "P_16X8", "P_8X16", "P_8X16", "P_8X8
              "P_8X8", "I16", "PCM"]
 
 
+def write_expected(out, pictures):
+    """Expected NAL units of the Baseline pictures, and the complete ones as an Annex B file"""
+    with open(out / "expected.txt", "w") as f:
+        count = 0
+        for _, _, nals in pictures:
+            for nal in nals:
+                if nal is None:
+                    f.write("E 0 0 0 -\n")
+                    continue
+                header, bits, flags = nal
+                f.write(f"N {header:02x} {flags} {len(bits)} {''.join(map(str, bits))}\n")
+                count += 1
+    # Only pictures coded to the end go into the reference Annex B file
+    with open(out / "expected.264", "wb") as f:
+        for pic, _, nals in pictures:
+            if pic["close"] != 0:
+                continue
+            for header, bits, flags in nals:
+                rbsp = bytes(int("".join(map(str, bits[i:i + 8])), 2) for i in range(0, len(bits), 8))
+                payload = bytearray()
+                zeros = 0
+                for b in rbsp:
+                    if zeros >= 2 and b <= 3:
+                        payload.append(3)
+                        zeros = 0
+                    payload.append(b)
+                    zeros = zeros + 1 if b == 0 else 0
+                f.write(bytes([0, 0, 0, 1, header]) + bytes(payload))
+    return count
+
+
+def write_main_expected(out, pictures):
+    """Expected tokens of the Main-profile pictures, each after a picture line"""
+    with open(out / "expected_tokens.txt", "w") as f:
+        for index, (pic, _, tokens) in enumerate(pictures):
+            f.write(f"P {index} {pic['close']}\n")
+            for token in tokens:
+                f.write(token_line(token))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--main", action="store_true", help="Main profile, CABAC tokens")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     cfg = {"cols": 5, "rows": 3, "level": 40, "crop_right": 0, "crop_bottom": 4,
-           "chroma_qp_offset": -2, "slice_rows": 2, "deblock_idc": 0, "alpha": -1, "beta": 2}
+           "chroma_qp_offset": -2, "slice_rows": 2, "deblock_idc": 0, "alpha": -1, "beta": 2,
+           "profile": int(args.main)}
     pictures = []
     patterns = set()
     total = cfg["cols"] * cfg["rows"]
@@ -431,10 +527,11 @@ def main():
                "coded": coded, "close": close}
         pictures.append((pic, mbs, code_picture(pic, mbs, cfg, patterns)))
     out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
     kinds_seen = set()
     with open(out / "stim.txt", "w") as f:
         f.write("G {cols} {rows} {level} {crop_right} {crop_bottom} {chroma_qp_offset} {slice_rows} "
-                "{deblock_idc} {alpha} {beta}\n".format(**cfg))
+                "{deblock_idc} {alpha} {beta} {profile}\n".format(**cfg))
         for pic, mbs, _ in pictures:
             f.write(f"F {int(pic['idr'])} {pic['frame_num']} {pic['idr_pic_id']} {pic['num_refs']} "
                     f"{pic['coded']} {pic['close']}\n")
@@ -448,32 +545,11 @@ def main():
                         f"{mb['cmode']} {mb['cbp']} {mb['qp']} {refs} {subs}\n")
                 f.write("V " + " ".join(f"{x} {y}" for x, y in mb["mvs"]) + "\n")
                 f.write("C " + " ".join(f"{v & 0xFFFF:04x}" for e in coef for v in e) + "\n")
-    with open(out / "expected.txt", "w") as f:
-        count = 0
-        for _, _, nals in pictures:
-            for nal in nals:
-                if nal is None:
-                    f.write("E 0 0 0 -\n")
-                    continue
-                header, bits, flags = nal
-                f.write(f"N {header:02x} {flags} {len(bits)} {''.join(map(str, bits))}\n")
-                count += 1
-    # Only pictures coded to the end go into the reference Annex B file
-    with open(out / "expected.264", "wb") as f:
-        for pic, _, nals in pictures:
-            if pic["close"] != 0:
-                continue
-            for header, bits, flags in nals:
-                rbsp = bytes(int("".join(map(str, bits[i:i + 8])), 2) for i in range(0, len(bits), 8))
-                payload = bytearray()
-                zeros = 0
-                for b in rbsp:
-                    if zeros >= 2 and b <= 3:
-                        payload.append(3)
-                        zeros = 0
-                    payload.append(b)
-                    zeros = zeros + 1 if b == 0 else 0
-                f.write(bytes([0, 0, 0, 1, header]) + bytes(payload))
+    if args.main:
+        write_main_expected(out, pictures)
+        count = sum(token.kind == pv_cabac.TOK_NAL_END for _, _, tokens in pictures for token in tokens)
+    else:
+        count = write_expected(out, pictures)
     sub_kinds = sorted({s for k in kinds_seen if isinstance(k, tuple) for s in k})
     kinds = sorted(k for k in kinds_seen if isinstance(k, str)) + ["P_8X8"] * bool(sub_kinds)
     print(f"gen: {len(pictures)} pictures, {count} NAL units")

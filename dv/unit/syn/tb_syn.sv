@@ -72,6 +72,10 @@ module tb_syn;
   int           exp_flags        [MAX_NALS];
   int           num_exp;
   string        builddir;
+  string        stimdir;
+  bit           main_pass;
+  int           tok_fd;
+  string        failure;
 
   // Collected output
   string        got_bits;
@@ -102,11 +106,11 @@ module tb_syn;
     int fd;
     int code;
     string tag;
-    int a[10];
+    int a[11];
     int pic;
     int mb;
     int value;
-    fd = $fopen({builddir, "/stim.txt"}, "r");
+    fd = $fopen({stimdir, "/stim.txt"}, "r");
     if (fd == 0) begin
       $display("TEST FAILED: cannot open stim.txt");
       $finish;
@@ -121,7 +125,7 @@ module tb_syn;
       if (tag == "G") begin
         code = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %d %d\n",
+            "%d %d %d %d %d %d %d %d %d %d %d\n",
             a[0],
             a[1],
             a[2],
@@ -131,8 +135,13 @@ module tb_syn;
             a[6],
             a[7],
             a[8],
-            a[9]
+            a[9],
+            a[10]
         );
+        if (code != 11) begin
+          $display("TEST FAILED: unparsed configuration line in stim.txt");
+          $finish;
+        end
         cols = a[0];
         rows = a[1];
         slice_rows = a[6];
@@ -148,6 +157,7 @@ module tb_syn;
         cfg.alpha_offset_div2 = 4'(a[8]);
         cfg.beta_offset_div2 = 4'(a[9]);
         cfg.slot_cycles = slot_cycle_t'(SLOT);
+        cfg.profile = profile_e'(a[10]);
       end else if (tag == "F") begin
         pic++;
         mb = 0;
@@ -202,9 +212,15 @@ module tb_syn;
     end
     num_pics = pic + 1;
     $fclose(fd);
-    fd = $fopen({builddir, "/expected.txt"}, "r");
     num_exp = 0;
-    while (!$feof(
+    if (main_pass) begin
+      $display(
+          "tb_syn: %0dx%0d macroblocks, %0d Main-profile pictures, tokens checked by the model",
+          cols, rows, num_pics);
+      return;
+    end
+    fd = $fopen({stimdir, "/expected.txt"}, "r");
+    while (fd != 0 && !$feof(
         fd
     )) begin
       code = $fscanf(
@@ -245,9 +261,17 @@ module tb_syn;
     end
   endtask
 
+  // Keep the Main-profile tokens for the model to check
+  always_ff @(posedge clk) begin
+    if (rst_n && tok.valid && main_pass) begin
+      $fwrite(tok_fd, "T %0d %0d %08x %02x\n", tok.kind, tok.nbits, tok.value, tok.aux);
+      if (tok.kind == TOK_NAL_END || tok.kind == TOK_FRAME_END) nal_count++;
+    end
+  end
+
   // Check each NAL unit as it ends
   always_ff @(posedge clk) begin
-    if (rst_n && tok.valid) begin
+    if (rst_n && tok.valid && !main_pass) begin
       case (tok.kind)
         TOK_NAL_START: begin
           got_bits   = "";
@@ -433,8 +457,10 @@ module tb_syn;
     end
   end
 
-  initial begin
-    if (!$value$plusargs("builddir=%s", builddir)) builddir = ".";
+  // Run one stimulus set and check what the testbench itself can see
+  task automatic run_set(string dir, bit main);
+    stimdir = dir;
+    main_pass = main;
     errors = 0;
     nal_count = 0;
     frame_end_tokens = 0;
@@ -450,7 +476,6 @@ module tb_syn;
     finish_worst_mb = 0;
     pic_now = 0;
     load();
-    byte_fd = $fopen({builddir, "/rtl.264"}, "wb");
     frame = '0;
     frame_start = 1'b0;
     frame_end = 1'b0;
@@ -467,9 +492,9 @@ module tb_syn;
       pic_now = pic;
       $display("tb_syn: picture %0d (%s, %0d of %0d macroblocks, close mode %0d)", pic,
                pic_idr[pic] != 0 ? "IDR" : "P", pic_coded[pic], cols * rows, pic_close[pic]);
+      if (main_pass) $fwrite(tok_fd, "P %0d %0d\n", pic, pic_close[pic]);
       run_picture(pic);
     end
-    $fclose(byte_fd);
     $display("tb_syn: %0d NAL units and frame ends, %0d done pulses, %0d late", nal_count,
              done_count, done_late);
     $display(
@@ -479,31 +504,53 @@ module tb_syn;
         "tb_syn: latest macroblock finish at slot cycle %0d (picture %0d, macroblock %0d), limit %0d",
         finish_worst, finish_worst_pic, finish_worst_mb, STAGE_DONE_CYCLE);
     for (int pic = 0; pic < num_pics; pic++) coded_total += pic_coded[pic];
-    if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
-    else if (nal_count != num_exp)
-      $display("TEST FAILED: %0d of %0d NAL units and frame ends", nal_count, num_exp);
+    if (failure != "") return;
+    if (errors != 0) failure = $sformatf("%0d mismatches", errors);
+    else if (!main_pass && nal_count != num_exp)
+      failure = $sformatf("%0d of %0d NAL units and frame ends", nal_count, num_exp);
     else if (done_count != coded_total || done_late != 0)
-      $display(
-          "TEST FAILED: %0d done pulses for %0d macroblocks, %0d late",
-          done_count,
-          coded_total,
-          done_late
+      failure = $sformatf(
+          "%0d done pulses for %0d macroblocks, %0d late", done_count, coded_total, done_late
       );
     else if (done_moved != 0 || mvp_moved != 0 || mvp_cycle < 0)
-      $display("TEST FAILED: done or the predictors moved within the slot");
+      failure = "done or the predictors moved within the slot";
     else if (finish_worst >= STAGE_DONE_CYCLE)
-      $display("TEST FAILED: a macroblock finished at slot cycle %0d", finish_worst);
-    else if ($system(
+      failure = $sformatf("a macroblock finished at slot cycle %0d", finish_worst);
+  endtask
+
+  initial begin
+    string srcdir;
+    if (!$value$plusargs("builddir=%s", builddir)) builddir = ".";
+    if (!$value$plusargs("srcdir=%s", srcdir)) srcdir = ".";
+    failure = "";
+
+    // Run the Baseline set
+    byte_fd = $fopen({builddir, "/rtl.264"}, "wb");
+    $display("tb_syn: Baseline profile, CAVLC");
+    run_set(builddir, 1'b0);
+    $fclose(byte_fd);
+    if (failure == "" && ($system(
             {"ffmpeg -v error -err_detect explode -i ", builddir, "/rtl.264 -f null - 2>",
                       builddir, "/ffmpeg.log"}
         ) != 0 || $system(
             {"test ! -s ", builddir, "/ffmpeg.log"}
+        ) != 0))
+      failure = "ffmpeg could not decode rtl.264 cleanly, see ffmpeg.log";
+
+    // Run the Main set and let the model compare its tokens and code them for ffmpeg
+    tok_fd = $fopen({builddir, "/main/rtl_tokens.txt"}, "w");
+    $display("tb_syn: Main profile, CABAC tokens");
+    run_set({builddir, "/main"}, 1'b1);
+    $fclose(tok_fd);
+    if (failure == "" && $system(
+            {"python3 ", srcdir, "/dv/unit/syn/syn_tokens.py --dir ", builddir, "/main"}
         ) != 0)
-      $display("TEST FAILED: ffmpeg could not decode rtl.264 cleanly, see ffmpeg.log");
+      failure = "Main-profile tokens differ from the model or ffmpeg could not decode them";
+
+    if (failure != "") $display("TEST FAILED: %s", failure);
     else
       $display(
-          "TEST PASSED: %0d NAL units and frame ends match the model, ffmpeg decodes the complete pictures",
-          nal_count
+          "TEST PASSED: Baseline NAL units and Main-profile tokens match the model, ffmpeg decodes the complete pictures"
       );
     $finish;
   end
