@@ -388,7 +388,12 @@ checks it.
        them before the first mvd_l0. ``o_done`` is high in cycle 777 for every
        macroblock. The latest end of the syntax in the unit testbench is cycle
        703, for P_8x8 with 4x4 sub-partitions and a full residual after a slice
-       end and a slice header (``make test-syn``)
+       end and a slice header (``make test-syn``). With PROFILE 1 the CABAC
+       layer writes at most one token per cycle and reads each residual block in
+       three cycles before its block token. The end_of_slice_flag of a
+       macroblock is written at the start of the next macroblock of the slice,
+       or by the slice close. The latest end of the CABAC syntax in the unit
+       testbench is cycle 521 (``make test-syn``)
    * - pv_dbf
      - one line filtered per cycle, 192 lines per macroblock, done at cycle
        266. 24 beats in 4 bursts per macroblock through a write buffer of 128

@@ -205,6 +205,7 @@ INTER_TOP_CASES = [
     {"name": "sprites_level30_2ref", "frames": 4, "ring_size": 0x10000},
 ]
 CASES += INTER_TOP_CASES
+CASES += gen_cases.MAIN_TOP_CASES
 
 
 def check_targets(case, work, width, height):
