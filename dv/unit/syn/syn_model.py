@@ -407,6 +407,49 @@ def random_mb(rng, kind, col, row, qp, num_refs, dense=False):
     return mb
 
 
+def single_quadrant(mbs):
+    """Keep the luma of the first two coded inter macroblocks in one 8x8 block each.
+
+    The first keeps its lower-left block and the second its upper-right block, which gives the
+    last luma bin of the CABAC coded_block_pattern its context increments 2 and 1."""
+    quadrants = [2, 1]
+    for mb in mbs:
+        if not quadrants:
+            return
+        if mb["kind"] in INTRA or mb["kind"] == "P_SKIP" or mb["cbp"] == 47:
+            continue
+        quadrant = quadrants.pop(0)
+        coef = mb["coef"]
+        for entry in range(16):
+            if (entry // 8) * 2 + (entry % 4) // 2 != quadrant:
+                coef[entry] = [0] * 16
+        first = (quadrant // 2) * 8 + (quadrant % 2) * 2
+        coef[first][0] = coef[first][0] or 3
+        mb["cbp"] = (mb["cbp"] & 0x30) | 1 << quadrant
+
+
+# Context increments the Main-profile stimulus must reach: every value of every coded element
+# except mb_qp_delta, which is always 0
+INCREMENTS = ([("SE %d" % se, inc) for se in (0, 1, 8) for inc in range(3)]
+              + [("SE %d" % se, inc) for se in (5, 6) for inc in range(3)]
+              + [("SE 4", inc) for inc in range(4)]
+              + [("cbp bin %d" % b, inc) for b in range(6) for inc in range(4)]
+              + [("block cat %d" % cat, inc) for cat in range(5) for inc in range(4)])
+
+
+def reached_increments(pictures):
+    seen = set()
+    for _, _, tokens in pictures:
+        for token in tokens:
+            if token.kind == pv_cabac.TOK_CABAC_SE and token.aux == pv_cabac.SE_CBP:
+                seen.update(("cbp bin %d" % b, token.value >> (16 + 2 * b) & 3) for b in range(6))
+            elif token.kind == pv_cabac.TOK_CABAC_SE:
+                seen.add(("SE %d" % token.aux, token.value >> 16 & 3))
+            elif token.kind == pv_cabac.TOK_CABAC_BLOCK:
+                seen.add(("block cat %d" % (token.value & 7), token.value >> 4 & 3))
+    return seen
+
+
 # Kinds drawn for P pictures: the 16x16 pictures of the first plan rows, then every partition
 KINDS_16X16 = ["P_SKIP", "P_SKIP", "P_16X16", "P_16X16", "I16"]
 KINDS_ALL = ["P_SKIP", "P_16X16", "P_16X8", "P_16X8", "P_8X16", "P_8X16", "P_8X8", "P_8X8",
@@ -523,6 +566,8 @@ def main():
                     mb["i16"] = rng.choice(luma_modes)
                     mb["cmode"] = rng.choice(chroma_modes)
                 mbs.append(mb)
+        if not idr and frame_num == 8:
+            single_quadrant(mbs)
         pic = {"idr": idr, "frame_num": frame_num, "idr_pic_id": idr_pic_id, "num_refs": refs,
                "coded": coded, "close": close}
         pictures.append((pic, mbs, code_picture(pic, mbs, cfg, patterns)))
@@ -560,6 +605,10 @@ def main():
     missing = [name for name in PATTERNS if name not in patterns]
     missing += [kind for kind in KIND_CODE if kind not in kinds]
     missing += [sub_kind for sub_kind in SUB_KINDS if sub_kind not in sub_kinds]
+    if args.main:
+        seen = reached_increments(pictures)
+        print(f"gen: {len(seen & set(INCREMENTS))} of {len(INCREMENTS)} context increments reached")
+        missing += [f"{name} increment {inc}" for name, inc in INCREMENTS if (name, inc) not in seen]
     for name in missing:
         print(f"gen: not reached: {name}")
     if missing:

@@ -542,6 +542,7 @@ module tb_syn;
     $display("tb_syn: Main profile, CABAC tokens");
     run_set({builddir, "/main"}, 1'b1);
     $fclose(tok_fd);
+    $fflush();
     if (failure == "" && $system(
             {"python3 ", srcdir, "/dv/unit/syn/syn_tokens.py --dir ", builddir, "/main"}
         ) != 0)
