@@ -320,15 +320,15 @@ INTER_TARGETS = {
 
 # Main-profile cases, coded with CABAC from the same sources as Baseline cases
 MAIN_CASES = [
-    ('main_gradient_qp28', QCIF, 3, ('gradients',), {'PROFILE': 1, 'QP_I': 28, 'QP_P': 28}, []),
-    ('main_shapes_2ref_slices', QCIF, 4, ('shapes', 2),
+    ('cabac_gradient_qp28', QCIF, 3, ('gradients',), {'PROFILE': 1, 'QP_I': 28, 'QP_P': 28}, []),
+    ('cabac_shapes_2ref_slices', QCIF, 4, ('shapes', 2),
      {'PROFILE': 1, 'QP_I': 24, 'QP_P': 24, 'NUM_REFS_MINUS1': 1, 'SLICE_ROWS': 4}, []),
-    ('main_strip_1920x32_rows', STRIP, 3, ('pan', 6, (9, 2)),
+    ('cabac_strip_1920x32_rows', STRIP, 3, ('pan', 6, (9, 2)),
      {'PROFILE': 1, 'QP_I': 30, 'QP_P': 31, 'NUM_REFS_MINUS1': 1, 'SLICE_ROWS': 1}, []),
-    ('main_noise_qp10_pcm', QCIF, 3, ('noise', 1), {'PROFILE': 1, 'QP_I': 10, 'QP_P': 10}, []),
-    ('main_edges_slices_idc2', QCIF, 3, ('edges',),
+    ('cabac_noise_qp10_pcm', QCIF, 3, ('noise', 1), {'PROFILE': 1, 'QP_I': 10, 'QP_P': 10}, []),
+    ('cabac_edges_slices_idc2', QCIF, 3, ('edges',),
      {'PROFILE': 1, 'QP_I': 32, 'QP_P': 30, 'SLICE_ROWS': 2, 'DEBLOCK_IDC': 2}, []),
-    ('main_sprites_2ref_qp20', QCIF, 4, ('sprites', 12, 40, True),
+    ('cabac_sprites_2ref_qp20', QCIF, 4, ('sprites', 12, 40, True),
      {'PROFILE': 1, 'QP_I': 26, 'QP_P': 20, 'NUM_REFS_MINUS1': 1, 'LEVEL_IDC': 21}, []),
 ]
 CASES += MAIN_CASES
@@ -336,16 +336,17 @@ CASES += MAIN_CASES
 # Top-level runs of the Main-profile cases, in the form of the top-level runner's case list.
 # The I_PCM and partition cases code mostly I_PCM IDR pictures, so they get a 64 KB ring.
 MAIN_TOP_CASES = [
-    {"name": "main_gradient_qp28", "frames": 3},
-    {"name": "main_shapes_2ref_slices", "frames": 4},
-    {"name": "main_strip_1920x32_rows", "frames": 3},
-    {"name": "main_noise_qp10_pcm", "frames": 2, "ring_size": 0x10000},
-    {"name": "main_edges_slices_idc2", "frames": 3, "row_gap": 3000},
-    {"name": "main_sprites_2ref_qp20", "frames": 4, "ring_size": 0x10000},
-    {"name": "shapes_2ref_qp24", "test": "main_err_src_late", "frames": 3, "regs": {"PROFILE": 1},
+    {"name": "cabac_gradient_qp28", "frames": 3},
+    {"name": "cabac_shapes_2ref_slices", "frames": 4},
+    {"name": "cabac_strip_1920x32_rows", "frames": 3},
+    {"name": "cabac_noise_qp10_pcm", "frames": 2, "ring_size": 0x10000},
+    {"name": "cabac_edges_slices_idc2", "frames": 3, "row_gap": 3000},
+    {"name": "cabac_sprites_2ref_qp20", "frames": 4, "ring_size": 0x10000},
+    {"name": "shapes_2ref_qp24", "test": "cabac_err_src_late", "frames": 3, "regs": {"PROFILE": 1},
      "fault": {"kind": "late", "frame": 1, "row": 4, "cycles": 3200},
      "causes": ["DEADLINE_MISS"], "info": {"client": 2, "kind": 3}},
 ]
+
 
 def reached_features(trace, width, height):
     """Features a model trace reaches, as names used in INTER_TARGETS"""
