@@ -407,8 +407,7 @@ CABAC
 ~~~~~
 
 With PROFILE 1 the stream is Main profile and entropy coded with CABAC
-(clause 9.3). The block still rejects PROFILE 1 in this release, and the
-reference model codes it by the rules below. Every decision above applies
+(clause 9.3), by the rules below. Every decision above applies
 unchanged, so the Main stream of an input differs from its Baseline stream
 only in the syntax below, and the two reconstructions are equal. The fields
 not listed keep the values of the tables above.

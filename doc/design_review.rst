@@ -30,13 +30,13 @@ First review
      - high
      - The escape uses a virtual backlog updated once per slot from token
        counts. Rate control uses bit counts of macroblocks that left S4
-     - Not yet covered (CABAC and rate control are not built)
+     - Not yet covered (the escape and rate control are not built)
    * - The escape checked before a macroblock's tokens exist cannot bound the
        row latency of dense last macroblocks
      - high
      - S3 decides the escape after its own work from the backlog, the
        macroblock in S4 and its own bins
-     - Not yet covered (CABAC is not built)
+     - Not yet covered (the escape is not built)
    * - A mode change at a non-IDR frame leaves the SPS and PPS stale
      - high
      - A change of any SPS or PPS field forces an IDR with new parameter sets
@@ -57,8 +57,8 @@ First review
        S4 knows (coded mvd, skip fallbacks)
      - high
      - pv_syn writes its own row from what it coded
-     - ``make test-top`` (P frames with motion, case ``shapes_2ref_qp24``);
-       CABAC part not yet covered
+     - ``make test-top`` (P frames with motion, case ``shapes_2ref_qp24``,
+       and under CABAC ``cabac_sprites_2ref_qp20``)
    * - One toggle per 16 lines loses the last partial row of a 1080-line
        picture
      - high
@@ -67,7 +67,8 @@ First review
    * - One CABAC token per syntax element overruns S4 on dense macroblocks
      - high
      - One residual token per non-zero coefficient
-     - Not yet covered (CABAC is not built)
+     - ``make test-syn`` (the CABAC syntax of the densest stimulus ends by
+       cycle 521 of 780)
    * - The skip repair covered only an intra left neighbour
      - high
      - S3 recomputes the exact skip vector from the final left record whatever
@@ -112,7 +113,7 @@ Second review
      - high
      - Rate-control and escape feedback are defined by macroblock index, and
        bubbles do not update the backlog (algorithm specification)
-     - Not yet covered (rate control and CABAC are not built)
+     - Not yet covered (rate control and the escape are not built)
    * - The latency from a row's arrival to its slice varies with bus load,
        because macroblock 0 waited for priming data
      - high
@@ -132,7 +133,8 @@ Second review
      - high
      - The slice end is coded only on the S4 strobe's close_slice, raised in
        the slot after the slice's last macroblock or on an error
-     - CABAC part not yet covered; close_slice in ``make test-slot``
+     - close_slice in ``make test-slot``; top-level ``cabac_err_src_late``
+       closes a CABAC slice on a late read, but without a row wait before it
    * - Rolling intra refresh leaves decoder errors alive, because refreshed
        columns can predict from damaged ones
      - medium

@@ -83,6 +83,25 @@ Top-level cases
      - 176x144, 4 frames, 90 sprites, two references, LEVEL_IDC 30, QP_P 16.
        The model must code two macroblocks in a row with 16 vectors each,
        reference 1, mixed references in P_8x8, and sub-types 8x4 and 4x8
+   * - ``cabac_gradient_qp28``, ``cabac_shapes_2ref_slices``,
+       ``cabac_edges_slices_idc2``
+     - Main profile (PROFILE 1, CABAC) on the sources of the Baseline cases
+       of the same names: one reference, two references with four-row
+       slices, and two-row slices with deblocking idc 2 and 3,000 cycles
+       between ISP rows
+   * - ``cabac_noise_qp10_pcm``
+     - Main profile on noise at QP 10, so that the I_PCM fallback is coded
+       under CABAC, with a 64 KB ring
+   * - ``cabac_sprites_2ref_qp20``
+     - Main profile with every partition, sub-type and both references under
+       CABAC, with a 64 KB ring
+   * - ``cabac_strip_1920x32_rows``
+     - Main profile on a panning 1920x32 strip with one-row slices and two
+       references. It codes about 940 bits per macroblock and fails its row
+       latency check, which is listed as a known issue
+   * - ``cabac_err_src_late``
+     - ``err_src_late`` under the Main profile. The slice closes with
+       end_of_slice_flag after the last good macroblock
    * - ``ring_wrap_4k``
      - ``edges_slices_idc2`` with one-row slices and a 4 KB ring that wraps
        while software frees it
@@ -291,13 +310,16 @@ checks its fix. Rows whose feature is not built have no test.
      - ``make test-nal`` (error injection)
      - ``c_frame_abandoned``
    * - pv_syn's neighbour row misses values only S4 knows
-     - top-level ``shapes_2ref_qp24``. The CABAC part is not built
+     - top-level ``shapes_2ref_qp24``, and ``cabac_sprites_2ref_qp20`` and
+       ``cabac_shapes_2ref_slices``, whose CABAC context increments come from
+       pv_syn's own row
      - ``c_mb_p16x16``, ``c_mb_skip``
    * - One toggle per 16 lines loses a partial last row
      - top-level ``shapes_cropped_176x136``
      - ``c_crop``, ``c_row_wait``
    * - One CABAC token per syntax element overruns S4
-     - none, CABAC is not built
+     - ``make test-syn`` (the CABAC syntax of the densest stimulus ends by
+       cycle 521 of 780)
      - none
    * - Skip repair covered only an intra left neighbour
      - ``make test-intra`` (repairs and promotions against the model). The
@@ -351,5 +373,6 @@ top-level case reaches are checked by unit tests:
      - ``make test-slot`` (1,000-cycle slots). Every top-level case uses
        800-cycle slots
 
-No test runs rate control, CABAC, intra 4x4 or 8x8 or intra refresh,
-because those features are not built in this release.
+No test runs rate control, the I_PCM escape on coder backlog, the High
+profile, intra 4x4 or 8x8 or intra refresh, because those features are not
+built in this release.

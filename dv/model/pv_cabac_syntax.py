@@ -365,20 +365,30 @@ class SliceWriter:
         return self.tokens
 
 
-def encode_slices(picture):
-    """Code every macroblock of the picture into slices, return its token list"""
+def encode_slices(picture, stop_mb=None):
+    """Code the macroblocks of the picture into slices, return its token list
+
+    With stop_mb the picture is cut before that macroblock, and the open slice ends after the
+    last macroblock coded.
+    """
+    total = picture.rows * picture.cols if stop_mb is None else stop_mb
     picture.cabac_states = [[None] * picture.cols for _ in range(picture.rows)]
     tokens = []
     writer = None
     for row in range(picture.rows):
+        first = row * picture.cols
+        if first >= total:
+            break
         if row == 0 or picture.slice_of_row[row] != picture.slice_of_row[row - 1]:
-            writer = SliceWriter(picture, picture.open_slice(row * picture.cols))
+            writer = SliceWriter(picture, picture.open_slice(first))
         last_row = row == picture.rows - 1 or picture.slice_of_row[row + 1] != picture.slice_of_row[row]
-        for col in range(picture.cols):
+        cut = first + picture.cols >= total
+        for col in range(min(picture.cols, total - first)):
             picture.encode_mb(col, row)
-            writer.macroblock(col, row, last_row and col == picture.cols - 1)
-        if last_row:
-            tokens += writer.close(row == picture.rows - 1)
+            end = (last_row and col == picture.cols - 1) or first + col == total - 1
+            writer.macroblock(col, row, end)
+        if last_row or cut:
+            tokens += writer.close(row == picture.rows - 1 or cut)
     return tokens
 
 

@@ -10,6 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import pv_cabac_syntax
 from pv_encoder import Encoder, Picture, pad_planes, visible_size
 
 # Fields carried in the SPS or PPS; a change in any of them makes the frame IDR
@@ -28,6 +29,15 @@ class CutPicture(Picture):
         self.stop_mb = stop_mb
 
     def encode(self):
+        if pv_cabac_syntax.is_main(self.regs):
+            self.tokens = []
+            if self.idr:
+                sps, pps = self.encoder.parameter_set_payloads()
+                self.tokens += (pv_cabac_syntax.rbsp_tokens(7, sps)
+                                + pv_cabac_syntax.rbsp_tokens(8, pps))
+            self.tokens += pv_cabac_syntax.encode_slices(self, self.stop_mb)
+            return pv_cabac_syntax.pack_picture(self.tokens, self.rows * self.cols)
+
         stream = self.encoder.parameter_sets() if self.idr else b''
         writer = None
         for row in range(self.rows):
