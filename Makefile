@@ -11,9 +11,11 @@ TOP        := pv_top
 RTL_F      := rtl/pv_top.f
 SIM_MODELS := rtl/sim/models.f
 LINT_WAIVE := rtl/lint/verilator.vlt
+# Build the one-time initialization code without optimization, because at -O1 the
+# constructors of the coverage build of tb_top take over twenty minutes to compile
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
-              -CFLAGS -O1 --Mdir
+              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 --Mdir
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
