@@ -91,7 +91,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Stage time per macroblock | exactly SLOT_CYCLES (800) | exactly 800 cycles for every macroblock and stage, in every top-level case, at 0 to 300 cycles of read latency with 40% of bus cycles withheld | `make test-top` |
-| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,307 cycles | `make test-top` |
+| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,329 cycles in the Baseline cases and 6,945 cycles in the Main-profile cases (`cabac_edges_slices_idc2`); `cabac_strip_1920x32_rows`, at 7.7 times the scaled rate, takes 20,441 cycles (see known issues) | `make test-top` |
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
