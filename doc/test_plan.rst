@@ -356,7 +356,7 @@ checks its fix. Rows whose feature is not built have no test.
 Gaps
 ----
 
-The last ``make coverage`` run hit 45 of the 49 cover points. The four that no
+The last ``make coverage`` run hit 55 of the 59 cover points. The four that no
 top-level case reaches are checked by unit tests:
 
 .. list-table::

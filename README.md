@@ -95,7 +95,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
-| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.7% of branches; 45 of 49 cover points hit | `make coverage` |
+| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 55 of 59 cover points hit | `make coverage` |
 | Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +446 ps (pv_xfm) to +1,374 ps (pv_xfm_mc) for the units and sub-units in `syn/README.rst`, with the settings of each row there; pv_cabac with the deeper token FIFO misses by 6,449 ps on the FIFO write bus before placement (see known issues) | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured, because ABC ran out of memory at 16.9 GB on the flat netlist (see `syn/README.rst`) | `make synth BUILD=build/area SYN_ABC_AREA=1 SYN_MEMORY_MAX_BITS=8192` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
