@@ -113,7 +113,7 @@ run.
 | Mutant 14 | survives (pv_intra); it is equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so it is listed rather than waived |
 | Mutation table | the modules added for the fractional search (`pv_fme_*`), the CABAC coder (`pv_cabac_bin`, `_ctx`, `_arith`, `_put`, `_coder`) and the split syntax unit (`pv_syn_*`) have no rows drawn on their own lines yet |
 | Formal proofs | the NAL packer and CABAC engine proofs are unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded. The carry and first-bit rules of the CABAC engine are checked in simulation only |
-| Synthesis | Several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros. The whole block has not been synthesized to the end in two attempts: a flat run ran out of memory in ABC at 16.9 GB, and a hierarchical run (`SYNTH_HIERARCHICAL=1`) was still mapping module by module after 75 minutes when it was stopped, so no whole-block cell count, area or slack exists. No layout, hold check or gate-level simulation has been run. |
+| Synthesis | Several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros. The whole block has not been synthesized to the end in two attempts: a flat run ran out of memory in ABC at 16.9 GB, and a hierarchical run (`SYNTH_HIERARCHICAL=1`) was still mapping module by module after 73 minutes when it was stopped, so no whole-block cell count, area or slack exists. No layout, hold check or gate-level simulation has been run. |
 | CABAC coder rate | 0.998 bins per cycle while coding, below the one bin per cycle asked for: a cycle is lost on an 8x8 block token that does not follow a level phase and on a last-position coefficient that directly follows another (`make test-cabac`) |
 | cabac_zero_words | not written, so a picture whose bin count passes the bound of ITU-T Rec. H.264 clause 7.4.2.10 would not conform; the densest case measured uses 43% of that bound |
 | Token FIFO | 32,768 entries of 50 bits map to 256 register-file macros. Before placement the unbuffered write bus to them gives -6,449 ps in `make synth UNIT=pv_cabac`; the other paths of pv_cabac meet 400 MHz with +210 ps |
