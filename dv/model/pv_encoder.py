@@ -266,12 +266,12 @@ class Picture:
                         regs['CHROMA_QP_OFFSET'])
         return stream
 
-    def encode_main(self):
+    def encode_main(self, stop_mb=None):
         self.tokens = []
         if self.idr:
             sps, pps = self.encoder.parameter_set_payloads()
             self.tokens += pv_cabac_syntax.rbsp_tokens(7, sps) + pv_cabac_syntax.rbsp_tokens(8, pps)
-        self.tokens += pv_cabac_syntax.encode_slices(self)
+        self.tokens += pv_cabac_syntax.encode_slices(self, stop_mb)
         return pv_cabac_syntax.pack_picture(self.tokens, self.rows * self.cols)
 
     def encode_baseline(self):

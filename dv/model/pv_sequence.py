@@ -30,13 +30,7 @@ class CutPicture(Picture):
 
     def encode(self):
         if pv_cabac_syntax.is_main(self.regs):
-            self.tokens = []
-            if self.idr:
-                sps, pps = self.encoder.parameter_set_payloads()
-                self.tokens += (pv_cabac_syntax.rbsp_tokens(7, sps)
-                                + pv_cabac_syntax.rbsp_tokens(8, pps))
-            self.tokens += pv_cabac_syntax.encode_slices(self, self.stop_mb)
-            return pv_cabac_syntax.pack_picture(self.tokens, self.rows * self.cols)
+            return self.encode_main(self.stop_mb)
 
         stream = self.encoder.parameter_sets() if self.idr else b''
         writer = None
