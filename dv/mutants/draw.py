@@ -33,6 +33,15 @@ UNIT_TESTS = {
     "pv_dbf": "test-dbf",
 }
 
+# Files whose own unit test is not the unit's default
+FILE_TESTS = {
+    "pv_cabac_arith": "test-cabac",
+    "pv_cabac_bin": "test-cabac",
+    "pv_cabac_coder": "test-cabac",
+    "pv_cabac_ctx": "test-cabac",
+    "pv_cabac_put": "test-cabac",
+}
+
 EXCLUDED_FILES = re.compile(r"^pv_(ram_\w+|sync|fifo|top)\.sv$|_pkg\.sv$")
 
 DECLARATION = re.compile(
@@ -404,7 +413,7 @@ def candidates():
         if EXCLUDED_FILES.search(path.name):
             continue
         unit = unit_of(path.name)
-        test = UNIT_TESTS.get(unit)
+        test = FILE_TESTS.get(path.stem, UNIT_TESTS.get(unit))
         relative = f"rtl/{path.name}"
         if test is None:
             print(f"draw: {relative} belongs to no known unit, skipped")
@@ -553,6 +562,9 @@ def main():
     parser.add_argument("--remove", metavar="ID", help="move a row that does not build or whose line is gone")
     parser.add_argument("--reason", choices=["not built", "gone"])
     parser.add_argument("--list", action="store_true", help="print the candidate counts and stop")
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="append rows drawn from these RTL files only")
+    parser.add_argument("--rows", type=int, default=10, help="rows appended with --files, half control")
     args = parser.parse_args()
     removed_path = args.table.with_name(REMOVED.name)
 
@@ -575,6 +587,12 @@ def main():
 
     # Gather candidate lines
     found = candidates()
+    if args.files:
+        wanted_files = {f"rtl/{Path(name).name}" for name in args.files}
+        unknown = wanted_files - {c["file"] for c in found}
+        if unknown:
+            sys.exit(f"draw: no candidate lines in {', '.join(sorted(unknown))}")
+        found = [c for c in found if c["file"] in wanted_files]
     for unit in sorted(UNIT_TESTS):
         own = [c for c in found if c["unit"] == unit]
         control = sum(1 for c in own if c["class"] == "control")
@@ -585,7 +603,7 @@ def main():
 
     # Refuse to redraw an existing table
     rows = read_rows(args.table)
-    if rows and not args.add:
+    if rows and not args.add and not args.files:
         sys.exit(f"draw: {args.table} already holds {len(rows)} rows, use --add to append")
     used = {(r["file"], r["old"]) for r in rows + read_rows(removed_path)}
     found = [c for c in found if (c["file"], c["old"]) not in used]
@@ -604,6 +622,11 @@ def main():
             for r in rows:
                 if r["class"] == line_class:
                     counts[r["unit"]] = counts.get(r["unit"], 0) + 1
+
+            # Draw a fixed number from the named files alone
+            if args.files:
+                wanted = args.rows // 2 if line_class == "control" else args.rows - args.rows // 2
+                counts = {}
             picked = spread(ordered, wanted, counts)
             if len(picked) < wanted:
                 print(f"draw: only {len(picked)} {line_class} lines for {wanted} rows")
