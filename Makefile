@@ -24,8 +24,35 @@ FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
 all: lint elab test
 
-# Everything continuous integration runs, in order
-ci: lint elab test formal coverage mutants
+# Runs side by side in make ci, from the core count (8 cores give 4 test, 2 mutant and 2 model workers)
+CORES         := $(shell nproc)
+CI_TEST_PAR   ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
+CI_MUTANT_PAR ?= $(shell echo $$(( $(CORES) > 7 ? $(CORES) / 4 : 1 )))
+CI_MODEL_PAR  ?= $(shell echo $$(( $(CORES) > 7 ? $(CORES) / 4 : 1 )))
+CI_TIMES      := $(BUILD)/ci_times.txt
+
+# Run one target in a sub-make and log its wall time and result
+timed = start=$$(date +%s); $(MAKE) --no-print-directory $(1); status=$$?; \
+  echo "$(firstword $(1)) $$([ $$status -eq 0 ] && echo passed || echo FAILED) $$(( $$(date +%s) - start )) s" \
+    | tee -a $(CI_TIMES) | sed 's/^/ci: /'; exit $$status
+
+# Everything continuous integration runs. After lint and elab, three streams run side by side:
+# the unit and top-level tests (once, with coverage), formal then the model check, and mutants.
+ci:
+	@mkdir -p $(BUILD)
+	@rm -f $(CI_TIMES)
+	@start=$$(date +%s); \
+	( $(call timed,lint) ) && ( $(call timed,elab) ) || exit 1; \
+	( $(call timed,coverage TEST_PAR=$(CI_TEST_PAR)) ) & tests=$$!; \
+	( ( $(call timed,formal) ); first=$$?; ( $(call timed,model-check TEST_PAR=$(CI_MODEL_PAR)) ) \
+	  && exit $$first ) & proofs=$$!; \
+	( $(call timed,mutants MUTANT_PAR=$(CI_MUTANT_PAR)) ) & mutants=$$!; \
+	failed=0; \
+	for pid in $$tests $$proofs $$mutants; do wait $$pid || failed=1; done; \
+	echo "ci: wall times"; sed 's/^/ci:   /' $(CI_TIMES); \
+	echo "ci: total $$(( $$(date +%s) - start )) s"; \
+	if [ $$failed -ne 0 ]; then echo "ci: FAILED"; exit 1; fi; \
+	echo "ci: passed"
 
 # Lint the shipped file list with both front ends, with the macro models standing in for the PDK cells
 lint:
@@ -82,7 +109,8 @@ $(BUILD)/top/obj/sim: $(shell cat $(RTL_F) $(SIM_MODELS)) $(wildcard dv/top/*.sv
 	  > $(BUILD)/top/build.log 2>&1 || { tail -40 $(BUILD)/top/build.log; exit 1; }
 
 test-top: $(BUILD)/top/obj/sim
-	$(PYTHON) dv/top/run_top.py --build $(BUILD)/top --simdir $(BUILD)/top/obj
+	$(PYTHON) dv/top/run_top.py --build $(BUILD)/top --simdir $(BUILD)/top/obj --jobs $(TEST_PAR) \
+	  --model-cache $(BUILD)/model-cache
 
 # SymbiYosys proofs, one .sby file each under dv/formal; an undecided proof counts as failed
 formal:
@@ -103,16 +131,17 @@ formal:
 	[ $$fail -eq 0 ]
 
 # Mutant rows of the units listed in dv/mutants/units.txt, each against its own test
+MUTANT_PAR ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 .PHONY: mutants
 mutants:
 	$(PYTHON) dv/mutants/run.py --units-file dv/mutants/units.txt --build $(BUILD)/mutants \
-	  --sim-flags "$(SIM_FLAGS)"
+	  --jobs $(MUTANT_PAR) --sim-flags "$(SIM_FLAGS)"
 
 # Line and branch coverage of the unit and top-level runs, with the cover points
 .PHONY: coverage
 coverage:
 	$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage --jobs $(TEST_PAR) \
-	  --sim-flags "$(subst -j $(JOBS),-j 2,$(SIM_FLAGS))"
+	  --model-cache $(BUILD)/model-cache --sim-flags "$(subst -j $(JOBS),-j 2,$(SIM_FLAGS))"
 
 # Reference model decoded by ffmpeg against its own reconstruction
 model-check:

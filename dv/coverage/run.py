@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import json
 import os
 import re
 import subprocess
@@ -71,6 +72,11 @@ def run_unit(name, args):
     return name, passed, data if os.path.exists(data) else None, reason
 
 
+def timed(function, name, args):
+    start = time.time()
+    return function(name, args), time.time() - start
+
+
 def run_top_case(name, args, simdir):
     top = os.path.join(args.build, "top")
     data = os.path.join(top, f"{name}.dat")
@@ -80,6 +86,8 @@ def run_top_case(name, args, simdir):
     start = time.time()
     cmd = [sys.executable, os.path.join(ROOT, "dv", "top", "run_top.py"), "--build", top,
            "--simdir", simdir, "--only", name, "--sim-args", f"+verilator+coverage+file+{data}"]
+    if args.model_cache:
+        cmd += ["--model-cache", args.model_cache]
     with open(os.path.join(top, f"{name}.log"), "w") as out:
         result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
     with open(os.path.join(top, f"{name}.log")) as out:
@@ -90,6 +98,28 @@ def run_top_case(name, args, simdir):
     state = "passed" if passed and not known else known if passed else "FAILED " + reason
     log(f"top {name}: {state} in {time.time() - start:.0f} s")
     return "top/" + name, passed, data if os.path.exists(data) else None, reason
+
+
+def unit_order(units, path):
+    """Units by the time each took when last run, the longest first
+
+    A unit without a recorded time is placed by the size of the sources it builds, because the
+    build dominates most unit runs.
+    """
+    recorded = json.load(open(path)) if os.path.exists(path) else {}
+
+    def source_bytes(name):
+        total = 0
+        for line in open(os.path.join(ROOT, "dv", "unit", name, "files.f")):
+            entry = os.path.join(ROOT, line.strip())
+            if line.strip() and os.path.isfile(entry):
+                total += os.path.getsize(entry)
+        return total
+
+    known = [name for name in units if name in recorded]
+    scale = (sum(recorded[name] for name in known)
+             / max(1, sum(source_bytes(name) for name in known))) if known else 1.0
+    return sorted(units, key=lambda name: -recorded.get(name, scale * source_bytes(name)))
 
 
 def read_exclusions(path):
@@ -269,6 +299,7 @@ def main():
     parser.add_argument("--build", default="build/h_cov")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--sim-flags", default="")
+    parser.add_argument("--model-cache", help="folder that keeps the model's outputs per input")
     parser.add_argument("--report-only", action="store_true",
                         help="report the merged data of the last run again")
     args = parser.parse_args()
@@ -289,23 +320,32 @@ def main():
             if os.path.exists(os.path.join(args.build, name)):
                 os.remove(os.path.join(args.build, name))
 
-        # Build the top-level testbench beside the unit runs
-        units = sorted(os.listdir(os.path.join(ROOT, "dv", "unit")))
+        # Build the top-level testbench first, then run the units and the top-level cases,
+        # the longest first
+        unit_times = os.path.join(args.build, "unit_durations.json")
+        units = unit_order(sorted(os.listdir(os.path.join(ROOT, "dv", "unit"))), unit_times)
         simdir = os.path.join(args.build, "top", "obj")
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             log("top: building with the cover points")
             top_build = pool.submit(build, args.sim_flags, simdir, ["dv/top/files.f"], "tb_top",
                                     COVER_FILES, os.path.join(args.build, "top", "build.log"))
-            unit_jobs = [pool.submit(run_unit, name, args) for name in units]
+            unit_jobs = [pool.submit(timed, run_unit, name, args) for name in units]
             if not top_build.result():
                 log("top: build failed")
                 results.append(("top", False, None, "build failed"))
             else:
                 log("top: built")
-                names = [case.get("test", case["name"]) for case in run_top.CASES]
-                top_jobs = [pool.submit(run_top_case, name, args, simdir) for name in names]
+                cases = run_top.longest_first(run_top.CASES,
+                                              os.path.join(args.build, "top", "durations.json"))
+                top_jobs = [pool.submit(run_top_case, run_top.case_name(case), args, simdir)
+                            for case in cases]
                 results += [job.result() for job in top_jobs]
-            results = [job.result() for job in unit_jobs] + results
+            unit_results = [job.result() for job in unit_jobs]
+            results = [result for result, _ in unit_results] + results
+            recorded = json.load(open(unit_times)) if os.path.exists(unit_times) else {}
+            recorded.update({result[0]: round(seconds, 1) for result, seconds in unit_results})
+            with open(unit_times, "w") as f:
+                json.dump(recorded, f, indent=1, sort_keys=True)
 
         # Merge the data of every run, and of the top-level runs alone
         data = [entry[2] for entry in results if entry[2]]
@@ -337,6 +377,8 @@ def main():
     failed = [entry for entry in results if not entry[1]]
     for name, _, _, reason in failed:
         log(f"run failed: {name}: {reason}")
+    if results:
+        log(f"{len(results) - len(failed)} of {len(results)} unit and top-level runs passed")
     line_pct, branch_pct = percent(lh, lt), percent(bh, bt)
     log(f"total {line_pct:.1f}% of lines and {branch_pct:.1f}% of branches, "
         f"{time.time() - start:.0f} s")

@@ -190,7 +190,8 @@ def main():
             if 'FAIL' in line or 'Error' in line:
                 print('selftest:   ' + line)
 
-    # Run the cases side by side
+    # Run the cases side by side, the largest first so that no long case starts last
+    cases.sort(key=lambda case: -case['width'] * case['height'] * case['frames'])
     with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         jobs = {pool.submit(timed_case, case, casedir, workdir, args.search_stride): case
                 for case in cases}

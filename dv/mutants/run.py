@@ -98,6 +98,16 @@ def write_file_list(workdir, directory):
     (workdir / "files.f").write_text("\n".join(entries) + "\n")
 
 
+def source_bytes(directory):
+    # Size of the sources a test builds, which stands in for its build time
+    total = 0
+    for line in (directory / "files.f").read_text().splitlines():
+        entry = ROOT / line.strip()
+        if line.strip() and entry.is_file():
+            total += entry.stat().st_size
+    return total
+
+
 def run_logged(command, cwd, log, timeout=None):
     # Run in its own process group so that a time-out stops the whole tree
     with open(log, "w") as handle:
@@ -294,8 +304,9 @@ def main():
                      "id": f"base-{name}"} for name, directory in sorted(tests.items()) if name not in broken]
         jobs_list = baseline + jobs_list
 
-    # Start the proofs first because they take longest
-    jobs_list.sort(key=lambda job: not job.get("proof"))
+    # Start the proofs first because they take longest, then the tests with the most source
+    cost = {name: source_bytes(directory) for name, directory in tests.items()}
+    jobs_list.sort(key=lambda job: (not job.get("proof"), -cost.get(job["test"], 0)))
 
     # Run baselines and mutants in one pool
     done = 0

@@ -3,11 +3,16 @@
 
 import argparse
 import concurrent.futures
+import fcntl
+import glob
+import hashlib
 import json
 import os
 import re
+import shutil
 import subprocess
 import sys
+import time
 
 import numpy as np
 
@@ -247,22 +252,77 @@ def first_mb(nal):
     return int(bits[zeros:2 * zeros + 1], 2) - 1
 
 
-def run_model(work, tag, regs, yuv_path, width, height, count, force):
+def model_key(kind, arguments, inputs):
+    """Cache key of one model run: the model source, the input files and the arguments"""
+    digest = hashlib.sha256(kind.encode())
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "model", "*.py"))) + list(inputs):
+        digest.update(os.path.basename(path).encode())
+        with open(path, "rb") as f:
+            digest.update(hashlib.sha256(f.read()).digest())
+    digest.update(json.dumps(arguments, sort_keys=True).encode())
+    return digest.hexdigest()[:32]
+
+
+def cached_model(cache, key, outputs, produce):
+    """Copy the outputs of an earlier identical model run, or run it and keep a copy
+
+    outputs maps a file name in the cache to its path in the case folder. A lock per key
+    makes a second case with the same model inputs wait for the first one instead of
+    running the model again.
+    """
+    if not cache:
+        return produce(), False
+    entry = os.path.join(cache, key)
+    os.makedirs(cache, exist_ok=True)
+    with open(entry + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if os.path.exists(os.path.join(entry, "complete")):
+            for name, path in outputs.items():
+                if os.path.exists(os.path.join(entry, name)):
+                    shutil.copyfile(os.path.join(entry, name), path)
+                elif os.path.exists(path):
+                    os.remove(path)
+            return None, True
+        error = produce()
+        if error is None:
+            scratch = entry + ".new"
+            shutil.rmtree(scratch, ignore_errors=True)
+            os.makedirs(scratch)
+            for name, path in outputs.items():
+                if os.path.exists(path):
+                    shutil.copyfile(path, os.path.join(scratch, name))
+            open(os.path.join(scratch, "complete"), "w").close()
+            shutil.rmtree(entry, ignore_errors=True)
+            os.rename(scratch, entry)
+        return error, False
+
+
+def run_model(work, tag, regs, yuv_path, width, height, count, force, cache=None):
     regs_path = os.path.join(work, f"{tag}_regs.json")
     with open(regs_path, "w") as f:
         json.dump(regs, f)
     stream = os.path.join(work, f"{tag}.264")
     recon = os.path.join(work, f"{tag}_recon.yuv")
+    trace = os.path.join(work, f"{tag}_trace.jsonl")
     cmd = [sys.executable, os.path.join(ROOT, "dv", "model", "pv_model.py"), "encode",
            "--regs", regs_path, "--input", yuv_path, "--width", str(width),
            "--height", str(height), "--frames", str(count), "--out", stream, "--recon", recon,
-           "--trace", os.path.join(work, f"{tag}_trace.jsonl")]
+           "--trace", trace]
     if force:
         cmd += ["--force-idr", ",".join(str(k) for k in sorted(force))]
-    result = subprocess.run(cmd, capture_output=True, text=True)
-    if result.returncode != 0:
-        lines = result.stderr.strip().splitlines()
-        return None, "model failed" + (": " + lines[-1] if lines else "")
+
+    def produce():
+        result = subprocess.run(cmd, capture_output=True, text=True)
+        if result.returncode != 0:
+            lines = result.stderr.strip().splitlines()
+            return "model failed" + (": " + lines[-1] if lines else "")
+        return None
+
+    key = model_key("encode", [regs, width, height, count, sorted(force)], [yuv_path])
+    error, _ = cached_model(cache, key, {"stream.264": stream, "recon.yuv": recon,
+                                         "trace.jsonl": trace}, produce)
+    if error:
+        return None, error
     coded_w, coded_h = regs["MB_COLS"] * 16, regs["MB_ROWS"] * 16
     data = open(stream, "rb").read()
     return (split_pictures(data), read_i420_bytes(open(recon, "rb").read(), coded_w, coded_h,
@@ -590,7 +650,7 @@ def first_failed_mb(fault, mb_cols):
             + max(0, fault["col"] - WINDOW_COLS))
 
 
-def run_sequence_model(work, tag, plan):
+def run_sequence_model(work, tag, plan, cache=None):
     plan_path = os.path.join(work, f"{tag}_plan.json")
     with open(plan_path, "w") as f:
         json.dump(plan, f)
@@ -599,10 +659,22 @@ def run_sequence_model(work, tag, plan):
     recon = os.path.join(work, f"{tag}_recon")
     cmd = [sys.executable, os.path.join(ROOT, "dv", "model", "pv_sequence.py"), "--plan", plan_path,
            "--out", stream, "--pictures", ranges, "--recon-prefix", recon]
-    result = subprocess.run(cmd, capture_output=True, text=True)
-    if result.returncode != 0:
-        lines = result.stderr.strip().splitlines()
-        return None, "sequence model failed" + (": " + lines[-1] if lines else "")
+
+    def produce():
+        result = subprocess.run(cmd, capture_output=True, text=True)
+        if result.returncode != 0:
+            lines = result.stderr.strip().splitlines()
+            return "sequence model failed" + (": " + lines[-1] if lines else "")
+        return None
+
+    # Key the plan by the contents of its inputs, not by the case folder they sit in
+    inputs = sorted({entry["input"] for entry in plan})
+    keyed_plan = [dict(entry, input=inputs.index(entry["input"])) for entry in plan]
+    outputs = {"stream.264": stream, "pictures.json": ranges}
+    outputs.update({f"recon_{k}.yuv": f"{recon}_{k}.yuv" for k in range(len(plan))})
+    error, _ = cached_model(cache, model_key("sequence", keyed_plan, inputs), outputs, produce)
+    if error:
+        return None, error
     data = open(stream, "rb").read()
     pictures = [data[a:b] for a, b in json.load(open(ranges))]
     recons = []
@@ -666,13 +738,14 @@ def run_case(case, args):
         expected_regs.update(change["regs"])
     while True:
         model, error = run_model(work, "model", values, yuv_path, width, height, count,
-                                 force | {k + 1 for k in failed if k + 1 < count})
+                                 force | {k + 1 for k in failed if k + 1 < count},
+                                 args.model_cache)
         if error:
             return reasons + [error], None
         pictures, recons = model
         if change:
             changed, error = run_model(work, "model_change", expected_regs, yuv_path, width, height,
-                                       count, force | {change["at"]})
+                                       count, force | {change["at"]}, args.model_cache)
             if error:
                 return reasons + [error], None
             pictures = pictures[:change["at"]] + changed[0][change["at"]:]
@@ -703,7 +776,7 @@ def run_case(case, args):
         plan = [{"regs": values, "input": yuv_path, "width": width, "height": height, "index": k,
                  "force_idr": k in force, "stop_mb": stop if k == fault["frame"] else None}
                 for k in range(count)]
-        cut, error = run_sequence_model(work, "model_cut", plan)
+        cut, error = run_sequence_model(work, "model_cut", plan, args.model_cache)
         if error:
             return reasons + [error], None
 
@@ -863,7 +936,7 @@ def run_resize_case(case, args):
 
     # Expected stream and reconstructions of the whole run
     print(f"[{name}] running the reference model", flush=True)
-    model, error = run_sequence_model(work, "model", plan)
+    model, error = run_sequence_model(work, "model", plan, args.model_cache)
     if error:
         return [error], None
     pictures, recons = model
@@ -943,6 +1016,60 @@ def run_resize_case(case, args):
     return reasons, worst
 
 
+def case_name(case):
+    return case.get("test", case["name"])
+
+
+def estimated_cost(case):
+    """Macroblocks simulated by a case, standing in for its run time when none was recorded"""
+    frames = [(case["name"], case["frames"])]
+    if "resize" in case:
+        frames = [(case["name"], case["resize"]["at"]),
+                  (case["resize"]["case"], case["frames"] - case["resize"]["at"])]
+    total = 0
+    for name, count in frames:
+        width, height = GENERATOR[name][1]
+        total += count * ((width + 15) // 16) * ((height + 15) // 16)
+    return total
+
+
+def longest_first(cases, durations_path):
+    """Cases ordered by the time each took when last run, the longest first
+
+    A case without a recorded time is placed by its macroblock count, scaled by the seconds
+    per macroblock of the recorded cases.
+    """
+    recorded = {}
+    if durations_path and os.path.exists(durations_path):
+        with open(durations_path) as f:
+            recorded = json.load(f)
+    known = [case for case in cases if case_name(case) in recorded]
+    scale = (sum(recorded[case_name(case)] for case in known)
+             / max(1, sum(estimated_cost(case) for case in known))) if known else 1.0
+    return sorted(cases, key=lambda case: -recorded.get(case_name(case),
+                                                        scale * estimated_cost(case)))
+
+
+def record_durations(path, seconds):
+    """Merge the run times of this run into the record kept beside the case folders"""
+    with open(path + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        recorded = {}
+        if os.path.exists(path):
+            with open(path) as f:
+                recorded = json.load(f)
+        recorded.update({name: round(value, 1) for name, value in seconds.items()})
+        with open(path + ".new", "w") as f:
+            json.dump(recorded, f, indent=1, sort_keys=True)
+        os.replace(path + ".new", path)
+
+
+def timed(function, case, args):
+    start = time.time()
+    outcome = function(case, args)
+    return outcome, time.time() - start
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "top"))
@@ -951,7 +1078,15 @@ def main():
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--sim-args", nargs="*", default=[], help="extra plusargs for the simulation")
     parser.add_argument("--jobs", type=int, default=4, help="cases run side by side")
+    parser.add_argument("--model-cache", help="folder that keeps the model's outputs per input")
+    parser.add_argument("--list", action="store_true",
+                        help="print the case names, the longest first, and stop")
     args = parser.parse_args()
+    durations_path = os.path.join(args.build, "durations.json")
+    if args.list:
+        for case in longest_first(CASES, durations_path):
+            print(case_name(case))
+        return
     known = {}
     known_path = os.path.join(ROOT, "dv", "known_failures.txt")
     if os.path.exists(known_path):
@@ -960,23 +1095,31 @@ def main():
             if line and not line.startswith("#"):
                 test, _, reason = line.partition(" ")
                 known[test] = reason.strip()
-    selected = [case for case in CASES
-                if not args.only or case.get("test", case["name"]) in args.only]
+    selected = [case for case in CASES if not args.only or case_name(case) in args.only]
+    if args.only:
+        missing = set(args.only) - {case_name(case) for case in selected}
+        if missing:
+            print(f"FAIL unknown cases: {', '.join(sorted(missing))}", flush=True)
+            sys.exit(1)
+    os.makedirs(args.build, exist_ok=True)
 
-    # Run the cases side by side; each one has its own folder
+    # Run the cases side by side, the longest first; each one has its own folder
+    seconds = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_resize_case if "resize" in case else run_case, case, args): case
-                   for case in selected}
+        futures = {pool.submit(timed, run_resize_case if "resize" in case else run_case, case,
+                               args): case
+                   for case in longest_first(selected, durations_path)}
         outcomes = {}
         for future in concurrent.futures.as_completed(futures):
             case = futures[future]
-            outcomes[case.get("test", case["name"])] = future.result()
-            print(f"[{case.get('test', case['name'])}] finished", flush=True)
+            outcomes[case_name(case)], seconds[case_name(case)] = future.result()
+            print(f"[{case_name(case)}] finished in {seconds[case_name(case)]:.0f} s", flush=True)
+    record_durations(durations_path, seconds)
 
     passed = failed = known_failed = 0
     for case in selected:
-        test = "top/" + case.get("test", case["name"])
-        reasons, worst = outcomes[case.get("test", case["name"])]
+        test = "top/" + case_name(case)
+        reasons, worst = outcomes[case_name(case)]
         latency = f", worst row latency {worst} cycles" if worst is not None else ""
         if not reasons:
             passed += 1

@@ -43,22 +43,43 @@ AXI4 manager and the APB registers.
 ## Building and testing
 
 The test command is `make ci`, which `.ci/run` calls after installing its
-packages. It runs lint, elab, test, formal, coverage and mutants in that order.
-It needs Verilator 5, Yosys with the slang front end, slang, SymbiYosys with
-its solvers, eqy, Python 3 with NumPy, and ffmpeg.
+packages. It needs Verilator 5, Yosys with the slang front end, slang,
+SymbiYosys with its solvers, eqy, Python 3 with NumPy, and ffmpeg.
+
+`make ci` runs lint and elab, and stops there if either fails. It then runs
+three streams side by side and fails at the end if any step in them failed:
+
+1. `make coverage`, which runs every unit test and every top-level case once,
+   built with coverage. In CI these runs are the pass or fail of the tests, so
+   `make test-unit` and `make test-top` are not run a second time.
+2. `make formal`, then `make model-check`.
+3. `make mutants`.
+
+The workers of each stream follow the core count. On 8 cores there are 4
+test workers, 2 mutant runs and 2 model-check workers, and on 2 cores there
+is one of each. Each step prints its wall time when it ends, and `make ci`
+lists them all at the end (they are kept in `build/ci_times.txt`).
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/pv_top.f`, with the macro models of `rtl/sim/models.f` |
 | `make elab` | Yosys reads the whole design and rejects latches, loops and bad drivers |
-| `make test` | every unit testbench under `dv/unit`, then the top-level cases against the reference model and ffmpeg |
+| `make test` | every unit testbench under `dv/unit`, the model check, then the top-level cases against the reference model and ffmpeg, all without coverage |
 | `make test-NAME` | one unit testbench |
-| `make test-top` | the top-level cases only |
-| `make model-check` | the reference model's streams decoded by ffmpeg against its own reconstruction (part of `make test`) |
+| `make test-top` | the top-level cases only, the longest first, `TEST_PAR` (4) at a time |
+| `make model-check` | the reference model's streams decoded by ffmpeg against its own reconstruction |
 | `make formal` | SymbiYosys proofs under `dv/formal` |
-| `make coverage` | line and branch coverage of every unit and top-level run, with exclusions and cover points |
+| `make coverage` | every unit testbench and the top-level testbench built with coverage, every unit test and top-level case run once (the longest first), then line, branch and cover-point coverage. It fails when a run fails, as `make test` would, or when line or branch coverage is below 90% |
 | `make mutants` | the mutation table `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the RTL) against the test that catches it |
 | `make synth UNIT=name` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
+
+A top-level case keeps the model's stream, reconstruction and trace in
+`build/model-cache`, under a key made from the model source, the input
+pictures and the model arguments. A case that `make test-top` has run is
+therefore not encoded again by `make coverage`, and cases with the same model
+inputs (the error cases on `shapes_2ref_qp24`, for example) share one model
+run. Both runners also record the time of every case and unit, and use it to
+start the longest ones first on the next run.
 
 ## Features
 
