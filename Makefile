@@ -31,10 +31,14 @@ CI_MUTANT_PAR ?= $(shell echo $$(( $(CORES) > 7 ? $(CORES) / 4 : 1 )))
 CI_MODEL_PAR  ?= $(shell echo $$(( $(CORES) > 7 ? $(CORES) / 4 : 1 )))
 CI_TIMES      := $(BUILD)/ci_times.txt
 
-# Run one target in a sub-make and log its wall time and result
+# Run one target in a sub-make and log its result, wall time and processor time (user and system)
 timed = start=$$(date +%s); $(MAKE) --no-print-directory $(1); status=$$?; \
-  echo "$(firstword $(1)) $$([ $$status -eq 0 ] && echo passed || echo FAILED) $$(( $$(date +%s) - start )) s" \
-    | tee -a $(CI_TIMES) | sed 's/^/ci: /'; exit $$status
+  times > $(BUILD)/ci_cpu_$(firstword $(1)).txt; \
+  cpu=$$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, t, "m"); total += t[1] * 60 + t[2] } } \
+    END { printf "%.0f", total }' $(BUILD)/ci_cpu_$(firstword $(1)).txt); \
+  echo "$(firstword $(1)) $$([ $$status -eq 0 ] && echo passed || echo FAILED)," \
+    "wall $$(( $$(date +%s) - start )) s, processor $$cpu s" | tee -a $(CI_TIMES) | sed 's/^/ci: /'; \
+  exit $$status
 
 # Everything continuous integration runs. After lint and elab, three streams run side by side:
 # the unit and top-level tests (once, with coverage), formal then the model check, and mutants.
