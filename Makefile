@@ -24,10 +24,12 @@ FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
 all: lint elab test
 
-# Runs side by side in make ci, from the core count (8 cores give 4 test, 2 mutant and 2 model workers)
+# Runs side by side in make ci, from the core count (8 cores give 4 test, 4 mutant and 2 model workers).
+# The mutants need about as much processor time as the tests, so both streams get half the cores
+# and the machine is loaded a little past its core count while the builds overlap.
 CORES         := $(shell nproc)
 CI_TEST_PAR   ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
-CI_MUTANT_PAR ?= $(shell echo $$(( $(CORES) > 7 ? $(CORES) / 4 : 1 )))
+CI_MUTANT_PAR ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 CI_MODEL_PAR  ?= $(shell echo $$(( $(CORES) > 7 ? $(CORES) / 4 : 1 )))
 CI_TIMES      := $(BUILD)/ci_times.txt
 

@@ -56,7 +56,7 @@ three streams side by side and fails at the end if any step in them failed:
 3. `make mutants`.
 
 The workers of each stream follow the core count. On 8 cores there are 4
-test workers, 2 mutant runs and 2 model-check workers, and on 2 cores there
+test workers, 4 mutant runs and 2 model-check workers, and on 2 cores there
 is one of each. Each step prints its wall time and its processor time (user
 and system, summed over its processes) when it ends, and `make ci` lists them
 all at the end (they are kept in `build/ci_times.txt`). The processor time
