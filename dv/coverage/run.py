@@ -308,6 +308,13 @@ def main():
     if args.sim_flags and args.sim_flags[-1] == "--Mdir":
         args.sim_flags = args.sim_flags[:-1]
     args.sim_flags = args.sim_flags + ["--Mdir"]
+
+    # Compile the top-level testbench with one job per worker, because every top-level case
+    # waits for it while the unit runs keep the other workers busy
+    top_flags = list(args.sim_flags)
+    for i, flag in enumerate(top_flags[:-1]):
+        if flag == "-j":
+            top_flags[i + 1] = str(max(2, args.jobs))
     os.makedirs(os.path.join(args.build, "top"), exist_ok=True)
     files = [line.strip() for line in open(os.path.join(ROOT, "rtl", "pv_top.f")) if line.strip()]
     rules = read_exclusions(os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
@@ -327,7 +334,7 @@ def main():
         simdir = os.path.join(args.build, "top", "obj")
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             log("top: building with the cover points")
-            top_build = pool.submit(build, args.sim_flags, simdir, ["dv/top/files.f"], "tb_top",
+            top_build = pool.submit(build, top_flags, simdir, ["dv/top/files.f"], "tb_top",
                                     COVER_FILES, os.path.join(args.build, "top", "build.log"))
             unit_jobs = [pool.submit(timed, run_unit, name, args) for name in units]
             if not top_build.result():
