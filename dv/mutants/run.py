@@ -256,6 +256,10 @@ def main():
     waivers = {w["id"]: w["reason"] for w in read_tsv(HERE / "waivers.tsv", ["id", "reason"])}
     if not rows:
         sys.exit(f"mutants: no rows in {args.table}")
+    ids = [row["id"] for row in rows]
+    repeated = sorted({number for number in ids if ids.count(number) > 1}, key=int)
+    if repeated:
+        sys.exit(f"mutants: row ids {', '.join(repeated)} appear more than once in {args.table}")
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
     rows = select(rows, args)
