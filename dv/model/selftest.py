@@ -131,6 +131,11 @@ def run_case(case, casedir, workdir, stride):
                   % counts)
 
 
+def largest_first(case):
+    # Start the largest cases first so that no long case is left to run alone at the end
+    return -case['width'] * case['height'] * case['frames']
+
+
 def timed_case(case, casedir, workdir, stride):
     started = time.time()
 
@@ -190,11 +195,10 @@ def main():
             if 'FAIL' in line or 'Error' in line:
                 print('selftest:   ' + line)
 
-    # Run the cases side by side, the largest first so that no long case starts last
-    cases.sort(key=lambda case: -case['width'] * case['height'] * case['frames'])
+    # Run the cases side by side
     with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         jobs = {pool.submit(timed_case, case, casedir, workdir, args.search_stride): case
-                for case in cases}
+                for case in sorted(cases, key=largest_first)}
         for job in as_completed(jobs):
             case = jobs[job]
             error, detail, seconds = job.result()
