@@ -84,6 +84,25 @@ inputs (the error cases on `shapes_2ref_qp24`, for example) share one model
 run. Both runners also record the time of every case and unit, and use it to
 start the longest ones first on the next run.
 
+The times below were taken on an 8-core machine that other jobs kept at a load
+of 30 to 50 runnable processes, so the wall times are long and only the
+processor times compare. The `make ci` rows come from one run from a clean
+build folder with `JOBS=2`, which passed with 39 mutant rows, 47 unit and
+top-level runs and 48 model-check cases. `make test-unit` and `make test-top`
+were run alone with `JOBS=2` and are the work that `make ci` no longer does.
+
+| Step | Wall time | Processor time |
+|---|---|---|
+| `make lint` | 20 s | 19 s |
+| `make elab` | 118 s | 110 s |
+| `make coverage` (the tests of `make ci`) | 4,844 s | 4,162 s |
+| `make formal` | 3,367 s | 331 s |
+| `make model-check` (after formal) | 1,555 s | 1,200 s |
+| `make mutants` | 3,468 s | 4,841 s |
+| `make ci` in all | 5,060 s | 10,663 s |
+| `make test-unit`, no longer in `make ci` | 1,534 s | 1,147 s |
+| `make test-top`, no longer in `make ci` | 2,572 s | 1,881 s |
+
 ## Features
 
 | Feature | State in this release |
