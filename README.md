@@ -88,7 +88,8 @@ The times below were taken on an 8-core machine that other jobs kept at a load
 of 30 to 50 runnable processes, so the wall times are long and only the
 processor times compare. The `make ci` rows come from one run from a clean
 build folder with `JOBS=2`, which passed with 39 mutant rows, 47 unit and
-top-level runs and 48 model-check cases. `make test-unit` and `make test-top`
+top-level runs and 48 model-check cases. That run still had 2 mutant runs
+side by side and built the top-level testbench with two compile jobs. `make test-unit` and `make test-top`
 were run alone with `JOBS=2` and are the work that `make ci` no longer does.
 
 | Step | Wall time | Processor time |
