@@ -8,7 +8,7 @@ Where a step follows the H.264 standard (ITU-T Rec. H.264), the clause is
 named and the standard's text applies unchanged. It covers the features of the
 current release: Baseline with CAVLC, Intra16x16 and chroma intra, P_Skip and
 every P partition down to 4x4 with quarter-sample vectors on one or two
-references, I_PCM fallback, deblocking and constant QP.
+references, I_PCM fallback, deblocking, constant QP and constant bit rate.
 
 Notation
 --------
@@ -33,8 +33,12 @@ The motion cost factor is ``L = LAMBDA[QP]`` with this table for QP 0 to 51
    2  3  3  3  4  4  5  5  6  7  7  8  9 10 12 13 15 17 19 21
   23 26 30 33 37 42 47 53 59 66 74 83
 
-The QP used by S1 and S2 is the strobe's ``qp``. In constant-QP mode every
-macroblock of a picture has QP_I (IDR pictures) or QP_P (P pictures).
+In constant-QP mode every macroblock of a picture has QP_I (IDR pictures) or
+QP_P (P pictures). With RC_CBR set, the QP of each macroblock comes from the
+rate control below. S1 and S2 of macroblock ``n`` use ``QP(n-2)``, the QP that
+macroblock ``n-2`` of the same picture took in S3, and the picture QP ``Qp``
+for ``n < 2``. In constant-QP mode both are the picture's QP. S3 uses
+``L = LAMBDA[QP(n)]``.
 
 Pictures, slices and references
 -------------------------------
@@ -318,11 +322,113 @@ disable_deblocking_filter_idc, FilterOffsetA and FilterOffsetB from the
 DEBLOCK register. Boundary strength uses the standard's rules with
 ``luma_nz`` standing for the non-zero coefficients of a 4x4 block.
 
+Rate control
+------------
+
+With RC_CBR set, pv_slot chooses a QP for every macroblock as it enters S3.
+The choice follows a leaky bucket that stands for the coded picture buffer, and
+it is made from bit counts by macroblock index, never by time, so bubbles and
+bus timing never change the stream. All values are integers, ``>>`` is the
+arithmetic shift of the Notation section, and every sum is exact (no value
+wraps).
+
+Parameters. ``C`` is RC_CPB, ``T`` is RC_TARGET, ``I`` is RC_INIT, ``t`` is
+RC_MB.MB_TARGET (bits per macroblock in sixteenths) and ``s`` is
+RC_MB.GAIN_SHIFT, all from the shadowed configuration of the picture. The
+marks are ``Mid = C >> 1``, ``Band = C >> 3``, ``High = C - (C >> 3)`` and
+``Low = C >> 3``. ``Clip32(x)`` is ``Clip3(0, 2^32 - 1, x)``.
+
+Bucket level. The level counts coded bits that have not yet left on the
+channel. Each picture adds its bits and the channel removes ``T`` per picture,
+so the level of a decoder's buffer is ``C`` minus this level. A run of
+pictures starts at a picture with RC_CBR set that is the first coded picture
+after ENABLE is set, or whose previous coded picture had RC_CBR clear. Its
+pictures are numbered ``k = 0, 1, ...`` in coding order. A picture that is not
+coded because its configuration is invalid is not part of any run.
+
+Bit counts. ``A(k)`` is eight times the number of bytes of picture ``k`` that
+the block committed to the ring: every NAL unit of the picture (parameter
+sets, slices and filler) with its start code and emulation prevention bytes.
+A dropped NAL unit adds nothing. ``M(m)`` is the count of macroblock ``m``:
+
+- PROFILE 0: the bits that pv_syn writes for the macroblock, which are the
+  mb_skip_run coded before it in a P slice and its whole macroblock_layer()
+  with pcm_alignment_zero_bit and PCM samples. A P_Skip macroblock counts 0.
+  Slice headers, the mb_skip_run at the end of a slice, trailing bits and
+  start codes are not counted.
+- PROFILE 1: ``(3 * B(m)) >> 2``, plus 3,072 when the macroblock is coded
+  I_PCM, where ``B(m)`` is the bin count of the macroblock as coded, as the
+  I_PCM escape defines it.
+
+``E(k)`` is the sum of ``M(m)`` over the coded macroblocks of picture ``k``
+plus ``8 * FB(k)``, where ``FB(k)`` is its filler byte count (below).
+
+Level at picture start. ``X(0) = I`` and ``X(k) = Clip32(X(k-1) + A(k-1) -
+T)`` is the exact level before picture ``k``. Picture ``k`` starts from
+
+- ``P(0) = I``,
+- ``P(k) = Clip32(X(k-1) + E(k-1) - T)`` for ``k >= 1``.
+
+``P(k)`` takes exact counts up to picture ``k-2`` and the macroblock counts
+of picture ``k-1``. When the previous picture had RC_CBR set, the next picture
+does not start until every picture before the previous one has been committed
+to the ring, so ``A(k-2)`` is always known in time. The wait only delays the
+start, so it never changes the stream.
+
+Picture QP. ``Qb`` moves by at most one per picture:
+
+- ``Qb(0) = Clip3(QP_MIN, QP_MAX, QP_P)``,
+- ``Qb(k) = Clip3(QP_MIN, QP_MAX, Qb(k-1) + d)`` for ``k >= 1``, where ``d``
+  is +1 when ``P(k) > Mid + Band``, -1 when ``P(k) < Mid - Band``, and 0
+  otherwise.
+
+The picture QP is ``Qp = Qb(k)`` in a P picture and ``Qp = Clip3(QP_MIN,
+QP_MAX, Qb(k) + QP_I - QP_P)`` in an IDR picture.
+
+Macroblock QP. Macroblocks are numbered ``n`` in raster order within the
+picture. For macroblock ``n``:
+
+- ``S(n)`` is the sum of ``M(m)`` for ``m = 0`` to ``n-2`` (0 for ``n < 2``),
+- ``plan(n) = (t * max(0, n - 1)) >> 4``,
+- ``v(n) = P(k) + S(n) - plan(n)``, a signed value,
+- ``off(n) = Clip3(-12, 12, (v(n) - Mid) >> s)``,
+- ``QP(n) = Clip3(QP_MIN, QP_MAX, Qp + off(n))``.
+
+In an IDR picture, ``QP(n)`` is QP_MAX instead when ``v(n) >= High``.
+
+Forced skip. In a P picture, macroblock ``n`` is forced to P_Skip as it
+enters S2 when ``g(n) >= High``, with ``g(0) = P(k)`` and ``g(n) = v(n-1)``.
+S2 then reports P_Skip with its own ``mv_skip`` and an inter cost of 0, so S3
+keeps the macroblock inter and applies the skip repair as usual. When the
+MaxMvsPer2Mb budget of the macroblock is 0, the macroblock is not forced and
+S2 decides as it would otherwise.
+
+Filler. At the end of picture ``k`` the level estimate is ``Lend = P(k) + E0
+- T``, where ``E0`` is the sum of ``M(m)`` over its coded macroblocks. When
+``Lend < Low``, ``FB(k) = min(4096, (Low - Lend + 7) >> 3)``, else
+``FB(k) = 0``. The ``FB(k)`` filler bytes (0xFF) are written after the last
+slice NAL unit of the picture, in ``ceil(FB(k) / 1024)`` filler data NAL units
+(nal_ref_idc 0, nal_unit_type 12). Each carries 1,024 bytes except the last,
+which carries the rest, and ends with rbsp_trailing_bits (one byte 0x80). The
+last of them ends the picture. With RC_CBR clear no filler is written.
+
+QP of the decoder. mb_qp_delta is coded, when present, as ``QP(n)`` minus
+``QP_Y,PRED`` brought into ``[-26, 25]`` by adding or subtracting 52.
+``QP_Y,PRED`` is the QP_Y of the previous macroblock of the slice in decoding
+order, or SliceQPY for the first macroblock of a slice. SliceQPY is the QP of
+the slice's first macroblock. A macroblock that codes no mb_qp_delta (P_Skip,
+coded_block_pattern 0 without Intra16x16, I_PCM) has ``QP_Y = QP_Y,PRED``,
+which the next macroblock predicts from and the deblocking filter uses, except
+that I_PCM deblocks with ``qPp = 0``. Its levels are all 0, so the QP used by
+S3 for it does not change the reconstruction. The final record carries the
+QP_Y, or 0 for I_PCM.
+
 Syntax
 ------
 
 The stream is an Annex B byte stream. Every NAL unit begins with the start
-code 00 00 00 01 and has nal_ref_idc 3. An IDR picture is preceded by an SPS
+code 00 00 00 01 and has nal_ref_idc 3, except the filler data NAL units of
+the rate control, which have nal_ref_idc 0. An IDR picture is preceded by an SPS
 and a PPS. QP_MIN and QP_MAX do not limit QP_I and QP_P in constant-QP mode.
 
 .. list-table:: Sequence parameter set
@@ -399,7 +505,7 @@ used), then mb_pred or sub_mb_pred in the standard's order (clause 7.3.5.1 and
 partition and sub-partition against its predictor by clause 8.4.1.3, with the
 directional prediction of 16x8 and 8x16, neighbours inside the macroblock taken
 from partitions already coded, and C replaced by D where C is unavailable or
-not yet coded. Then coded_block_pattern (me(v)), mb_qp_delta 0 when present,
+not yet coded. Then coded_block_pattern (me(v)), mb_qp_delta when present,
 and the residual in CAVLC (clause 9.2) with nC from the neighbours of the same
 slice. I_PCM is coded with pcm_alignment_zero_bit and raw samples.
 
@@ -440,7 +546,9 @@ The macroblock layer codes the same elements in the same order as the CAVLC
 layer, with the binarizations of clause 9.3.2: mb_type (the Intra16x16 types
 carry coded_block_pattern), sub_mb_type, ref_idx_l0 when two references are
 active, mvd_l0, intra_chroma_pred_mode, coded_block_pattern for inter
-macroblocks, mb_qp_delta (always 0, so its context increment is always 0) and
+macroblocks, mb_qp_delta (its context increment follows clause 9.3.3.1.1.5,
+1 when the previous macroblock of the slice in decoding order coded a
+non-zero mb_qp_delta) and
 the residual blocks with coded_block_flag. The context increments follow
 clause 9.3.3.1.1 with the left (A) and upper (B) neighbours. A neighbour in
 another slice or outside the picture is unavailable.
@@ -461,9 +569,8 @@ Rules for features not built yet
 
 These rules are fixed now because they decide how later features may behave.
 
-Rate control and the I_PCM escape take their feedback by macroblock index,
-never by time. The QP of macroblock ``n`` depends on the bit counts of
-macroblocks up to ``n-2`` only, and the virtual backlog is updated once per
+The I_PCM escape takes its feedback by macroblock index, never by time. The
+virtual backlog is updated once per
 macroblock that leaves S4 (``V = max(0, V + coder cycles - SLOT_CYCLES)``),
 not once per slot, so a bubble changes no decision.
 

@@ -267,6 +267,16 @@ IDR picture with a new SPS and PPS.
      - ROW_DONE_COUNT
      - RO
      - slices committed to the ring (0)
+   * - 0x0A8
+     - RC_INIT
+     - RW, shadowed
+     - bucket level in bits at the start of a rate-control run, at most
+       RC_CPB (0)
+   * - 0x0AC
+     - RC_MB
+     - RW, shadowed
+     - [19:0] MB_TARGET, bits per macroblock in sixteenths, at least 1 (0);
+       [28:24] GAIN_SHIFT, one QP step per ``2^GAIN_SHIFT`` bits of level (12)
 
 Interrupts
 ----------
@@ -321,7 +331,19 @@ configuration is invalid when a field lies outside the range in the register
 table, when PROFILE is 2 or 3 (the High profile is not built in this release),
 when SRC_STRIDE is below the visible width or not a multiple of 128,
 when a descriptor address is not a multiple of 128, when QP_MIN exceeds QP_MAX,
-or when a buffer address or the ring size breaks its alignment.
+when a buffer address or the ring size breaks its alignment, or when RC_CBR is
+set and RC_TARGET, RC_CPB or MB_TARGET is 0 or RC_INIT exceeds RC_CPB.
+
+With RC_CBR set, the QP of every macroblock follows the bucket of the rate
+control in the algorithm specification, within QP_MIN and QP_MAX. Set
+MB_TARGET to ``floor(16 * RC_TARGET / (MB_COLS * MB_ROWS))``, because the
+block does not divide. GAIN_SHIFT sets how strongly the QP follows the level:
+a level ``2^GAIN_SHIFT`` bits away from half of RC_CPB moves the QP by one,
+up to 12 steps either way. A picture that leaves the level low is followed by
+filler data NAL units of up to 4,096 bytes in NAL units of at most 1,030
+bytes. When a picture was coded with RC_CBR set, the next picture does not
+start until every picture before it except the last has been committed to the
+ring, because the bucket takes their exact sizes.
 
 The row credit counts source rows that the ISP has announced. Every change of
 level on ``i_isp_row_toggle`` adds one, including the last, partial row of a
