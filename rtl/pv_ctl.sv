@@ -32,6 +32,7 @@ module pv_ctl
     // Events and ring pointers
     input  pv_events_t                  i_events,
     input  logic       [          31:0] i_ring_wrptr,
+    input  logic       [          31:0] i_last_frame_bits,
     output logic       [          31:0] o_ring_rdptr,
     output logic                        o_enable
 );
@@ -57,14 +58,16 @@ module pv_ctl
   localparam int unsigned W_REC_BASE2 = 17;
   localparam int unsigned W_RING_BASE = 18;
   localparam int unsigned W_RING_SIZE = 19;
-  localparam int unsigned W_CTRL = 20;
-  localparam int unsigned W_IRQ_ENABLE = 21;
-  localparam int unsigned W_RING_RDPTR = 22;
-  localparam int unsigned W_RING_NEAR_FULL = 23;
-  localparam int unsigned W_DESC_LUMA = 24;
-  localparam int unsigned W_DESC_CHROMA = 25;
-  localparam int unsigned NUM_RW = 26;
-  localparam int unsigned NUM_CFG_WORDS = 20;
+  localparam int unsigned W_RC_INIT = 20;
+  localparam int unsigned W_RC_MB = 21;
+  localparam int unsigned W_CTRL = 22;
+  localparam int unsigned W_IRQ_ENABLE = 23;
+  localparam int unsigned W_RING_RDPTR = 24;
+  localparam int unsigned W_RING_NEAR_FULL = 25;
+  localparam int unsigned W_DESC_LUMA = 26;
+  localparam int unsigned W_DESC_CHROMA = 27;
+  localparam int unsigned NUM_RW = 28;
+  localparam int unsigned NUM_CFG_WORDS = 22;
 
   localparam logic [APB_ADDR_W-1:0] RW_ADDR[NUM_RW] = '{
       REG_PIC_SIZE,
@@ -87,6 +90,8 @@ module pv_ctl
       REG_REC_BASE2,
       REG_RING_BASE,
       REG_RING_SIZE,
+      REG_RC_INIT,
+      REG_RC_MB,
       REG_CTRL,
       REG_IRQ_ENABLE,
       REG_RING_RDPTR,
@@ -116,6 +121,8 @@ module pv_ctl
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h1F0F_FFFF,
       32'h0000_0001,
       32'h0000_00FF,
       32'hFFFF_FFFF,
@@ -145,6 +152,8 @@ module pv_ctl
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_0000,
+      32'h0000_0000,
+      32'h0C00_0000,
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_0000,
@@ -213,6 +222,9 @@ module pv_ctl
     cfg.rec_base2 = words[W_REC_BASE2];
     cfg.ring_base = words[W_RING_BASE];
     cfg.ring_size = words[W_RING_SIZE];
+    cfg.rc_init_bits = words[W_RC_INIT];
+    cfg.rc_mb_target = words[W_RC_MB][RC_MB_TARGET_W-1:0];
+    cfg.rc_gain_shift = words[W_RC_MB][28:24];
     return cfg;
   endfunction
 
@@ -261,6 +273,7 @@ module pv_ctl
   logic                                  frame_idr;
   logic                                  cfg_error;
   logic                                  idr_pending_r;
+  logic                                  restart_pending_r;
   logic         [            15:0]       pics_since_idr_r;
   logic         [            15:0]       idr_count_r;
   logic         [             1:0]       next_rec_buf_r;
@@ -328,6 +341,7 @@ module pv_ctl
       REG_RING_WRPTR: read_data = i_ring_wrptr;
       REG_DESC_LEVEL: read_data = 32'(desc_count);
       REG_ROW_DONE_COUNT: read_data = row_done_count_r;
+      REG_LAST_FRAME_BITS: read_data = i_last_frame_bits;
       default: ;
     endcase
   end
@@ -420,8 +434,10 @@ module pv_ctl
       case (issue_state_r)
         ISSUE_IDLE: begin
           if (issue_start) begin
-            cand_words_r  <= {ring_size_r, ring_base_r, regs_r[W_REC_BASE2:0]};
-            cand_desc_r   <= desc_head;
+            cand_words_r <= {
+              regs_r[W_RC_MB], regs_r[W_RC_INIT], ring_size_r, ring_base_r, regs_r[W_REC_BASE2:0]
+            };
+            cand_desc_r <= desc_head;
             issue_state_r <= ISSUE_CHECK;
           end
         end
@@ -444,7 +460,10 @@ module pv_ctl
                        cand_cfg.beta_offset_div2 < -4'sd6 || cand_cfg.beta_offset_div2 > 4'sd6 ||
                        cand_cfg.chroma_qp_offset < -5'sd12 || cand_cfg.chroma_qp_offset > 5'sd12 ||
                        cand_cfg.ring_base[11:0] != '0 || cand_cfg.ring_size[11:0] != '0 ||
-                       cand_cfg.ring_size == '0;
+                       cand_cfg.ring_size == '0 ||
+                       (cand_cfg.rc_cbr && (cand_cfg.rc_target_bits == '0 ||
+                        cand_cfg.rc_cpb_bits == '0 || cand_cfg.rc_mb_target == '0 ||
+                        cand_cfg.rc_init_bits > cand_cfg.rc_cpb_bits));
           idr_r <= cand_desc_r.force_idr ||
                    (cand_cfg.idr_period != '0 && pics_since_idr_r == cand_cfg.idr_period) ||
                    cand_cfg.mb_cols != o_cfg.mb_cols || cand_cfg.mb_rows != o_cfg.mb_rows ||
@@ -469,8 +488,10 @@ module pv_ctl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idr_pending_r <= 1'b0;
+      restart_pending_r <= 1'b0;
     end else begin
       idr_pending_r <= (idr_pending_r && !frame_go) || i_force_idr || enable_rise;
+      restart_pending_r <= (restart_pending_r && !frame_go) || enable_rise;
     end
   end
 
@@ -489,6 +510,7 @@ module pv_ctl
         shadow_words_r <= cand_words_r;
         busy_r <= 1'b1;
         frame_r.idr <= frame_idr;
+        frame_r.rc_restart <= restart_pending_r;
         frame_r.src_luma <= cand_desc_r.luma;
         frame_r.src_chroma <= cand_desc_r.chroma;
         frame_r.rec_buf <= next_rec_buf_r;

@@ -11,6 +11,7 @@ module pv_fme
     input  pv_frame_t      i_frame,
     input  logic           i_frame_start,
     input  pv_strobe_t     i_s2,
+    input  logic           i_force_skip,
     input  slot_cycle_t    i_slot_cycle,
     input  pv_ime_result_t i_ime_result,
     output pv_win_req_t    o_lwin_req,
@@ -113,6 +114,7 @@ module pv_fme
   logic          top_r;
   logic    [6:0] lambda_r;
   logic          two_refs_r;
+  logic          force_skip_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_frame_start) begin
@@ -126,15 +128,16 @@ module pv_fme
 
   always_ff @(posedge i_clk) begin
     if (i_s2.start) begin
-      idr_r      <= (i_frame.num_refs_active == 2'd0);
-      two_refs_r <= (i_frame.num_refs_active == 2'd2);
-      mb_r       <= i_s2.mb_idx;
-      col_r      <= i_s2.mb_col;
-      row_r      <= i_s2.mb_row;
-      top_r      <= i_s2.slice_top;
-      lambda_r   <= lambda_of(i_s2.qp);
-      mvp_r      <= mvp_next_r;
-      imv_r      <= imv_next_r;
+      idr_r        <= (i_frame.num_refs_active == 2'd0);
+      two_refs_r   <= (i_frame.num_refs_active == 2'd2);
+      mb_r         <= i_s2.mb_idx;
+      col_r        <= i_s2.mb_col;
+      row_r        <= i_s2.mb_row;
+      top_r        <= i_s2.slice_top;
+      lambda_r     <= lambda_of(i_s2.qp);
+      force_skip_r <= i_force_skip;
+      mvp_r        <= mvp_next_r;
+      imv_r        <= imv_next_r;
     end
   end
 
@@ -505,6 +508,17 @@ module pv_fme
       dec_cost_r <= choice_cost;
       dec_count_r <= choice_count;
       dec_candidate_r <= choice_candidate;
+
+      // Force P_Skip at zero cost for the rate control, so S3 keeps it inter
+      if (force_skip_r && (!limit || budget != '0)) begin
+        kind_r <= MB_P_SKIP;
+        sub_kind_r <= {4{SUB_8X8}};
+        dec_ref_r <= '0;
+        dec_part_r <= '0;
+        dec_cost_r <= '0;
+        dec_count_r <= 5'd1;
+        dec_candidate_r <= 1'b1;
+      end
     end
   end
 

@@ -96,6 +96,17 @@ package pv_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ROW_DONE_COUNT = 12'h0A4;
   localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h5056_4E43;
 
+  // Rate control registers and limits
+  localparam logic [APB_ADDR_W-1:0] REG_RC_INIT = 12'h0A8;
+  localparam logic [APB_ADDR_W-1:0] REG_RC_MB = 12'h0AC;
+  localparam int unsigned RC_MB_TARGET_W = 20;
+  localparam int unsigned RC_SHIFT_W = 5;
+  localparam int unsigned RC_OFFSET_MAX = 12;
+  localparam int unsigned FILLER_MAX_BYTES = 4096;
+  localparam int unsigned FILLER_NAL_BYTES = 1024;
+  localparam int unsigned FILLER_W = $clog2(FILLER_MAX_BYTES + 1);
+  localparam logic [4:0] NAL_FILLER = 5'd12;
+
   // Interrupt causes, bit positions of IRQ_STATUS and IRQ_ENABLE
   localparam int unsigned IRQ_ROW_DONE = 0;
   localparam int unsigned IRQ_FRAME_DONE = 1;
@@ -120,10 +131,58 @@ package pv_pkg;
 
   // Motion cost factor by QP, round(sqrt(0.85 * 2^((QP - 12) / 3)))
   localparam logic [6:0] LAMBDA[52] = '{
-      7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd1, 7'd1, 7'd1, 7'd1, 7'd1, 7'd1,
-      7'd1, 7'd1, 7'd1, 7'd1, 7'd2, 7'd2, 7'd2, 7'd2, 7'd3, 7'd3, 7'd3, 7'd4, 7'd4,
-      7'd5, 7'd5, 7'd6, 7'd7, 7'd7, 7'd8, 7'd9, 7'd10, 7'd12, 7'd13, 7'd15, 7'd17, 7'd19,
-      7'd21, 7'd23, 7'd26, 7'd30, 7'd33, 7'd37, 7'd42, 7'd47, 7'd53, 7'd59, 7'd66, 7'd74, 7'd83
+      7'd0,
+      7'd0,
+      7'd0,
+      7'd0,
+      7'd0,
+      7'd0,
+      7'd0,
+      7'd1,
+      7'd1,
+      7'd1,
+      7'd1,
+      7'd1,
+      7'd1,
+      7'd1,
+      7'd1,
+      7'd1,
+      7'd1,
+      7'd2,
+      7'd2,
+      7'd2,
+      7'd2,
+      7'd3,
+      7'd3,
+      7'd3,
+      7'd4,
+      7'd4,
+      7'd5,
+      7'd5,
+      7'd6,
+      7'd7,
+      7'd7,
+      7'd8,
+      7'd9,
+      7'd10,
+      7'd12,
+      7'd13,
+      7'd15,
+      7'd17,
+      7'd19,
+      7'd21,
+      7'd23,
+      7'd26,
+      7'd30,
+      7'd33,
+      7'd37,
+      7'd42,
+      7'd47,
+      7'd53,
+      7'd59,
+      7'd66,
+      7'd74,
+      7'd83
   };
 
   function automatic logic [6:0] lambda_of(input qp_t qp);
@@ -173,6 +232,9 @@ package pv_pkg;
     logic [31:0] rec_base2;
     logic [31:0] ring_base;
     logic [31:0] ring_size;
+    logic [31:0] rc_init_bits;
+    logic [RC_MB_TARGET_W-1:0] rc_mb_target;
+    logic [RC_SHIFT_W-1:0] rc_gain_shift;
   } pv_cfg_t;
 
   // Per-frame information fixed at frame start
@@ -186,6 +248,7 @@ package pv_pkg;
     logic [1:0] num_refs_active;
     logic [31:0] src_luma;
     logic [31:0] src_chroma;
+    logic rc_restart;
   } pv_frame_t;
 
   // Stage start strobe; fields are valid in the cycle start is high
@@ -257,7 +320,7 @@ package pv_pkg;
 
   // Integer search result of one partition
   typedef struct packed {
-    imv_t mv;
+    imv_t  mv;
     cost_t cost;
   } pv_part_t;
 
@@ -304,8 +367,8 @@ package pv_pkg;
 
   // Window and source reads
   typedef struct packed {
-    logic valid;
-    logic ref_sel;
+    logic   valid;
+    logic   ref_sel;
     coord_t x;
     coord_t y;
   } pv_win_req_t;
@@ -403,18 +466,18 @@ package pv_pkg;
 
   // CABAC syntax element carried in aux of a TOK_CABAC_SE token
   typedef enum logic [3:0] {
-    SE_MB_SKIP          = 4'd0,
-    SE_MB_TYPE_I        = 4'd1,
-    SE_MB_TYPE_P        = 4'd2,
-    SE_SUB_MB_TYPE      = 4'd3,
-    SE_REF_IDX          = 4'd4,
-    SE_MVD_X            = 4'd5,
-    SE_MVD_Y            = 4'd6,
-    SE_INTRA_MODE       = 4'd7,
-    SE_CHROMA_MODE      = 4'd8,
-    SE_CBP              = 4'd9,
-    SE_QP_DELTA         = 4'd10,
-    SE_TRANSFORM_8X8    = 4'd11
+    SE_MB_SKIP       = 4'd0,
+    SE_MB_TYPE_I     = 4'd1,
+    SE_MB_TYPE_P     = 4'd2,
+    SE_SUB_MB_TYPE   = 4'd3,
+    SE_REF_IDX       = 4'd4,
+    SE_MVD_X         = 4'd5,
+    SE_MVD_Y         = 4'd6,
+    SE_INTRA_MODE    = 4'd7,
+    SE_CHROMA_MODE   = 4'd8,
+    SE_CBP           = 4'd9,
+    SE_QP_DELTA      = 4'd10,
+    SE_TRANSFORM_8X8 = 4'd11
   } cabac_se_e;
 
   // Residual block category of a TOK_CABAC_BLOCK token, equal to ctxBlockCat

@@ -2,49 +2,57 @@
 module pv_slot
   import pv_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Only the schedule fields are read here, the rest configure the stages
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pv_cfg_t                  i_cfg,
-    input  pv_frame_t                i_frame,
+    input  pv_cfg_t                    i_cfg,
+    input  pv_frame_t                  i_frame,
     /* verilator lint_on UNUSEDSIGNAL */
     // Frame issue from pv_ctl
-    output logic                     o_frame_req,
-    input  logic                     i_frame_go,
-    input  logic        [MB_ROW_W:0] i_rows_ready,
-    output logic                     o_frame_end,
-    output logic                     o_force_idr,
+    output logic                       o_frame_req,
+    input  logic                       i_frame_go,
+    input  logic        [  MB_ROW_W:0] i_rows_ready,
+    output logic                       o_frame_end,
+    output logic                       o_force_idr,
     // Slot timing
-    output logic                     o_frame_start,
-    output pv_strobe_t               o_pre,
-    output pv_strobe_t               o_s1,
-    output pv_strobe_t               o_s2,
-    output pv_strobe_t               o_s3,
-    output pv_strobe_t               o_s4,
-    output slot_cycle_t              o_slot_cycle,
-    output slot_num_t                o_slot_num,
-    output logic                     o_bank,
+    output logic                       o_frame_start,
+    output pv_strobe_t                 o_pre,
+    output pv_strobe_t                 o_s1,
+    output pv_strobe_t                 o_s2,
+    output pv_strobe_t                 o_s3,
+    output pv_strobe_t                 o_s4,
+    output slot_cycle_t                o_slot_cycle,
+    output slot_num_t                  o_slot_num,
+    output logic                       o_bank,
     // Stage completion
-    input  logic                     i_s1_done,
-    input  logic                     i_s2_done,
-    input  logic                     i_s3_done,
-    input  logic                     i_s4_done,
+    input  logic                       i_s1_done,
+    input  logic                       i_s2_done,
+    input  logic                       i_s3_done,
+    input  logic                       i_s4_done,
     // Errors and bitstream progress
-    input  pv_rd_err_t               i_rd_err,
-    input  logic                     i_rec_wr_err,
-    input  logic                     i_rec_overflow,
-    input  logic                     i_rec_idle,
-    input  logic                     i_bs_abort,
-    input  logic                     i_bs_wr_err,
-    input  logic                     i_bs_row_done,
-    input  logic                     i_bs_frame_done,
-    // Macroblock sizes are for the CBR rate control, which is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                     i_mb_bits_valid,
-    input  logic        [      15:0] i_mb_bits,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output pv_events_t               o_events
+    input  pv_rd_err_t                 i_rd_err,
+    input  logic                       i_rec_wr_err,
+    input  logic                       i_rec_overflow,
+    input  logic                       i_rec_idle,
+    input  logic                       i_bs_abort,
+    input  logic                       i_bs_wr_err,
+    input  logic                       i_bs_row_done,
+    input  logic                       i_bs_frame_done,
+    // Rate control
+    input  logic                       i_mb_bits_valid,
+    input  logic        [        15:0] i_mb_bits,
+    input  logic                       i_mb_bins_valid,
+    input  logic        [        15:0] i_mb_bins,
+    input  logic                       i_mb_bins_pcm,
+    input  logic        [        31:0] i_ring_wrptr,
+    output logic                       o_s2_force_skip,
+    output logic        [FILLER_W-1:0] o_filler_bytes,
+    output logic        [        31:0] o_last_frame_bits,
+    // Final record with the QP the decoder will see
+    input  pv_mb_rec_t                 i_rec,
+    output pv_mb_rec_t                 o_rec,
+    output pv_events_t                 o_events
 );
 
   // Position 1 holds the macroblock between its prefetch slot and S1
@@ -133,9 +141,11 @@ module pv_slot
   // Slices, QP and stage completion
   logic                           slice_open_r;
   logic                           close_slice;
-  qp_t                            qp_frame_r;
-  qp_t                            qp_last_r;
-  qp_t                            qp_issue;
+  qp_t                            qp_s1;
+  qp_t                            qp_s3;
+  logic                           force_skip;
+  logic                           force_skip_r;
+  logic                           rc_hold;
   logic        [  NUM_STAGES-1:0] expect_r;
   logic        [  NUM_STAGES-1:0] stage_done;
   logic                           overrun;
@@ -244,9 +254,37 @@ module pv_slot
     drain_nxt   = drain_r;
     if (frame_end) drain_nxt = '0;
     else if (!active_r && drain_r != DRAIN_W'(DRAIN_SLOTS)) drain_nxt = drain_r + DRAIN_W'(1);
-
-    qp_issue = pos_nxt[POS_S3].valid ? qp_frame_r : qp_last_r;
   end
+
+  // Choose the QP of each macroblock
+  pv_slot_rc u_rc (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (i_cfg),
+      .i_frame          (i_frame),
+      .i_frame_start    (frame_start_r),
+      .i_frame_end      (frame_end_r),
+      .i_cand_valid     (pos_r[POS_S2].valid),
+      .i_cand_idx       (pos_r[POS_S2].mb_idx),
+      .i_issue          (boundary && pos_nxt[POS_S3].valid),
+      .i_s1_idx         (pos_nxt[POS_S1].mb_idx),
+      .i_s2_idx         (pos_nxt[POS_S2].mb_idx),
+      .o_qp_s3          (qp_s3),
+      .o_qp_s1          (qp_s1),
+      .o_force_skip     (force_skip),
+      .i_bits_valid     (i_mb_bits_valid),
+      .i_bits           (i_mb_bits),
+      .i_bits_idx       (s4_r.mb_idx),
+      .i_bins_valid     (i_mb_bins_valid),
+      .i_bins           (i_mb_bins),
+      .i_bins_pcm       (i_mb_bins_pcm),
+      .i_bins_idx       (s3_r.mb_idx),
+      .i_ring_wrptr     (i_ring_wrptr),
+      .i_bs_frame_done  (i_bs_frame_done),
+      .o_filler_bytes   (o_filler_bytes),
+      .o_hold_start     (rc_hold),
+      .o_last_frame_bits(o_last_frame_bits)
+  );
 
   // Register pipeline state at each boundary
   always_ff @(posedge i_clk) begin
@@ -264,7 +302,6 @@ module pv_slot
       discard_idx_r    <= '0;
       stop_r           <= 1'b0;
       slice_open_r     <= 1'b0;
-      qp_last_r        <= '0;
     end else begin
       if (active_r) begin
         discard_r <= discard_now;
@@ -279,7 +316,6 @@ module pv_slot
         pos_r <= pos_nxt;
         slice_open_r <= (slice_open_r && !close_slice) ||
                         (pos_nxt[POS_S4].valid && pos_nxt[POS_S4].slice_first);
-        qp_last_r <= qp_issue;
         if (enter) begin
           next_idx_r   <= next_idx_r + mb_idx_t'(1);
           issued_all_r <= entry.frame_last;
@@ -304,18 +340,6 @@ module pv_slot
         stop_r <= 1'b0;
         slice_open_r <= 1'b0;
       end
-
-      // Take the new frame's QP once its configuration is out
-      if (frame_start_r) qp_last_r <= i_frame.idr ? i_cfg.qp_i : i_cfg.qp_p;
-    end
-  end
-
-  // Hold the constant QP of the frame
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      qp_frame_r <= '0;
-    end else if (frame_start_r) begin
-      qp_frame_r <= i_frame.idr ? i_cfg.qp_i : i_cfg.qp_p;
     end
   end
 
@@ -328,10 +352,10 @@ module pv_slot
       s3_r  <= '0;
       s4_r  <= '0;
     end else if (boundary) begin
-      pre_r <= make_strobe(pos_nxt[POS_PRE], !priming_nxt, qp_issue);
-      s1_r <= make_strobe(pos_nxt[POS_S1], 1'b1, qp_issue);
-      s2_r <= make_strobe(pos_nxt[POS_S2], 1'b1, qp_issue);
-      s3_r <= make_strobe(pos_nxt[POS_S3], 1'b1, qp_frame_r);
+      pre_r <= make_strobe(pos_nxt[POS_PRE], !priming_nxt, qp_s1);
+      s1_r <= make_strobe(pos_nxt[POS_S1], 1'b1, qp_s1);
+      s2_r <= make_strobe(pos_nxt[POS_S2], 1'b1, s1_r.qp);
+      s3_r <= make_strobe(pos_nxt[POS_S3], 1'b1, qp_s3);
       s4_r <= make_strobe(pos_nxt[POS_S4], 1'b1, s3_r.qp);
       s4_r.close_slice <= close_slice;
     end else begin
@@ -365,7 +389,7 @@ module pv_slot
       frame_start_r <= 1'b0;
       frame_end_r   <= 1'b0;
     end else begin
-      frame_req_r <= !(boundary ? active_nxt : active_r) && !i_frame_go && i_rec_idle &&
+      frame_req_r <= !(boundary ? active_nxt : active_r) && !i_frame_go && i_rec_idle && !rc_hold &&
                      (boundary ? drain_nxt : drain_r) == DRAIN_W'(DRAIN_SLOTS);
       frame_start_r <= i_frame_go;
       frame_end_r <= boundary && frame_end;
@@ -391,6 +415,33 @@ module pv_slot
     end
   end
 
+  // Give a macroblock without mb_qp_delta the predicted QP, because the decoder keeps it
+  qp_t  qp_decoded_r;
+  qp_t  qp_predicted;
+  qp_t  qp_decoded;
+  logic codes_delta;
+
+  always_comb begin
+    qp_predicted = s3_r.slice_first ? s3_r.qp : qp_decoded_r;
+    codes_delta = i_rec.kind != MB_P_SKIP && i_rec.kind != MB_PCM &&
+                  (i_rec.kind == MB_I16 || i_rec.cbp != '0);
+    qp_decoded = codes_delta ? i_rec.qp : qp_predicted;
+    o_rec = i_rec;
+    if (i_rec.kind != MB_PCM) o_rec.qp = qp_decoded;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) qp_decoded_r <= '0;
+    else if (i_rec.valid) qp_decoded_r <= qp_decoded;
+  end
+
+  // Hold the forced skip with the S2 strobe
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) force_skip_r <= 1'b0;
+    else if (boundary) force_skip_r <= pos_nxt[POS_S2].valid && force_skip;
+  end
+
+  assign o_s2_force_skip = force_skip_r;
   assign o_frame_req = frame_req_r;
   assign o_frame_start = frame_start_r;
   assign o_frame_end = frame_end_r;

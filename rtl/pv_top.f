@@ -5,6 +5,7 @@ rtl/pv_ram_sp.sv
 rtl/pv_sync.sv
 rtl/pv_fifo.sv
 rtl/pv_ctl.sv
+rtl/pv_slot_rc.sv
 rtl/pv_slot.sv
 rtl/pv_mem_stage.sv
 rtl/pv_mem_rd.sv

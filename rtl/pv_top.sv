@@ -126,6 +126,12 @@ module pv_top
   pv_s3_req_t            s3_req;
   pv_s3_rsp_t            s3_rsp;
   pv_mb_rec_t            mb_rec;
+  pv_mb_rec_t            intra_rec;
+  logic                  s2_force_skip;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FILLER_W-1:0]   filler_bytes;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0]           last_frame_bits;
   pv_coef_wr_t           coef_wr;
   pv_recon_wr_t          recon_wr;
 
@@ -196,6 +202,7 @@ module pv_top
     .i_force_idr     (force_idr),
     .i_events        (events),
     .i_ring_wrptr    (ring_wrptr),
+    .i_last_frame_bits(last_frame_bits),
     .o_ring_rdptr    (ring_rdptr),
     .o_enable        (enable)
   );
@@ -233,6 +240,15 @@ module pv_top
     .i_bs_frame_done(bs_frame_done),
     .i_mb_bits_valid(mb_bits_valid),
     .i_mb_bits      (mb_bits),
+    .i_mb_bins_valid(1'b0),
+    .i_mb_bins      (16'd0),
+    .i_mb_bins_pcm  (1'b0),
+    .i_ring_wrptr   (ring_wrptr),
+    .o_s2_force_skip(s2_force_skip),
+    .o_filler_bytes (filler_bytes),
+    .o_last_frame_bits(last_frame_bits),
+    .i_rec          (intra_rec),
+    .o_rec          (mb_rec),
     .o_events       (events)
   );
 
@@ -354,6 +370,7 @@ module pv_top
     .i_frame      (frame),
     .i_frame_start(frame_start),
     .i_s2         (s2_strobe),
+    .i_force_skip (s2_force_skip),
     .i_slot_cycle (slot_cycle),
     .i_ime_result (ime_result),
     .o_lwin_req   (lwin_fme_req),
@@ -380,7 +397,7 @@ module pv_top
     .i_src_rsp    (src_s3a_rsp),
     .o_s3_req     (s3_req),
     .i_s3_rsp     (s3_rsp),
-    .o_rec        (mb_rec),
+    .o_rec        (intra_rec),
     .o_done       (s3_done)
   );
 
