@@ -131,58 +131,10 @@ package pv_pkg;
 
   // Motion cost factor by QP, round(sqrt(0.85 * 2^((QP - 12) / 3)))
   localparam logic [6:0] LAMBDA[52] = '{
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd0,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd1,
-      7'd2,
-      7'd2,
-      7'd2,
-      7'd2,
-      7'd3,
-      7'd3,
-      7'd3,
-      7'd4,
-      7'd4,
-      7'd5,
-      7'd5,
-      7'd6,
-      7'd7,
-      7'd7,
-      7'd8,
-      7'd9,
-      7'd10,
-      7'd12,
-      7'd13,
-      7'd15,
-      7'd17,
-      7'd19,
-      7'd21,
-      7'd23,
-      7'd26,
-      7'd30,
-      7'd33,
-      7'd37,
-      7'd42,
-      7'd47,
-      7'd53,
-      7'd59,
-      7'd66,
-      7'd74,
-      7'd83
+      7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd0, 7'd1, 7'd1, 7'd1, 7'd1, 7'd1, 7'd1,
+      7'd1, 7'd1, 7'd1, 7'd1, 7'd2, 7'd2, 7'd2, 7'd2, 7'd3, 7'd3, 7'd3, 7'd4, 7'd4,
+      7'd5, 7'd5, 7'd6, 7'd7, 7'd7, 7'd8, 7'd9, 7'd10, 7'd12, 7'd13, 7'd15, 7'd17, 7'd19,
+      7'd21, 7'd23, 7'd26, 7'd30, 7'd33, 7'd37, 7'd42, 7'd47, 7'd53, 7'd59, 7'd66, 7'd74, 7'd83
   };
 
   function automatic logic [6:0] lambda_of(input qp_t qp);
@@ -320,7 +272,7 @@ package pv_pkg;
 
   // Integer search result of one partition
   typedef struct packed {
-    imv_t  mv;
+    imv_t mv;
     cost_t cost;
   } pv_part_t;
 
@@ -367,8 +319,8 @@ package pv_pkg;
 
   // Window and source reads
   typedef struct packed {
-    logic   valid;
-    logic   ref_sel;
+    logic valid;
+    logic ref_sel;
     coord_t x;
     coord_t y;
   } pv_win_req_t;
@@ -466,18 +418,18 @@ package pv_pkg;
 
   // CABAC syntax element carried in aux of a TOK_CABAC_SE token
   typedef enum logic [3:0] {
-    SE_MB_SKIP       = 4'd0,
-    SE_MB_TYPE_I     = 4'd1,
-    SE_MB_TYPE_P     = 4'd2,
-    SE_SUB_MB_TYPE   = 4'd3,
-    SE_REF_IDX       = 4'd4,
-    SE_MVD_X         = 4'd5,
-    SE_MVD_Y         = 4'd6,
-    SE_INTRA_MODE    = 4'd7,
-    SE_CHROMA_MODE   = 4'd8,
-    SE_CBP           = 4'd9,
-    SE_QP_DELTA      = 4'd10,
-    SE_TRANSFORM_8X8 = 4'd11
+    SE_MB_SKIP          = 4'd0,
+    SE_MB_TYPE_I        = 4'd1,
+    SE_MB_TYPE_P        = 4'd2,
+    SE_SUB_MB_TYPE      = 4'd3,
+    SE_REF_IDX          = 4'd4,
+    SE_MVD_X            = 4'd5,
+    SE_MVD_Y            = 4'd6,
+    SE_INTRA_MODE       = 4'd7,
+    SE_CHROMA_MODE      = 4'd8,
+    SE_CBP              = 4'd9,
+    SE_QP_DELTA         = 4'd10,
+    SE_TRANSFORM_8X8    = 4'd11
   } cabac_se_e;
 
   // Residual block category of a TOK_CABAC_BLOCK token, equal to ctxBlockCat
