@@ -42,6 +42,8 @@
 #define PV_REG_DESC_LEVEL      0x09Cu
 #define PV_REG_LAST_FRAME_BITS 0x0A0u
 #define PV_REG_ROW_DONE_COUNT  0x0A4u
+#define PV_REG_RC_INIT         0x0A8u
+#define PV_REG_RC_MB           0x0ACu
 
 /* Reset values */
 #define PV_RESET_PIC_SIZE      0x0009000Bu
@@ -52,6 +54,7 @@
 #define PV_RESET_QP_LIMITS     0x00003300u
 #define PV_RESET_SLOT          0x00000320u
 #define PV_RESET_DEADZONE      0x00AB0155u
+#define PV_RESET_RC_MB         0x0C000000u
 
 /* CTRL */
 #define PV_CTRL_ENABLE_SHIFT 0
@@ -169,6 +172,12 @@
 #define PV_DEADZONE_INTRA_MASK  0x000003FFu
 #define PV_DEADZONE_INTER_SHIFT 16
 #define PV_DEADZONE_INTER_MASK  0x03FF0000u
+
+/* RC_MB */
+#define PV_RC_MB_TARGET_SHIFT     0
+#define PV_RC_MB_TARGET_MASK      0x000FFFFFu
+#define PV_RC_MB_GAIN_SHIFT_SHIFT 24
+#define PV_RC_MB_GAIN_SHIFT_MASK  0x1F000000u
 
 /* SRC_STRIDE */
 #define PV_SRC_STRIDE_SHIFT 0
