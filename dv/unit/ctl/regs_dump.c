@@ -54,6 +54,8 @@ static const struct reg regs[] = {
   {PV_REG_DESC_LEVEL, RO, 0, 0},
   {PV_REG_LAST_FRAME_BITS, RO, 0, 0},
   {PV_REG_ROW_DONE_COUNT, RO, 0, 0},
+  {PV_REG_RC_INIT, RW, 0, 0xFFFFFFFFu},
+  {PV_REG_RC_MB, RW, PV_RESET_RC_MB, PV_RC_MB_TARGET_MASK | PV_RC_MB_GAIN_SHIFT_MASK},
 };
 
 int main(int argc, char **argv) {

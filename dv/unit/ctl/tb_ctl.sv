@@ -40,6 +40,7 @@ module tb_ctl;
   logic                        force_idr = 1'b0;
   pv_events_t                  events = '0;
   logic       [          31:0] ring_wrptr = '0;
+  logic       [          31:0] last_frame_bits = '0;
   logic       [          31:0] ring_rdptr;
   logic                        enable;
 
@@ -99,6 +100,7 @@ module tb_ctl;
       .i_force_idr     (force_idr),
       .i_events        (events),
       .i_ring_wrptr    (ring_wrptr),
+      .i_last_frame_bits(last_frame_bits),
       .o_ring_rdptr    (ring_rdptr),
       .o_enable        (enable)
   );
@@ -212,7 +214,7 @@ module tb_ctl;
     end
     $fclose(fd);
     $display("[%0d] loaded %0d registers from the C header", cycle, num_regs);
-    if (num_regs != 37) begin
+    if (num_regs != 39) begin
       $display("TEST FAILED: register table has %0d entries", num_regs);
       $finish;
     end
@@ -768,6 +770,36 @@ module tb_ctl;
     expect_good("QP_MIN equal to QP_MAX");
     apb_write(REG_QP_LIMITS, 32'h0000_3300);
 
+    // Check the rate-control limits
+    $display("[%0d] rate-control configuration checks", cycle);
+    apb_write(REG_RC_TARGET, 32'd20000);
+    apb_write(REG_RC_CPB, 32'd60000);
+    apb_write(REG_RC_INIT, 32'd30000);
+    apb_write(REG_RC_MB, 32'h0C00_0C81);
+    apb_write(REG_QP, 32'h0001_1C1C);
+    expect_good("CBR with every field set");
+    check(go_cfg.rc_cbr && go_cfg.rc_init_bits == 32'd30000 && go_cfg.rc_mb_target == 20'hC81 &&
+          go_cfg.rc_gain_shift == 5'd12, "CBR fields reach the frame configuration");
+    apb_write(REG_RC_INIT, 32'd60000);
+    expect_good("RC_INIT equal to RC_CPB");
+    apb_write(REG_RC_INIT, 32'd60001);
+    expect_config_error("RC_INIT above RC_CPB", 9);
+    apb_write(REG_RC_INIT, 32'd30000);
+    apb_write(REG_RC_TARGET, 32'd0);
+    expect_config_error("RC_TARGET 0 with CBR", 9);
+    apb_write(REG_RC_TARGET, 32'd20000);
+    apb_write(REG_RC_CPB, 32'd0);
+    expect_config_error("RC_CPB 0 with CBR", 9);
+    apb_write(REG_RC_CPB, 32'd60000);
+    apb_write(REG_RC_MB, 32'h0C00_0000);
+    expect_config_error("MB_TARGET 0 with CBR", 9);
+    apb_write(REG_QP, 32'h0000_1C1C);
+    expect_good("MB_TARGET 0 with constant QP");
+    apb_write(REG_RC_MB, 32'h0C00_0000);
+    apb_write(REG_RC_TARGET, 32'd0);
+    apb_write(REG_RC_CPB, 32'd0);
+    apb_write(REG_RC_INIT, 32'd0);
+
     apb_write(REG_DEBLOCK, 32'h000A_0600);
     expect_good("deblock offsets 6 and -6");
     apb_write(REG_DEBLOCK, 32'h0000_0700);
@@ -1006,6 +1038,12 @@ module tb_ctl;
     ring_wrptr = 32'hFF00;
     tick(5);
     expect_reg(REG_IRQ_STATUS, 32'h0, "threshold 0 disables the cause");
+
+    // Read the committed frame size through
+    last_frame_bits = 32'h0001_2340;
+    tick(2);
+    expect_reg(REG_LAST_FRAME_BITS, 32'h0001_2340, "LAST_FRAME_BITS follows the input");
+    last_frame_bits = '0;
   endtask
 
   initial begin
