@@ -268,7 +268,6 @@ module pv_slot_rc
   // Keep the estimate of the picture and its filler at the end
   wide_t                level_end_r;
   logic  [FILLER_W-1:0] filler_r;
-  logic  [FILLER_W-1:0] filler_bytes_r;
 
   always_ff @(posedge i_clk) begin
     wide_t shortfall;
@@ -282,12 +281,8 @@ module pv_slot_rc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       estimate_prev_r <= '0;
-      filler_bytes_r  <= '0;
     end else if (i_frame_end) begin
       estimate_prev_r <= 33'(sum_r) + 33'({filler_r, 3'b000});
-      filler_bytes_r  <= filler_r;
-    end else if (i_frame_start) begin
-      filler_bytes_r <= '0;
     end
   end
 
@@ -380,7 +375,7 @@ module pv_slot_rc
   end
 
   assign o_qp_s3 = qp_s3;
-  assign o_filler_bytes = filler_bytes_r;
+  assign o_filler_bytes = filler_r;
   assign o_hold_start = cbr_r && outstanding_r > OUTSTANDING_W'(1);
   assign o_last_frame_bits = last_frame_bits_r;
 

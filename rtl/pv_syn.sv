@@ -17,6 +17,7 @@ module pv_syn
     input  logic               i_bank,
     input  pv_mb_rec_t         i_rec,
     input  pv_coef_wr_t        i_coef_wr,
+    input  logic [FILLER_W-1:0] i_filler_bytes,
     output pv_token_t          o_tok,
     output logic               o_mb_bits_valid,
     output logic        [15:0] o_mb_bits,
@@ -29,8 +30,17 @@ module pv_syn
   typedef enum logic [1:0] {
     DISP_IDLE,
     DISP_HEADER,
-    DISP_MB
+    DISP_MB,
+    DISP_FILLER
   } disp_e;
+
+  typedef enum logic [1:0] {
+    FILL_NAL,
+    FILL_DATA,
+    FILL_END
+  } fill_e;
+
+  localparam int unsigned NAL_BYTES_W = $clog2(FILLER_NAL_BYTES + 1);
 
   // Slot and record capture
   // The strobe and record are kept whole, though only the fields that reach the syntax are read
@@ -228,12 +238,22 @@ module pv_syn
   logic             mb_finished_r;
   logic             pack_idle;
   logic      [15:0] mb_bits;
+  logic             filler_start;
+  logic      [   FILLER_W-1:0] filler_left_r;
+  logic      [NAL_BYTES_W-1:0] nal_left_r;
+  logic      [NAL_BYTES_W-1:0] nal_first;
+  logic      [            2:0] fill_step;
+  fill_e                       fill_r;
+  syn_code_t                   filler_code;
+  logic                        filler_done;
+  logic                        filler_advance;
 
+  // The last filler NAL unit ends the picture when there is filler
   always_comb begin
     end_flags = '0;
     end_flags[NAL_END_TRAILING] = !main;
     end_flags[NAL_END_SLICE] = 1'b1;
-    end_flags[NAL_END_FRAME] = last_frame_last_r || pend_frame_end_r;
+    end_flags[NAL_END_FRAME] = (last_frame_last_r || pend_frame_end_r) && filler_left_r == '0;
   end
 
   assign slice_opened = header_done && (job_r == JOB_SLICE);
@@ -318,6 +338,7 @@ module pv_syn
   always_comb begin
     header_start = 1'b0;
     mb_start = 1'b0;
+    filler_start = 1'b0;
     job = JOB_PARAM_SETS;
     if (disp_r == DISP_IDLE) begin
       if (pend_sps_r) begin
@@ -330,6 +351,9 @@ module pv_syn
         job = JOB_SLICE;
       end else if (pend_mb_r && !i_s4.start) begin
         mb_start = 1'b1;
+      end else if (pend_frame_end_r && !i_s4.start && !i_frame_end && !slice_open_r &&
+                   filler_left_r != '0) begin
+        filler_start = 1'b1;
       end else if (pend_frame_end_r && !i_s4.start && !i_frame_end) begin
         // Keep the frame end pending through a close so that the slice carries the frame flag
         header_start = slice_open_r || !frame_flag_sent_r;
@@ -386,6 +410,11 @@ module pv_syn
         job_r  <= job;
       end
       if (mb_start) disp_r <= DISP_MB;
+      if (filler_start) disp_r <= DISP_FILLER;
+      if (disp_r == DISP_FILLER && filler_done) begin
+        disp_r <= DISP_IDLE;
+        frame_flag_sent_r <= 1'b1;
+      end
       if (disp_r == DISP_HEADER && header_done) disp_r <= DISP_IDLE;
       if (disp_r == DISP_MB && mb_done) begin
         disp_r <= DISP_IDLE;
@@ -404,11 +433,69 @@ module pv_syn
     end
   end
 
+  // Filler data NAL units at the end of a picture
+
+  assign nal_first = (filler_left_r > FILLER_W'(FILLER_NAL_BYTES)) ? NAL_BYTES_W'(FILLER_NAL_BYTES) :
+                     NAL_BYTES_W'(filler_left_r);
+  assign fill_step = (nal_left_r >= NAL_BYTES_W'(4)) ? 3'd4 : 3'(nal_left_r);
+  assign filler_advance = disp_r == DISP_FILLER && code_ready;
+  assign filler_done = filler_advance && fill_r == FILL_END && filler_left_r == '0;
+
+  always_comb begin
+    filler_code = '0;
+    filler_code.valid = 1'b1;
+    case (fill_r)
+      FILL_NAL: begin
+        filler_code.ctrl = 1'b1;
+        filler_code.kind = TOK_NAL_START;
+        filler_code.ctrl_value = CTRL_VALUE_W'(NAL_FILLER);
+      end
+      FILL_DATA: begin
+        filler_code.len = {fill_step, 3'b000};
+        filler_code.value = (fill_step == 3'd4) ? 33'hFFFF_FFFF : (33'd1 << {fill_step, 3'b000}) - 33'd1;
+      end
+      default: begin
+        filler_code.ctrl = 1'b1;
+        filler_code.kind = TOK_NAL_END;
+        filler_code.ctrl_value[NAL_END_TRAILING] = 1'b1;
+        filler_code.ctrl_value[NAL_END_FRAME] = filler_left_r == '0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filler_left_r <= '0;
+      nal_left_r <= '0;
+      fill_r <= FILL_NAL;
+    end else begin
+      if (i_frame_end) filler_left_r <= i_filler_bytes;
+      if (filler_start) begin
+        fill_r <= FILL_NAL;
+        nal_left_r <= nal_first;
+      end else if (filler_advance) begin
+        case (fill_r)
+          FILL_NAL: fill_r <= FILL_DATA;
+          FILL_DATA: begin
+            nal_left_r <= nal_left_r - NAL_BYTES_W'(fill_step);
+            filler_left_r <= filler_left_r - FILLER_W'(fill_step);
+            if (nal_left_r == NAL_BYTES_W'(fill_step)) fill_r <= FILL_END;
+          end
+          default: begin
+            fill_r <= FILL_NAL;
+            nal_left_r <= nal_first;
+          end
+        endcase
+      end
+    end
+  end
+
   // Code to the packer
   always_comb begin
     code = '0;
     if (disp_r == DISP_HEADER) code = header_code;
     else if (disp_r == DISP_MB) code = mb_code;
+    else if (disp_r == DISP_FILLER) code = filler_code;
   end
 
   pv_syn_pack u_pack (

@@ -128,9 +128,7 @@ module pv_top
   pv_mb_rec_t            mb_rec;
   pv_mb_rec_t            intra_rec;
   logic                  s2_force_skip;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [FILLER_W-1:0]   filler_bytes;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0]           last_frame_bits;
   pv_coef_wr_t           coef_wr;
   pv_recon_wr_t          recon_wr;
@@ -434,6 +432,7 @@ module pv_top
     .i_bank         (bank),
     .i_rec          (mb_rec),
     .i_coef_wr      (coef_wr),
+    .i_filler_bytes (filler_bytes),
     .o_tok          (token),
     .o_mb_bits_valid(mb_bits_valid),
     .o_mb_bits      (mb_bits),

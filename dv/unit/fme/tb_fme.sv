@@ -58,6 +58,7 @@ module tb_fme;
       .i_frame      (frame),
       .i_frame_start(frame_start),
       .i_s2         (s2),
+      .i_force_skip (1'b0),
       .i_slot_cycle (slot_cycle),
       .i_ime_result (ime_result),
       .o_lwin_req   (lwin_req),

@@ -151,6 +151,15 @@ module tb_slot;
       .i_bs_frame_done(bs_frame_done),
       .i_mb_bits_valid(1'b0),
       .i_mb_bits      (16'd0),
+      .i_mb_bins_valid(1'b0),
+      .i_mb_bins      (16'd0),
+      .i_mb_bins_pcm  (1'b0),
+      .i_ring_wrptr   (32'd0),
+      .o_s2_force_skip(),
+      .o_filler_bytes (),
+      .o_last_frame_bits(),
+      .i_rec          ('0),
+      .o_rec          (),
       .o_events       (events)
   );
 

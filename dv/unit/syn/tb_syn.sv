@@ -39,6 +39,7 @@ module tb_syn;
       .i_bank         (bank),
       .i_rec          (rec),
       .i_coef_wr      (coef_wr),
+      .i_filler_bytes ('0),
       .o_tok          (tok),
       .o_mb_bits_valid(mb_bits_valid),
       .o_mb_bits      (mb_bits),
