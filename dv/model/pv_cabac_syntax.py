@@ -69,7 +69,7 @@ class MacroblockState:
         self.intra = kind in ('I16', 'PCM')
         self.chroma_mode = rec.get('chroma_mode', 0) if self.i16 else 0
         self.cbp = 0 if self.skip or self.pcm else rec['cbp']
-        self.qp_delta = 0
+        self.qp_delta = rec.get('qp_delta') or 0
         self.luma_dc_cbf = 0
         self.luma_cbf = [0] * 16
         self.chroma_dc_cbf = [0, 0]
@@ -86,7 +86,7 @@ class SliceWriter:
         self.i_slice = bool(picture.idr)
         self.tokens = [cabac.nal_start(3, 5 if picture.idr else 1)]
         self.tokens += raw_tokens(''.join(header.bits))
-        self.tokens.append(cabac.cabac_init(picture.qp, CABAC_INIT_IDC, self.i_slice))
+        self.tokens.append(cabac.cabac_init(picture.slice_qp, CABAC_INIT_IDC, self.i_slice))
         self.previous = None
 
     # Neighbours
@@ -262,7 +262,7 @@ class SliceWriter:
         for plane in rec['recon']:
             for sample in plane.ravel():
                 tokens.append(cabac.raw(int(sample), 8))
-        tokens.append(cabac.cabac_init(self.picture.qp, CABAC_INIT_IDC, self.i_slice,
+        tokens.append(cabac.cabac_init(self.picture.slice_qp, CABAC_INIT_IDC, self.i_slice,
                                        engine_only=True))
 
     def intra16(self, rec):
@@ -271,7 +271,8 @@ class SliceWriter:
         self.tokens.append(self.intra_mb_type(mb_type))
         self.tokens.append(cabac.syntax_element(cabac.SE_CHROMA_MODE, rec['chroma_mode'],
                                                 self.chroma_mode_increment()))
-        self.tokens.append(cabac.syntax_element(cabac.SE_QP_DELTA, 0, self.qp_delta_increment()))
+        self.tokens.append(cabac.syntax_element(cabac.SE_QP_DELTA, rec['qp_delta'],
+                                                self.qp_delta_increment()))
         self.residual(rec)
 
     def inter(self, rec):
@@ -312,7 +313,8 @@ class SliceWriter:
         chroma_increments = [self.cbp_chroma_increment(False), self.cbp_chroma_increment(True)]
         tokens.append(cabac.cbp_element(cbp, luma_increments, chroma_increments))
         if cbp:
-            tokens.append(cabac.syntax_element(cabac.SE_QP_DELTA, 0, self.qp_delta_increment()))
+            tokens.append(cabac.syntax_element(cabac.SE_QP_DELTA, rec['qp_delta'],
+                                               self.qp_delta_increment()))
             self.residual(rec)
 
     def fill_ref(self, x4, y4, width4, height4, ref_idx):
@@ -386,10 +388,34 @@ def encode_slices(picture, stop_mb=None):
         for col in range(min(picture.cols, total - first)):
             picture.encode_mb(col, row)
             end = (last_row and col == picture.cols - 1) or first + col == total - 1
+            written = len(writer.tokens)
             writer.macroblock(col, row, end)
+            if picture.rate is not None:
+                picture.rate.macroblock_coded(picture, first + col,
+                                              macroblock_count(picture, writer.tokens[written:]))
         if last_row or cut:
             tokens += writer.close(row == picture.rows - 1 or cut)
     return tokens
+
+
+def macroblock_bins(tokens, i_slice):
+    """Bins of one macroblock's tokens, regular, bypass and terminate, end_of_slice_flag
+    included. The count does not depend on the coder state, so a fresh coder serves."""
+    coder = cabac.Coder()
+    coder.feed(cabac.nal_start(3, 5 if i_slice else 1))
+    coder.feed(cabac.cabac_init(26, CABAC_INIT_IDC, i_slice))
+    for token in tokens:
+        coder.feed(token)
+    stats = coder.stats
+    return (stats['decision_bins'] + stats['bypass_bins'] + stats['terminate_0']
+            + stats['terminate_1'])
+
+
+def macroblock_count(picture, tokens):
+    """Rate control count M(m) of a Main-profile macroblock from its tokens"""
+    bins = macroblock_bins(tokens, bool(picture.idr))
+    pcm = any(token.kind == cabac.TOK_PCM_ALIGN for token in tokens)
+    return ((3 * bins) >> 2) + (3072 if pcm else 0)
 
 
 def pack_picture(tokens, mb_count):

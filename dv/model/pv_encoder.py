@@ -7,6 +7,7 @@ import pv_cavlc
 import pv_inter
 import pv_intra
 import pv_macroblock
+import pv_rate
 import pv_search
 from pv_bits import BitWriter, nal_unit
 from pv_deblock import deblock_picture
@@ -22,7 +23,8 @@ REGISTER_RESET = {
     'SEARCH_X': 93, 'SEARCH_Y': 45, 'IDR_PERIOD': 30, 'REFRESH_EN': 0, 'REFRESH_COLS': 0,
     'SLICE_ROWS': 0, 'QP_I': 28, 'QP_P': 28, 'RC_CBR': 0, 'QP_MIN': 0, 'QP_MAX': 51,
     'SLOT_CYCLES': 800, 'DEBLOCK_IDC': 0, 'ALPHA_OFFSET_DIV2': 0, 'BETA_OFFSET_DIV2': 0,
-    'DEADZONE_INTRA': 341, 'DEADZONE_INTER': 171,
+    'DEADZONE_INTRA': 341, 'DEADZONE_INTER': 171, 'RC_TARGET': 0, 'RC_CPB': 0, 'RC_INIT': 0,
+    'MB_TARGET': 0, 'GAIN_SHIFT': 12,
 }
 
 REGISTER_LIMITS = {
@@ -33,7 +35,9 @@ REGISTER_LIMITS = {
     'REFRESH_COLS': (0, 15), 'SLICE_ROWS': (0, 127), 'QP_I': (0, 51), 'QP_P': (0, 51),
     'RC_CBR': (0, 1), 'QP_MIN': (0, 51), 'QP_MAX': (0, 51), 'SLOT_CYCLES': (800, 65535),
     'DEBLOCK_IDC': (0, 2), 'ALPHA_OFFSET_DIV2': (-6, 6), 'BETA_OFFSET_DIV2': (-6, 6),
-    'DEADZONE_INTRA': (0, 1023), 'DEADZONE_INTER': (0, 1023),
+    'DEADZONE_INTRA': (0, 1023), 'DEADZONE_INTER': (0, 1023), 'RC_TARGET': (0, 2 ** 32 - 1),
+    'RC_CPB': (0, 2 ** 32 - 1), 'RC_INIT': (0, 2 ** 32 - 1), 'MB_TARGET': (0, 2 ** 20 - 1),
+    'GAIN_SHIFT': (0, 31),
 }
 
 MB_TYPE_P = {'P_16X16': 0, 'P_16X8': 1, 'P_8X16': 2, 'P_8X8': 3}
@@ -50,9 +54,13 @@ def resolve_registers(regs):
             raise ValueError('%s = %d is outside [%d, %d]' % (name, values[name], low, high))
 
     # Refuse modes the model does not cover rather than code something else
-    for name in ('PROFILE', 'TRANSFORM_8X8', 'RC_CBR', 'REFRESH_EN'):
+    for name in ('PROFILE', 'TRANSFORM_8X8', 'REFRESH_EN'):
         if values[name] and not (name == 'PROFILE' and pv_cabac_syntax.is_main(values)):
             raise NotImplementedError('%s = %d is not modelled' % (name, values[name]))
+    if values['RC_CBR'] and (not values['RC_TARGET'] or not values['RC_CPB']
+                             or not values['MB_TARGET'] or values['RC_INIT'] > values['RC_CPB']):
+        raise ValueError('invalid rate control configuration: RC_TARGET, RC_CPB and MB_TARGET '
+                         'must be non-zero and RC_INIT at most RC_CPB')
     return values
 
 
@@ -118,6 +126,7 @@ class Encoder:
         self.picture_count = 0
         self.unfiltered = None
         self.tokens = None
+        self.rate = pv_rate.RateControl() if self.regs['RC_CBR'] else None
 
     def encode_picture(self, planes, force_idr=False, coefficients=False):
         regs = self.regs
@@ -136,6 +145,8 @@ class Encoder:
         picture = Picture(self, pad_planes(planes, self.width, self.height), idr, idr_pic_id, qp,
                           self.refs[:active_refs], coefficients)
         stream = picture.encode()
+        if self.rate is not None:
+            stream += self.rate.end_picture(picture, stream)
 
         # Shift the reference list
         self.refs = [picture.output] + self.refs[:1]
@@ -240,6 +251,10 @@ class Picture:
         self.output = None
         self.skip_run = 0
         self.tokens = None
+        self.qp_pred = qp
+        self.rate = encoder.rate
+        if self.rate is not None:
+            self.rate.start_picture(self)
 
     def record(self, col, row, cur_row):
         if col < 0 or col >= self.cols or row < 0:
@@ -292,8 +307,12 @@ class Picture:
         x0, y0 = 16 * col, 16 * row
         luma = self.source[0][y0:y0 + 16, x0:x0 + 16]
         chroma = [plane[8 * row:8 * row + 8, 8 * col:8 * col + 8] for plane in self.source[1:]]
+        mb = row * self.cols + col
+        self.set_macroblock_qp(mb)
         trace = {'frame_num': self.frame_num, 'idr': bool(self.idr),
-                 'mb': row * self.cols + col, 'col': col, 'row': row, 'qp': self.qp}
+                 'mb': mb, 'col': col, 'row': row, 'qp': self.mb_qp}
+        if self.search_qp != self.mb_qp:
+            trace['search_qp'] = self.search_qp
 
         s2 = None if self.idr else self.inter_stage(col, row, luma, trace)
         intra = self.intra_modes(col, row, luma, chroma, trace)
@@ -303,8 +322,11 @@ class Picture:
             rec = self.code_inter(col, row, luma, chroma, s2, trace)
 
         # Replace the macroblock by its samples when the size bound fails
+        if self.rate is not None:
+            self.rate.check_macroblock(self, mb, rec, trace)
         if rec['kind'] == 'PCM':
             rec.update(pv_macroblock.pcm_fields(), recon=(luma, chroma[0], chroma[1]))
+        self.assign_qp_delta(rec)
 
         self.recon[0][y0:y0 + 16, x0:x0 + 16] = rec['recon'][0]
         for component in range(2):
@@ -314,12 +336,36 @@ class Picture:
         trace.update(kind=rec['kind'], sub_kinds=rec['sub_kinds'], refs=list(rec['refs']),
                      mvs=[list(mv) for mv in rec['mvs']], cbp=rec['cbp'],
                      i16_mode=rec.get('i16_mode'), chroma_mode=rec.get('chroma_mode'),
-                     deblock_qp=rec['qp'], pcm_bound=rec.get('pcm_bound'),
+                     deblock_qp=rec['qp'], qp_delta=rec['qp_delta'],
+                     pcm_bound=rec.get('pcm_bound'),
                      nonzero_levels=rec.get('nonzero_levels', 0),
                      luma_nz=rec['luma_nz'], chroma_nz=rec['chroma_nz'])
         if self.coefficients:
             trace['coefficients'] = coefficient_buffer(rec)
         self.trace.append(trace)
+
+    def set_macroblock_qp(self, mb):
+        """QP of S3 and the QP that S1 and S2 used for the macroblock"""
+        if self.rate is None:
+            self.mb_qp = self.search_qp = self.qp
+        else:
+            self.mb_qp, self.search_qp = self.rate.macroblock_qp(self, mb)
+        self.mb_qpc = chroma_qp(self.mb_qp, self.regs['CHROMA_QP_OFFSET'])
+
+    def assign_qp_delta(self, rec):
+        """mb_qp_delta of the macroblock, and the QP that a decoder gives it
+
+        A macroblock without mb_qp_delta (P_Skip, I_PCM, inter with coded_block_pattern 0)
+        keeps QP_Y,PRED, so its deblocking QP is that value, or 0 for I_PCM.
+        """
+        kind = rec['kind']
+        if kind == 'I16' or (kind not in ('P_SKIP', 'PCM') and rec['cbp']):
+            rec['qp_delta'] = (rec['qp'] - self.qp_pred + 26) % 52 - 26
+            self.qp_pred = rec['qp']
+        else:
+            rec['qp_delta'] = None
+            if kind != 'PCM':
+                rec['qp'] = self.qp_pred
 
     def inter_stage(self, col, row, luma, trace):
         regs = self.regs
@@ -335,7 +381,8 @@ class Picture:
             centers = [(2 * point['dx'], 2 * point['dy']) for point in coarse]
             centers.append(((mvp[0] + 2) >> 2, (mvp[1] + 2) >> 2))
             parts, clamped = pv_search.fine_search(reference, luma, col, row, centers, mvp,
-                                                   self.qp, regs['SEARCH_X'], regs['SEARCH_Y'])
+                                                   self.search_qp, regs['SEARCH_X'],
+                                                   regs['SEARCH_Y'])
             searches.append({'ref': ref_idx, 'mvp': list(mvp), 'coarse': coarse,
                              'centers': [list(center) for center in clamped],
                              'parts': [list(part) for part in parts]})
@@ -346,8 +393,17 @@ class Picture:
         # difference.
         left = self.s2_choice[row][col - 1] if col > 0 else None
         skip_mv = pv_inter.skip_vector(left, up, up_right, up_left)
-        choice = pv_inter.inter_decision(self.luma_refs, luma, col, row, searches, self.lam,
+        choice = pv_inter.inter_decision(self.luma_refs, luma, col, row, searches,
+                                         LAMBDA[self.search_qp],
                                          self.previous_count, self.vector_limit, skip_mv)
+
+        # Force P_Skip when the bucket is near full and the vector budget allows one
+        mb = row * self.cols + col
+        if (self.rate is not None and self.rate.forced_skip(self, mb)
+                and (choice['budget'] is None or choice['budget'] >= 1)):
+            choice.update(kind='P_SKIP', cost=0, count=1, sub_kinds=None, refs=[0] * 4,
+                          mvs=[tuple(skip_mv)] * 16)
+            trace['forced_skip'] = True
         self.previous_count = choice['count']
         self.s2_choice[row][col] = choice
         trace['refined'] = choice['refined']
@@ -375,16 +431,16 @@ class Picture:
                          plane[cy0:cy0 + 8, cx0 - 1] if left_ok else None,
                          plane[cy0 - 1, cx0 - 1] if corner_ok else None)
                         for plane in self.recon[1:]]
-        intra = pv_intra.choose_modes(luma, chroma, luma_edges, chroma_edges, self.lam)
+        intra = pv_intra.choose_modes(luma, chroma, luma_edges, chroma_edges, LAMBDA[self.mb_qp])
         trace.update(i16_sads=intra['i16_sads'], chroma_sads=intra['chroma_sads'],
                      j_intra=intra['j_intra'])
         return intra
 
     def code_intra(self, luma, chroma, intra):
         rec = pv_macroblock.code_intra16(luma, chroma, intra['luma_pred'], intra['chroma_pred'],
-                                         self.qp, self.qpc, self.regs['DEADZONE_INTRA'])
+                                         self.mb_qp, self.mb_qpc, self.regs['DEADZONE_INTRA'])
         rec.update(kind='I16' if rec['pcm_bound'] <= PCM_BOUND_LIMIT else 'PCM',
-                   refs=[-1] * 4, mvs=[(0, 0)] * 16, sub_kinds=None, qp=self.qp,
+                   refs=[-1] * 4, mvs=[(0, 0)] * 16, sub_kinds=None, qp=self.mb_qp,
                    i16_mode=intra['i16_mode'], chroma_mode=intra['chroma_mode'])
         return rec
 
@@ -398,7 +454,7 @@ class Picture:
         luma_pred = pv_inter.predict_luma(self.luma_refs, col, row, refs, mvs)
         chroma_pred = pv_inter.predict_chroma(self.chroma_refs, col, row, refs, mvs)
         rec = {'kind': kind, 'sub_kinds': s2['sub_kinds'], 'refs': refs, 'mvs': mvs,
-               'qp': self.qp}
+               'qp': self.mb_qp}
 
         # Repair a skip whose vector no longer matches the exact one
         if s2['kind'] == 'P_SKIP':
@@ -410,8 +466,8 @@ class Picture:
             return rec
 
         # Code the residual
-        rec.update(pv_macroblock.code_inter(luma, chroma, luma_pred, chroma_pred, self.qp,
-                                            self.qpc, self.regs['DEADZONE_INTER']))
+        rec.update(pv_macroblock.code_inter(luma, chroma, luma_pred, chroma_pred, self.mb_qp,
+                                            self.mb_qpc, self.regs['DEADZONE_INTER']))
 
         # Promote to P_Skip when nothing is left to code
         if pv_macroblock.skip_promoted(kind, refs, mvs, rec['nonzero_levels'], exact_skip):
@@ -447,7 +503,11 @@ class Picture:
         if pv_cabac_syntax.is_main(regs) and not self.idr:
             writer.ue(pv_cabac_syntax.CABAC_INIT_IDC)
 
-        writer.se(self.qp - 26)
+        self.slice_qp = self.qp
+        if self.rate is not None:
+            self.slice_qp = self.rate.macroblock_qp(self, first_mb)[0]
+        writer.se(self.slice_qp - 26)
+        self.qp_pred = self.slice_qp
         writer.ue(regs['DEBLOCK_IDC'])
         if regs['DEBLOCK_IDC'] != 1:
             writer.se(regs['ALPHA_OFFSET_DIV2'])
@@ -514,6 +574,12 @@ class Picture:
             writer.se(partition[5][1] - mvp[1])
 
     def write_mb(self, writer, col, row):
+        before = len(writer)
+        self.write_macroblock(writer, col, row)
+        if self.rate is not None:
+            self.rate.macroblock_coded(self, row * self.cols + col, len(writer) - before)
+
+    def write_macroblock(self, writer, col, row):
         rec = self.records[row][col]
         kind = rec['kind']
         p_slice = not self.idr
@@ -545,7 +611,7 @@ class Picture:
             writer.ue(INTER_CODE_BY_CBP[rec['cbp']])
         if rec['cbp'] == 0 and kind != 'I16':
             return
-        writer.se(0)
+        writer.se(rec['qp_delta'])
 
         # Write the luma residual
         if kind == 'I16':
@@ -573,13 +639,17 @@ class Picture:
                     pv_cavlc.residual_block(writer, scan, nc, 15)
 
 
-def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None, tokens=None):
+def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None, tokens=None,
+           rate=None):
     """Encode visible-size (Y, Cb, Cr) frames, return (stream, reconstruction, trace)
 
     A list passed as unfiltered receives every picture before deblocking, and a list passed
-    as tokens receives the entropy token list of every Main-profile picture.
+    as tokens receives the entropy token list of every Main-profile picture. rate replaces the
+    QP of every macroblock (pv_rate).
     """
     encoder = Encoder(regs)
+    if rate is not None:
+        encoder.rate = rate
     width, height = visible_size(encoder.regs)
     force = set(force_idr)
     stream = b''

@@ -11,6 +11,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import pv_rate
 from pv_encoder import REGISTER_RESET, encode, resolve_registers, visible_size
 
 __all__ = ['encode', 'read_yuv', 'write_yuv', 'REGISTER_RESET']
@@ -54,7 +55,9 @@ def _command_encode(args):
     # Encode and write outputs
     started = time.time()
     unfiltered = [] if args.recon_unfiltered else None
-    stream, recon, trace = encode(regs, frames, force_idr, args.trace_coefficients, unfiltered)
+    rate = pv_rate.QpPattern.parse(args.qp_pattern) if args.qp_pattern else None
+    stream, recon, trace = encode(regs, frames, force_idr, args.trace_coefficients, unfiltered,
+                                  rate=rate)
     with open(args.out, 'wb') as handle:
         handle.write(stream)
     if args.recon:
@@ -85,6 +88,8 @@ def main(argv=None):
     enc.add_argument('--trace')
     enc.add_argument('--trace-coefficients', action='store_true',
                      help='add the coefficient buffer of every macroblock to the trace')
+    enc.add_argument('--qp-pattern', metavar='SEED:LOW:HIGH',
+                     help='test hook: a random QP in [LOW, HIGH] for every macroblock')
     args = parser.parse_args(argv)
     if args.command == 'encode':
         _command_encode(args)

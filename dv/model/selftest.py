@@ -22,6 +22,7 @@ sys.path.insert(0, os.path.dirname(GEN_CASES))
 from crosscheck import crosscheck
 from gen_cases import missing_features
 from pv_cabac_cases import main_cases
+from pv_rate_cases import missing_qp_features, rate_cases
 
 
 def wait_for_ffmpeg(seconds):
@@ -86,6 +87,8 @@ def run_case(case, casedir, workdir, stride):
                '--trace-coefficients']
     if case['force_idr']:
         command += ['--force-idr', ','.join(str(item) for item in case['force_idr'])]
+    if case.get('qp_pattern'):
+        command += ['--qp-pattern', case['qp_pattern']]
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode:
         lines = result.stderr.strip().splitlines() or ['exit status %d' % result.returncode]
@@ -124,6 +127,8 @@ def run_case(case, casedir, workdir, stride):
     with open(trace) as handle:
         entries = [json.loads(line) for line in handle]
     missing = missing_features(case.get('targets_of', name), entries, width, height)
+    if case.get('qp_pattern'):
+        missing += missing_qp_features(entries)
     if missing:
         return 'targets not reached: %s' % ', '.join(missing), None
     return None, ('bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
@@ -164,7 +169,7 @@ def main():
     subprocess.run([sys.executable, GEN_CASES, casedir], check=True)
     with open(os.path.join(casedir, 'cases.json')) as handle:
         cases = json.load(handle)
-    cases += main_cases(cases, casedir)
+    cases += main_cases(cases, casedir) + rate_cases(cases, casedir)
     if args.cases:
         unknown = set(args.cases) - {case['name'] for case in cases}
         if unknown:

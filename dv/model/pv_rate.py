@@ -1,0 +1,175 @@
+"""Per-macroblock QP and rate control"""
+
+import numpy as np
+
+from pv_bits import nal_unit
+
+NAL_FILLER = 12
+
+
+class QpPattern:
+    """Model-only test hook: a seeded QP for every macroblock, used by S1 to S3 alike
+
+    It has no register and the block cannot produce it. It exists to check mb_qp_delta, the
+    QP prediction and deblocking across different QPs against a decoder.
+    """
+
+    def __init__(self, seed, low, high):
+        self.rng = np.random.default_rng(seed)
+        self.low = low
+        self.high = high
+        self.qps = None
+
+    @classmethod
+    def parse(cls, text):
+        seed, low, high = (int(field) for field in text.split(':'))
+        if not 0 <= low <= high <= 51:
+            raise ValueError('QP pattern %s is outside 0 to 51' % text)
+        return cls(seed, low, high)
+
+    def start_picture(self, picture):
+        count = picture.rows * picture.cols
+        qps = self.rng.integers(self.low, self.high + 1, size=count)
+
+        # Force the extremes next to each other so the wrap of mb_qp_delta is reached
+        if count >= 4:
+            qps[1:4] = (self.low, self.high, self.low)
+        self.qps = [int(qp) for qp in qps]
+
+    def macroblock_qp(self, picture, mb):
+        return self.qps[mb], self.qps[mb]
+
+    def check_macroblock(self, picture, mb, rec, trace):
+        pass
+
+    def end_picture(self, picture, stream):
+        return b''
+
+
+FILLER_MAX_BYTES = 4096
+FILLER_UNIT_BYTES = 1024
+PCM_SAMPLE_BITS = 3072
+CLIP32 = (1 << 32) - 1
+
+
+def clip3(low, high, value):
+    return max(low, min(high, value))
+
+
+def clip32(value):
+    return clip3(0, CLIP32, value)
+
+
+def filler_units(count):
+    """Filler data NAL units of count 0xFF bytes, 1,024 to a unit"""
+    stream = b''
+    while count > 0:
+        size = min(count, FILLER_UNIT_BYTES)
+        stream += nal_unit(0, NAL_FILLER, b'\xff' * size + b'\x80')
+        count -= size
+    return stream
+
+
+class RateControl:
+    """Constant bit rate control of the Algorithm specification, one run of pictures
+
+    Picture k starts from the level P(k), which takes the exact sizes of the pictures up to
+    k-2 and the macroblock counts of picture k-1.
+    """
+
+    def __init__(self):
+        self.count = 0
+        self.exact = None
+        self.sizes = []
+        self.estimates = []
+        self.base_qp = None
+        self.pictures = []
+
+    def start_picture(self, picture):
+        regs = picture.regs
+        self.regs = regs
+        self.buffer = regs['RC_CPB']
+        self.target = regs['RC_TARGET']
+        self.mb_target = regs['MB_TARGET']
+        self.shift = regs['GAIN_SHIFT']
+        self.mid = self.buffer >> 1
+        self.band = self.buffer >> 3
+        self.high = self.buffer - (self.buffer >> 3)
+        self.low = self.buffer >> 3
+        low_qp, high_qp = regs['QP_MIN'], regs['QP_MAX']
+
+        # Level at picture start
+        k = self.count
+        if k == 0:
+            self.exact = regs['RC_INIT']
+            self.start = regs['RC_INIT']
+        else:
+            if k >= 2:
+                self.exact = clip32(self.exact + self.sizes[k - 2] - self.target)
+            self.start = clip32(self.exact + self.estimates[k - 1] - self.target)
+
+        # Picture QP
+        if k == 0:
+            self.base_qp = clip3(low_qp, high_qp, regs['QP_P'])
+        else:
+            step = (1 if self.start > self.mid + self.band
+                    else -1 if self.start < self.mid - self.band else 0)
+            self.base_qp = clip3(low_qp, high_qp, self.base_qp + step)
+        if picture.idr:
+            self.picture_qp = clip3(low_qp, high_qp, self.base_qp + regs['QP_I'] - regs['QP_P'])
+        else:
+            self.picture_qp = self.base_qp
+        picture.qp = self.picture_qp
+        self.idr = picture.idr
+        self.counts = []
+        self.sums = [0]
+        self.qps = []
+        self.filler = 0
+        self.pictures.append({'k': k, 'start': self.start, 'exact': self.exact,
+                              'base_qp': self.base_qp, 'qp': self.picture_qp})
+
+    def level(self, n):
+        """v(n), from the counts of macroblocks 0 to n-2"""
+        spent = self.sums[n - 1] if n >= 2 else 0
+        return self.start + spent - ((self.mb_target * max(0, n - 1)) >> 4)
+
+    def qp_of(self, n):
+        regs = self.regs
+        level = self.level(n)
+        if self.idr and level >= self.high:
+            return regs['QP_MAX']
+        offset = clip3(-12, 12, (level - self.mid) >> self.shift)
+        return clip3(regs['QP_MIN'], regs['QP_MAX'], self.picture_qp + offset)
+
+    def macroblock_qp(self, picture, n):
+        while len(self.qps) <= n:
+            self.qps.append(self.qp_of(len(self.qps)))
+        return self.qps[n], self.qps[n - 2] if n >= 2 else self.picture_qp
+
+    def forced_skip(self, picture, n):
+        if self.idr:
+            return False
+        guard = self.start if n == 0 else self.level(n - 1)
+        return guard >= self.high
+
+    def macroblock_coded(self, picture, n, count):
+        if n != len(self.counts):
+            raise ValueError('macroblock %d counted out of order' % n)
+        self.counts.append(count)
+        self.sums.append(self.sums[-1] + count)
+
+    def check_macroblock(self, picture, mb, rec, trace):
+        pass
+
+    def end_picture(self, picture, stream):
+        coded = self.sums[-1]
+        end_level = self.start + coded - self.target
+        if end_level < self.low:
+            self.filler = min(FILLER_MAX_BYTES, (self.low - end_level + 7) >> 3)
+        filler = filler_units(self.filler)
+        self.estimates.append(coded + 8 * self.filler)
+        self.sizes.append(8 * (len(stream) + len(filler)))
+        self.pictures[-1].update(coded=coded, filler=self.filler, bits=self.sizes[-1],
+                                 counts=list(self.counts))
+        self.count += 1
+        return filler
