@@ -322,8 +322,6 @@ class Picture:
             rec = self.code_inter(col, row, luma, chroma, s2, trace)
 
         # Replace the macroblock by its samples when the size bound fails
-        if self.rate is not None:
-            self.rate.check_macroblock(self, mb, rec, trace)
         if rec['kind'] == 'PCM':
             rec.update(pv_macroblock.pcm_fields(), recon=(luma, chroma[0], chroma[1]))
         self.assign_qp_delta(rec)

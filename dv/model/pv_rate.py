@@ -39,7 +39,10 @@ class QpPattern:
     def macroblock_qp(self, picture, mb):
         return self.qps[mb], self.qps[mb]
 
-    def check_macroblock(self, picture, mb, rec, trace):
+    def forced_skip(self, picture, mb):
+        return False
+
+    def macroblock_coded(self, picture, mb, count):
         pass
 
     def end_picture(self, picture, stream):
@@ -157,9 +160,6 @@ class RateControl:
             raise ValueError('macroblock %d counted out of order' % n)
         self.counts.append(count)
         self.sums.append(self.sums[-1] + count)
-
-    def check_macroblock(self, picture, mb, rec, trace):
-        pass
 
     def end_picture(self, picture, stream):
         coded = self.sums[-1]

@@ -58,6 +58,8 @@ def encode_cut_picture(encoder, planes, stop_mb, force_idr=False):
     never a reference, because the next picture is IDR.
     """
     regs = encoder.regs
+    if encoder.rate is not None:
+        raise NotImplementedError('a cut picture under rate control is not modelled')
     period = regs['IDR_PERIOD']
     idr = encoder.picture_count == 0 or force_idr or (period and encoder.since_idr == period)
     idr_pic_id = None
@@ -87,6 +89,10 @@ def reconfigure(encoder, regs):
     changed = any(fresh.regs[name] != encoder.regs[name] for name in IDR_FIELDS)
     for name in SEQUENCE_STATE:
         setattr(fresh, name, getattr(encoder, name))
+
+    # Continue a rate-control run while RC_CBR stays set
+    if fresh.rate is not None and encoder.rate is not None:
+        fresh.rate = encoder.rate
     return fresh, changed
 
 

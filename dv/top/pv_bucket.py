@@ -54,7 +54,7 @@ def picture_bits(data, start_codes=True):
             for units in picture_units(data)]
 
 
-def check(sizes, target, buffer_size, initial):
+def check(sizes, target, buffer_size, initial, windows=True):
     """Fullness of the decoder buffer, filled at target bits per frame and emptied by each
     picture at its removal time
 
@@ -75,11 +75,15 @@ def check(sizes, target, buffer_size, initial):
             problems.append('frame %d: underflow by %d bits' % (index, -fullness))
         lowest = min(lowest, fullness)
         fullness += target
+    if sizes and fullness > buffer_size:
+        problems.append('after frame %d: buffer holds %d bits, over %d' % (len(sizes) - 1,
+                                                                          fullness, buffer_size))
+    highest = max(highest, fullness)
 
     # Every run of 30 frames against 30 frames of target
     worst = None
     budget = WINDOW_FRAMES * target
-    for start in range(len(sizes) - WINDOW_FRAMES + 1):
+    for start in range(len(sizes) - WINDOW_FRAMES + 1 if windows else 0):
         total = sum(sizes[start:start + WINDOW_FRAMES])
         error = (total - budget) / budget
         if worst is None or abs(error) > abs(worst[1]):
@@ -87,7 +91,7 @@ def check(sizes, target, buffer_size, initial):
         if abs(error) > WINDOW_TOLERANCE:
             problems.append('frames %d to %d: %d bits, %+.1f%% from %d' % (
                 start, start + WINDOW_FRAMES - 1, total, 100 * error, budget))
-    if worst is None:
+    if worst is None and windows:
         problems.append('%d frames, fewer than one window of %d' % (len(sizes), WINDOW_FRAMES))
     figures = {'frames': len(sizes), 'lowest': lowest, 'highest': highest,
                'worst_window': worst[0] if worst else None,
@@ -98,7 +102,7 @@ def check(sizes, target, buffer_size, initial):
 def summary(figures, buffer_size):
     error = figures['worst_window_error']
     return ('%d frames, worst 30-frame window %s, buffer from %d to %d bits of %d'
-            % (figures['frames'], 'none' if error is None else '%+.2f%% (from frame %d)'
+            % (figures['frames'], 'not checked' if error is None else '%+.2f%% (from frame %d)'
                % (100 * error, figures['worst_window']),
                figures['lowest'], figures['highest'], buffer_size))
 

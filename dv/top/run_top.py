@@ -15,6 +15,8 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "tests", "cases"))
 
 import gen_cases  # noqa: E402
+import pv_bucket  # noqa: E402
+import rc_cases  # noqa: E402
 
 SRC_BASE = 0x0010_0000
 REC_BASES = (0x0080_0000, 0x0090_0000, 0x00A0_0000)
@@ -26,7 +28,7 @@ REG = {
     "GOP": 0x030, "SLICE": 0x034, "QP": 0x038, "QP_LIMITS": 0x03C, "RC_TARGET": 0x040,
     "RC_CPB": 0x044, "SLOT": 0x048, "ESCAPE": 0x04C, "DEBLOCK": 0x050, "DEADZONE": 0x054,
     "SRC_STRIDE": 0x058, "REC_BASE0": 0x060, "REC_BASE1": 0x064, "REC_BASE2": 0x068,
-    "RING_BASE": 0x070, "RING_SIZE": 0x074,
+    "RING_BASE": 0x070, "RING_SIZE": 0x074, "RC_INIT": 0x0A8, "RC_MB": 0x0AC,
 }
 RESET = {
     "MB_COLS": 11, "MB_ROWS": 9, "CROP_RIGHT": 0, "CROP_BOTTOM": 0, "PROFILE": 0,
@@ -34,7 +36,8 @@ RESET = {
     "SEARCH_X": 93, "SEARCH_Y": 45, "IDR_PERIOD": 30, "REFRESH_EN": 0, "REFRESH_COLS": 0,
     "SLICE_ROWS": 0, "QP_I": 28, "QP_P": 28, "RC_CBR": 0, "QP_MIN": 0, "QP_MAX": 51,
     "SLOT_CYCLES": 800, "DEBLOCK_IDC": 0, "ALPHA_OFFSET_DIV2": 0, "BETA_OFFSET_DIV2": 0,
-    "DEADZONE_INTRA": 341, "DEADZONE_INTER": 171,
+    "DEADZONE_INTRA": 341, "DEADZONE_INTER": 171, "RC_TARGET": 0, "RC_CPB": 0, "RC_INIT": 0,
+    "MB_TARGET": 0, "GAIN_SHIFT": 12,
 }
 
 # Top-level runs: a generator case, the frames to code, and the testbench conditions
@@ -93,12 +96,12 @@ CASES = [
      "causes": ["BUS_ERROR"], "info": {"client": 2, "kind": 1},
      "plusargs": ["+irq_check=1", "+ring_near_full=512"]},
 ]
-GENERATOR = {entry[0]: entry for entry in gen_cases.CASES}
+GENERATOR = {entry[0]: entry for entry in gen_cases.CASES + rc_cases.RC_CASES}
 
 IRQ_CAUSES = ("ROW_DONE", "FRAME_DONE", "RING_NEAR_FULL", "BUS_ERROR", "DEADLINE_MISS",
               "CONFIG_ERROR", "FRAME_ABANDONED", "SLOT_OVERRUN")
 ERROR_CAUSES = {"BUS_ERROR", "DEADLINE_MISS", "CONFIG_ERROR", "FRAME_ABANDONED", "SLOT_OVERRUN"}
-NAL_SLICE, NAL_IDR, NAL_SPS, NAL_PPS = 1, 5, 7, 8
+NAL_SLICE, NAL_IDR, NAL_SPS, NAL_PPS, NAL_FILLER = 1, 5, 7, 8, 12
 SEARCH_ROWS = 3
 
 # Read faults whose frame is cut before the first macroblock that uses the failed burst
@@ -149,6 +152,10 @@ def field_regs(values, width, height, ring_size):
         (REG["RING_BASE"], RING_BASE),
         (REG["RING_SIZE"], ring_size),
     ]
+    if v["RC_CBR"]:
+        writes += [(REG["RC_TARGET"], v["RC_TARGET"]), (REG["RC_CPB"], v["RC_CPB"]),
+                   (REG["RC_INIT"], v["RC_INIT"]),
+                   (REG["RC_MB"], v["MB_TARGET"] | v["GAIN_SHIFT"] << 24)]
     return v, stride, writes
 
 
@@ -207,6 +214,25 @@ INTER_TOP_CASES = [
 CASES += INTER_TOP_CASES
 CASES += gen_cases.MAIN_TOP_CASES
 
+# Constant bit rate runs. Each one is checked against the independent bucket, and the long ones
+# also over every 30-frame window. The first IDR picture of the detailed scenes needs a 64 KB ring.
+RC_TOP_CASES = [
+    {"name": "cbr_still_176", "frames": 32},
+    {"name": "cbr_moving_176", "frames": 32},
+    {"name": "cbr_cut_176", "frames": 32},
+    {"name": "cbr_moving_strip", "frames": 31},
+    {"name": "cbr_swing_cut_176", "frames": 12, "windows": False},
+    {"name": "cabac_cbr_still_176", "frames": 32},
+    {"name": "cabac_cbr_moving_176", "frames": 32},
+    {"name": "cabac_cbr_cut_176", "frames": 32},
+    {"name": "cabac_cbr_moving_strip", "frames": 31},
+    {"name": "cabac_cbr_swing_cut_176", "frames": 12, "windows": False},
+]
+for entry in RC_TOP_CASES:
+    entry.update(rate=True, ring_size=0x10000)
+CASES += RC_TOP_CASES
+RATE_FIGURES = {}
+
 
 def check_targets(case, work, width, height):
     """Reasons why the model run of a case misses the features the case targets"""
@@ -230,11 +256,13 @@ def nal_type(nal):
 def split_pictures(data):
     pictures = []
     for nal in split_nals(data):
-        # A picture opens with an SPS or with a slice that follows a slice of a full picture
+        # A picture opens with an SPS or with a slice that follows a slice or the filler data
+        # of a full picture
         kind = nal_type(nal)
         if not pictures or kind == NAL_SPS or (kind in (NAL_SLICE, NAL_IDR)
                                                and first_mb(nal) == 0
-                                               and nal_type(pictures[-1][-1]) in (NAL_SLICE, NAL_IDR)):
+                                               and nal_type(pictures[-1][-1]) in (NAL_SLICE, NAL_IDR,
+                                                                                  NAL_FILLER)):
             pictures.append([])
         pictures[-1].append(nal)
     return pictures
@@ -748,6 +776,8 @@ def run_case(case, args):
         check_sequence_stream(rtl_stream, cut[0], reasons)
     if ring_size < 0x4000 and not case.get("abandon") and len(rtl_stream) <= ring_size:
         reasons.append(f"stream of {len(rtl_stream)} bytes never wrapped the ring")
+    if case.get("rate"):
+        check_rate(case, name, work, values, pictures, rtl_stream, reasons)
 
     # Decode, with concealment allowed only in a frame cut short
     decoded = subprocess.run(["ffmpeg", "-loglevel", "level+info", "-threads", "1", "-i",
@@ -815,6 +845,33 @@ def run_case(case, args):
         worst = check_cut_timing(os.path.join(work, "timing.txt"), values["SLOT_CYCLES"], slices,
                                  count, fault["frame"], first_failed_mb(fault, mb_cols), reasons)
     return reasons, worst
+
+
+def check_rate(case, name, work, values, pictures, rtl_stream, reasons):
+    """Bucket and 30-frame windows of the RTL stream, and the features the model run reaches"""
+    with open(os.path.join(work, "model_trace.jsonl")) as f:
+        trace = [json.loads(line) for line in f]
+    units = [nal for picture in pictures for nal in picture]
+    missing = rc_cases.missing_rate_features(name, trace, units, values)
+    if missing:
+        reasons.append(f"model run does not reach {', '.join(missing)}")
+
+    # Check the bucket with the picture sizes as the RTL committed them
+    sizes = pv_bucket.picture_bits(rtl_stream)
+    if len(sizes) != case["frames"]:
+        reasons.append(f"bucket: {len(sizes)} pictures in the RTL stream, {case['frames']} expected")
+    problems, figures = pv_bucket.check(sizes, values["RC_TARGET"], values["RC_CPB"],
+                                        values["RC_CPB"] - values["RC_INIT"],
+                                        windows=case.get("windows", True))
+    reasons += ["bucket: " + problem for problem in problems]
+    steps = [abs(b["qp"] - a["qp"]) for a, b in zip(trace, trace[1:])
+             if a["frame"] == b["frame"] and not b["idr"]]
+    RATE_FIGURES[name] = (pv_bucket.summary(figures, values["RC_CPB"])
+                          + f", QP {min(e['qp'] for e in trace)} to {max(e['qp'] for e in trace)}"
+                          + f", largest neighbour step {max(steps, default=0)}"
+                          + f", {sum(1 for e in trace if e.get('forced_skip'))} forced skips"
+                          + f", {sum(1 for nal in units if nal_type(nal) == 12)} filler NAL units")
+    print(f"[{name}] rate: {RATE_FIGURES[name]}", flush=True)
 
 
 def run_resize_case(case, args):
@@ -987,6 +1044,11 @@ def main():
         else:
             failed += 1
             print(f"FAIL {test}: " + "; ".join(reasons[:4]), flush=True)
+    if RATE_FIGURES:
+        with open(os.path.join(args.build, "rc_report.txt"), "w") as f:
+            for test, figures in sorted(RATE_FIGURES.items()):
+                print(f"rate top/{test}: {figures}")
+                f.write(f"top/{test}: {figures}\n")
     print(f"known failing, listed in the known-issues list: {known_failed}")
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
