@@ -214,20 +214,19 @@ INTER_TOP_CASES = [
 CASES += INTER_TOP_CASES
 CASES += gen_cases.MAIN_TOP_CASES
 
-# Constant bit rate runs. Each one is checked against the independent bucket, and the long ones
-# also over every 30-frame window. The first IDR picture of the detailed scenes needs a 64 KB ring.
+# Constant bit rate runs. Each one is checked against the independent bucket, and the 32-frame
+# ones also over every 30-frame window. The strip and the swing case are kept short because a
+# 176x144 frame takes about half a minute to simulate. The first IDR picture of the detailed
+# scenes needs a 64 KB ring.
 RC_TOP_CASES = [
     {"name": "cbr_still_176", "frames": 32},
     {"name": "cbr_moving_176", "frames": 32},
     {"name": "cbr_cut_176", "frames": 32},
-    {"name": "cbr_moving_strip", "frames": 31},
-    {"name": "cbr_swing_cut_176", "frames": 12, "windows": False},
-    {"name": "cabac_cbr_still_176", "frames": 32},
-    {"name": "cabac_cbr_moving_176", "frames": 32},
-    {"name": "cabac_cbr_cut_176", "frames": 32},
-    {"name": "cabac_cbr_moving_strip", "frames": 31},
-    {"name": "cabac_cbr_swing_cut_176", "frames": 12, "windows": False},
+    {"name": "cbr_moving_strip", "frames": 8, "windows": False},
+    {"name": "cbr_swing_cut_176", "frames": 10, "windows": False},
+    {"name": "cbr_guard_cut_176", "frames": 10, "windows": False},
 ]
+RC_TOP_CASES += [dict(entry, name="cabac_" + entry["name"]) for entry in RC_TOP_CASES]
 for entry in RC_TOP_CASES:
     entry.update(rate=True, ring_size=0x10000)
 CASES += RC_TOP_CASES

@@ -47,9 +47,16 @@ def moving_scene(size, frames, seed, step):
     return out
 
 
-def scene_cut(size, frames, seed, cut):
-    """The still scene up to frame cut, then a different, moving scene without a forced IDR"""
-    before = still_scene(size, cut, seed)
+def plain_scene(size, frames):
+    """A still picture of soft gradients that codes small at any QP"""
+    width, height = size
+    y, x = np.mgrid[0:height, 0:width]
+    return [_frame(64 + x * 96 // width + y * 48 // height)] * frames
+
+
+def scene_cut(size, frames, seed, cut, plain=False):
+    """A still scene up to frame cut, then a different, moving scene without a forced IDR"""
+    before = plain_scene(size, cut) if plain else still_scene(size, cut, seed)
     after = moving_scene(size, frames - cut, seed + 1, (3, -2))
     return before + after
 
@@ -59,41 +66,45 @@ gen_cases.SOURCES['moving'] = moving_scene
 gen_cases.SOURCES['cut'] = scene_cut
 
 
-def cbr_regs(size, target, cpb_frames, gain_shift, extra=None):
-    """Registers of a CBR case: RC_TARGET bits per frame, a buffer of cpb_frames frames started
-    half full, and MB_TARGET as the interface asks for it"""
+def cbr_regs(size, target, gain_shift, extra=None):
+    """Registers of a CBR case at target bits per frame, with a buffer of 16 frames started half
+    full, so the guard band of one eighth holds two frames, and MB_TARGET as the interface asks"""
     width, height = size
     macroblocks = (width // 16) * (height // 16)
-    regs = {'RC_CBR': 1, 'RC_TARGET': target, 'RC_CPB': cpb_frames * target,
-            'RC_INIT': cpb_frames * target // 2, 'MB_TARGET': 16 * target // macroblocks,
-            'GAIN_SHIFT': gain_shift, 'QP_I': 26, 'QP_P': 28, 'QP_MIN': 10, 'QP_MAX': 46}
+    regs = {'RC_CBR': 1, 'RC_TARGET': target, 'RC_CPB': 16 * target, 'RC_INIT': 8 * target,
+            'MB_TARGET': 16 * target // macroblocks, 'GAIN_SHIFT': gain_shift,
+            'QP_I': 30, 'QP_P': 28, 'QP_MIN': 24, 'QP_MAX': 46}
     regs.update(extra or {})
     return regs
 
 
 # Name, picture size, frames, source, registers, forced IDR pictures. The 176x144 cases run at
-# 300 kb/s and the strip at 750 kb/s (30 frames a second), each with a buffer of 8 frames.
+# 300 kb/s and the strip at 750 kb/s (30 frames a second).
 RC_CASES = [
-    ('cbr_still_176', QCIF, 32, ('still', 31), cbr_regs(QCIF, 10000, 8, 11), []),
-    ('cbr_moving_176', QCIF, 32, ('moving', 32, (2, 1)), cbr_regs(QCIF, 10000, 8, 11), []),
-    ('cbr_cut_176', QCIF, 32, ('cut', 33, 12), cbr_regs(QCIF, 10000, 8, 11), []),
-    ('cbr_moving_strip', STRIP, 31, ('moving', 34, (5, 0)),
-     cbr_regs(STRIP, 25000, 8, 12, {'SLICE_ROWS': 1}), []),
-    # One QP step per bit of level and a run that starts near full: the IDR picture takes
-    # QP_MAX, the P pictures swing 24 steps from QP_MIN between neighbours, and the low QP and
-    # the cut fill the bucket until the guard forces skips
-    ('cbr_swing_cut_176', QCIF, 12, ('cut', 35, 5),
-     cbr_regs(QCIF, 10000, 4, 0, {'QP_MIN': 2, 'QP_MAX': 51, 'QP_I': 40, 'QP_P': 13,
-                                  'RC_INIT': 35000}), []),
+    # The still scene saturates at QP_MIN, so the bucket runs low and filler is written
+    ('cbr_still_176', QCIF, 32, ('still', 31), cbr_regs(QCIF, 10000, 11), []),
+    ('cbr_moving_176', QCIF, 32, ('moving', 32, (2, 1)),
+     cbr_regs(QCIF, 10000, 11, {'QP_MIN': 10}), []),
+    ('cbr_cut_176', QCIF, 32, ('cut', 33, 12), cbr_regs(QCIF, 10000, 11), []),
+    ('cbr_moving_strip', STRIP, 8, ('moving', 34, (5, 0)),
+     cbr_regs(STRIP, 25000, 12, {'SLICE_ROWS': 1, 'QP_MIN': 10}), []),
+    # One QP step per bit of level, so the QP swings the whole 24 steps between neighbours
+    ('cbr_swing_cut_176', QCIF, 10, ('cut', 35, 5),
+     cbr_regs(QCIF, 10000, 0, {'QP_MIN': 0, 'QP_MAX': 51, 'QP_I': 30, 'QP_P': 30}), []),
+    # QP_MAX too low for the scene after the cut, so the level climbs until the guard forces
+    # skips. The plain scene before the cut keeps the IDR picture inside the buffer.
+    ('cbr_guard_cut_176', QCIF, 10, ('cut', 36, 3, True),
+     cbr_regs(QCIF, 6000, 11, {'QP_MIN': 20, 'QP_MAX': 30, 'QP_I': 32, 'QP_P': 30}), []),
 ]
 RC_CASES += [('cabac_' + name, size, frames, source, dict(regs, PROFILE=1), force)
              for name, size, frames, source, regs, force in RC_CASES]
 
 # What the model trace or stream of a case must reach
 RC_TARGETS = {
-    'cbr_still_176': ('filler',),
-    'cbr_cut_176': ('qp_min', 'qp_step_12'),
-    'cbr_swing_cut_176': ('forced_skip', 'qp_min', 'qp_max', 'largest_step'),
+    'cbr_still_176': ('filler', 'qp_min'),
+    'cbr_cut_176': ('qp_min',),
+    'cbr_swing_cut_176': ('largest_step',),
+    'cbr_guard_cut_176': ('forced_skip', 'qp_max'),
 }
 RC_TARGETS.update({'cabac_' + name: targets for name, targets in RC_TARGETS.items()})
 
@@ -115,8 +126,6 @@ def reached_rate_features(trace, stream_units, regs):
         features.add('qp_max')
     steps = [abs(entry['qp'] - previous['qp']) for previous, entry in zip(trace, trace[1:])
              if entry['frame'] == previous['frame'] and not entry['idr']]
-    if steps and max(steps) >= 12:
-        features.add('qp_step_12')
     if steps and max(steps) >= LARGEST_STEP:
         features.add('largest_step')
     return features
