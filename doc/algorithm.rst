@@ -8,7 +8,8 @@ Where a step follows the H.264 standard (ITU-T Rec. H.264), the clause is
 named and the standard's text applies unchanged. It covers the features of the
 current release: Baseline with CAVLC, Intra16x16 and chroma intra, P_Skip and
 every P partition down to 4x4 with quarter-sample vectors on one or two
-references, I_PCM fallback, deblocking and constant QP.
+references, I_PCM fallback, deblocking, constant QP and, with CABAC, the
+I_PCM escape on coder backlog.
 
 Notation
 --------
@@ -456,16 +457,73 @@ clause 9.3.4.6 (``32 / 3`` bins per byte of its slice NAL units plus 96 bins
 per macroblock) would need them, and the reference model stops with an error
 on such a picture.
 
+I_PCM escape on coder backlog
+-----------------------------
+
+With PROFILE 1 the coder codes about one bin per cycle while every stage
+takes one slot per macroblock, so a run of dense macroblocks builds up a
+backlog in front of the coder. S3 bounds it by coding a macroblock I_PCM
+whenever a virtual backlog, counted from the macroblocks' bins, would pass the
+ESCAPE watermark. With PROFILE 0 there is no escape.
+
+Macroblocks are numbered ``n = 0, 1, ...`` in coding order within the picture.
+``B(n)`` is the number of bins coded for macroblock ``n``. Every regular,
+bypass and terminate bin counts:
+
+- mb_skip_flag in P slices;
+- every bin of mb_type, sub_mb_type, ref_idx_l0, mvd_l0,
+  intra_chroma_pred_mode, coded_block_pattern and mb_qp_delta;
+- coded_block_flag, significant_coeff_flag, last_significant_coeff_flag,
+  coeff_abs_level_minus1 and coeff_sign_flag of every residual block;
+- the macroblock's own end_of_slice_flag.
+
+An I_PCM macroblock counts its mb_skip_flag in P slices, the bins of its
+mb_type (the last one is the terminate bin) and its end_of_slice_flag. The
+samples are not bins. Bins are counted from the binarizations of clause
+9.3.2, so ``B(n)`` does not depend on the context states.
+
+The fixed coder cost ``F(n)`` covers the cycles of the coder that carry no
+bin. It is the sum of:
+
+- 64 cycles when ``n`` is the first macroblock of a slice (context load and
+  slice header);
+- 32 cycles when ``n`` is the first macroblock of an IDR picture (parameter
+  sets);
+- 400 cycles when ``n`` is coded I_PCM (384 sample bytes through the packer
+  at one byte a cycle).
+
+The coder cost of a macroblock is ``C(n) = B(n) + F(n)``. The virtual backlog
+is defined by index, never by time. At every picture start
+``V(-2) = V(-1) = 0`` and ``C(-1) = 0``, and
+
+``V(n) = max(0, V(n-1) + C(n) - SLOT_CYCLES)``.
+
+A bubble slot changes neither ``V`` nor any decision.
+
+When S3 has finished macroblock ``n``, after the I_PCM fallback, ``C(n)`` is
+the cost of the macroblock as it would be coded. The macroblock is escaped
+when
+
+``V(n-2) + C(n-1) + C(n) > W``
+
+where ``W`` is ESCAPE.WATERMARK. An escaped macroblock is coded I_PCM exactly
+like a fallback macroblock: its reconstruction is the source and its QP for
+deblocking is 0. Its ``C(n)``, used for ``V(n)`` and in the check of
+macroblock ``n+1``, is then the I_PCM cost. A macroblock that the fallback has
+already made I_PCM is checked with its I_PCM cost, and escaping it changes
+nothing, so it is not counted as escaped. The skip repair of macroblock
+``n+1`` treats an escaped left neighbour like any other changed left
+neighbour, and every later prediction, context increment and deblocking
+decision sees an I_PCM macroblock.
+
 Rules for features not built yet
 --------------------------------
 
 These rules are fixed now because they decide how later features may behave.
 
-Rate control and the I_PCM escape take their feedback by macroblock index,
-never by time. The QP of macroblock ``n`` depends on the bit counts of
-macroblocks up to ``n-2`` only, and the virtual backlog is updated once per
-macroblock that leaves S4 (``V = max(0, V + coder cycles - SLOT_CYCLES)``),
-not once per slot, so a bubble changes no decision.
+Rate control takes its feedback by macroblock index, never by time. The QP of
+macroblock ``n`` depends on the bit counts of macroblocks up to ``n-2`` only,
+so a bubble changes no decision.
 
 With rolling intra refresh, constrained_intra_pred_flag is 1, and during a
 sweep every prediction of a macroblock in a refreshed column, P_Skip and the

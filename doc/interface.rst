@@ -204,7 +204,8 @@ IDR picture with a new SPS and PPS.
    * - 0x04C
      - ESCAPE
      - RW, shadowed
-     - [15:0] escape watermark in coder cycles (0)
+     - [15:0] WATERMARK, escape watermark in coder cycles, 0 to 5,400
+       (5,400). Read with PROFILE 1 only
    * - 0x050
      - DEBLOCK
      - RW, shadowed
@@ -319,6 +320,7 @@ configuration is invalid is not coded: its descriptor is removed, its rows are
 subtracted from the credit, and CONFIG_ERROR and FRAME_DONE are set. The
 configuration is invalid when a field lies outside the range in the register
 table, when PROFILE is 2 or 3 (the High profile is not built in this release),
+when PROFILE is 1 and ESCAPE.WATERMARK exceeds 5,400,
 when SRC_STRIDE is below the visible width or not a multiple of 128,
 when a descriptor address is not a multiple of 128, when QP_MIN exceeds QP_MAX,
 or when a buffer address or the ring size breaks its alignment.
@@ -350,6 +352,28 @@ its last macroblock entered the integer search (with SLICE_ROWS 1, after every
 row's last macroblock), at rates up to 60 Mb/s scaled
 to the picture size, provided the ring has room and the bus is within its
 stated load.
+
+Coder backlog
+-------------
+
+With PROFILE 1 the coder can fall behind the slots, and the I_PCM escape of
+the algorithm specification keeps its virtual backlog ``V`` below the
+watermark W (ESCAPE.WATERMARK). The largest legal watermark W_MAX is 5,400
+cycles, derived from the row latency at SLOT_CYCLES 800 as follows.
+
+Without bubbles, a row's last macroblock leaves S4 at the end of its fourth
+slot, 3,200 cycles after it entered the integer search, so 5,600 of the 8,800 cycles remain. Every macroblock either
+passes the check, so ``V(n-2) + C(n-1) + C(n) <= W``, or is coded I_PCM at a
+cost below one slot. In both cases ``V(n) <= max(0, W - 800)``, so the coder finishes
+the last bins of the slice at most ``W - 800`` cycles after the macroblock
+leaves S4. The remaining 1,000 cycles are kept for the tail: the coder cycles
+that carry no bin and are not in ``F(n)``, the coder flush, the packer, the
+last bursts into the ring at the stated bus load, the write responses and the
+commit. ``W - 800 + 1,000 <= 5,600`` gives W_MAX = 5,400.
+
+A watermark above 5,400 makes the configuration invalid when PROFILE is 1.
+With PROFILE 0 the field is ignored and never makes a configuration invalid.
+A smaller watermark escapes more macroblocks and shortens the backlog.
 
 Memory formats
 --------------
