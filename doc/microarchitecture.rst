@@ -129,10 +129,10 @@ no bank is ever owned by two stages. Buffers carried as a struct with a
      - pv_fme to pv_xfm
      - ``pv_pred_wr_t``, 16 rows of 16 samples
    * - Coefficients
-     - pv_xfm to pv_syn
+     - pv_xfm to pv_syn (pv_intra for an escaped macroblock)
      - ``pv_coef_wr_t``, 32 entries of 16 levels (see below)
    * - Unfiltered reconstruction
-     - pv_xfm to pv_dbf
+     - pv_xfm to pv_dbf (pv_intra for an escaped macroblock)
      - ``pv_recon_wr_t``, rows 0 to 15 luma (16 samples), rows 16 to 23 chroma
        as interleaved Cb and Cr pairs, as in the memory tile
    * - Final macroblock record
@@ -382,7 +382,23 @@ checks it.
        order). There are no reads in IDR pictures or when S2 has no inter
        candidate. Intra prediction rows follow from cycle 110 and the code
        request at cycle 140. Transform and quantization take 106 cycles, and
-       the final record and done come at cycle 250
+       the final record and done come at cycle 250. The bin counter
+       (pv_intra_bins) takes the macroblock as chosen at cycle 139, counts the
+       levels on their way to the coefficient buffer up to cycle 187, and runs
+       its own vector predictors from cycle 150. ``o_coder_cost`` carries
+       ``C(n)`` at cycle 200 and the escape decision returns at cycle 202. An
+       escaped macroblock reads its source rows from cycle 215 and writes
+       them into the coefficient buffer and the reconstruction rows at cycles
+       218 to 249, after the last row from pv_xfm. ``o_coder_final`` carries
+       the final bins and coder cycles at cycle 251 with the record
+   * - pv_slot
+     - The strobes start every slot at cycle 0. With PROFILE 1,
+       pv_slot_escape takes ``C(n)`` of the S3 macroblock at cycle 200 and
+       returns the escape decision, tagged with the macroblock index, at
+       cycle 202. The final cost at cycle 251 moves the virtual backlog on by
+       one macroblock, and ``mb_bins`` (``pv_mb_bins_t``) carries ``B(n)`` and
+       ``C(n)`` with the index one cycle later. Bubbles send nothing and
+       change nothing, and the backlog is cleared at frame start
    * - pv_syn
      - The upper neighbour entries are read in cycles 1 and 2. The vector
        predictors are formed in 16 partition steps, one per cycle whatever the

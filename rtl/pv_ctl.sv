@@ -136,7 +136,7 @@ module pv_ctl
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_0320,
-      32'h0000_0000,
+      32'(ESCAPE_WATERMARK_MAX),
       32'h0000_0000,
       32'h00AB_0155,
       32'h0000_0000,
@@ -429,6 +429,8 @@ module pv_ctl
           cfg_bad_r <= cand_cfg.mb_cols < 7'(MIN_MB_COLS) || cand_cfg.mb_cols > 7'(MAX_MB_COLS) ||
                        cand_cfg.mb_rows < 7'd1 || cand_cfg.mb_rows > 7'(MAX_MB_ROWS) ||
                        cand_cfg.profile > PROFILE_MAIN ||
+                       (cand_cfg.profile == PROFILE_MAIN &&
+                        cand_cfg.escape_watermark > 16'(ESCAPE_WATERMARK_MAX)) ||
                        cand_cfg.search_x < 7'd4 || cand_cfg.search_x > 7'(MAX_SEARCH_X) ||
                        cand_cfg.search_y < 6'd4 || cand_cfg.search_y > 6'(MAX_SEARCH_Y) ||
                        cand_cfg.slot_cycles < SLOT_CYCLE_W'(MIN_SLOT_CYCLES) ||

@@ -3,27 +3,34 @@ module pv_intra
   import pv_pkg::*;
   import pv_s3_pkg::*;
 (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
+    input  logic           i_clk,
+    input  logic           i_rst_n,
     // Only a few fields of the configuration, frame and strobe are used here,
     // and the prediction buffer banks are mapped inside pv_xfm
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pv_cfg_t     i_cfg,
-    input  pv_frame_t   i_frame,
-    input  logic        i_frame_start,
-    input  pv_strobe_t  i_s3,
-    input  logic        i_bank,
+    input  pv_cfg_t        i_cfg,
+    input  pv_frame_t      i_frame,
+    input  logic           i_frame_start,
+    input  pv_strobe_t     i_s3,
+    input  logic           i_bank,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  slot_cycle_t i_slot_cycle,
-    input  pv_inter_t   i_inter,
-    output pv_src_req_t o_src_req,
+    input  slot_cycle_t    i_slot_cycle,
+    input  pv_inter_t      i_inter,
+    output pv_src_req_t    o_src_req,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pv_src_rsp_t i_src_rsp,
+    input  pv_src_rsp_t    i_src_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
-    output pv_s3_req_t  o_s3_req,
-    input  pv_s3_rsp_t  i_s3_rsp,
-    output pv_mb_rec_t  o_rec,
-    output logic        o_done
+    output pv_s3_req_t     o_s3_req,
+    input  pv_s3_rsp_t     i_s3_rsp,
+    output pv_mb_rec_t     o_rec,
+    output logic           o_done,
+    // I_PCM escape on coder backlog
+    input  pv_coef_wr_t    i_coef_wr,
+    output pv_coder_cost_t o_coder_cost,
+    input  pv_escape_t     i_escape,
+    output pv_mb_bins_t    o_coder_final,
+    output pv_coef_wr_t    o_pcm_coef_wr,
+    output pv_recon_wr_t   o_pcm_recon_wr
 );
 
   // Schedule inside the slot
@@ -40,6 +47,7 @@ module pv_intra
   localparam int unsigned COST_MARGIN_W = SAD_W + 12;
   localparam int unsigned LINE_BITS = 32 * PIX_W;
   localparam int unsigned NEIGHBOUR_BITS = 3 + 2 * 2 * MV_W;
+  localparam int unsigned PCM_ESCAPE_CYCLE = 214;
 
   typedef logic [15:0][PIX_W-1:0] row_t;
 
@@ -49,6 +57,10 @@ module pv_intra
   end
   if (SAD_END_CYCLE > PRED_GEN_CYCLE || DECIDE_CYCLE + 1 >= INTRA_PRED_CYCLE) begin : g_cycle_check
     $error("mode decision does not fit before the prediction rows");
+  end
+  if (PCM_ESCAPE_CYCLE <= ESCAPE_DECIDE_CYCLE || PCM_ESCAPE_CYCLE + 32 + SRC_LATENCY + 2 > INTRA_RECORD_CYCLE)
+  begin : g_escape_check
+    $error("escape source walk does not fit between the decision and the record");
   end
 
   // Neighbour motion kept per column: inter flag, reference bits of the
@@ -209,18 +221,27 @@ module pv_intra
   pv_mb_rec_t                  left_rec_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Take reconstruction rows from pv_xfm, or the source rows of an escaped macroblock
+  logic                        recon_in_valid;
+  logic       [4:0]            recon_in_row;
+  row_t                        recon_in;
+
+  assign recon_in_valid = i_s3_rsp.recon_valid || o_pcm_recon_wr.valid;
+  assign recon_in_row   = o_pcm_recon_wr.valid ? o_pcm_recon_wr.row : i_s3_rsp.recon_row;
+  assign recon_in       = o_pcm_recon_wr.valid ? o_pcm_recon_wr.pix : i_s3_rsp.recon;
+
   always_ff @(posedge i_clk) begin
-    if (i_s3_rsp.recon_valid && cycle_active) begin
-      if (!i_s3_rsp.recon_row[4]) begin
-        left_luma_next_r[i_s3_rsp.recon_row[3:0]] <= i_s3_rsp.recon[15];
-        if (i_s3_rsp.recon_row[3:0] == 4'd15) line_wr_r[16*PIX_W-1:0] <= i_s3_rsp.recon;
+    if (recon_in_valid && cycle_active) begin
+      if (!recon_in_row[4]) begin
+        left_luma_next_r[recon_in_row[3:0]] <= recon_in[15];
+        if (recon_in_row[3:0] == 4'd15) line_wr_r[16*PIX_W-1:0] <= recon_in;
       end else begin
-        left_cb_next_r[i_s3_rsp.recon_row[2:0]] <= i_s3_rsp.recon[14];
-        left_cr_next_r[i_s3_rsp.recon_row[2:0]] <= i_s3_rsp.recon[15];
-        if (i_s3_rsp.recon_row[2:0] == 3'd7) begin
+        left_cb_next_r[recon_in_row[2:0]] <= recon_in[14];
+        left_cr_next_r[recon_in_row[2:0]] <= recon_in[15];
+        if (recon_in_row[2:0] == 3'd7) begin
           for (int j = 0; j < 8; j++) begin
-            line_wr_r[(16+j)*PIX_W+:PIX_W] <= i_s3_rsp.recon[2*j];
-            line_wr_r[(24+j)*PIX_W+:PIX_W] <= i_s3_rsp.recon[2*j+1];
+            line_wr_r[(16+j)*PIX_W+:PIX_W] <= recon_in[2*j];
+            line_wr_r[(24+j)*PIX_W+:PIX_W] <= recon_in[2*j+1];
           end
         end
       end
@@ -285,16 +306,21 @@ module pv_intra
   end
 
   // Request source rows
+  pv_src_req_t walk_src_req;
+  pv_src_req_t pcm_src_req;
+
   always_comb begin
-    o_src_req       = '0;
-    o_src_req.valid = sad_issue_r;
+    walk_src_req       = '0;
+    walk_src_req.valid = sad_issue_r;
     if (sad_step_r < 7'd64) begin
-      o_src_req.row = sad_step_r[3:0];
+      walk_src_req.row = sad_step_r[3:0];
     end else begin
-      o_src_req.chroma = 1'b1;
-      o_src_req.row    = {1'b0, sad_step_r[2:0]};
+      walk_src_req.chroma = 1'b1;
+      walk_src_req.row    = {1'b0, sad_step_r[2:0]};
     end
   end
+
+  assign o_src_req = pcm_src_req.valid ? pcm_src_req : walk_src_req;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) src_pending_r <= '0;
@@ -592,6 +618,67 @@ module pv_intra
     if (i_s3_rsp.sum_valid) summary_r <= i_s3_rsp;
   end
 
+  // Count the bins of the macroblock as chosen and apply the escape
+  logic          escaped_r;
+  logic          coded_pcm;
+  logic          bins_fallback;
+  coder_cycles_t bins_count;
+  coder_cycles_t bins_cycles;
+  coder_cycles_t pcm_bins_count;
+  coder_cycles_t pcm_bins_cycles;
+  mb_kind_e      chosen_kind;
+
+  always_comb begin
+    if (intra_r) chosen_kind = MB_I16;
+    else if (no_residual_r) chosen_kind = skip_kept_r ? MB_P_SKIP : MB_P_16X16;
+    else chosen_kind = inter_r.kind;
+  end
+
+  pv_intra_bins u_bins (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_frame      (i_frame),
+      .i_s3         (i_s3),
+      .i_slot_cycle (i_slot_cycle),
+      .i_kind       (chosen_kind),
+      .i_sub_kind   (chosen_kind == MB_P_8X8 ? inter_r.sub_kind : '0),
+      .i_ref_idx    (intra_r || no_residual_r ? '0 : inter_r.ref_idx),
+      .i_mv         (no_residual_r ? {16{inter_r.skip_mv}} : inter_r.mv),
+      .i_chroma_mode(chroma_mode_r),
+      .i_promotable (promotable_r && !intra_r && !no_residual_r),
+      .i_coef_wr    (i_coef_wr),
+      .i_rec        (o_rec),
+      .o_cost       (o_coder_cost),
+      .o_fallback   (bins_fallback),
+      .o_bins       (bins_count),
+      .o_cycles     (bins_cycles),
+      .o_pcm_bins   (pcm_bins_count),
+      .o_pcm_cycles (pcm_bins_cycles)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) escaped_r <= 1'b0;
+    else if (i_s3.start) escaped_r <= 1'b0;
+    else if (i_escape.valid && cycle_active) escaped_r <= i_escape.escape && !bins_fallback;
+  end
+
+  // Write the source of an escaped macroblock after pv_xfm has finished its rows
+  logic pcm_busy;
+
+  pv_intra_pcm u_pcm (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (escaped_r && cycle_active && i_slot_cycle == slot_cycle_t'(PCM_ESCAPE_CYCLE)),
+      .o_src_req (pcm_src_req),
+      .i_src_rsp (i_src_rsp),
+      .o_coef_wr (o_pcm_coef_wr),
+      .o_recon_wr(o_pcm_recon_wr),
+      .o_busy    (pcm_busy)
+  );
+
+  assign coded_pcm = summary_r.pcm || escaped_r;
+
   // Final record
   pv_mb_rec_t record;
 
@@ -604,7 +691,7 @@ module pv_intra
     record.qp          = qp_r;
     record.i16_mode    = luma_mode_r;
     record.chroma_mode = chroma_mode_r;
-    if (summary_r.pcm) begin
+    if (coded_pcm) begin
       record.kind      = MB_PCM;
       record.qp        = '0;
       record.luma_nz   = {16{5'd16}};
@@ -642,12 +729,19 @@ module pv_intra
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_rec  <= '0;
-      o_done <= 1'b0;
+      o_rec         <= '0;
+      o_done        <= 1'b0;
+      o_coder_final <= '0;
     end else begin
-      o_rec.valid <= 1'b0;
-      o_done      <= record_write;
-      if (record_write) o_rec <= record;
+      o_rec.valid         <= 1'b0;
+      o_done              <= record_write;
+      o_coder_final.valid <= record_write;
+      if (record_write) begin
+        o_rec <= record;
+        o_coder_final.mb_idx <= mb_idx_r;
+        o_coder_final.bin_count <= coded_pcm ? pcm_bins_count : bins_count;
+        o_coder_final.cycles <= coded_pcm ? pcm_bins_cycles : bins_cycles;
+      end
     end
   end
 
@@ -673,6 +767,25 @@ module pv_intra
   // The early decode relies on the start pulse at cycle 0 only
   a_start_at_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3.start |-> i_slot_cycle == '0);
+
+  // The escape decision is for this macroblock and the source walk is over before the record
+  a_escape_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_escape.valid |-> cycle_active && i_escape.mb_idx == mb_idx_r);
+
+  a_escape_walk_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_write |-> !pcm_busy);
+
+  // The escape writes never meet those of pv_xfm or the SAD walk
+  a_escape_writes_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_pcm_recon_wr.valid && i_s3_rsp.recon_valid) && !(o_pcm_coef_wr.valid && i_coef_wr.valid)
+        && !(pcm_src_req.valid && walk_src_req.valid));
+
+  // The bin counter sees the same levels as the fallback bound of pv_xfm
+  a_fallback_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    record_write |-> bins_fallback == summary_r.pcm);
 
   // The S2 decision arrives once per slot. In the start cycle the previous
   // decision is still held while it moves on, so a pulse there is legal.

@@ -452,4 +452,39 @@ package pv_pkg;
     pv_rd_err_t rd_err;
   } pv_events_t;
 
+  // I_PCM escape on coder backlog
+  localparam int unsigned ESCAPE_WATERMARK_MAX = 5400;
+  localparam int unsigned CODER_CYCLES_W = 16;
+  localparam int unsigned BACKLOG_W = 18;
+  localparam int unsigned SLICE_START_CYCLES = 64;
+  localparam int unsigned IDR_START_CYCLES = 32;
+  localparam int unsigned PCM_SAMPLE_CYCLES = 400;
+  localparam int unsigned ESCAPE_COST_CYCLE = 200;
+  localparam int unsigned ESCAPE_DECIDE_CYCLE = ESCAPE_COST_CYCLE + 2;
+
+  typedef logic [CODER_CYCLES_W-1:0] coder_cycles_t;
+  typedef logic [BACKLOG_W-1:0] backlog_t;
+
+  // Coder cycles of the macroblock in S3 as it would be coded, to pv_slot
+  typedef struct packed {
+    logic          valid;
+    mb_idx_t       mb_idx;
+    coder_cycles_t cycles;
+  } pv_coder_cost_t;
+
+  // Escape decision from pv_slot
+  typedef struct packed {
+    logic    valid;
+    mb_idx_t mb_idx;
+    logic    escape;
+  } pv_escape_t;
+
+  // Bins and coder cycles of a macroblock as finally coded
+  typedef struct packed {
+    logic          valid;
+    mb_idx_t       mb_idx;
+    coder_cycles_t bin_count;
+    coder_cycles_t cycles;
+  } pv_mb_bins_t;
+
 endpackage

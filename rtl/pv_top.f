@@ -5,6 +5,7 @@ rtl/pv_ram_sp.sv
 rtl/pv_sync.sv
 rtl/pv_fifo.sv
 rtl/pv_ctl.sv
+rtl/pv_slot_escape.sv
 rtl/pv_slot.sv
 rtl/pv_mem_stage.sv
 rtl/pv_mem_rd.sv
@@ -30,7 +31,6 @@ rtl/pv_fme_choice.sv
 rtl/pv_fme_skip.sv
 rtl/pv_fme.sv
 rtl/pv_intra_pred.sv
-rtl/pv_intra.sv
 rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv
 rtl/pv_xfm_inv.sv
@@ -65,4 +65,7 @@ rtl/pv_dbf_bs.sv
 rtl/pv_dbf_store.sv
 rtl/pv_dbf_wbuf.sv
 rtl/pv_dbf.sv
+rtl/pv_intra_bins.sv
+rtl/pv_intra_pcm.sv
+rtl/pv_intra.sv
 rtl/pv_top.sv

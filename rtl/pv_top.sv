@@ -128,6 +128,13 @@ module pv_top
   pv_mb_rec_t            mb_rec;
   pv_coef_wr_t           coef_wr;
   pv_recon_wr_t          recon_wr;
+  pv_coef_wr_t           xfm_coef_wr;
+  pv_recon_wr_t          xfm_recon_wr;
+  pv_coef_wr_t           pcm_coef_wr;
+  pv_recon_wr_t          pcm_recon_wr;
+  pv_coder_cost_t        coder_cost;
+  pv_escape_t            coder_escape;
+  pv_mb_bins_t           coder_final;
 
   // Entropy path
   pv_token_t             token;
@@ -233,6 +240,9 @@ module pv_top
     .i_bs_frame_done(bs_frame_done),
     .i_mb_bits_valid(mb_bits_valid),
     .i_mb_bits      (mb_bits),
+    .i_coder_cost   (coder_cost),
+    .o_escape       (coder_escape),
+    .i_coder_final  (coder_final),
     .o_events       (events)
   );
 
@@ -381,8 +391,18 @@ module pv_top
     .o_s3_req     (s3_req),
     .i_s3_rsp     (s3_rsp),
     .o_rec        (mb_rec),
-    .o_done       (s3_done)
+    .o_done       (s3_done),
+    .i_coef_wr    (xfm_coef_wr),
+    .o_coder_cost (coder_cost),
+    .i_escape     (coder_escape),
+    .o_coder_final(coder_final),
+    .o_pcm_coef_wr(pcm_coef_wr),
+    .o_pcm_recon_wr(pcm_recon_wr)
   );
+
+  // The source rows of an escaped macroblock replace its levels and reconstruction
+  assign coef_wr  = pcm_coef_wr.valid ? pcm_coef_wr : xfm_coef_wr;
+  assign recon_wr = pcm_recon_wr.valid ? pcm_recon_wr : xfm_recon_wr;
 
   pv_xfm u_xfm (
     .i_clk        (i_clk),
@@ -400,8 +420,8 @@ module pv_top
     .i_cwin_rsp   (cwin_rsp),
     .o_src_req    (src_s3b_req),
     .i_src_rsp    (src_s3b_rsp),
-    .o_coef_wr    (coef_wr),
-    .o_recon_wr   (recon_wr),
+    .o_coef_wr    (xfm_coef_wr),
+    .o_recon_wr   (xfm_recon_wr),
     .o_done       (s3_xfm_done)
   );
 

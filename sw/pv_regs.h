@@ -51,6 +51,7 @@
 #define PV_RESET_QP            0x00001C1Cu
 #define PV_RESET_QP_LIMITS     0x00003300u
 #define PV_RESET_SLOT          0x00000320u
+#define PV_RESET_ESCAPE        0x00001518u
 #define PV_RESET_DEADZONE      0x00AB0155u
 
 /* CTRL */
@@ -155,6 +156,7 @@
 /* ESCAPE */
 #define PV_ESCAPE_WATERMARK_SHIFT 0
 #define PV_ESCAPE_WATERMARK_MASK  0x0000FFFFu
+#define PV_ESCAPE_WATERMARK_MAX   5400u
 
 /* DEBLOCK, offsets are signed */
 #define PV_DEBLOCK_IDC_SHIFT               0

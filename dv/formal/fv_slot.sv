@@ -192,6 +192,9 @@ module fv_slot
       .i_bs_frame_done(i_bs_frame_done),
       .i_mb_bits_valid(i_mb_bits_valid),
       .i_mb_bits      (i_mb_bits),
+      .i_coder_cost   ('0),
+      .o_escape       (),
+      .i_coder_final  ('0),
       .o_events       (events)
   );
 

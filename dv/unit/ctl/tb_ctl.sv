@@ -705,6 +705,19 @@ module tb_ctl;
     expect_config_error("CHROMA_QP_OFFSET -13", 9);
     apb_write(REG_CODING, 32'h0000_2800);
 
+    apb_write(REG_ESCAPE, 32'd5401);
+    expect_good("watermark 5401 with PROFILE Baseline");
+    apb_write(REG_CODING, 32'h0000_2801);
+    expect_config_error("watermark 5401 with PROFILE Main", 9);
+    apb_write(REG_ESCAPE, 32'd5400);
+    expect_good("watermark 5400 with PROFILE Main");
+    apb_write(REG_ESCAPE, 32'd0);
+    expect_good("watermark 0 with PROFILE Main");
+    apb_write(REG_ESCAPE, 32'd65535);
+    expect_config_error("watermark 65535 with PROFILE Main", 9);
+    apb_write(REG_ESCAPE, 32'd5400);
+    apb_write(REG_CODING, 32'h0000_2800);
+
     apb_write(REG_SEARCH, 32'h0004_0400);
     expect_good("search 4x4");
     apb_write(REG_SEARCH, 32'h002D_0300);

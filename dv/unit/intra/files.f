@@ -5,6 +5,10 @@ rtl/sim/fakeregfile_64x64.sv
 rtl/sim/fakeregfile_32x46.sv
 rtl/pv_ram_1r1w.sv
 rtl/pv_intra_pred.sv
+rtl/pv_syn_pkg.sv
+rtl/pv_syn_mvp.sv
+rtl/pv_intra_bins.sv
+rtl/pv_intra_pcm.sv
 rtl/pv_intra.sv
 rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv

@@ -186,6 +186,11 @@ module tb_intra;
   pv_coef_wr_t coef_wr;
   pv_recon_wr_t recon_wr;
   logic xfm_done;
+  pv_coder_cost_t coder_cost;
+  pv_escape_t coder_escape = '0;
+  pv_mb_bins_t coder_final;
+  pv_coef_wr_t pcm_coef_wr;
+  pv_recon_wr_t pcm_recon_wr;
 
   pv_intra u_intra (
       .i_clk        (clk),
@@ -202,7 +207,13 @@ module tb_intra;
       .o_s3_req     (s3_req),
       .i_s3_rsp     (s3_rsp),
       .o_rec        (rec),
-      .o_done       (intra_done)
+      .o_done       (intra_done),
+      .i_coef_wr    (coef_wr),
+      .o_coder_cost (coder_cost),
+      .i_escape     (coder_escape),
+      .o_coder_final(coder_final),
+      .o_pcm_coef_wr(pcm_coef_wr),
+      .o_pcm_recon_wr(pcm_recon_wr)
   );
 
   pv_xfm u_xfm (

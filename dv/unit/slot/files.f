@@ -1,3 +1,4 @@
 rtl/pv_pkg.sv
+rtl/pv_slot_escape.sv
 rtl/pv_slot.sv
 dv/unit/slot/tb_slot.sv

@@ -57,6 +57,9 @@ module tb_slot;
   logic                     bs_row_done = 1'b0;
   logic                     bs_frame_done = 1'b0;
   pv_events_t               events;
+  pv_coder_cost_t           coder_cost = '0;
+  pv_escape_t               escape;
+  pv_mb_bins_t              coder_final = '0;
 
   longint                   cycle = 0;
   int                       errors = 0;
@@ -114,6 +117,22 @@ module tb_slot;
   int                       count_force = 0;
   int                       count_overrun = 0;
 
+  // Coder costs and expected escapes of the current frame
+  localparam int FINAL_CYCLE = 251;
+  int                       escape_fd;
+  int                       trace_count;
+  int                       trace_cost              [MAX_MB];
+  int                       trace_pcm_cost          [MAX_MB];
+  int                       trace_escape            [MAX_MB];
+  int                       trace_final             [MAX_MB];
+  int                       trace_backlog           [MAX_MB];
+  logic                     s3_live = 1'b0;
+  int                       s3_mb;
+  int                       decisions = 0;
+  int                       escapes = 0;
+  int                       bins_due = -1;
+  int                       backlog_due = -1;
+
   always #5 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -151,6 +170,9 @@ module tb_slot;
       .i_bs_frame_done(bs_frame_done),
       .i_mb_bits_valid(1'b0),
       .i_mb_bits      (16'd0),
+      .i_coder_cost   (coder_cost),
+      .o_escape       (escape),
+      .i_coder_final  (coder_final),
       .o_events       (events)
   );
 
@@ -376,6 +398,51 @@ module tb_slot;
       check(!events.config_error, "config_error event from pv_slot");
       if (force_idr) count_force++;
 
+      // Coder cost exchange of the macroblock in S3
+      coder_cost  = '0;
+      coder_final = '0;
+      if (s3.start) begin
+        s3_live = !s3.bubble;
+        s3_mb   = int'(s3.mb_idx);
+      end
+      if (escape.valid) begin
+        decisions++;
+        check(s3_live && int'(slot_cycle) == ESCAPE_DECIDE_CYCLE && int'(escape.mb_idx) == s3_mb,
+              $sformatf("decision for macroblock %0d at cycle %0d", escape.mb_idx, slot_cycle));
+        check(s3_mb < trace_count && int'(escape.escape) == trace_escape[s3_mb], $sformatf(
+              "macroblock %0d: escape %0b, expected %0d", s3_mb, escape.escape, trace_escape[s3_mb]));
+        if (escape.escape) escapes++;
+      end
+      if (s3_live && int'(slot_cycle) == ESCAPE_COST_CYCLE) begin
+        coder_cost.valid  = 1'b1;
+        coder_cost.mb_idx = mb_idx_t'(s3_mb);
+        coder_cost.cycles = coder_cycles_t'(trace_cost[s3_mb]);
+      end
+      if (s3_live && int'(slot_cycle) == FINAL_CYCLE) begin
+        coder_final.valid     = 1'b1;
+        coder_final.mb_idx    = mb_idx_t'(s3_mb);
+        coder_final.bin_count = coder_cycles_t'(trace_final[s3_mb] / 2);
+        coder_final.cycles    = coder_cycles_t'(trace_final[s3_mb]);
+        bins_due = s3_mb;
+      end else if (bins_due >= 0) begin
+        check(dut.mb_bins.valid && int'(dut.mb_bins.mb_idx) == bins_due
+              && int'(dut.mb_bins.bin_count) == trace_final[bins_due] / 2
+              && int'(dut.mb_bins.cycles) == trace_final[bins_due], $sformatf(
+              "macroblock %0d: bins not reported", bins_due));
+        backlog_due = bins_due;
+        bins_due = -1;
+      end else if (backlog_due >= 0) begin
+        check(int'(dut.coder_backlog) == trace_backlog[backlog_due], $sformatf(
+              "macroblock %0d: backlog %0d, expected %0d",
+              backlog_due,
+              dut.coder_backlog,
+              trace_backlog[backlog_due]
+              ));
+        backlog_due = -1;
+      end else begin
+        check(!dut.mb_bins.valid, "bins reported without a final cost");
+      end
+
       // Stage done pulses
       done = '0;
       for (int k = 0; k < 4; k++) begin
@@ -468,6 +535,9 @@ module tb_slot;
     pv_frame_t next_frame;
     longint go_cycle;
     int limit;
+    int trace_enable;
+    int trace_watermark;
+    int trace_slot_cycles;
     $display("[%0d] %s: %0dx%0d macroblocks, slice rows %0d, %0d cycles per slot", cycle, name,
              frame_cols, frame_rows, frame_slices, frame_slot_cycles);
 
@@ -521,6 +591,11 @@ module tb_slot;
     next_cfg.slot_cycles = slot_cycle_t'(frame_slot_cycles);
     next_cfg.qp_i = 6'd30;
     next_cfg.qp_p = 6'd34;
+    read_trace(trace_enable, trace_watermark, trace_slot_cycles);
+    check(trace_slot_cycles == frame_slot_cycles, $sformatf(
+          "%s: escape vectors for %0d-cycle slots", name, trace_slot_cycles));
+    next_cfg.profile = trace_enable != 0 ? PROFILE_MAIN : PROFILE_BASELINE;
+    next_cfg.escape_watermark = 16'(trace_watermark);
     next_frame = '0;
     next_frame.idr = idr;
     cfg = next_cfg;
@@ -538,6 +613,26 @@ module tb_slot;
     end
     check(!in_frame, $sformatf("%s: frame did not end", name));
     actions.delete();
+  endtask
+
+  // Read the costs and expected decisions of the next frame
+  task automatic read_trace(output int enable, output int watermark, output int trace_slot_cycles);
+    int fields;
+    fields = $fscanf(escape_fd, "%d %d %d %d\n", enable, watermark, trace_slot_cycles, trace_count);
+    if (fields != 4) begin
+      $display("TEST FAILED: escape vectors end early");
+      $finish;
+    end
+    for (int mb = 0; mb < trace_count; mb++) begin
+      fields = $fscanf(escape_fd, "%d %d %d %d %d\n", trace_cost[mb], trace_pcm_cost[mb],
+                       trace_escape[mb], trace_final[mb], trace_backlog[mb]);
+      if (fields != 5) begin
+        $display("TEST FAILED: escape vector %0d unreadable", mb);
+        $finish;
+      end
+    end
+    $display("[%0d] escape vectors: profile %0d, watermark %0d, %0d macroblocks", cycle, enable,
+             watermark, trace_count);
   endtask
 
   function automatic action_t make_action(input int slot, input int slot_cycle,
@@ -568,6 +663,15 @@ module tb_slot;
       stage_reported[k] = 1'b0;
     end
     $display("[%0d] tb_slot starting", cycle);
+    begin
+      string builddir;
+      if (!$value$plusargs("builddir=%s", builddir)) builddir = ".";
+      escape_fd = $fopen({builddir, "/escape.txt"}, "r");
+      if (escape_fd == 0) begin
+        $display("TEST FAILED: cannot open %s/escape.txt", builddir);
+        $finish;
+      end
+    end
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -633,6 +737,15 @@ module tb_slot;
     actions.push_back(make_action(2, 400, ACT_ROWS, 1));
     for (int r = 2; r <= 9; r++) actions.push_back(make_action(4 + 12 * r, 400, ACT_ROWS, r));
     run_frame("11x9 longer slot, rows late", 11, 9, 4, 1000, 1'b0, 0);
+
+    // Escape every macroblock at watermark 0, then with bubbles at the largest watermark
+    run_frame("11x9 watermark 0", 11, 9, 0, 800, 1'b1, 9);
+    for (int r = 2; r <= 9; r++) actions.push_back(make_action(13 * (r - 1), 400, ACT_ROWS, r));
+    run_frame("11x9 largest watermark, rows late", 11, 9, 1, 800, 1'b0, 1);
+    run_frame("11x9 watermark above the largest", 11, 9, 0, 800, 1'b0, 9);
+    check(decisions > 500 && escapes > 100 && escapes < decisions, $sformatf(
+          "%0d decisions with %0d escapes", decisions, escapes));
+    $display("[%0d] %0d escape decisions, %0d escapes", cycle, decisions, escapes);
 
     repeat (10) @(negedge clk);
     check(count_force == injected_force, $sformatf(
