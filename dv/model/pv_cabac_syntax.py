@@ -1,8 +1,8 @@
 """Main-profile slices in CABAC tokens"""
 
 import pv_cabac as cabac
+import pv_escape
 import pv_inter
-from pv_bits import nal_unit
 from pv_tables import LUMA_CODING_ORDER, ZIGZAG
 
 PROFILE_MAIN = 1
@@ -13,9 +13,6 @@ PROFILE_IDC_MAIN = 77
 CONSTRAINT_FLAGS_MAIN = 0b01001100
 
 CABAC_INIT_IDC = 0
-
-# RawMbBits of 8-bit 4:2:0 samples, for the bin bound of clause 9.3.4.6
-RAW_MB_BITS = 3072
 
 # Intra mb_type offset of a P slice, and the I_PCM mb_type of each slice type
 P_INTRA_OFFSET = 5
@@ -373,6 +370,7 @@ def encode_slices(picture, stop_mb=None):
     """
     total = picture.rows * picture.cols if stop_mb is None else stop_mb
     picture.cabac_states = [[None] * picture.cols for _ in range(picture.rows)]
+    pv_escape.start_picture(picture)
     tokens = []
     writer = None
     for row in range(picture.rows):
@@ -386,29 +384,8 @@ def encode_slices(picture, stop_mb=None):
         for col in range(min(picture.cols, total - first)):
             picture.encode_mb(col, row)
             end = (last_row and col == picture.cols - 1) or first + col == total - 1
-            writer.macroblock(col, row, end)
+            pv_escape.code_macroblock(picture, writer, col, row, end)
         if last_row or cut:
             tokens += writer.close(row == picture.rows - 1 or cut)
     return tokens
 
-
-def pack_picture(tokens, mb_count):
-    """Byte stream of a picture's tokens, refusing a picture that would need cabac_zero_word"""
-    coder = cabac.Coder()
-    for token in tokens:
-        coder.feed(token)
-    stream = b''
-    slice_bytes = 0
-    for unit in coder.units:
-        if unit.unit_type is None:
-            continue
-        packed = nal_unit(unit.ref_idc, unit.unit_type, unit.rbsp)
-        if unit.unit_type in (1, 5):
-            slice_bytes += len(packed) - 4
-        stream += packed
-    stats = coder.stats
-    bins = stats['decision_bins'] + stats['bypass_bins'] + stats['terminate_0'] + stats['terminate_1']
-    if 3 * bins > 32 * slice_bytes + 3 * RAW_MB_BITS * mb_count // 32:
-        raise ValueError('%d bins in %d slice bytes exceed the bound of clause 9.3.4.6'
-                         % (bins, slice_bytes))
-    return stream

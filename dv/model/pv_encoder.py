@@ -8,8 +8,10 @@ import pv_inter
 import pv_intra
 import pv_macroblock
 import pv_search
+import pv_zero_words
 from pv_bits import BitWriter, nal_unit
 from pv_deblock import deblock_picture
+from pv_escape import WATERMARK_MAX, check_watermark
 from pv_inter import modified_predictor
 from pv_macroblock import PCM_BOUND_LIMIT
 # The syn unit model imports nonzero_counts from this module
@@ -21,7 +23,8 @@ REGISTER_RESET = {
     'LEVEL_IDC': 40, 'TRANSFORM_8X8': 0, 'CHROMA_QP_OFFSET': 0, 'NUM_REFS_MINUS1': 0,
     'SEARCH_X': 93, 'SEARCH_Y': 45, 'IDR_PERIOD': 30, 'REFRESH_EN': 0, 'REFRESH_COLS': 0,
     'SLICE_ROWS': 0, 'QP_I': 28, 'QP_P': 28, 'RC_CBR': 0, 'QP_MIN': 0, 'QP_MAX': 51,
-    'SLOT_CYCLES': 800, 'DEBLOCK_IDC': 0, 'ALPHA_OFFSET_DIV2': 0, 'BETA_OFFSET_DIV2': 0,
+    'SLOT_CYCLES': 800, 'ESCAPE': WATERMARK_MAX, 'DEBLOCK_IDC': 0, 'ALPHA_OFFSET_DIV2': 0,
+    'BETA_OFFSET_DIV2': 0,
     'DEADZONE_INTRA': 341, 'DEADZONE_INTER': 171,
 }
 
@@ -32,6 +35,7 @@ REGISTER_LIMITS = {
     'SEARCH_Y': (4, 45), 'IDR_PERIOD': (0, 65535), 'REFRESH_EN': (0, 1),
     'REFRESH_COLS': (0, 15), 'SLICE_ROWS': (0, 127), 'QP_I': (0, 51), 'QP_P': (0, 51),
     'RC_CBR': (0, 1), 'QP_MIN': (0, 51), 'QP_MAX': (0, 51), 'SLOT_CYCLES': (800, 65535),
+    'ESCAPE': (0, 65535),
     'DEBLOCK_IDC': (0, 2), 'ALPHA_OFFSET_DIV2': (-6, 6), 'BETA_OFFSET_DIV2': (-6, 6),
     'DEADZONE_INTRA': (0, 1023), 'DEADZONE_INTER': (0, 1023),
 }
@@ -53,6 +57,7 @@ def resolve_registers(regs):
     for name in ('PROFILE', 'TRANSFORM_8X8', 'RC_CBR', 'REFRESH_EN'):
         if values[name] and not (name == 'PROFILE' and pv_cabac_syntax.is_main(values)):
             raise NotImplementedError('%s = %d is not modelled' % (name, values[name]))
+    check_watermark(values)
     return values
 
 
@@ -272,7 +277,8 @@ class Picture:
             sps, pps = self.encoder.parameter_set_payloads()
             self.tokens += pv_cabac_syntax.rbsp_tokens(7, sps) + pv_cabac_syntax.rbsp_tokens(8, pps)
         self.tokens += pv_cabac_syntax.encode_slices(self, stop_mb)
-        return pv_cabac_syntax.pack_picture(self.tokens, self.rows * self.cols)
+        stream, self.zero_words = pv_zero_words.pack_picture(self.tokens)
+        return stream
 
     def encode_baseline(self):
         stream = self.encoder.parameter_sets() if self.idr else b''
