@@ -97,12 +97,13 @@ def main():
     parser.add_argument("--seed", type=int, default=SEED)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    escape_rng = np.random.default_rng(args.seed + 1)
 
     mb_words = []
     frame_words = []
     ref_bytes = []
     schedule = []
-    stats = dict(mbs=0, intra=0, skip=0, repaired=0, promoted=0, inter=0, pcm=0, pictures=0,
+    stats = dict(escaped=0, mbs=0, intra=0, skip=0, repaired=0, promoted=0, inter=0, pcm=0, pictures=0,
                  upper_left_used=0, cost_ties=0, luma_ties=0, chroma_ties=0, inter_pcm=0, no_candidate=0,
                  repaired_left_parts=0, skip_left_parts=0, kept_unpromoted=0, kinds={}, sub_kinds=[0] * 4)
     luma_modes = [0, 0, 0, 0]
@@ -254,11 +255,25 @@ def main():
             entries, mb_recon_y, mb_recon_c, summary = code_macroblock(
                 sy, scb, scr, pred_y, pred_cb, pred_cr, mode, qp, qpc, deadzone)
 
+            # Escape some macroblocks to I_PCM as pv_slot would, whatever they cost
+            escape = bool(escape_rng.random() < 0.1)
+            escaped = escape and not summary["pcm"]
+            if escaped:
+                entries = np.zeros((32, 16), dtype=np.int64)
+                entries[0:16] = sy
+                entries[16:24, 0:8] = scb
+                entries[24:32, 0:8] = scr
+                mb_recon_y = np.asarray(sy, dtype=np.int64)
+                mb_recon_c = [np.asarray(scb, dtype=np.int64), np.asarray(scr, dtype=np.int64)]
+                stats["escaped"] += 1
+
             # Final record
             rec = dict(intra_record(), qp=qp, cbp=summary["cbp"], luma_nz=summary["luma_nz"],
                        chroma_nz=summary["chroma_nz"], i16=best_luma, chroma=best_chroma)
             empty = dict(cbp=0, luma_nz=[0] * 16, chroma_nz=[0] * 8)
-            if summary["pcm"]:
+            if escaped:
+                rec.update(pv_macroblock.pcm_fields(), kind="PCM")
+            elif summary["pcm"]:
                 rec.update(pv_macroblock.pcm_fields(), kind="PCM")
                 stats["pcm"] += 1
                 stats["inter_pcm"] += int(not intra)
@@ -304,7 +319,7 @@ def main():
             else:
                 params += [0] * 7
                 mv_words = [0] * 32
-            params += [int(mb == cols * rows - 1)] + mv_words
+            params += [int(mb == cols * rows - 1)] + mv_words + [int(escape), int(summary["pcm"])]
             words = params + [0] * (PARAM_WORDS - len(params))
             src_rows = [sy[r] for r in range(16)]
             for r in range(8):
@@ -346,6 +361,7 @@ def main():
     with open(os.path.join(args.builddir, "sizes.txt"), "w") as fh:
         fh.write(f"{len(PICTURES)} {stats['mbs']} {len(schedule)}\n")
     print(f"intra model: {stats['pictures']} pictures, {stats['mbs']} macroblocks in {len(schedule)} slots")
+    print(f"intra model: {stats['escaped']} macroblocks escaped to I_PCM")
     print(f"intra model: intra {stats['intra']}, I_PCM {stats['pcm']}, P_Skip {stats['skip']}, "
           f"repaired {stats['repaired']}, promoted {stats['promoted']}, other inter {stats['inter']}")
     print(f"intra model: inter kinds {dict(sorted(stats['kinds'].items()))}, P_8x8 sub-types "

@@ -187,32 +187,32 @@ module tb_intra;
   pv_recon_wr_t recon_wr;
   logic xfm_done;
   pv_coder_cost_t coder_cost;
-  pv_escape_t coder_escape = '0;
+  pv_escape_t coder_escape;
   pv_mb_bins_t coder_final;
   pv_coef_wr_t pcm_coef_wr;
   pv_recon_wr_t pcm_recon_wr;
 
   pv_intra u_intra (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_cfg        (cfg),
-      .i_frame      (frame),
-      .i_frame_start(frame_start),
-      .i_s3         (s3),
-      .i_slot_cycle (slot_cycle_t'(cyc_r)),
-      .i_bank       (bank_r),
-      .i_inter      (inter),
-      .o_src_req    (src_intra_req),
-      .i_src_rsp    (src_intra_rsp),
-      .o_s3_req     (s3_req),
-      .i_s3_rsp     (s3_rsp),
-      .o_rec        (rec),
-      .o_done       (intra_done),
-      .i_coef_wr    (coef_wr),
-      .o_coder_cost (coder_cost),
-      .i_escape     (coder_escape),
-      .o_coder_final(coder_final),
-      .o_pcm_coef_wr(pcm_coef_wr),
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_frame       (frame),
+      .i_frame_start (frame_start),
+      .i_s3          (s3),
+      .i_slot_cycle  (slot_cycle_t'(cyc_r)),
+      .i_bank        (bank_r),
+      .i_inter       (inter),
+      .o_src_req     (src_intra_req),
+      .i_src_rsp     (src_intra_rsp),
+      .o_s3_req      (s3_req),
+      .i_s3_rsp      (s3_rsp),
+      .o_rec         (rec),
+      .o_done        (intra_done),
+      .i_coef_wr     (coef_wr),
+      .o_coder_cost  (coder_cost),
+      .i_escape      (coder_escape),
+      .o_coder_final (coder_final),
+      .o_pcm_coef_wr (pcm_coef_wr),
       .o_pcm_recon_wr(pcm_recon_wr)
   );
 
@@ -236,6 +236,19 @@ module tb_intra;
       .o_recon_wr   (recon_wr),
       .o_done       (xfm_done)
   );
+
+  // Escape decision of the S3 macroblock at its fixed cycle
+  localparam int PARAM_ESCAPE = PARAM_MV_BASE + 32;
+  localparam int PARAM_FALLBACK = PARAM_ESCAPE + 1;
+
+  always_comb begin
+    coder_escape = '0;
+    if (running && s3_mb >= 0 && cyc_r == ESCAPE_DECIDE_CYCLE) begin
+      coder_escape.valid  = 1'b1;
+      coder_escape.mb_idx = mb_idx_t'(mb_word(s3_mb, PARAM_BASE + 1));
+      coder_escape.escape = mb_word(s3_mb, PARAM_ESCAPE) != 0;
+    end
+  end
 
   // Source ports, fixed latency, rows of the S3 macroblock at request time
   pv_src_req_t [SRC_LATENCY-1:0] src_intra_pipe_r;
@@ -342,11 +355,22 @@ module tb_intra;
     for (int e = 0; e < 32; e++) got_coef_seen[e] = 1'b0;
     for (int r = 0; r < 24; r++) got_recon_seen[r] = 1'b0;
     got_rec          = '0;
+    got_cost         = '0;
+    got_final        = '0;
+    cost_count       = 0;
+    final_count      = 0;
     rec_count        = 0;
     rec_cycle        = -1;
     intra_done_count = 0;
     xfm_done_count   = 0;
   endfunction
+
+  // Coder cost and final bins of the slot
+  pv_coder_cost_t got_cost;
+  pv_mb_bins_t got_final;
+  int cost_count;
+  int final_count;
+  int escaped;
 
   // Compare one macroblock with the model
   int failures;
@@ -503,6 +527,32 @@ module tb_intra;
       end
     end
 
+    // Cost exchange, and the I_PCM cost of an escaped or fallback macroblock
+    if (cost_count != 1 || final_count != 1 || got_final.mb_idx != got_rec.mb_idx
+        || got_cost.mb_idx != got_rec.mb_idx)
+      report(index, errors, $sformatf(
+             "cost sent %0d times and final cost %0d times", cost_count, final_count));
+    if (mb_word(index, PARAM_ESCAPE) != 0 && mb_word(index, PARAM_FALLBACK) == 0) escaped++;
+    if (kind == int'(MB_PCM)) begin
+      int pcm_bins;
+      int pcm_cycles;
+      pcm_bins = frame.idr ? 3 : 5;
+      pcm_cycles = pcm_bins + int'(PCM_SAMPLE_CYCLES) +
+          (mb_word(index, PARAM_BASE + 5) != 0 ? int'(SLICE_START_CYCLES) : 0) +
+          (frame.idr && mb_word(index, PARAM_BASE + 1) == 0 ? int'(IDR_START_CYCLES) : 0);
+      if (int'(got_final.bin_count) != pcm_bins || int'(got_final.cycles) != pcm_cycles)
+        report(index, errors, $sformatf(
+               "I_PCM final cost %0d bins and %0d cycles, expected %0d and %0d",
+               got_final.bin_count,
+               got_final.cycles,
+               pcm_bins,
+               pcm_cycles
+               ));
+    end
+    if (mb_word(index, PARAM_ESCAPE) == 0 && got_final.cycles != got_cost.cycles)
+      report(index, errors, $sformatf(
+             "final cost %0d differs from the cost sent, %0d", got_final.cycles, got_cost.cycles));
+
     // Count skip repairs and promotions
     if (mb_word(index, PARAM_BASE + 7) != 0) begin
       if (mb_word(index, PARAM_BASE + 8) == int'(MB_P_SKIP) && kind == int'(MB_P_16X16)) repaired++;
@@ -520,24 +570,40 @@ module tb_intra;
     end
   endtask
 
+  // The escape writes take the place of those of pv_xfm, as in pv_top
+  pv_coef_wr_t  coef_all;
+  pv_recon_wr_t recon_all;
+
+  assign coef_all  = pcm_coef_wr.valid ? pcm_coef_wr : coef_wr;
+  assign recon_all = pcm_recon_wr.valid ? pcm_recon_wr : recon_wr;
+
   // Collect and check at every slot end
   always @(posedge clk) begin
     if (!rst_n) begin
       failures     = 0;
       checked      = 0;
       stray_writes = 0;
+      escaped      = 0;
       repaired     = 0;
       promoted     = 0;
       for (int k = 0; k < 9; k++) kind_seen[k] = 0;
       clear_slot();
     end else if (running) begin
-      if (coef_wr.valid) begin
-        got_coef_seen[coef_wr.blk] = 1'b1;
-        for (int k = 0; k < 16; k++) got_coef[coef_wr.blk][k] = coef_wr.level[k];
+      if (coef_all.valid) begin
+        got_coef_seen[coef_all.blk] = 1'b1;
+        for (int k = 0; k < 16; k++) got_coef[coef_all.blk][k] = coef_all.level[k];
       end
-      if (recon_wr.valid && recon_wr.row < 5'd24) begin
-        got_recon_seen[recon_wr.row] = 1'b1;
-        for (int k = 0; k < 16; k++) got_recon[recon_wr.row][k] = recon_wr.pix[k];
+      if (recon_all.valid && recon_all.row < 5'd24) begin
+        got_recon_seen[recon_all.row] = 1'b1;
+        for (int k = 0; k < 16; k++) got_recon[recon_all.row][k] = recon_all.pix[k];
+      end
+      if (coder_cost.valid) begin
+        cost_count++;
+        got_cost = coder_cost;
+      end
+      if (coder_final.valid) begin
+        final_count++;
+        got_final = coder_final;
       end
       if (rec.valid) begin
         rec_count++;
@@ -546,7 +612,8 @@ module tb_intra;
       end
       if (intra_done) intra_done_count++;
       if (xfm_done) xfm_done_count++;
-      if (s3_mb < 0 && (coef_wr.valid || recon_wr.valid || rec.valid || intra_done || xfm_done)) begin
+      if (s3_mb < 0 && (coef_all.valid || recon_all.valid || rec.valid || intra_done || xfm_done
+          || coder_cost.valid || coder_final.valid)) begin
         stray_writes++;
         if (stray_writes < 6) $display("  output in a bubble slot %0d at cycle %0d", slot_r, cyc_r);
       end
@@ -611,7 +678,8 @@ module tb_intra;
              kind_seen[MB_P_SKIP], kind_seen[MB_P_16X16], kind_seen[MB_I16], kind_seen[MB_PCM]);
     $display("tb_intra: P_L0_L0_16x8 %0d, P_L0_L0_8x16 %0d, P_8x8 %0d", kind_seen[MB_P_16X8],
              kind_seen[MB_P_8X16], kind_seen[MB_P_8X8]);
-    $display("tb_intra: %0d skip repairs, %0d skip promotions", repaired, promoted);
+    $display("tb_intra: %0d skip repairs, %0d skip promotions, %0d escapes", repaired, promoted,
+             escaped);
     if (checked != num_mbs)
       $display("TEST FAILED: only %0d of %0d macroblocks checked", checked, num_mbs);
     else if (failures != 0)
@@ -621,8 +689,10 @@ module tb_intra;
     else if (stray_writes != 0) $display("TEST FAILED: %0d outputs in bubble slots", stray_writes);
     else if (kind_seen[MB_P_SKIP] == 0 || kind_seen[MB_P_16X16] == 0 || kind_seen[MB_P_16X8] == 0
              || kind_seen[MB_P_8X16] == 0 || kind_seen[MB_P_8X8] == 0 || kind_seen[MB_I16] == 0
-             || kind_seen[MB_PCM] == 0 || repaired == 0 || promoted == 0)
-      $display("TEST FAILED: vectors miss a macroblock kind, a skip repair or a promotion");
+             || kind_seen[MB_PCM] == 0 || repaired == 0 || promoted == 0 || escaped == 0)
+      $display(
+          "TEST FAILED: vectors miss a macroblock kind, a skip repair, a promotion or an escape"
+      );
     else $display("TEST PASSED");
     $finish;
   end

@@ -30,108 +30,108 @@ module tb_slot;
     err_kind_e    err_kind;
   } action_t;
 
-  logic                     clk = 1'b0;
-  logic                     rst_n = 1'b0;
-  pv_cfg_t                  cfg;
-  pv_frame_t                frame;
-  logic                     frame_req;
-  logic                     frame_go = 1'b0;
-  logic        [MB_ROW_W:0] rows_ready = '0;
-  logic                     frame_end;
-  logic                     force_idr;
-  logic                     frame_start;
-  pv_strobe_t               pre;
-  pv_strobe_t               s1;
-  pv_strobe_t               s2;
-  pv_strobe_t               s3;
-  pv_strobe_t               s4;
-  slot_cycle_t              slot_cycle;
-  slot_num_t                slot_num;
-  logic                     bank;
-  logic        [       3:0] done = '0;
-  pv_rd_err_t               rd_err = '0;
-  logic                     rec_wr_err = 1'b0;
-  logic                     rec_overflow = 1'b0;
-  logic                     rec_idle = 1'b1;
-  logic                     bs_abort = 1'b0;
-  logic                     bs_row_done = 1'b0;
-  logic                     bs_frame_done = 1'b0;
-  pv_events_t               events;
-  pv_coder_cost_t           coder_cost = '0;
-  pv_escape_t               escape;
-  pv_mb_bins_t              coder_final = '0;
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
+  pv_cfg_t                     cfg;
+  pv_frame_t                   frame;
+  logic                        frame_req;
+  logic                        frame_go = 1'b0;
+  logic           [MB_ROW_W:0] rows_ready = '0;
+  logic                        frame_end;
+  logic                        force_idr;
+  logic                        frame_start;
+  pv_strobe_t                  pre;
+  pv_strobe_t                  s1;
+  pv_strobe_t                  s2;
+  pv_strobe_t                  s3;
+  pv_strobe_t                  s4;
+  slot_cycle_t                 slot_cycle;
+  slot_num_t                   slot_num;
+  logic                        bank;
+  logic           [       3:0] done = '0;
+  pv_rd_err_t                  rd_err = '0;
+  logic                        rec_wr_err = 1'b0;
+  logic                        rec_overflow = 1'b0;
+  logic                        rec_idle = 1'b1;
+  logic                        bs_abort = 1'b0;
+  logic                        bs_row_done = 1'b0;
+  logic                        bs_frame_done = 1'b0;
+  pv_events_t                  events;
+  pv_coder_cost_t              coder_cost = '0;
+  pv_escape_t                  escape;
+  pv_mb_bins_t                 coder_final = '0;
 
-  longint                   cycle = 0;
-  int                       errors = 0;
-  int                       checks = 0;
+  longint                      cycle = 0;
+  int                          errors = 0;
+  int                          checks = 0;
 
   // Frame under test
-  int                       cols;
-  int                       rows;
-  int                       slice_rows;
-  int                       slot_cycles;
-  int                       frame_qp;
-  action_t                  actions                 [     $];
-  logic                     in_frame = 1'b0;
-  int                       frame_slot = -1;
-  int                       end_slot = NEVER;
-  logic                     frame_had_error;
+  int                          cols;
+  int                          rows;
+  int                          slice_rows;
+  int                          slot_cycles;
+  int                          frame_qp;
+  action_t                     actions                 [     $];
+  logic                        in_frame = 1'b0;
+  int                          frame_slot = -1;
+  int                          end_slot = NEVER;
+  logic                        frame_had_error;
 
   // Reference schedule
-  int                       entry_slot              [MAX_MB];
-  int                       kill_after              [MAX_MB];
-  int                       stop_slot;
-  int                       next_mb;
-  logic                     slice_open;
-  logic                     prev_s4_valid;
-  int                       prev_s4_mb;
-  int                       bubble_slots;
+  int                          entry_slot              [MAX_MB];
+  int                          kill_after              [MAX_MB];
+  int                          stop_slot;
+  int                          next_mb;
+  logic                        slice_open;
+  logic                        prev_s4_valid;
+  int                          prev_s4_mb;
+  int                          bubble_slots;
 
   // Stage done model
-  int                       done_due                [     4];
-  logic                     skip_done               [     4];
-  logic                     stage_busy              [     4];
-  logic                     stage_reported          [     4];
-  logic                     overrun_expected;
-  logic                     frame_done_checked;
-  int                       injected_force = 0;
+  int                          done_due                [     4];
+  logic                        skip_done               [     4];
+  logic                        stage_busy              [     4];
+  logic                        stage_reported          [     4];
+  logic                        overrun_expected;
+  logic                        frame_done_checked;
+  int                          injected_force = 0;
 
   // Slot counter history
-  logic                     started = 1'b0;
-  int                       last_slot_cycle;
-  slot_num_t                last_slot_num;
-  logic                     last_bank;
-  int                       slot_length;
-  longint                   req_rise_cycle;
-  longint                   end_start_cycle;
-  longint                   rec_idle_rise_cycle = 0;
-  logic                     req_q = 1'b0;
+  logic                        started = 1'b0;
+  int                          last_slot_cycle;
+  slot_num_t                   last_slot_num;
+  logic                        last_bank;
+  int                          slot_length;
+  longint                      req_rise_cycle;
+  longint                      end_start_cycle;
+  longint                      rec_idle_rise_cycle = 0;
+  logic                        req_q = 1'b0;
 
   // One-cycle event expectations
-  logic                     exp_force_q = 1'b0;
-  logic                     exp_bus_q = 1'b0;
-  logic                     exp_late_q = 1'b0;
-  logic                     exp_abort_q = 1'b0;
-  logic                     exp_row_q = 1'b0;
-  logic                     exp_bs_done_q = 1'b0;
-  int                       count_force = 0;
-  int                       count_overrun = 0;
+  logic                        exp_force_q = 1'b0;
+  logic                        exp_bus_q = 1'b0;
+  logic                        exp_late_q = 1'b0;
+  logic                        exp_abort_q = 1'b0;
+  logic                        exp_row_q = 1'b0;
+  logic                        exp_bs_done_q = 1'b0;
+  int                          count_force = 0;
+  int                          count_overrun = 0;
 
   // Coder costs and expected escapes of the current frame
   localparam int FINAL_CYCLE = 251;
-  int                       escape_fd;
-  int                       trace_count;
-  int                       trace_cost              [MAX_MB];
-  int                       trace_pcm_cost          [MAX_MB];
-  int                       trace_escape            [MAX_MB];
-  int                       trace_final             [MAX_MB];
-  int                       trace_backlog           [MAX_MB];
-  logic                     s3_live = 1'b0;
-  int                       s3_mb;
-  int                       decisions = 0;
-  int                       escapes = 0;
-  int                       bins_due = -1;
-  int                       backlog_due = -1;
+  int   escape_fd;
+  int   trace_count;
+  int   trace_cost       [MAX_MB];
+  int   trace_pcm_cost   [MAX_MB];
+  int   trace_escape     [MAX_MB];
+  int   trace_final      [MAX_MB];
+  int   trace_backlog    [MAX_MB];
+  logic s3_live = 1'b0;
+  int   s3_mb;
+  int   decisions = 0;
+  int   escapes = 0;
+  int   bins_due = -1;
+  int   backlog_due = -1;
 
   always #5 clk = ~clk;
 
@@ -410,7 +410,8 @@ module tb_slot;
         check(s3_live && int'(slot_cycle) == ESCAPE_DECIDE_CYCLE && int'(escape.mb_idx) == s3_mb,
               $sformatf("decision for macroblock %0d at cycle %0d", escape.mb_idx, slot_cycle));
         check(s3_mb < trace_count && int'(escape.escape) == trace_escape[s3_mb], $sformatf(
-              "macroblock %0d: escape %0b, expected %0d", s3_mb, escape.escape, trace_escape[s3_mb]));
+              "macroblock %0d: escape %0b, expected %0d", s3_mb, escape.escape, trace_escape[s3_mb]
+              ));
         if (escape.escape) escapes++;
       end
       if (s3_live && int'(slot_cycle) == ESCAPE_COST_CYCLE) begin
@@ -423,12 +424,13 @@ module tb_slot;
         coder_final.mb_idx    = mb_idx_t'(s3_mb);
         coder_final.bin_count = coder_cycles_t'(trace_final[s3_mb] / 2);
         coder_final.cycles    = coder_cycles_t'(trace_final[s3_mb]);
-        bins_due = s3_mb;
+        bins_due              = s3_mb;
       end else if (bins_due >= 0) begin
-        check(dut.mb_bins.valid && int'(dut.mb_bins.mb_idx) == bins_due
+        check(
+            dut.mb_bins.valid && int'(dut.mb_bins.mb_idx) == bins_due
               && int'(dut.mb_bins.bin_count) == trace_final[bins_due] / 2
-              && int'(dut.mb_bins.cycles) == trace_final[bins_due], $sformatf(
-              "macroblock %0d: bins not reported", bins_due));
+              && int'(dut.mb_bins.cycles) == trace_final[bins_due],
+            $sformatf("macroblock %0d: bins not reported", bins_due));
         backlog_due = bins_due;
         bins_due = -1;
       end else if (backlog_due >= 0) begin
@@ -624,8 +626,15 @@ module tb_slot;
       $finish;
     end
     for (int mb = 0; mb < trace_count; mb++) begin
-      fields = $fscanf(escape_fd, "%d %d %d %d %d\n", trace_cost[mb], trace_pcm_cost[mb],
-                       trace_escape[mb], trace_final[mb], trace_backlog[mb]);
+      fields = $fscanf(
+          escape_fd,
+          "%d %d %d %d %d\n",
+          trace_cost[mb],
+          trace_pcm_cost[mb],
+          trace_escape[mb],
+          trace_final[mb],
+          trace_backlog[mb]
+      );
       if (fields != 5) begin
         $display("TEST FAILED: escape vector %0d unreadable", mb);
         $finish;
