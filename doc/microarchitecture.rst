@@ -84,7 +84,9 @@ writes nothing into a buffer or neighbour row.
        an error discards the rest of the slice. pv_syn codes the end of a slice
        only on this flag, so a slice is never closed early
    * - ``qp``
-     - QP of the macroblock. For S1 and S2 it is the QP last issued to S3
+     - QP of the macroblock. S3 gets ``QP(n)`` from the rate control, S4 the
+       same value one slot later, and S1 and S2 get ``QP(n-2)`` of the
+       same picture (the picture QP for macroblocks 0 and 1)
 
 Every unit pulses ``o_done`` once per non-bubble slot when its work for the
 slot is complete. It must come before cycle ``STAGE_DONE_CYCLE`` (780). pv_slot
@@ -136,10 +138,12 @@ no bank is ever owned by two stages. Buffers carried as a struct with a
      - ``pv_recon_wr_t``, rows 0 to 15 luma (16 samples), rows 16 to 23 chroma
        as interleaved Cb and Cr pairs, as in the memory tile
    * - Final macroblock record
-     - pv_intra to every unit
+     - pv_intra through pv_slot to every unit
      - ``pv_mb_rec_t``, one ``valid`` pulse at the end of S3. pv_syn and pv_dbf
        use it in the next slot. pv_ime, pv_fme, pv_intra and pv_dbf update their
-       neighbour rows from it
+       neighbour rows from it. pv_slot replaces ``qp`` of a macroblock that
+       codes no mb_qp_delta by the predicted QP on the way, without a register,
+       and leaves 0 for I_PCM
 
 Blocks in the record are in raster order inside the macroblock (block
 ``4*y + x`` for luma 4x4, Cb 0 to 3 then Cr 0 to 3 for chroma). Motion vectors
@@ -399,6 +403,18 @@ checks it.
        one macroblock, and ``mb_bins`` (``pv_mb_bins_t``) carries ``B(n)`` and
        ``C(n)`` with the index one cycle later. Bubbles send nothing and
        change nothing, and the backlog is cleared at frame start
+   * - pv_slot_rc
+     - The picture start takes four cycles after ``o_frame_start``: the exact
+       size of the picture two back, the start level, the base QP, then the
+       picture QP. The macroblock QP is recomputed every cycle in a pipeline of
+       seven registers from the macroblock held in S2, so it is settled eight
+       cycles after the last count and is taken at the slot boundary. Counts
+       arrive at cycle 777 (PROFILE 0, from pv_syn) or one cycle after
+       ``o_coder_final`` (PROFILE 1), both inside the slot before the boundary
+       that uses them. The forced skip is registered with the S2 strobe as
+       ``o_s2_force_skip``, and pv_fme applies it to the mode it chose at cycle
+       488. The filler byte count is settled before the frame-end boundary
+       and pv_syn takes it with ``o_frame_end``
    * - pv_syn
      - The upper neighbour entries are read in cycles 1 and 2. The vector
        predictors are formed in 16 partition steps, one per cycle whatever the
@@ -411,7 +427,10 @@ checks it.
        three cycles before its block token. The end_of_slice_flag of a
        macroblock is written at the start of the next macroblock of the slice,
        or by the slice close. The latest end of the CABAC syntax in the unit
-       testbench is cycle 521 (``make test-syn``)
+       testbench is cycle 521 (``make test-syn``). Filler data NAL units follow
+       the close of a picture's last slice at 32 bits a cycle, so 4,096 bytes
+       take about 1,040 cycles, which ends well before the next picture's
+       first macroblock reaches S4
    * - pv_dbf
      - one line filtered per cycle, 192 lines per macroblock, done at cycle
        266. 24 beats in 4 bursts per macroblock through a write buffer of 128

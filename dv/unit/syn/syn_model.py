@@ -127,6 +127,24 @@ def model_record(mb):
     return rec
 
 
+def macroblock_qp(rng, qp, slice_first):
+    """QP of a macroblock: the picture QP at a slice start, where it is SliceQPY, and otherwise
+    a step around it or an end of the range, so mb_qp_delta wraps"""
+    if slice_first:
+        return qp
+    if rng.random() < 0.15:
+        return rng.choice((0, 51))
+    return max(0, min(51, qp + rng.randint(-4, 4)))
+
+
+def take_decoded_qp(picture, rec, mb):
+    """Code mb_qp_delta as the model does, and give the record the QP a decoder keeps, as
+    pv_slot does. I_PCM keeps its own QP, which pv_syn does not read."""
+    picture.assign_qp_delta(rec)
+    if rec["kind"] != "PCM":
+        mb["qp"] = rec["qp"]
+
+
 def rbsp_units(stream):
     """(nal header byte, RBSP bits) of every NAL unit of an Annex B stream"""
     units = []
@@ -181,6 +199,7 @@ def code_picture(pic_cfg, mbs, cfg, patterns):
                 nals.append(rbsp_units(picture.close_slice(writer))[0] + (3,))
             writer = picture.open_slice(row * cfg["cols"] + col)
         rec = model_record(mb)
+        take_decoded_qp(picture, rec, mb)
         picture.records[row][col] = rec
         if rec["kind"] in pv_inter.INTER_KINDS and rec["kind"] != "P_SKIP":
             note_patterns(patterns, rec, picture.record(col - 1, row, row),
@@ -229,6 +248,7 @@ def code_picture_main(pic_cfg, mbs, cfg, patterns):
                 tokens += writer.close(False)
             writer = pv_cabac_syntax.SliceWriter(picture, picture.open_slice(row * cfg["cols"]))
         rec = model_record(mb)
+        take_decoded_qp(picture, rec, mb)
         picture.records[row][col] = rec
         if rec["kind"] in pv_inter.INTER_KINDS and rec["kind"] != "P_SKIP":
             note_patterns(patterns, rec, picture.record(col - 1, row, row),
@@ -429,8 +449,8 @@ def single_quadrant(mbs):
 
 
 # Context increments the Main-profile stimulus must reach: every value of every coded element
-# except mb_qp_delta, which is always 0
 INCREMENTS = ([("SE %d" % se, inc) for se in (0, 1, 8) for inc in range(3)]
+              + [("SE 10", inc) for inc in range(2)]
               + [("SE %d" % se, inc) for se in (5, 6) for inc in range(3)]
               + [("SE 4", inc) for inc in range(4)]
               + [("cbp bin %d" % b, inc) for b in range(6) for inc in range(4)]
@@ -503,6 +523,9 @@ def main():
     parser.add_argument("--main", action="store_true", help="Main profile, CABAC tokens")
     args = parser.parse_args()
     rng = random.Random(args.seed)
+
+    # Draw the macroblock QPs from their own generator so the rest of the stimulus stays as it was
+    qp_rng = random.Random(args.seed + 1000)
     cfg = {"cols": 5, "rows": 3, "level": 40, "crop_right": 0, "crop_bottom": 4,
            "chroma_qp_offset": -2, "slice_rows": 2, "deblock_idc": 0, "alpha": -1, "beta": 2,
            "profile": int(args.main)}
@@ -565,6 +588,7 @@ def main():
                 if (row, col) not in worst:
                     mb["i16"] = rng.choice(luma_modes)
                     mb["cmode"] = rng.choice(chroma_modes)
+                mb["qp"] = macroblock_qp(qp_rng, qp, col == 0 and row % cfg["slice_rows"] == 0)
                 mbs.append(mb)
         if not idr and frame_num == 8:
             single_quadrant(mbs)
