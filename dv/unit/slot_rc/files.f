@@ -1,0 +1,3 @@
+rtl/pv_pkg.sv
+rtl/pv_slot_rc.sv
+dv/unit/slot_rc/tb_slot_rc.sv
