@@ -68,6 +68,7 @@ module pv_syn_cabac
   logic                                       qp_nonzero_r;
   logic                                       prev_qp_nonzero_r;
   qp_t                                        qp_prev_r;
+  qp_t                                        slice_qp_r;
   logic            [ 3:0]                     index_r;
   logic            [ 3:0]                     step_r;
   logic            [ 4:0]                     block_r;
@@ -437,7 +438,7 @@ module pv_syn_cabac
       end
       ST_PCM_INIT: begin
         tok_nxt.kind = TOK_CABAC_INIT;
-        tok_nxt.value[INIT_QP_LSB+:6] = 6'(i_slice_qp);
+        tok_nxt.value[INIT_QP_LSB+:6] = 6'(slice_qp_r);
         tok_nxt.value[INIT_I_SLICE] = !i_p_slice;
         tok_nxt.value[INIT_ENGINE_ONLY] = 1'b1;
       end
@@ -603,8 +604,12 @@ module pv_syn_cabac
     end
   end
 
+  // Keep SliceQPY, because the strobe QP follows the macroblock
   always_ff @(posedge i_clk) begin
-    if (i_slice_open) qp_prev_r <= i_slice_qp;
+    if (i_slice_open) begin
+      qp_prev_r  <= i_slice_qp;
+      slice_qp_r <= i_slice_qp;
+    end
     if (state_r == ST_QP) qp_prev_r <= i_rec.qp;
   end
 
