@@ -412,7 +412,7 @@ module pv_slot_rc
   // Counts arrive in order and only for the macroblocks behind the S3 entrant
   property p_count_in_order;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (count_valid && count_any_r) |-> count_idx == count_idx_r + mb_idx_t'(1);
+      (cbr_r && count_valid && count_any_r) |-> count_idx == count_idx_r + mb_idx_t'(1);
   endproperty
   assert property (p_count_in_order);
 

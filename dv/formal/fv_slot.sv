@@ -76,6 +76,7 @@ module fv_slot
     assume (i_cfg.mb_rows == mb_row_t'(ROWS));
     assume (i_cfg.slice_rows <= mb_row_t'(ROWS));
     assume (i_cfg.slot_cycles == slot_cycle_t'(SLOT));
+    assume (!i_cfg.rc_cbr);
     assume (i_rows_ready <= (MB_ROW_W + 1)'(ROWS));
     if (i_frame_go) assume (frame_req && !frame_go_r);
     if (i_rd_err.valid) assume (i_rd_err.mb_idx < mb_idx_t'(MBS));
@@ -195,6 +196,12 @@ module fv_slot
       .i_coder_cost   ('0),
       .o_escape       (),
       .i_coder_final  ('0),
+      .i_ring_wrptr   ('0),
+      .o_s2_force_skip(),
+      .o_filler_bytes (),
+      .o_last_frame_bits(),
+      .i_rec          ('0),
+      .o_rec          (),
       .o_events       (events)
   );
 

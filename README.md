@@ -79,7 +79,8 @@ its solvers, eqy, Python 3 with NumPy, and ffmpeg.
 | Error handling: read errors and late reads, reconstruction and bitstream write errors, ring abandon | built; top-level cases inject SLVERR and DECERR on the source, luma window and chroma window clients, on reconstruction and bitstream writes, and a late read |
 | Main profile with CABAC: syntax elements with neighbour context increments, binarization, context initialization, arithmetic coder, I_PCM under CABAC | built, decoded bit-exact by ffmpeg in the `cabac_*` top-level cases; the coder runs at 0.998 bins per cycle |
 | High profile, 8x8 transform, intra 4x4 and 8x8 | not built (PROFILE 2 is rejected as an invalid configuration) |
-| Constant bit rate, and the I_PCM escape on coder backlog that bounds the row latency under CABAC | not built (constant QP only, no escape) |
+| Constant bit rate: a leaky bucket of the coded picture buffer, a QP per macroblock, forced P_Skip and QP_MAX near overflow, filler data near underflow | built; the QP of macroblock `n` follows the counts of macroblocks up to `n-2` and the exact sizes of pictures up to two back |
+| The I_PCM escape on coder backlog that bounds the row latency under CABAC | not built (no escape) |
 | Rolling intra refresh | not built |
 
 The interface document (`doc/interface.rst`) specifies the ports, registers,
@@ -108,7 +109,8 @@ run.
 
 | Item | Reason |
 |---|---|
-| High profile, intra 4x4 and 8x8, CBR rate control, the I_PCM escape on coder backlog, intra refresh | not built yet |
+| High profile, intra 4x4 and 8x8, the I_PCM escape on coder backlog, intra refresh | not built yet |
+| Rate control | pv_slot_rc has not been synthesized, so its 37-bit level arithmetic (one add or compare per register stage) has no timing figure. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 the macroblock count is three quarters of the bin count, so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it |
 | Row latency under CABAC | `cabac_strip_1920x32_rows` codes about 940 bits per macroblock, 7.7 times the 60 Mb/s rate scaled to the strip, and its worst row takes 20,441 cycles against 8,800, because the coder falls behind at one bin per cycle and the I_PCM escape that bounds the backlog is not built. The stream is bit-exact. No Main-profile case at the scaled 60 Mb/s rate has been added yet |
 | Mutant 14 | survives (pv_intra); it is equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so it is listed rather than waived |
 | Mutation table | the modules added for the fractional search (`pv_fme_*`), the CABAC coder (`pv_cabac_bin`, `_ctx`, `_arith`, `_put`, `_coder`) and the split syntax unit (`pv_syn_*`) have no rows drawn on their own lines yet |
