@@ -335,7 +335,9 @@ wraps).
 
 Parameters. ``C`` is RC_CPB, ``T`` is RC_TARGET, ``I`` is RC_INIT, ``t`` is
 RC_MB.MB_TARGET (bits per macroblock in sixteenths) and ``s`` is
-RC_MB.GAIN_SHIFT, all from the shadowed configuration of the picture. The
+RC_MB.GAIN_SHIFT, all from the shadowed configuration of the picture being
+coded. Every value computed at the start of picture ``k`` uses the parameters
+of picture ``k``, the step from ``X(k-2)`` to ``X(k-1)`` included. The
 marks are ``Mid = C >> 1``, ``Band = C >> 3``, ``High = C - (C >> 3)`` and
 ``Low = C >> 3``. ``Clip32(x)`` is ``Clip3(0, 2^32 - 1, x)``.
 
