@@ -2,58 +2,58 @@
 module pv_slot
   import pv_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // Only the schedule fields are read here, the rest configure the stages
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pv_cfg_t                     i_cfg,
-    input  pv_frame_t                   i_frame,
+    input  pv_cfg_t                       i_cfg,
+    input  pv_frame_t                     i_frame,
     /* verilator lint_on UNUSEDSIGNAL */
     // Frame issue from pv_ctl
-    output logic                        o_frame_req,
-    input  logic                        i_frame_go,
-    input  logic           [MB_ROW_W:0] i_rows_ready,
-    output logic                        o_frame_end,
-    output logic                        o_force_idr,
+    output logic                          o_frame_req,
+    input  logic                          i_frame_go,
+    input  logic           [  MB_ROW_W:0] i_rows_ready,
+    output logic                          o_frame_end,
+    output logic                          o_force_idr,
     // Slot timing
-    output logic                        o_frame_start,
-    output pv_strobe_t                  o_pre,
-    output pv_strobe_t                  o_s1,
-    output pv_strobe_t                  o_s2,
-    output pv_strobe_t                  o_s3,
-    output pv_strobe_t                  o_s4,
-    output slot_cycle_t                 o_slot_cycle,
-    output slot_num_t                   o_slot_num,
-    output logic                        o_bank,
+    output logic                          o_frame_start,
+    output pv_strobe_t                    o_pre,
+    output pv_strobe_t                    o_s1,
+    output pv_strobe_t                    o_s2,
+    output pv_strobe_t                    o_s3,
+    output pv_strobe_t                    o_s4,
+    output slot_cycle_t                   o_slot_cycle,
+    output slot_num_t                     o_slot_num,
+    output logic                          o_bank,
     // Stage completion
-    input  logic                        i_s1_done,
-    input  logic                        i_s2_done,
-    input  logic                        i_s3_done,
-    input  logic                        i_s4_done,
+    input  logic                          i_s1_done,
+    input  logic                          i_s2_done,
+    input  logic                          i_s3_done,
+    input  logic                          i_s4_done,
     // Errors and bitstream progress
-    input  pv_rd_err_t                  i_rd_err,
-    input  logic                        i_rec_wr_err,
-    input  logic                        i_rec_overflow,
-    input  logic                        i_rec_idle,
-    input  logic                        i_bs_abort,
-    input  logic                        i_bs_wr_err,
-    input  logic                        i_bs_row_done,
-    input  logic                        i_bs_frame_done,
+    input  pv_rd_err_t                    i_rd_err,
+    input  logic                          i_rec_wr_err,
+    input  logic                          i_rec_overflow,
+    input  logic                          i_rec_idle,
+    input  logic                          i_bs_abort,
+    input  logic                          i_bs_wr_err,
+    input  logic                          i_bs_row_done,
+    input  logic                          i_bs_frame_done,
     // Rate control
-    input  logic                        i_mb_bits_valid,
-    input  logic           [      15:0] i_mb_bits,
-    input  logic           [      31:0] i_ring_wrptr,
-    output logic                        o_s2_force_skip,
+    input  logic                          i_mb_bits_valid,
+    input  logic           [        15:0] i_mb_bits,
+    input  logic           [        31:0] i_ring_wrptr,
+    output logic                          o_s2_force_skip,
     output logic           [FILLER_W-1:0] o_filler_bytes,
-    output logic           [      31:0] o_last_frame_bits,
+    output logic           [        31:0] o_last_frame_bits,
     // Final record with the QP the decoder will see
-    input  pv_mb_rec_t                  i_rec,
-    output pv_mb_rec_t                  o_rec,
+    input  pv_mb_rec_t                    i_rec,
+    output pv_mb_rec_t                    o_rec,
     // Coder cost exchange with S3
-    input  pv_coder_cost_t              i_coder_cost,
-    output pv_escape_t                  o_escape,
-    input  pv_mb_bins_t                 i_coder_final,
-    output pv_events_t                  o_events
+    input  pv_coder_cost_t                i_coder_cost,
+    output pv_escape_t                    o_escape,
+    input  pv_mb_bins_t                   i_coder_final,
+    output pv_events_t                    o_events
 );
 
   // Position 1 holds the macroblock between its prefetch slot and S1
@@ -447,7 +447,7 @@ module pv_slot
   // Virtual coder backlog and the I_PCM escape. mb_bins carries the final bins of every
   // macroblock, tagged with its index, one cycle after S3 reports them, for the rate control.
   /* verilator lint_off UNUSEDSIGNAL */
-  backlog_t    coder_backlog;
+  backlog_t coder_backlog;
   /* verilator lint_on UNUSEDSIGNAL */
 
   pv_slot_escape u_escape (

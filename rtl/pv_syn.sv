@@ -3,25 +3,25 @@ module pv_syn
   import pv_pkg::*;
   import pv_syn_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Only the picture, slice and header fields of the shared structs are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pv_cfg_t            i_cfg,
-    input  pv_frame_t          i_frame,
+    input  pv_cfg_t                    i_cfg,
+    input  pv_frame_t                  i_frame,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               i_frame_start,
-    input  logic               i_frame_end,
-    input  pv_strobe_t         i_s4,
-    input  slot_cycle_t        i_slot_cycle,
-    input  logic               i_bank,
-    input  pv_mb_rec_t         i_rec,
-    input  pv_coef_wr_t        i_coef_wr,
-    input  logic [FILLER_W-1:0] i_filler_bytes,
-    output pv_token_t          o_tok,
-    output logic               o_mb_bits_valid,
-    output logic        [15:0] o_mb_bits,
-    output logic               o_done
+    input  logic                       i_frame_start,
+    input  logic                       i_frame_end,
+    input  pv_strobe_t                 i_s4,
+    input  slot_cycle_t                i_slot_cycle,
+    input  logic                       i_bank,
+    input  pv_mb_rec_t                 i_rec,
+    input  pv_coef_wr_t                i_coef_wr,
+    input  logic        [FILLER_W-1:0] i_filler_bytes,
+    output pv_token_t                  o_tok,
+    output logic                       o_mb_bits_valid,
+    output logic        [        15:0] o_mb_bits,
+    output logic                       o_done
 );
 
   localparam slot_cycle_t DONE_CYCLE = slot_cycle_t'(STAGE_DONE_CYCLE - 4);
@@ -210,35 +210,35 @@ module pv_syn
   );
 
   // Header jobs and macroblocks
-  disp_e            disp_r;
-  syn_job_e         job;
-  syn_job_e         job_r;
-  logic             header_start;
-  logic             header_done;
-  logic             header_idle;
-  logic             mb_start;
-  logic             cavlc_mb_done;
-  logic             cabac_mb_done;
-  syn_code_t        header_code;
-  syn_code_t        mb_code;
-  syn_code_t        code;
-  logic      [12:0] skip_run;
-  logic      [ 2:0] end_flags;
-  logic             slice_opened;
-  logic             slice_closed;
-  logic             pend_sps_r;
-  logic             pend_close_r;
-  logic             pend_header_r;
-  logic             pend_mb_r;
-  logic             pend_frame_end_r;
-  logic             slice_open_r;
-  logic             frame_flag_sent_r;
-  logic             last_frame_last_r;
-  logic             mb_active_r;
-  logic             mb_finished_r;
-  logic             pack_idle;
-  logic      [15:0] mb_bits;
-  logic             filler_start;
+  disp_e                       disp_r;
+  syn_job_e                    job;
+  syn_job_e                    job_r;
+  logic                        header_start;
+  logic                        header_done;
+  logic                        header_idle;
+  logic                        mb_start;
+  logic                        cavlc_mb_done;
+  logic                        cabac_mb_done;
+  syn_code_t                   header_code;
+  syn_code_t                   mb_code;
+  syn_code_t                   code;
+  logic      [           12:0] skip_run;
+  logic      [            2:0] end_flags;
+  logic                        slice_opened;
+  logic                        slice_closed;
+  logic                        pend_sps_r;
+  logic                        pend_close_r;
+  logic                        pend_header_r;
+  logic                        pend_mb_r;
+  logic                        pend_frame_end_r;
+  logic                        slice_open_r;
+  logic                        frame_flag_sent_r;
+  logic                        last_frame_last_r;
+  logic                        mb_active_r;
+  logic                        mb_finished_r;
+  logic                        pack_idle;
+  logic      [           15:0] mb_bits;
+  logic                        filler_start;
   logic      [   FILLER_W-1:0] filler_left_r;
   logic      [NAL_BYTES_W-1:0] nal_left_r;
   logic      [NAL_BYTES_W-1:0] nal_first;

@@ -11,54 +11,54 @@ module tb_slot_rc;
   localparam int RING_BYTES = 65536;
   localparam longint WATCHDOG_CYCLES = 64'd60_000_000;
 
-  logic                  clk = 1'b0;
-  logic                  rst_n = 1'b0;
-  pv_cfg_t               cfg;
-  pv_frame_t             frame;
-  logic                  frame_start = 1'b0;
-  logic                  frame_end = 1'b0;
-  logic                  cand_valid = 1'b0;
-  mb_idx_t               cand_idx = '0;
-  logic                  issue = 1'b0;
-  mb_idx_t               s1_idx = '0;
-  mb_idx_t               s2_idx = '0;
-  qp_t                   qp_s3;
-  qp_t                   qp_s1;
-  logic                  force_skip;
-  logic                  bits_valid = 1'b0;
-  logic           [15:0] bits = '0;
-  mb_idx_t               bits_idx = '0;
-  logic           [31:0] ring_wrptr = '0;
-  logic                  bs_frame_done = 1'b0;
-  logic [FILLER_W-1:0]   filler_bytes;
-  logic                  hold_start;
-  logic           [31:0] last_frame_bits;
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  pv_cfg_t                  cfg;
+  pv_frame_t                frame;
+  logic                     frame_start = 1'b0;
+  logic                     frame_end = 1'b0;
+  logic                     cand_valid = 1'b0;
+  mb_idx_t                  cand_idx = '0;
+  logic                     issue = 1'b0;
+  mb_idx_t                  s1_idx = '0;
+  mb_idx_t                  s2_idx = '0;
+  qp_t                      qp_s3;
+  qp_t                      qp_s1;
+  logic                     force_skip;
+  logic                     bits_valid = 1'b0;
+  logic      [        15:0] bits = '0;
+  mb_idx_t                  bits_idx = '0;
+  logic      [        31:0] ring_wrptr = '0;
+  logic                     bs_frame_done = 1'b0;
+  logic      [FILLER_W-1:0] filler_bytes;
+  logic                     hold_start;
+  logic      [        31:0] last_frame_bits;
 
-  longint                cycle = 0;
-  int                    errors = 0;
-  int                    checks = 0;
+  longint                   cycle = 0;
+  int                       errors = 0;
+  int                       checks = 0;
 
   // Vectors from the reference model
-  int                    cols;
-  int                    rows;
-  int                    pictures = 0;
-  int                    pic_idr       [MAX_PICS];
-  int                    pic_qp        [MAX_PICS];
-  int                    pic_stream    [MAX_PICS];
-  int                    pic_filler    [MAX_PICS];
-  int                    pic_units     [MAX_PICS];
-  int                    pic_delay     [MAX_PICS];
-  int                    mb_count      [MAX_PICS] [MAX_MB];
-  int                    mb_qp         [MAX_PICS] [MAX_MB];
-  int                    mb_search_qp  [MAX_PICS] [MAX_MB];
-  int                    mb_forced     [MAX_PICS] [MAX_MB];
+  int                       cols;
+  int                       rows;
+  int                       pictures = 0;
+  int                       pic_idr              [MAX_PICS];
+  int                       pic_qp               [MAX_PICS];
+  int                       pic_stream           [MAX_PICS];
+  int                       pic_filler           [MAX_PICS];
+  int                       pic_units            [MAX_PICS];
+  int                       pic_delay            [MAX_PICS];
+  int                       mb_count             [MAX_PICS] [MAX_MB];
+  int                       mb_qp                [MAX_PICS] [MAX_MB];
+  int                       mb_search_qp         [MAX_PICS] [MAX_MB];
+  int                       mb_forced            [MAX_PICS] [MAX_MB];
 
   // Commits in picture order
-  longint                commit_due    [MAX_PICS];
-  int                    committed = 0;
-  int                    ended = 0;
-  int                    bubbles = 0;
-  int                    held_slots = 0;
+  longint                   commit_due           [MAX_PICS];
+  int                       committed = 0;
+  int                       ended = 0;
+  int                       bubbles = 0;
+  int                       held_slots = 0;
 
   pv_slot_rc u_dut (
       .i_clk            (clk),
@@ -121,15 +121,29 @@ module tb_slot_rc;
       $display("TEST FAILED: cannot open %s/rc_vectors.txt", builddir);
       $finish;
     end
-    cfg = '0;
+    cfg   = '0;
     frame = '0;
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       fields = $fscanf(fd, "%s", tag);
       if (fields != 1) break;
       if (tag == "R") begin
-        fields = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", values[0], values[1], values[2],
-                         values[3], values[4], values[5], values[6], values[7], values[8],
-                         values[9], values[10]);
+        fields = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %d %d %d",
+            values[0],
+            values[1],
+            values[2],
+            values[3],
+            values[4],
+            values[5],
+            values[6],
+            values[7],
+            values[8],
+            values[9],
+            values[10]
+        );
         cols = values[0];
         rows = values[1];
         cfg.mb_cols = mb_col_t'(cols);
@@ -148,8 +162,17 @@ module tb_slot_rc;
         cfg.slot_cycles = slot_cycle_t'(SLOT);
         cfg.ring_size = RING_BYTES;
       end else if (tag == "P") begin
-        fields = $fscanf(fd, "%d %d %d %d %d %d %d", values[0], values[1], values[2], values[3],
-                         values[4], values[5], values[6]);
+        fields = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d",
+            values[0],
+            values[1],
+            values[2],
+            values[3],
+            values[4],
+            values[5],
+            values[6]
+        );
         pic_idr[pictures] = values[1];
         pic_qp[pictures] = values[2];
         pic_stream[pictures] = values[3];
@@ -192,9 +215,12 @@ module tb_slot_rc;
   always @(posedge clk) begin
     if (bs_frame_done) begin
       @(negedge clk);
-      check(last_frame_bits == 32'(8 * (pic_stream[sizes_seen] + pic_units[sizes_seen])),
-            $sformatf("picture %0d: LAST_FRAME_BITS %0d, expected %0d", sizes_seen,
-                      last_frame_bits, 8 * (pic_stream[sizes_seen] + pic_units[sizes_seen])));
+      check(last_frame_bits == 32'(8 * (pic_stream[sizes_seen] + pic_units[sizes_seen])), $sformatf(
+            "picture %0d: LAST_FRAME_BITS %0d, expected %0d",
+            sizes_seen,
+            last_frame_bits,
+            8 * (pic_stream[sizes_seen] + pic_units[sizes_seen])
+            ));
       sizes_seen++;
     end
   end
@@ -213,7 +239,9 @@ module tb_slot_rc;
     count = 0;
     for (int n = 0; n < total; n++) begin
       if (n >= 2 && $urandom_range(0, 99) < 12) begin
-        repeat ($urandom_range(1, 2)) begin
+        repeat ($urandom_range(
+            1, 2
+        )) begin
           elems[count++] = -1;
           bubbles++;
         end
@@ -269,15 +297,23 @@ module tb_slot_rc;
           if (entrant >= 0 && entrant < count && elems[entrant] >= 0) begin
             mb = elems[entrant];
             check(int'(qp_s1) == mb_search_qp[k][mb], $sformatf(
-                  "picture %0d macroblock %0d: S1 QP %0d, expected %0d", k, mb, qp_s1,
-                  mb_search_qp[k][mb]));
+                  "picture %0d macroblock %0d: S1 QP %0d, expected %0d",
+                  k,
+                  mb,
+                  qp_s1,
+                  mb_search_qp[k][mb]
+                  ));
           end
           entrant = slot + 1 - 6;
           if (entrant >= 0 && entrant < count && elems[entrant] >= 0) begin
             mb = elems[entrant];
             check(int'(force_skip) == mb_forced[k][mb], $sformatf(
-                  "picture %0d macroblock %0d: forced skip %0b, expected %0d", k, mb, force_skip,
-                  mb_forced[k][mb]));
+                  "picture %0d macroblock %0d: forced skip %0b, expected %0d",
+                  k,
+                  mb,
+                  force_skip,
+                  mb_forced[k][mb]
+                  ));
           end
         end
         @(negedge clk);
