@@ -110,6 +110,7 @@ run.
 | Item | Reason |
 |---|---|
 | High profile, intra 4x4 and 8x8, the I_PCM escape on coder backlog, intra refresh | not built yet |
+| Constant bit rate cases | `cbr_swing_cut_176` and `cbr_guard_cut_176` fail because pv_syn_pack counts the pcm_alignment_zero_bit of an I_PCM macroblock as minus the bit position, 8 bits low, which moves the level and a QP; with that count taken modulo 8 both decode bit-exact against the model. `cabac_cbr_guard_cut_176` fails because the bin count from pv_slot_escape differs from the model's by one to three bins on a few macroblocks. The other CBR cases have not been run |
 | Rate control | pv_slot_rc has not been synthesized, so its 37-bit level arithmetic (one add or compare per register stage) has no timing figure. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 the macroblock count is three quarters of the bin count, so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it |
 | Row latency under CABAC | `cabac_strip_1920x32_rows` codes about 940 bits per macroblock, 7.7 times the 60 Mb/s rate scaled to the strip, and its worst row takes 20,441 cycles against 8,800, because the coder falls behind at one bin per cycle and the I_PCM escape that bounds the backlog is not built. The stream is bit-exact. No Main-profile case at the scaled 60 Mb/s rate has been added yet |
 | Mutant 14 | survives (pv_intra); it is equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so it is listed rather than waived |
