@@ -101,7 +101,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured, because ABC ran out of memory at 16.9 GB on the flat netlist (see `syn/README.rst`) | `make synth BUILD=build/area SYN_ABC_AREA=1 SYN_MEMORY_MAX_BITS=8192` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
 
-Rate control has not been measured because it is not built. The whole block
+Rate control has no measured figure yet, because no constant bit rate case passes at the top level (see known issues). Its QP, forced skip, filler and picture sizes match the reference model in `make test-slot_rc`. The whole block
 has not been synthesized to the end, and the layout (`make pnr`) has not been
 run.
 
