@@ -44,7 +44,6 @@ module pv_intra_bins
   localparam int unsigned TOTAL_CYCLE = HEADER_CYCLE + 1;
   localparam int unsigned BLOCK_BITS_W = 10;
   localparam int unsigned GROUP_W = 15;
-  localparam int unsigned NEIGHBOUR_BITS = $bits(syn_edge_t);
 
   if (MVD_SUM_CYCLE + 3 > HEADER_CYCLE || TOTAL_CYCLE + 2 > ESCAPE_COST_CYCLE) begin : g_cycle_check
     $error("bin count does not fit before the escape cost cycle");
@@ -83,10 +82,26 @@ module pv_intra_bins
     end
   end
 
+  // Motion of one edge, the part of syn_edge_t that the predictors read
+  typedef struct packed {
+    logic       intra;
+    logic [3:0] ref_idx;
+    mv_t [3:0]  mv;
+  } motion_edge_t;
+
+  function automatic syn_edge_t widen(input motion_edge_t motion);
+    syn_edge_t edge_out;
+    edge_out         = '0;
+    edge_out.intra   = motion.intra;
+    edge_out.ref_idx = motion.ref_idx;
+    edge_out.mv      = motion.mv;
+    return edge_out;
+  endfunction
+
   // Motion edges of the final records, bottom rows by column and the last right column
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic syn_edge_t bottom_edge(input pv_mb_rec_t rec);
-    syn_edge_t edge_out;
+  function automatic motion_edge_t bottom_edge(input pv_mb_rec_t rec);
+    motion_edge_t edge_out;
     logic intra;
     intra = rec.kind > MB_P_8X8;
     edge_out = '0;
@@ -113,20 +128,21 @@ module pv_intra_bins
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  syn_edge_t neighbour_rd;
-  syn_edge_t up_r;
-  syn_edge_t up_right_r;
-  syn_edge_t up_left_r;
-  syn_edge_t up_left_next_r;
-  syn_edge_t left_r;
-  logic      neighbour_rd_en;
-  mb_col_t   neighbour_rd_col;
+  motion_edge_t neighbour_rd;
+  syn_edge_t    up_r;
+  syn_edge_t    up_right_r;
+  syn_edge_t    up_left_r;
+  syn_edge_t    up_left_next_r;
+  syn_edge_t    left_r;
+  logic         neighbour_rd_en;
+  mb_col_t      neighbour_rd_col;
 
-  assign neighbour_rd_en  = (i_s3.start && !i_s3.bubble) || (active_r && i_slot_cycle == 1);
+  assign neighbour_rd_en  = (i_s3.start && !i_s3.bubble)
+                            || (active_r && i_slot_cycle == 1 && avail_up_right_r);
   assign neighbour_rd_col = i_s3.start ? i_s3.mb_col : mb_col_r + 1'b1;
 
   pv_ram_1r1w #(
-      .WIDTH(NEIGHBOUR_BITS),
+      .WIDTH($bits(motion_edge_t)),
       .DEPTH(MAX_MB_COLS)
   ) u_motion (
       .i_clk    (i_clk),
@@ -141,11 +157,11 @@ module pv_intra_bins
   // Keep the upper-left edge before the left macroblock overwrites its column
   always_ff @(posedge i_clk) begin
     if (active_r && i_slot_cycle == 1) begin
-      up_r           <= neighbour_rd;
+      up_r           <= widen(neighbour_rd);
       up_left_r      <= up_left_next_r;
-      up_left_next_r <= neighbour_rd;
+      up_left_next_r <= widen(neighbour_rd);
     end
-    if (active_r && i_slot_cycle == 2) up_right_r <= neighbour_rd;
+    if (active_r && i_slot_cycle == 2) up_right_r <= widen(neighbour_rd);
     if (i_rec.valid) left_r <= right_edge(i_rec);
   end
 
