@@ -604,6 +604,8 @@ class Checker:
             kinds = ('P_SKIP',)
         else:
             kinds = (s2['kind'], 'PCM')
+        if entry.get('escape'):
+            kinds = ('PCM',)
         if entry['kind'] not in kinds:
             self.fail(frame, col, row, 'final kind', entry['kind'], kinds)
         if self.inter(entry) and (entry['mvs'] != s2['mvs'] or entry['refs'] != s2['refs']):
@@ -713,7 +715,7 @@ class Checker:
         if kind == 'PCM':
             samples = ([list(line) for line in luma]
                        + [list(line) + [0] * 8 for plane in chroma for line in plane])
-            if bound <= 3200:
+            if bound <= 3200 and not entry.get('escape'):
                 self.fail(frame, col, row, 'I_PCM fallback', kind, bound)
             elif coefficients != samples:
                 self.fail(frame, col, row, 'I_PCM samples', coefficients, samples)

@@ -123,8 +123,8 @@ def code_macroblock(picture, writer, col, row, end_of_slice):
         cost = bins + fixed_cycles(slice_start, idr_start, True)
 
     backlog = budget.advance(cost)
-    picture.trace[-1].update(bins=bins, coder_cycles=cost, backlog=backlog, escape=escape,
-                             escape_check=check)
+    picture.trace[-1].update(slice=picture.slice_of_row[row], bins=bins, coder_cycles=cost,
+                             backlog=backlog, escape=escape, escape_check=check)
 
 
 def coder_budget(regs, frames, force_idr=()):

@@ -20,6 +20,7 @@ MODEL = os.path.join(HERE, 'pv_model.py')
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.dirname(GEN_CASES))
 from crosscheck import crosscheck
+from escape_cases import backlog_errors, missing_targets, model_cases
 from gen_cases import missing_features
 from pv_cabac_cases import main_cases
 
@@ -124,6 +125,11 @@ def run_case(case, casedir, workdir, stride):
     with open(trace) as handle:
         entries = [json.loads(line) for line in handle]
     missing = missing_features(case.get('targets_of', name), entries, width, height)
+    errors = backlog_errors(entries, regs)
+    if errors:
+        return 'backlog: %s (%d mismatches)' % (errors[0], len(errors)), None
+    missing += missing_targets(name, entries, open(stream, 'rb').read(),
+                               regs['MB_COLS'] * regs['MB_ROWS'])
     if missing:
         return 'targets not reached: %s' % ', '.join(missing), None
     return None, ('bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
@@ -165,6 +171,7 @@ def main():
     with open(os.path.join(casedir, 'cases.json')) as handle:
         cases = json.load(handle)
     cases += main_cases(cases, casedir)
+    cases += model_cases(cases, casedir)
     if args.cases:
         unknown = set(args.cases) - {case['name'] for case in cases}
         if unknown:

@@ -14,6 +14,7 @@ import numpy as np
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "tests", "cases"))
 
+import escape_cases  # noqa: E402
 import gen_cases  # noqa: E402
 
 SRC_BASE = 0x0010_0000
@@ -149,6 +150,8 @@ def field_regs(values, width, height, ring_size):
         (REG["RING_BASE"], RING_BASE),
         (REG["RING_SIZE"], ring_size),
     ]
+    if "ESCAPE" in v:
+        writes.append((REG["ESCAPE"], v["ESCAPE"]))
     return v, stride, writes
 
 
@@ -206,6 +209,8 @@ INTER_TOP_CASES = [
 ]
 CASES += INTER_TOP_CASES
 CASES += gen_cases.MAIN_TOP_CASES
+CASES += escape_cases.TOP_CASES
+GENERATOR.update((entry[0], entry) for entry in escape_cases.CASES)
 
 
 def check_targets(case, work, width, height):
@@ -213,7 +218,14 @@ def check_targets(case, work, width, height):
     with open(os.path.join(work, "model_trace.jsonl")) as f:
         trace = [json.loads(line) for line in f]
     missing = gen_cases.missing_features(case["name"], trace, width, height)
-    return [f"model trace does not reach {', '.join(missing)}"] if missing else []
+    stream = open(os.path.join(work, "model.264"), "rb").read()
+    missing += escape_cases.missing_targets(case.get("test", case["name"]), trace, stream,
+                                            ((width + 15) // 16) * ((height + 15) // 16))
+    reasons = [f"model trace does not reach {', '.join(missing)}"] if missing else []
+    errors = escape_cases.backlog_errors(trace, json.load(open(os.path.join(work, "model_regs.json"))))
+    if errors:
+        reasons.append(f"model backlog: {errors[0]} ({len(errors)} mismatches)")
+    return reasons
 
 
 def split_nals(data):
@@ -814,6 +826,10 @@ def run_case(case, args):
     if cut:
         worst = check_cut_timing(os.path.join(work, "timing.txt"), values["SLOT_CYCLES"], slices,
                                  count, fault["frame"], first_failed_mb(fault, mb_cols), reasons)
+        missing = escape_cases.missing_row_wait(name, os.path.join(work, "timing.txt"),
+                                                fault["frame"], first_failed_mb(fault, mb_cols))
+        if missing:
+            reasons.append(f"run does not reach {', '.join(missing)}")
     return reasons, worst
 
 
