@@ -451,10 +451,25 @@ pcm_alignment_zero_bit, the 384 samples and a new initialization of the
 arithmetic coder alone (clause 9.3.1.2) follow. The contexts keep their
 states.
 
-No cabac_zero_word is written. A picture whose bin count exceeds the bound of
-clause 9.3.4.6 (``32 / 3`` bins per byte of its slice NAL units plus 96 bins
-per macroblock) would need them, and the reference model stops with an error
-on such a picture.
+The last slice NAL unit of every picture ends with ``k`` cabac_zero_words
+(clause 7.3.2.10), where ``k`` is the smallest integer of 0 or more for which
+``32 * (N + 3k) >= 3 * B - 288 * M``. This is the bound of clause 7.4.2.10
+with RawMbBits 3072, and it gives the ``k`` of clause 9.3.4.6. The counts
+cover the slice NAL units of the picture (nal_unit_type 1 or 5) as follows:
+
+* ``B`` is the number of bins coded by the arithmetic coder, that is decision,
+  bypass and terminate bins, the end_of_slice_flag and I_PCM terminate bins
+  included.
+* ``N`` is the number of bytes of these NAL units before any cabac_zero_word,
+  from the NAL header byte to the last byte, with emulation prevention bytes
+  and without start codes.
+* ``M`` is the number of end_of_slice_flag bins, which is PicSizeInMbs unless
+  an error ends the picture early.
+
+The words follow the rbsp_trailing_bits of that NAL unit, and each is written
+as the bytes 00 00 03, of which 03 is the emulation prevention byte, so the
+NAL unit grows by ``3k`` bytes. A picture that is abandoned gets no words. With
+PROFILE 0 ``B`` is 0, so ``k`` is 0.
 
 Rules for features not built yet
 --------------------------------

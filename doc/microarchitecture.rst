@@ -291,6 +291,15 @@ frame.
    * - ``TOK_FRAME_END``
      - end of a picture whose last NAL unit was dropped
 
+pv_syn sends no token for cabac_zero_words. pv_cabac counts them from the
+tokens of the picture by the rule of the algorithm specification and appends
+them to the NAL unit of the ``TOK_NAL_END`` that carries ``NAL_END_FRAME``,
+before that NAL unit is committed to the ring. Its coder counts the bins and
+the end_of_slice_flag bins, and its packer counts the bytes of the NAL units
+whose ``TOK_NAL_START`` gives nal_unit_type 1 or 5. Every count starts again
+from zero after each ``TOK_NAL_END`` with ``NAL_END_FRAME``, after each
+``TOK_FRAME_END`` and after an abandon.
+
 CABAC syntax elements
 ---------------------
 
