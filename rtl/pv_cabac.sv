@@ -137,7 +137,7 @@ module pv_cabac
     end
   end
 
-  pv_fifo #(
+  pv_cabac_fifo #(
       .WIDTH(TOK_W),
       .DEPTH(TOKEN_DEPTH)
   ) u_token_fifo (

@@ -58,6 +58,7 @@ rtl/pv_cabac_put.sv
 rtl/pv_cabac_coder.sv
 rtl/pv_cabac_nal.sv
 rtl/pv_cabac_ring.sv
+rtl/pv_cabac_fifo.sv
 rtl/pv_cabac.sv
 rtl/pv_dbf_pkg.sv
 rtl/pv_dbf_filter.sv

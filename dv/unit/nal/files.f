@@ -13,5 +13,6 @@ rtl/pv_cabac_put.sv
 rtl/pv_cabac_coder.sv
 rtl/pv_cabac_nal.sv
 rtl/pv_cabac_ring.sv
+rtl/pv_cabac_fifo.sv
 rtl/pv_cabac.sv
 dv/unit/nal/tb_nal.sv
