@@ -583,6 +583,7 @@ module pv_cabac_bin
           op_nxt.valid = 1'b1;
           op_nxt.kind  = OP_TERMINATE;
           op_nxt.bin   = i_tok.value[0];
+          op_nxt.token = i_tok;
           o_tok_ready  = 1'b1;
         end
         TOK_CABAC_INIT: begin

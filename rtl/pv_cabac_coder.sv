@@ -19,39 +19,51 @@ module pv_cabac_coder
   localparam int unsigned STAGES_IN_FLIGHT = 5;
   localparam int unsigned MARKS_W = 4;
   localparam int unsigned AUX_ABANDON = 0;
+  localparam int unsigned EXCESS_SUM_W = 40;
+  localparam int unsigned BIN_WEIGHT = 3;
+  localparam int unsigned MB_WEIGHT = 288;
 
-  cabac_op_t                    bin_op;
-  cabac_op_t                    ctx_op;
-  cabac_ctx_t                   ctx_state;
-  logic       [           31:0] lps_row;
-  logic       [            5:0] trans_lps;
+  cabac_op_t                      bin_op;
+  cabac_op_t                      ctx_op;
+  cabac_ctx_t                     ctx_state;
+  logic        [            31:0] lps_row;
+  logic        [             5:0] trans_lps;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                         init_busy;
+  logic                           init_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         ctx_wr_en;
-  logic       [ CTX_ADDR_W-1:0] ctx_wr_addr;
-  cabac_ctx_t                   ctx_wr;
-  logic                         room;
-  logic                         tok_take;
+  logic                           ctx_wr_en;
+  logic        [  CTX_ADDR_W-1:0] ctx_wr_addr;
+  cabac_ctx_t                     ctx_wr;
+  logic                           room;
+  logic                           tok_take;
 
   // Record FIFO
-  logic                         rec_push;
-  cabac_rec_t                   rec_in;
-  logic                         rec_full;
-  logic                         rec_pop;
-  logic       [      REC_W-1:0] rec_out;
-  logic                         rec_empty;
-  logic       [REC_COUNT_W-1:0] rec_count;
-  logic                         fifo_rst_n;
+  logic                           rec_push;
+  cabac_rec_t                     rec_in;
+  logic                           rec_full;
+  logic                           rec_pop;
+  logic        [       REC_W-1:0] rec_out;
+  logic                           rec_empty;
+  logic        [ REC_COUNT_W-1:0] rec_count;
+  logic                           fifo_rst_n;
 
   // Output and frame ends in flight
-  pv_token_t                    put_tok;
-  logic                         put_ready;
-  logic       [    MARKS_W-1:0] frames_in_r;
-  logic       [    MARKS_W-1:0] marks_r;
-  logic                         in_frame_end;
-  logic                         out_frame_end;
-  pv_token_t                    marker_tok;
+  pv_token_t                      put_tok;
+  logic                           put_ready;
+  logic        [     MARKS_W-1:0] frames_in_r;
+  logic        [     MARKS_W-1:0] marks_r;
+  logic                           in_frame_end;
+  logic                           out_frame_end;
+  pv_token_t                      marker_tok;
+
+  // Bin excess of the picture
+  logic                           bin_step;
+  logic                           mb_end;
+  logic                           picture_end;
+  logic signed [EXCESS_SUM_W-1:0] excess_step;
+  logic signed [EXCESS_SUM_W-1:0] excess_r;
+  logic        [    EXCESS_W-1:0] excess_field;
+  cabac_op_t                      arith_op;
 
   // Issue only while the record FIFO can take everything in flight
   assign room = (32'(rec_count) + STAGES_IN_FLIGHT <= REC_DEPTH) && (marks_r == '0);
@@ -83,11 +95,41 @@ module pv_cabac_coder
       .o_init_busy(init_busy)
   );
 
+  // Count the bin excess of the picture and write it into its closing TOK_NAL_END
+  assign bin_step = ctx_op.valid && (ctx_op.kind inside {OP_REGULAR, OP_BYPASS, OP_TERMINATE});
+  assign mb_end = ctx_op.valid && (ctx_op.kind == OP_TERMINATE)
+                  && (ctx_op.token.kind == TOK_CABAC_TERM);
+  assign picture_end = ctx_op.valid && (ctx_op.kind == OP_TOKEN)
+                       && ((ctx_op.token.kind == TOK_FRAME_END)
+                       || ((ctx_op.token.kind == TOK_NAL_END) && ctx_op.token.value[NAL_END_FRAME]));
+
+  always_comb begin
+    excess_step = '0;
+    if (bin_step) excess_step = EXCESS_SUM_W'(BIN_WEIGHT);
+    if (mb_end) excess_step = excess_step - EXCESS_SUM_W'(MB_WEIGHT);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || picture_end) excess_r <= '0;
+    else excess_r <= excess_r + excess_step;
+  end
+
+  // Clamp to the token field, which a picture reaches only past 178 million bins
+  always_comb begin
+    excess_field = excess_r[EXCESS_W-1:0];
+    if (excess_r[EXCESS_SUM_W-1]) excess_field = '0;
+    else if (excess_r[EXCESS_SUM_W-2:EXCESS_W] != '0) excess_field = '1;
+    arith_op = ctx_op;
+    if (picture_end && ctx_op.token.kind == TOK_NAL_END) begin
+      arith_op.token.value[EXCESS_LSB+:EXCESS_W] = excess_field;
+    end
+  end
+
   pv_cabac_arith u_arith (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
-      .i_op       (ctx_op),
+      .i_op       (arith_op),
       .i_ctx      (ctx_state),
       .i_lps_row  (lps_row),
       .i_trans_lps(trans_lps),

@@ -68,4 +68,8 @@ package pv_cabac_pkg;
   // Context increment field of a TOK_CABAC_SE token
   localparam int unsigned SE_INC_LSB = 16;
 
+  // Bin excess 3B - 288M that the coder writes into the TOK_NAL_END of a picture end
+  localparam int unsigned EXCESS_LSB = 3;
+  localparam int unsigned EXCESS_W = 29;
+
 endpackage

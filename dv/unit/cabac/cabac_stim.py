@@ -17,7 +17,14 @@ STREAMS = (
     (3, {}),
     (4, {"max_mvd": 64, "max_level": 400, "elements": 300}),
     (5, {"slices": 6, "elements": 120, "outstanding_runs": 4}),
+    (6, {"slices": 2, "elements": 80, "outstanding_runs": 30}),
 )
+
+# Bin weight, macroblock weight and word weight of the cabac_zero_word bound, RawMbBits 3072
+BIN_WEIGHT = 3
+MB_WEIGHT = 3 * 3072 // 32
+BYTE_WEIGHT = 32
+ZERO_WORD = b"\x00\x00\x03"
 
 
 # Main-profile pictures coded by the reference model, as registers and frame count
@@ -48,6 +55,61 @@ def main_profile_tokens():
     return tokens
 
 
+def dense_tokens(macroblocks, blocks, slices):
+    """Pictures of cheap bins: luma blocks full of level 14, so the picture needs zero words"""
+    tokens = []
+    for index in range(slices):
+        tokens += [pv_cabac.nal_start(3, 5), pv_cabac.raw(0x1b8, 9),
+                   pv_cabac.cabac_init(30, 0, True)]
+        for mb in range(macroblocks):
+            for _ in range(blocks):
+                levels = [14 if position % 3 else -14 for position in range(16)]
+                tokens += pv_cabac.residual_tokens(pv_cabac.CAT_LUMA_4X4, levels)
+            tokens.append(pv_cabac.terminate(mb == macroblocks - 1))
+        tokens.append(pv_cabac.nal_end(False, slice_end=True, frame_end=index == slices - 1))
+    return tokens
+
+
+def coded_units(tokens):
+    """NAL units of a token list as bytes, each picture's last slice unit with its zero words
+
+    The bins come from the model's coder, counted from one picture end to the next, and the
+    word count is the smallest k with 32 * (N + 3k) >= 3 * B - 288 * M.
+    """
+    coder = pv_cabac.Coder()
+    units = []
+    words = []
+    seen = 0
+    bins_before = 0
+    slice_bytes = 0
+    macroblocks = 0
+    for token in tokens:
+        coder.feed(token)
+        if token.kind == pv_cabac.TOK_CABAC_TERM:
+            macroblocks += 1
+        for unit in coder.units[seen:]:
+            stats = coder.stats
+            bins = (stats["decision_bins"] + stats["bypass_bins"] + stats["terminate_0"]
+                    + stats["terminate_1"])
+            if unit.unit_type is not None:
+                data = pv_bits.nal_unit(unit.ref_idc, unit.unit_type, unit.rbsp)
+                if unit.unit_type in (1, 5):
+                    slice_bytes += len(data) - 4
+            if unit.frame_end:
+                excess = BIN_WEIGHT * (bins - bins_before) - MB_WEIGHT * macroblocks
+                count = max(0, -(-(excess - BYTE_WEIGHT * slice_bytes) // (3 * BYTE_WEIGHT)))
+                if unit.unit_type is not None:
+                    data += ZERO_WORD * count
+                    words.append(count)
+                bins_before = bins
+                slice_bytes = 0
+                macroblocks = 0
+            if unit.unit_type is not None:
+                units.append(data)
+        seen = len(coder.units)
+    return units, words
+
+
 def check_tables(out):
     """Regenerate the RTL tables from the model's table module and compare them, spaces aside"""
     fresh = out / "pv_cabac_tables_pkg.sv"
@@ -69,7 +131,6 @@ def main():
     check_tables(out)
 
     tokens = []
-    units = []
     bins = 0
     for seed, options in STREAMS:
         stream = pv_cabac.random_tokens(seed, **options)
@@ -81,7 +142,17 @@ def main():
               f"longest outstanding run {stats['max_outstanding']} bits, "
               f"longest bypass run {stats['max_bypass_run']} bins")
         tokens += stream
-        units += [unit for unit in coded if unit.unit_type is not None]
+
+    # One picture far over the bound and one a few words over it
+    for options in ({"macroblocks": 4, "blocks": 16, "slices": 2},
+                    {"macroblocks": 3, "blocks": 2, "slices": 1}):
+        stream = dense_tokens(**options)
+        coded, coder = pv_cabac.code_tokens(stream, trace=True)
+        stats = coder.stats
+        bins += stats["decision_bins"] + stats["bypass_bins"]
+        bins += stats["terminate_0"] + stats["terminate_1"]
+        print(f"stim: dense picture, {len(stream)} tokens, {len(coded)} units")
+        tokens += stream
 
     stream = main_profile_tokens()
     coded, coder = pv_cabac.code_tokens(stream, trace=True)
@@ -89,14 +160,17 @@ def main():
     bins += stats["decision_bins"] + stats["bypass_bins"]
     bins += stats["terminate_0"] + stats["terminate_1"]
     tokens += stream
-    units += [unit for unit in coded if unit.unit_type is not None]
+
+    units, words = coded_units(tokens)
+    print(f"stim: cabac_zero_words per picture {' '.join(str(count) for count in words)}")
+    if not any(words):
+        sys.exit("stim: no picture needs a cabac_zero_word, so the stuffing goes untested")
 
     with open(out / "tokens.txt", "w") as handle:
         for token in tokens:
             handle.write(f"{token.kind:x} {token.nbits:x} {token.value:x} {token.aux:x}\n")
     with open(out / "nals.txt", "w") as handle:
-        for unit in units:
-            data = pv_bits.nal_unit(unit.ref_idc, unit.unit_type, unit.rbsp)
+        for data in units:
             handle.write(f"{len(data)} {data.hex()}\n")
     with open(out / "bins.txt", "w") as handle:
         handle.write(f"{bins}\n")

@@ -6,7 +6,7 @@ module tb_cabac;
 
   localparam int unsigned RING_BASE = 32'h0002_0000;
   localparam int unsigned RING_SIZE = 16384;
-  localparam int unsigned MAX_TOKENS = 65536;
+  localparam int unsigned MAX_TOKENS = 131072;
   localparam int unsigned MAX_NALS = 256;
   localparam int unsigned WATCHDOG = 1_000_000;
   localparam int unsigned GAP_PERCENT = 40;
