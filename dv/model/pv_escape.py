@@ -129,6 +129,7 @@ def code_macroblock(picture, writer, col, row, end_of_slice):
 
 def coder_budget(regs, frames, force_idr=()):
     """Per-macroblock bins, coder cycles, backlog and escape flag of a Main-profile run"""
+    # Import late, because pv_encoder imports this module
     import pv_encoder
     _, _, trace = pv_encoder.encode(regs, frames, force_idr)
     return [{'frame': entry['frame'], 'mb': entry['mb'], 'bins': entry['bins'],
