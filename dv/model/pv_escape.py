@@ -84,7 +84,8 @@ def make_pcm(picture, col, row):
     rec.update(pv_macroblock.pcm_fields(), kind='PCM', recon=source)
     picture.recon[0][16 * row:16 * row + 16, 16 * col:16 * col + 16] = source[0]
     for component in range(2):
-        picture.recon[1 + component][8 * row:8 * row + 8, 8 * col:8 * col + 8] = source[1 + component]
+        chroma = picture.recon[1 + component]
+        chroma[8 * row:8 * row + 8, 8 * col:8 * col + 8] = source[1 + component]
 
     # Follow the fallback in the trace
     entry = picture.trace[-1]

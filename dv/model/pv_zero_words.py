@@ -38,7 +38,8 @@ def pack_picture(tokens):
 
     # Append the words to the slice that ends the picture
     stats = coder.stats
-    bins = stats['decision_bins'] + stats['bypass_bins'] + stats['terminate_0'] + stats['terminate_1']
+    bins = (stats['decision_bins'] + stats['bypass_bins'] + stats['terminate_0']
+            + stats['terminate_1'])
     macroblocks = sum(1 for token in tokens if token.kind == cabac.TOK_CABAC_TERM)
     words = zero_word_count(bins, slice_bytes, macroblocks)
     if words:

@@ -222,7 +222,8 @@ def check_targets(case, work, width, height):
     missing += escape_cases.missing_targets(case.get("test", case["name"]), trace, stream,
                                             ((width + 15) // 16) * ((height + 15) // 16))
     reasons = [f"model trace does not reach {', '.join(missing)}"] if missing else []
-    errors = escape_cases.backlog_errors(trace, json.load(open(os.path.join(work, "model_regs.json"))))
+    regs = json.load(open(os.path.join(work, "model_regs.json")))
+    errors = escape_cases.backlog_errors(trace, regs)
     if errors:
         reasons.append(f"model backlog: {errors[0]} ({len(errors)} mismatches)")
     return reasons
