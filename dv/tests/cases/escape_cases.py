@@ -46,7 +46,7 @@ TOP_CASES = [
      "regs": {"PROFILE": 1, "QP_I": 38, "QP_P": 38}},
     {"name": "shapes_2ref_qp24", "test": "cabac_err_src_slverr_row_wait", "frames": 3,
      "regs": {"PROFILE": 1}, "row_gap": 10000,
-     "fault": {"kind": "source", "frame": 1, "row": 5, "resp": 2},
+     "fault": {"kind": "source", "frame": 1, "row": 7, "resp": 2},
      "causes": ["BUS_ERROR"], "info": {"client": 2, "kind": 1}},
     {"name": "cabac_zero_words_noise", "frames": 3, "ring_size": 0x10000},
 ]
