@@ -410,25 +410,72 @@ checks it.
        266. 24 beats in 4 bursts per macroblock through a write buffer of 128
        beats and 32 requests
    * - pv_cabac
-     - Token FIFO of 32,768 entries of 50 bits. Two macroblock rows of 1080p60
-       at 60 Mb/s are 240 macroblocks of 122.5 bits, about 29,400 bits, and the
-       FIFO holds them when tokens carry one coded bit or more on average (a
-       CAVLC token carries up to 32). A denser mix fills it sooner and ends in
-       the overflow abandon. The CABAC coder codes one bin per cycle, and
-       ``make test-cabac`` measures 0.998 bins per cycle over the cycles in
-       which it holds element, block or coefficient tokens and the packer does
-       not hold it back. The cycles without a bin are spent on 8x8 block
-       tokens, which have no coded_block_flag, and on a coefficient at the last
-       position of its block that directly follows another coefficient, which
-       has no flags. Other tokens take one cycle each. A ``TOK_CABAC_INIT``
-       that loads the contexts holds the binarizer for 44 cycles (alignment
-       bits, 37 rows of 8 contexts through a three-stage pipeline, engine
-       start), and an engine-only one takes 1 cycle. The FIFO decouples the
-       coder from the slots and a slice starts at most once per slot of 800
-       cycles, so the load delays the slice's bins but never a slot. The NAL
-       packer writes one byte per cycle. cabac_zero_words (ITU-T Rec. H.264,
-       clause 7.4.2.10) are not written, so a picture whose bin count exceeds
-       the bound of that clause gives a stream that does not conform.
+     - Decoupled from the slots by the token FIFO. The coder takes one bin
+       per cycle and the NAL packer writes one byte per cycle, as described
+       below
+
+Token FIFO and coder
+--------------------
+
+The token FIFO holds 32,768 entries of 50 bits. Two macroblock rows of
+1080p60 at 60 Mb/s are 240 macroblocks of 122.5 bits, about 29,400 bits, and
+the FIFO holds them when tokens carry one coded bit or more on average (a
+CAVLC token carries up to 32). A denser mix fills it sooner and ends in the
+overflow abandon. The full flag and the fill level count every entry from its
+push to its pop.
+
+The entries are spread over 16 groups of 2,048, each behind its own RAM
+wrapper of 16 register-file macros. A write is registered, copied into 4
+branch registers and then into one register per group, so no net drives more
+than one group, and it reaches its macro in the third cycle after the push. A
+read is issued only for an entry whose write has completed. It passes an
+equal tree, and the word comes back through a registered one-hot group select
+into an output buffer of 8 entries, where it can be popped 6 cycles after the
+issue. Reads are issued
+ahead while the buffer has room for every read in flight, so the FIFO gives
+one token per cycle. A token pushed while the RAM and both trees are empty goes
+straight into the output buffer and can be popped in the next cycle.
+
+The CABAC coder codes one bin per cycle. ``make test-cabac`` measures 1.000
+bins per cycle (150,832 bins in as many cycles) over the cycles in which the
+coder holds element, block or coefficient tokens and the packer does not hold
+it back, and fails on any such cycle without a bin. Two tokens have no bin of
+their own and are taken together with a neighbour:
+
+* An 8x8 block token, which has no coded_block_flag, is taken with the last
+  level bin of the block before it or with the first significance flag of its
+  first coefficient. For the second case the binarizer looks at the token
+  behind the head of the FIFO.
+* A coefficient at the last position of its block that directly follows
+  another has no flags, so the first bin of its level is coded in the cycle
+  in which it is taken.
+
+An 8x8 block token without coefficients still takes a cycle, and so does
+every token that is not coded into bins. A ``TOK_CABAC_INIT`` that loads the
+contexts holds the binarizer for 44 cycles (alignment bits, 37 rows of 8
+contexts through a three-stage pipeline, engine start), and an engine-only
+one takes 1 cycle. A slice starts at most once per slot of 800 cycles, so the
+load delays the slice's bins but never a slot.
+
+cabac_zero_words
+----------------
+
+The coder keeps the excess ``3B - 288M`` of the open picture (see the
+algorithm specification) in a signed 40-bit register, which adds 3 for each
+bin and takes away 288 for each end_of_slice_flag. It writes the excess into
+``value[31:3]`` of the picture's ``TOK_NAL_END`` with ``NAL_END_FRAME`` on its
+way to the packer, as 0 when it is negative and as ``2^29 - 1`` when it is
+larger, which a picture reaches only past 178 million bins. The register
+clears after that token, after a ``TOK_FRAME_END`` and on an abandon.
+
+The packer counts the bytes of the picture's slice NAL units as they leave
+its emulation stage. When the excess is not zero it hands on the last byte of
+the NAL unit without the end mark and waits until that byte has passed the
+emulation stage, so the count ``N`` is final. It then writes 00 00 03 at one
+byte per cycle for as long as the excess is above ``32N``, and lowers the
+excess by 96 for each word, so no divide is needed. A byte with the end mark
+and no data closes the NAL unit. A picture whose excess is zero needs neither
+the wait nor that byte.
 
 Reset
 -----

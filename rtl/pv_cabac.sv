@@ -38,6 +38,9 @@ module pv_cabac
   logic                    fifo_pop;
   logic      [  TOK_W-1:0] fifo_rdata;
   logic                    fifo_empty;
+  logic      [  TOK_W-1:0] fifo_next_data;
+  logic                    fifo_next_valid;
+  pv_token_t               next_tok;
   // The fill level is read only by the formal checks
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [COUNT_W-1:0] fifo_count;
@@ -141,15 +144,17 @@ module pv_cabac
       .WIDTH(TOK_W),
       .DEPTH(TOKEN_DEPTH)
   ) u_token_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (fifo_push),
-      .i_data (fifo_wdata),
-      .o_full (fifo_full),
-      .i_pop  (fifo_pop),
-      .o_data (fifo_rdata),
-      .o_empty(fifo_empty),
-      .o_count(fifo_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (fifo_push),
+      .i_data      (fifo_wdata),
+      .o_full      (fifo_full),
+      .i_pop       (fifo_pop),
+      .o_data      (fifo_rdata),
+      .o_empty     (fifo_empty),
+      .o_next_data (fifo_next_data),
+      .o_next_valid(fifo_next_valid),
+      .o_count     (fifo_count)
   );
 
   // Consume tokens, dropping up to the end of an abandoned picture
@@ -172,6 +177,13 @@ module pv_cabac
       nal_tok = marker_tok;
       nal_tok_valid = head.valid && head_frame_end && !abandon_start;
     end
+  end
+
+  // Show the coder the token behind the head only while nothing is dropped
+  always_comb begin
+    next_tok = '0;
+    next_tok[TOK_W-1:0] = fifo_next_data;
+    next_tok.valid = fifo_next_valid && !dropping && !abandon_start;
   end
 
   assign fifo_pop = head.valid && !abandon_start
@@ -219,6 +231,7 @@ module pv_cabac
       .i_rst_n    (i_rst_n),
       .i_flush    (nal_flush),
       .i_tok      (coder_in),
+      .i_next_tok (next_tok),
       .o_tok_ready(nal_tok_ready),
       .o_tok      (coder_out),
       .i_tok_ready(coder_out_ready)

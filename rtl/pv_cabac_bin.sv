@@ -8,6 +8,10 @@ module pv_cabac_bin
     input  logic      i_rst_n,
     input  logic      i_flush,
     input  pv_token_t i_tok,
+    // Only the kind and position of the token behind the head are looked at
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pv_token_t i_next_tok,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic      o_tok_ready,
     input  logic      i_room,
     output cabac_op_t o_op
@@ -116,6 +120,9 @@ module pv_cabac_bin
   logic                        ueg_done;
   logic                        ueg_take;
   logic                        coef_done;
+  logic                        level_start;
+  logic                        block_fold;
+  logic       [CTX_ADDR_W-1:0] fold_sig_ctx;
   logic       [      EG_W-1:0] eg_unit;
 
   // Significance map contexts
@@ -360,18 +367,38 @@ module pv_cabac_bin
         cat_offset_coded_block_flag(i_tok.value[2:0])) + CTX_ADDR_W'(i_tok.value[BLOCK_INC_LSB+:2]);
   end
 
+  // A coefficient at the last position after another has no flags, so its first level bin goes now
+  assign level_start = !lvl_active_r && i_tok.valid && (wait_r == '0)
+                       && (i_tok.kind == TOK_CABAC_COEF) && (blk_pos_r >= coef_pos)
+                       && (blk_pos_r == max_last) && !coef_last_step_r;
+
+  // An 8x8 block has no coded_block_flag, so it is taken with the first flag of its coefficient
+  assign block_fold = !lvl_active_r && i_tok.valid && (wait_r == '0)
+                      && (i_tok.kind == TOK_CABAC_BLOCK) && !i_tok.value[BLOCK_CBF_CODED]
+                      && i_next_tok.valid && (i_next_tok.kind == TOK_CABAC_COEF);
+
+  always_comb begin
+    if (i_tok.value[2:0] == 3'(CAT_LUMA_8X8)) begin
+      fold_sig_ctx = CTX_ADDR_W'(ADDR_SIGNIFICANT_8X8) + CTX_ADDR_W'(significant_8x8_inc(6'd0));
+    end else begin
+      fold_sig_ctx = CTX_ADDR_W'(ADDR_SIGNIFICANT) +
+          CTX_ADDR_W'(cat_offset_significant(i_tok.value[2:0]));
+    end
+  end
+
   // Sequence the prefix and suffix of mvd (UEG3) and coeff_abs_level_minus1 (UEG0)
   always_comb begin
     logic [2:0] gt1_cap;
     logic [2:0] eq1_inc;
-    if (lvl_active_r) begin
-      ueg_value  = lvl_abs_m1_r;
+    if (lvl_active_r || level_start) begin
+      ueg_value  = level_start ? (coef_level[15] ? LEVEL_W'(-coef_level) : coef_level) - 1'b1 :
+          lvl_abs_m1_r;
       ueg_cutoff = 4'd14;
-      ueg_k0     = EG_K_W'(0);
+      ueg_k0 = EG_K_W'(0);
       ueg_signed = 1'b1;
-      ueg_neg    = lvl_neg_r;
-      gt1_cap    = (blk_cat_r == 3'(CAT_CHROMA_DC)) ? 3'd3 : 3'd4;
-      eq1_inc    = (eq1_r >= 3'd3) ? 3'd4 : eq1_r + 3'd1;
+      ueg_neg = level_start ? coef_level[15] : lvl_neg_r;
+      gt1_cap = (blk_cat_r == 3'(CAT_CHROMA_DC)) ? 3'd3 : 3'd4;
+      eq1_inc = (eq1_r >= 3'd3) ? 3'd4 : eq1_r + 3'd1;
       if (bin_idx_r == '0) begin
         ueg_ctx = abs_base + ((gt1_r != '0) ? CTX_ADDR_W'(0) : CTX_ADDR_W'(eq1_inc));
       end else begin
@@ -468,6 +495,18 @@ module pv_cabac_bin
 
     if (!i_room) begin
       op_nxt = '0;
+    end else if (block_fold) begin
+      o_tok_ready = 1'b1;
+      blk_cat_nxt = i_tok.value[2:0];
+      blk_count_nxt = '0;
+      gt1_nxt = '0;
+      eq1_nxt = '0;
+      op_nxt.valid = 1'b1;
+      op_nxt.kind = OP_REGULAR;
+      op_nxt.ctx = fold_sig_ctx;
+      op_nxt.bin = (i_next_tok.value[COEF_POS_LSB+:6] == '0);
+      blk_pos_nxt = op_nxt.bin ? '0 : POS_W'(1);
+      coef_last_step_nxt = op_nxt.bin;
     end else if (lvl_active_r) begin
       // Code levels in reverse scanning order
       ueg_take = 1'b1;
@@ -556,6 +595,14 @@ module pv_cabac_bin
             op_nxt.ctx = sig_ctx;
             op_nxt.bin = 1'b1;
             coef_last_step_nxt = 1'b1;
+          end else if (level_start) begin
+            ueg_take = 1'b1;
+            op_nxt.valid = ueg_step.valid;
+            op_nxt.kind = ueg_step.kind;
+            op_nxt.ctx = ueg_step.ctx;
+            op_nxt.bin = ueg_step.bin;
+            bin_idx_nxt = bin_idx_r + 1'b1;
+            coef_done = 1'b1;
           end else begin
             op_nxt.valid = coef_last_step_r;
             op_nxt.ctx = last_ctx;
@@ -692,6 +739,20 @@ module pv_cabac_bin
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) coef_wr_en |-> 32'(blk_count_r) < COEF_DEPTH;
   endproperty
   assert property (p_coef_buffer_bounded);
+
+  // A coefficient that starts the levels at once is the last one, and a folded block has
+  // no coded_block_flag
+  property p_level_start_last;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (level_start && i_room) |-> i_tok.aux[COEF_LAST];
+  endproperty
+  assert property (p_level_start_last);
+
+  property p_fold_first_step;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (block_fold && i_room) |=> (i_tok.valid && i_tok.kind == TOK_CABAC_COEF);
+  endproperty
+  assert property (p_fold_first_step);
 
   property p_coef_in_block;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)

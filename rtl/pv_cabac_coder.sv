@@ -8,6 +8,7 @@ module pv_cabac_coder
     input  logic      i_rst_n,
     input  logic      i_flush,
     input  pv_token_t i_tok,
+    input  pv_token_t i_next_tok,
     output logic      o_tok_ready,
     output pv_token_t o_tok,
     input  logic      i_tok_ready
@@ -73,6 +74,7 @@ module pv_cabac_coder
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
       .i_tok      (i_tok),
+      .i_next_tok (i_next_tok),
       .o_tok_ready(tok_take),
       .i_room     (room),
       .o_op       (bin_op)

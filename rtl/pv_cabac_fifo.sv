@@ -15,6 +15,8 @@ module pv_cabac_fifo #(
     input  logic               i_pop,
     output logic [  WIDTH-1:0] o_data,
     output logic               o_empty,
+    output logic [  WIDTH-1:0] o_next_data,
+    output logic               o_next_valid,
     output logic [COUNT_W-1:0] o_count
 );
 
@@ -260,8 +262,12 @@ module pv_cabac_fifo #(
     if (out_write) out_buf_r[out_tail_r] <= out_write_data;
   end
 
-  assign o_data  = out_buf_r[out_head_r];
+  assign o_data = out_buf_r[out_head_r];
   assign o_empty = (out_count_r == '0);
+
+  // Entry behind the head, for the binarizer to look ahead
+  assign o_next_data = out_buf_r[out_head_r+1'b1];
+  assign o_next_valid = (out_count_r >= OUT_COUNT_W'(2));
 
 `ifndef SYNTHESIS
   // Shapes the banking relies on

@@ -70,6 +70,8 @@ module pv_cabac_nal
   logic                           stuff_emit;
   logic                           stuff_end;
   logic                           final_byte;
+  logic                           last_zero;
+  logic                           last_zero_r;
 
   // Byte from the bit buffer to the emulation stage
   logic                           mid_valid_r;
@@ -146,8 +148,10 @@ module pv_cabac_nal
     buf_after = emit_byte ? {bit_buf_r[BUF_W-9:0], 8'd0} : bit_buf_r;
   end
 
-  // A picture end with a bin excess hands its last byte on unmarked and stuffs after it
-  assign final_byte = end_pending_r && (excess_r != '0)
+  // A picture end with a bin excess hands its last byte on unmarked and stuffs after it.
+  // A NAL unit ending in a zero byte gets no words, because they would form a start code.
+  assign last_zero = emit_byte ? (bit_buf_r[BUF_W-1-:8] == '0) : last_zero_r;
+  assign final_byte = end_pending_r && (excess_r != '0) && !last_zero
                       && ((emit_byte && cnt_after == '0) || (emit_end_only && !marker_pending_r));
 
   always_comb begin
@@ -389,6 +393,7 @@ module pv_cabac_nal
       stuff_state_r    <= STUFF_IDLE;
       stuff_byte_r     <= '0;
       remain_r         <= '0;
+      last_zero_r      <= 1'b1;
     end else begin
       bit_buf_r        <= bit_buf_nxt;
       bit_cnt_r        <= bit_cnt_nxt;
@@ -406,6 +411,7 @@ module pv_cabac_nal
       stuff_state_r    <= stuff_state_nxt;
       stuff_byte_r     <= stuff_byte_nxt;
       remain_r         <= remain_nxt;
+      last_zero_r      <= last_zero;
     end
   end
 

@@ -81,6 +81,7 @@ module tb_cabac;
   int           work_cycles;
   int           work_bins;
   int           stall_cycles;
+  int           stall_fast;
   int           same_context;
   int           init_start;
   int           init_max;
@@ -185,6 +186,7 @@ module tb_cabac;
     work_cycles = 0;
     work_bins = 0;
     stall_cycles = 0;
+    stall_fast = 0;
     same_context = 0;
     init_max = 0;
     init_start = -1;
@@ -308,7 +310,10 @@ module tb_cabac;
       if (element_work) begin
         work_cycles++;
         if (bin_now) work_bins++;
-        else if (!u_dut.u_coder.room) stall_cycles++;
+        else if (!u_dut.u_coder.room) begin
+          stall_cycles++;
+          if (cycle < SLOW_FROM || cycle >= SLOW_TO) stall_fast++;
+        end
       end
       if (u_dut.u_coder.u_ctx.i_op.valid && u_dut.u_coder.u_ctx.i_op.kind == OP_REGULAR
           && u_dut.u_coder.u_ctx.i_wr_en
@@ -340,6 +345,7 @@ module tb_cabac;
         real'(work_bins) / real'(work_cycles - stall_cycles));
     $display("tb_cabac: %0d further cycles of element work were held by the record FIFO",
              stall_cycles);
+    $display("tb_cabac: %0d of them outside the cycles in which the bus is held back", stall_fast);
     $display("tb_cabac: %0d back-to-back bins on the same context", same_context);
     $display("tb_cabac: a context load holds the binarizer for %0d cycles", init_max);
     if (cycle >= WATCHDOG) begin
@@ -350,6 +356,9 @@ module tb_cabac;
       fail($sformatf("%0d of %0d NAL units", exp_idx, num_nals));
     end else if (bin_count != model_bins) begin
       fail($sformatf("%0d bins coded, model %0d", bin_count, model_bins));
+    end else if (work_bins != work_cycles - stall_cycles) begin
+      fail($sformatf(
+           "%0d cycles of element work without a bin", work_cycles - stall_cycles - work_bins));
     end else if (same_context == 0) begin
       fail("no back-to-back bins on one context");
     end else if (aborts != 0) begin

@@ -77,7 +77,7 @@ its solvers, eqy, Python 3 with NumPy, and ffmpeg.
 | AXI4 manager: 16 reads in flight, deadline-ordered grants, post-reset quiet period | built |
 | APB registers with shadow copies, descriptor queue, row credit, interrupts | built |
 | Error handling: read errors and late reads, reconstruction and bitstream write errors, ring abandon | built; top-level cases inject SLVERR and DECERR on the source, luma window and chroma window clients, on reconstruction and bitstream writes, and a late read |
-| Main profile with CABAC: syntax elements with neighbour context increments, binarization, context initialization, arithmetic coder, I_PCM under CABAC | built, decoded bit-exact by ffmpeg in the `cabac_*` top-level cases; the coder runs at 0.998 bins per cycle |
+| Main profile with CABAC: syntax elements with neighbour context increments, binarization, context initialization, arithmetic coder, I_PCM under CABAC | built, decoded bit-exact by ffmpeg in the `cabac_*` top-level cases; the coder runs at one bin per cycle, and the last slice NAL unit of a picture carries the cabac_zero_words of ITU-T Rec. H.264 clause 7.4.2.10 (`make test-cabac`) |
 | High profile, 8x8 transform, intra 4x4 and 8x8 | not built (PROFILE 2 is rejected as an invalid configuration) |
 | Constant bit rate, and the I_PCM escape on coder backlog that bounds the row latency under CABAC | not built (constant QP only, no escape) |
 | Rolling intra refresh | not built |
@@ -98,6 +98,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 55 of 59 cover points hit | `make coverage` |
 | Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +446 ps (pv_xfm) to +1,374 ps (pv_xfm_mc) for the units and sub-units in `syn/README.rst`, with the settings of each row there; pv_cabac with the deeper token FIFO misses by 6,449 ps on the FIFO write bus before placement (see known issues) | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured, because ABC ran out of memory at 16.9 GB on the flat netlist (see `syn/README.rst`) | `make synth BUILD=build/area SYN_ABC_AREA=1 SYN_MEMORY_MAX_BITS=8192` |
+| CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (150,832 bins in 150,832 cycles) | `make test-cabac` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
 
 Rate control has not been measured because it is not built. The whole block
@@ -114,9 +115,8 @@ run.
 | Mutation table | the modules added for the fractional search (`pv_fme_*`), the CABAC coder (`pv_cabac_bin`, `_ctx`, `_arith`, `_put`, `_coder`) and the split syntax unit (`pv_syn_*`) have no rows drawn on their own lines yet |
 | Formal proofs | the NAL packer and CABAC engine proofs are unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded. The carry and first-bit rules of the CABAC engine are checked in simulation only |
 | Synthesis | Several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros. The whole block has not been synthesized to the end in two attempts: a flat run ran out of memory in ABC at 16.9 GB, and a hierarchical run (`SYNTH_HIERARCHICAL=1`) was still mapping module by module after 73 minutes when it was stopped, so no whole-block cell count, area or slack exists. No layout, hold check or gate-level simulation has been run. |
-| CABAC coder rate | 0.998 bins per cycle while coding, below the one bin per cycle asked for: a cycle is lost on an 8x8 block token that does not follow a level phase and on a last-position coefficient that directly follows another (`make test-cabac`) |
-| cabac_zero_words | not written, so a picture whose bin count passes the bound of ITU-T Rec. H.264 clause 7.4.2.10 would not conform; the densest case measured uses 43% of that bound |
 | Token FIFO | 32,768 entries of 50 bits map to 256 register-file macros. Before placement the unbuffered write bus to them gives -6,449 ps in `make synth UNIT=pv_cabac`; the other paths of pv_cabac meet 400 MHz with +210 ps |
+| cabac_zero_words | checked byte for byte in `make test-cabac` against the rule of the algorithm specification on two dense token pictures (452 and 7 words), but no top-level case reaches the bound of clause 7.4.2.10, so no stream with them has been decoded by ffmpeg |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
 | pv_fme synthesis | its four sub-units meet 400 MHz (`make synth UNIT=pv_fme_interp` and the others, see `syn/README.rst`), but pv_fme as a whole timed out in technology mapping after 30 minutes, so its top-level muxes have no timing figure; the pv_xfm figure predates the per-block chroma compensation |
 | pv_syn code table | Yosys infers the 512-entry CAVLC code table as a 5,632-bit ROM, over the flow's 4,096-bit limit, so a whole-block run needs `SYN_MEMORY_MAX_BITS=8192` |
