@@ -364,9 +364,10 @@ cycles, derived from the row latency at SLOT_CYCLES 800 as follows.
 Without bubbles, a row's last macroblock leaves S4 at the end of its fourth
 slot, 3,200 cycles after it entered the integer search, so 5,600 of the 8,800 cycles remain. Every macroblock either
 passes the check, so ``V(n-2) + C(n-1) + C(n) <= W``, or is coded I_PCM at a
-cost below one slot. In both cases ``V(n) <= max(0, W - 800)``, so the coder finishes
-the last bins of the slice at most ``W - 800`` cycles after the macroblock
-leaves S4. The remaining 1,000 cycles are kept for the tail: the coder cycles
+cost below one slot. In both cases ``V(n) <= max(0, W - 800)``. While the coder
+takes one cycle per bin and ``F(n)`` covers its other cycles, it therefore
+finishes the last bins of the slice at most ``W - 800`` cycles after the
+macroblock leaves S4. The remaining 1,000 cycles are kept for the tail: the coder cycles
 that carry no bin and are not in ``F(n)``, the coder flush, the packer, the
 last bursts into the ring at the stated bus load, the write responses and the
 commit. ``W - 800 + 1,000 <= 5,600`` gives W_MAX = 5,400.
