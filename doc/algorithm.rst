@@ -519,9 +519,10 @@ When S3 has finished macroblock ``n``, after the I_PCM fallback, ``C(n)`` is
 the cost of the macroblock as it would be coded. The macroblock is escaped
 when
 
-``V(n-2) + C(n-1) + C(n) > W``
+``V(n-2) + C(n-1) + C(n) > WATERMARK``
 
-where ``W`` is ESCAPE.WATERMARK. An escaped macroblock is coded I_PCM exactly
+where WATERMARK is the field of the ESCAPE register (``W`` of the notation
+above is the picture width and plays no part here). An escaped macroblock is coded I_PCM exactly
 like a fallback macroblock: its reconstruction is the source and its QP for
 deblocking is 0. Its ``C(n)``, used for ``V(n)`` and in the check of
 macroblock ``n+1``, is then the I_PCM cost. A macroblock that the fallback has
