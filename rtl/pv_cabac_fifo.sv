@@ -95,7 +95,8 @@ module pv_cabac_fifo #(
   assign pop = i_pop && !o_empty;
 
   // Send a token straight to the output buffer when nothing is queued ahead of it
-  assign pipe_empty = !write_r.valid && (ram_count_r == '0) && (in_flight_r == '0) && !ram_written;
+  assign pipe_empty = !write_r.valid && !write_branch_r[0].valid && !ram_written
+                      && (ram_count_r == '0) && (in_flight_r == '0);
   assign bypass = push && pipe_empty && (32'(out_count_r) < OUT_DEPTH);
 
   // Count entries

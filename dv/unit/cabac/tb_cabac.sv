@@ -334,6 +334,108 @@ module tb_cabac;
     end
   end
 
+  // Banked FIFO of a small shape under random pushes and pops, against a queue
+  localparam int unsigned SMALL_DEPTH = 64;
+  localparam int unsigned SMALL_WIDTH = 20;
+  localparam int unsigned SMALL_PHASE = 5000;
+
+  logic                             small_push;
+  logic [          SMALL_WIDTH-1:0] small_wdata;
+  logic                             small_full;
+  logic                             small_pop;
+  logic [          SMALL_WIDTH-1:0] small_rdata;
+  logic                             small_empty;
+  logic [          SMALL_WIDTH-1:0] small_next_data;
+  logic                             small_next_valid;
+  logic [$clog2(SMALL_DEPTH+1)-1:0] small_count;
+  logic [          SMALL_WIDTH-1:0] small_queue      [$];
+  logic [          SMALL_WIDTH-1:0] small_serial;
+  int                               small_push_pct;
+  int                               small_push_roll;
+  int                               small_pop_roll;
+  int                               small_pop_pct;
+  int                               small_pops;
+  int                               small_peeks;
+  int                               small_fills;
+
+  pv_cabac_fifo #(
+      .WIDTH   (SMALL_WIDTH),
+      .DEPTH   (SMALL_DEPTH),
+      .GROUPS  (4),
+      .BRANCHES(2)
+  ) u_small_fifo (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_push      (small_push),
+      .i_data      (small_wdata),
+      .o_full      (small_full),
+      .i_pop       (small_pop),
+      .o_data      (small_rdata),
+      .o_empty     (small_empty),
+      .o_next_data (small_next_data),
+      .o_next_valid(small_next_valid),
+      .o_count     (small_count)
+  );
+
+  // Change the push and pop rates every phase, so the FIFO runs empty, full and in between
+  always_ff @(posedge clk) begin
+    small_push_roll <= $urandom_range(99);
+    small_pop_roll  <= $urandom_range(99);
+  end
+
+  always_comb begin
+    small_push  = rst_n && (small_push_roll < small_push_pct);
+    small_pop   = rst_n && !small_empty && (small_pop_roll < small_pop_pct);
+    small_wdata = small_serial;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      small_queue.delete();
+      small_serial <= '0;
+      small_push_pct <= 50;
+      small_pop_pct <= 50;
+      small_pops <= 0;
+      small_peeks <= 0;
+      small_fills <= 0;
+    end else begin
+      if (cycle % SMALL_PHASE == 0) begin
+        small_push_pct <= $urandom_range(100);
+        small_pop_pct  <= $urandom_range(100);
+      end
+      if (32'(small_count) != small_queue.size()) begin
+        $display("tb_cabac: small FIFO holds %0d entries, queue %0d", small_count,
+                 small_queue.size());
+        errors++;
+      end
+      if (small_full != (small_queue.size() == SMALL_DEPTH)) begin
+        $display("tb_cabac: small FIFO full flag %0d at %0d entries", small_full,
+                 small_queue.size());
+        errors++;
+      end
+      if (!small_empty && small_rdata != small_queue[0]) begin
+        $display("tb_cabac: small FIFO head %h, queue %h", small_rdata, small_queue[0]);
+        errors++;
+      end
+      if (small_next_valid) begin
+        small_peeks <= small_peeks + 1;
+        if (small_queue.size() < 2 || small_next_data != small_queue[1]) begin
+          $display("tb_cabac: small FIFO second entry %h is wrong", small_next_data);
+          errors++;
+        end
+      end
+      if (small_full) small_fills <= small_fills + 1;
+      if (small_pop) begin
+        void'(small_queue.pop_front());
+        small_pops <= small_pops + 1;
+      end
+      if (small_push && !small_full) begin
+        small_queue.push_back(small_wdata);
+        small_serial <= small_serial + 1'b1;
+      end
+    end
+  end
+
   // Finish when every NAL unit is in, or on the watchdog
   initial begin
     wait (rst_n === 1'b1);
@@ -348,6 +450,8 @@ module tb_cabac;
     $display("tb_cabac: %0d of them outside the cycles in which the bus is held back", stall_fast);
     $display("tb_cabac: %0d back-to-back bins on the same context", same_context);
     $display("tb_cabac: a context load holds the binarizer for %0d cycles", init_max);
+    $display("tb_cabac: small FIFO checked over %0d pops, full in %0d cycles", small_pops,
+             small_fills);
     if (cycle >= WATCHDOG) begin
       fail($sformatf("watchdog at cycle %0d, %0d of %0d NAL units", cycle, exp_idx, num_nals));
     end else if (errors != 0) begin
@@ -359,6 +463,8 @@ module tb_cabac;
     end else if (work_bins != work_cycles - stall_cycles) begin
       fail($sformatf(
            "%0d cycles of element work without a bin", work_cycles - stall_cycles - work_bins));
+    end else if (small_pops < 10000 || small_fills == 0 || small_peeks == 0) begin
+      fail($sformatf("small FIFO popped %0d, full in %0d cycles", small_pops, small_fills));
     end else if (same_context == 0) begin
       fail("no back-to-back bins on one context");
     end else if (aborts != 0) begin
