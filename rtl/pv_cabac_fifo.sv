@@ -25,6 +25,7 @@ module pv_cabac_fifo #(
   localparam int unsigned ROW_W = ADDR_W - $clog2(GROUPS);
   localparam int unsigned GROUP_DEPTH = DEPTH / GROUPS;
   localparam int unsigned PER_BRANCH = GROUPS / BRANCHES;
+  localparam int unsigned BRANCH_W = (BRANCHES > 1) ? $clog2(BRANCHES) : 1;
   localparam int unsigned OUT_W = $clog2(OUT_DEPTH);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -64,6 +65,7 @@ module pv_cabac_fifo #(
   logic                           pipe_empty;
   logic                           read_issue;
   logic                           ram_written;
+  logic                           write_branch_any;
 
   // Pointers
   logic         [     ADDR_W-1:0] wr_ptr_r;
@@ -71,21 +73,21 @@ module pv_cabac_fifo #(
 
   // Write fan-out
   write_t                         write_r;
-  write_t                         write_branch_r [ BRANCHES];
-  group_write_t                   write_group_r  [   GROUPS];
+  write_t                         write_branch_r   [ BRANCHES];
+  group_write_t                   write_group_r    [   GROUPS];
 
   // Read fan-out and return
   read_t                          read_r;
-  read_t                          read_branch_r  [ BRANCHES];
-  group_read_t                    read_group_r   [   GROUPS];
+  read_t                          read_branch_r    [ BRANCHES];
+  group_read_t                    read_group_r     [   GROUPS];
   logic         [     GROUPS-1:0] read_select_r;
-  logic         [      WIDTH-1:0] group_data     [   GROUPS];
+  logic         [      WIDTH-1:0] group_data       [   GROUPS];
   logic         [      WIDTH-1:0] ram_word;
   logic                           return_valid_r;
   logic         [      WIDTH-1:0] return_data_r;
 
   // Output buffer
-  logic         [      WIDTH-1:0] out_buf_r      [OUT_DEPTH];
+  logic         [      WIDTH-1:0] out_buf_r        [OUT_DEPTH];
   logic         [      OUT_W-1:0] out_head_r;
   logic         [      OUT_W-1:0] out_tail_r;
   logic                           out_write;
@@ -95,7 +97,7 @@ module pv_cabac_fifo #(
   assign pop = i_pop && !o_empty;
 
   // Send a token straight to the output buffer when nothing is queued ahead of it
-  assign pipe_empty = !write_r.valid && !write_branch_r[0].valid && !ram_written
+  assign pipe_empty = !write_r.valid && !write_branch_any && !ram_written
                       && (ram_count_r == '0) && (in_flight_r == '0);
   assign bypass = push && pipe_empty && (32'(out_count_r) < OUT_DEPTH);
 
@@ -125,12 +127,23 @@ module pv_cabac_fifo #(
   end
 
   // Copy the write to each branch, then to each group
+  // A copy loads only for its own groups, which also keeps synthesis from merging the copies
   for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_write_branch
+    logic hit;
+
+    if (BRANCHES > 1) begin : g_select
+      assign hit = (write_r.addr[ADDR_W-1-:BRANCH_W] == BRANCH_W'(branch));
+    end else begin : g_single
+      assign hit = 1'b1;
+    end
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) write_branch_r[branch].valid <= 1'b0;
-      else write_branch_r[branch].valid <= write_r.valid;
-      write_branch_r[branch].addr <= write_r.addr;
-      write_branch_r[branch].data <= write_r.data;
+      else write_branch_r[branch].valid <= write_r.valid && hit;
+      if (write_r.valid && hit) begin
+        write_branch_r[branch].addr <= write_r.addr;
+        write_branch_r[branch].data <= write_r.data;
+      end
     end
   end
 
@@ -147,13 +160,19 @@ module pv_cabac_fifo #(
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) write_group_r[group].en <= 1'b0;
       else write_group_r[group].en <= write_branch_r[BRANCH].valid && hit;
-      write_group_r[group].row  <= write_branch_r[BRANCH].addr[ROW_W-1:0];
-      write_group_r[group].data <= write_branch_r[BRANCH].data;
+      if (write_branch_r[BRANCH].valid && hit) begin
+        write_group_r[group].row  <= write_branch_r[BRANCH].addr[ROW_W-1:0];
+        write_group_r[group].data <= write_branch_r[BRANCH].data;
+      end
     end
   end
 
   // Mark the entry readable once its group has written it
   always_comb begin
+    write_branch_any = 1'b0;
+    for (int branch = 0; branch < BRANCHES; branch++) begin
+      write_branch_any |= write_branch_r[branch].valid;
+    end
     ram_written = 1'b0;
     for (int group = 0; group < GROUPS; group++) begin
       ram_written |= write_group_r[group].en;
@@ -181,10 +200,18 @@ module pv_cabac_fifo #(
 
   // Copy the read to each branch, then to each group
   for (genvar branch = 0; branch < BRANCHES; branch++) begin : g_read_branch
+    logic hit;
+
+    if (BRANCHES > 1) begin : g_select
+      assign hit = (read_r.addr[ADDR_W-1-:BRANCH_W] == BRANCH_W'(branch));
+    end else begin : g_single
+      assign hit = 1'b1;
+    end
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) read_branch_r[branch].valid <= 1'b0;
-      else read_branch_r[branch].valid <= read_r.valid;
-      read_branch_r[branch].addr <= read_r.addr;
+      else read_branch_r[branch].valid <= read_r.valid && hit;
+      if (read_r.valid && hit) read_branch_r[branch].addr <= read_r.addr;
     end
   end
 
@@ -206,7 +233,9 @@ module pv_cabac_fifo #(
         read_group_r[group].en <= read_branch_r[BRANCH].valid && hit;
         read_select_r[group]   <= read_group_r[group].en;
       end
-      read_group_r[group].row <= read_branch_r[BRANCH].addr[ROW_W-1:0];
+      if (read_branch_r[BRANCH].valid && hit) begin
+        read_group_r[group].row <= read_branch_r[BRANCH].addr[ROW_W-1:0];
+      end
     end
 
     pv_ram_1r1w #(
@@ -281,7 +310,7 @@ module pv_cabac_fifo #(
   // Every entry is in exactly one place
   logic [COUNT_W-1:0] write_stages;
 
-  assign write_stages = COUNT_W'(write_r.valid) + COUNT_W'(write_branch_r[0].valid)
+  assign write_stages = COUNT_W'(write_r.valid) + COUNT_W'(write_branch_any)
                         + COUNT_W'(ram_written);
 
   property p_count_conserved;
@@ -290,12 +319,14 @@ module pv_cabac_fifo #(
   endproperty
   assert property (p_count_conserved);
 
-  property p_branches_agree;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (write_branch_r[BRANCHES-1].valid == write_branch_r[0].valid)
-      && (read_branch_r[BRANCHES-1].valid == read_branch_r[0].valid);
+  property p_one_branch;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        branch_valids(1'b1)
+    ) && $onehot0(
+        branch_valids(1'b0)
+    );
   endproperty
-  assert property (p_branches_agree);
+  assert property (p_one_branch);
 
   property p_one_group_written;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -344,6 +375,14 @@ module pv_cabac_fifo #(
       if (push) shadow_q.push_back(i_data);
     end
   end
+
+  function automatic logic [BRANCHES-1:0] branch_valids(input logic write);
+    logic [BRANCHES-1:0] valids;
+    for (int branch = 0; branch < BRANCHES; branch++) begin
+      valids[branch] = write ? write_branch_r[branch].valid : read_branch_r[branch].valid;
+    end
+    return valids;
+  endfunction
 
   function automatic logic [GROUPS-1:0] write_group_enables();
     logic [GROUPS-1:0] enables;
