@@ -30,12 +30,27 @@ def offset_noise(size, frames, seed, step):
     return [((luma + step * index).astype(np.uint8), cb, cr) for index in range(frames)]
 
 
+def ramp_noise(size, frames, seed, step, ramp):
+    """offset_noise with a step that rises by ramp across each 4x4 column, for AC levels too"""
+    width, height = size
+    rng = np.random.default_rng(seed)
+    luma = rng.integers(16, 150, size=(height, width))
+    cb = rng.integers(16, 240, size=(height // 2, width // 2)).astype(np.uint8)
+    cr = rng.integers(16, 240, size=(height // 2, width // 2)).astype(np.uint8)
+    change = step + ramp * (np.arange(width)[np.newaxis, :] % 4)
+    return [(np.clip(luma + index * change, 0, 255).astype(np.uint8), cb, cr)
+            for index in range(frames)]
+
+
 gen_cases.SOURCES['offset_noise'] = offset_noise
+gen_cases.SOURCES['ramp_noise'] = ramp_noise
 
 # Generator cases of their own, in the form of gen_cases.CASES
 CASES = [
     ('cabac_zero_words_noise', QCIF, 3, ('offset_noise', 16, 12),
      {'PROFILE': 1, 'QP_I': 10, 'QP_P': 12}, []),
+    ('cabac_escape_default_ramp', QCIF, 3, ('ramp_noise', 16, 12, 6),
+     {'PROFILE': 1, 'QP_I': 10, 'QP_P': 4}, []),
 ]
 
 # Top-level runs, in the form of the top-level runner's case list
@@ -49,6 +64,7 @@ TOP_CASES = [
      "fault": {"kind": "source", "frame": 1, "row": 7, "resp": 2},
      "causes": ["BUS_ERROR"], "info": {"client": 2, "kind": 1}},
     {"name": "cabac_zero_words_noise", "frames": 3, "ring_size": 0x10000},
+    {"name": "cabac_escape_default_ramp", "frames": 3, "ring_size": 0x10000},
 ]
 
 # Model self-check cases: name, generator case and register overrides
@@ -64,6 +80,7 @@ TARGETS = {
     'cabac_rate60_strip_1920x32': ('rate_60',),
     'cabac_err_src_slverr_row_wait': ('row_wait_before_error',),
     'cabac_zero_words_noise': ('zero_words',),
+    'cabac_escape_default_ramp': ('escape_mid_slice', 'escape_p_picture'),
     'main_zero_words_noise': ('zero_words',),
 }
 
