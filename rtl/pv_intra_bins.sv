@@ -40,12 +40,13 @@ module pv_intra_bins
   localparam int unsigned LEVEL_END_CYCLE = 188;
   localparam int unsigned GROUP_CYCLE = LEVEL_END_CYCLE + 4;
   localparam int unsigned RESIDUAL_CYCLE = GROUP_CYCLE + 1;
-  localparam int unsigned HEADER_CYCLE = RESIDUAL_CYCLE + 1;
+  localparam int unsigned TERMS_CYCLE = RESIDUAL_CYCLE + 1;
+  localparam int unsigned HEADER_CYCLE = TERMS_CYCLE + 1;
   localparam int unsigned TOTAL_CYCLE = HEADER_CYCLE + 1;
   localparam int unsigned BLOCK_BITS_W = 10;
   localparam int unsigned GROUP_W = 15;
 
-  if (MVD_SUM_CYCLE + 3 > HEADER_CYCLE || TOTAL_CYCLE + 2 > ESCAPE_COST_CYCLE) begin : g_cycle_check
+  if (MVD_SUM_CYCLE + 3 > TERMS_CYCLE || TOTAL_CYCLE + 2 > ESCAPE_COST_CYCLE) begin : g_cycle_check
     $error("bin count does not fit before the escape cost cycle");
   end
 
@@ -227,24 +228,30 @@ module pv_intra_bins
     return 6'd8 + {exponent, 1'b0};
   endfunction
 
-  // Sum the vector difference bins of every partition
-  logic [3:0][8:0] mvd_quarter_r;
-  logic [9:0]      mvd_total_r;
+  // Sum the vector difference bins of every partition in three steps
+  logic [MAX_PARTS-1:0][1:0][5:0] mvd_part_r;
+  logic [          3:0][8:0]      mvd_quarter_r;
+  logic [          9:0]           mvd_total_r;
 
   always_ff @(posedge i_clk) begin
     if (active_r && i_slot_cycle == slot_cycle_t'(MVD_SUM_CYCLE)) begin
+      for (int p = 0; p < MAX_PARTS; p++) begin
+        for (int c = 0; c < 2; c++) begin
+          mvd_part_r[p][c] <= (PART_COUNT_W'(p) < part_count) ? mvd_bins(mvd_code[p][c]) : '0;
+        end
+      end
+    end
+    if (active_r && i_slot_cycle == slot_cycle_t'(MVD_SUM_CYCLE + 1)) begin
       for (int q = 0; q < 4; q++) begin
         logic [8:0] sum;
         sum = '0;
         for (int p = 4 * q; p < 4 * q + 4; p++) begin
-          if (PART_COUNT_W'(p) < part_count) begin
-            sum = sum + 9'(mvd_bins(mvd_code[p][0])) + 9'(mvd_bins(mvd_code[p][1]));
-          end
+          sum = sum + 9'(mvd_part_r[p][0]) + 9'(mvd_part_r[p][1]);
         end
         mvd_quarter_r[q] <= sum;
       end
     end
-    if (active_r && i_slot_cycle == slot_cycle_t'(MVD_SUM_CYCLE + 1)) begin
+    if (active_r && i_slot_cycle == slot_cycle_t'(MVD_SUM_CYCLE + 2)) begin
       mvd_total_r <= 10'(mvd_quarter_r[0]) + 10'(mvd_quarter_r[1])
           + 10'(mvd_quarter_r[2]) + 10'(mvd_quarter_r[3]);
     end
@@ -428,46 +435,58 @@ module pv_intra_bins
     end
   end
 
-  // Bins of the macroblock layer outside the residual
+  // Bins of the macroblock layer outside the residual, as separate terms first
+  logic [        3:0] type_bins_r;
+  logic [        3:0] sub_bins_r;
+  logic [        3:0] ref_bins_r;
+  logic [        9:0] mvd_bins_r;
+  logic [        2:0] tail_bins_r;
   logic [GROUP_W-1:0] header_bins_r;
   logic [GROUP_W-1:0] residual_bins_r;
 
   always_ff @(posedge i_clk) begin
-    if (active_r && i_slot_cycle == slot_cycle_t'(HEADER_CYCLE)) begin
-      logic [GROUP_W-1:0] count;
-      count = GROUP_W'(p_slice_r) + 1'b1;
-      if (skip_r) begin
-        residual_bins_r <= '0;
-      end else if (kind_r == MB_I16) begin
-        count = count + 6 + GROUP_W'(p_slice_r) + GROUP_W'(cbp_chroma_r != '0);
-        count = count + ((chroma_mode_r == 2'd0) ? 1 : ((chroma_mode_r == 2'd1) ? 2 : 3));
-        count = count + 1;
+    if (active_r && i_slot_cycle == slot_cycle_t'(TERMS_CYCLE)) begin
+      logic [3:0] sub_bins;
+      logic [3:0] ref_bins;
+      type_bins_r <= '0;
+      sub_bins_r <= '0;
+      ref_bins_r <= '0;
+      mvd_bins_r <= '0;
+      tail_bins_r <= '0;
+      residual_bins_r <= '0;
+      if (!skip_r && kind_r == MB_I16) begin
+        type_bins_r <= 4'd6 + 4'(p_slice_r) + 4'(cbp_chroma_r != '0);
+        tail_bins_r <= (chroma_mode_r == 2'd0) ? 3'd2 : ((chroma_mode_r == 2'd1) ? 3'd3 : 3'd4);
         residual_bins_r <= luma_bins_r + chroma_bins_r;
-      end else begin
-        count = count + 3;
+      end else if (!skip_r) begin
+        sub_bins = '0;
         if (kind_r == MB_P_8X8) begin
           for (int q = 0; q < 4; q++) begin
             case (sub_kind_r[q])
-              SUB_8X8: count = count + 1;
-              SUB_8X4: count = count + 2;
-              default: count = count + 3;
+              SUB_8X8: sub_bins = sub_bins + 4'd1;
+              SUB_8X4: sub_bins = sub_bins + 4'd2;
+              default: sub_bins = sub_bins + 4'd3;
             endcase
           end
         end
-        if (two_refs_r) begin
-          case (kind_r)
-            MB_P_16X8: count = count + 2 + GROUP_W'(ref_idx_r[0]) + GROUP_W'(ref_idx_r[2]);
-            MB_P_8X16: count = count + 2 + GROUP_W'(ref_idx_r[0]) + GROUP_W'(ref_idx_r[1]);
-            MB_P_8X8:  count = count + 4 + GROUP_W'($countones(ref_idx_r));
-            default:   count = count + 1 + GROUP_W'(ref_idx_r[0]);
-          endcase
-        end
-        count = count + GROUP_W'(mvd_total_r);
-        count = count + 5 + GROUP_W'(cbp_chroma_r != '0);
-        if (cbp_luma_r != '0 || cbp_chroma_r != '0) count = count + 1;
+        case (kind_r)
+          MB_P_16X8: ref_bins = 4'd2 + 4'(ref_idx_r[0]) + 4'(ref_idx_r[2]);
+          MB_P_8X16: ref_bins = 4'd2 + 4'(ref_idx_r[0]) + 4'(ref_idx_r[1]);
+          MB_P_8X8:  ref_bins = 4'd4 + 4'($countones(ref_idx_r));
+          default:   ref_bins = 4'd1 + 4'(ref_idx_r[0]);
+        endcase
+        type_bins_r <= 4'd3;
+        sub_bins_r <= sub_bins;
+        ref_bins_r <= two_refs_r ? ref_bins : '0;
+        mvd_bins_r <= mvd_total_r;
+        tail_bins_r <= 3'd5 + 3'(cbp_chroma_r != '0) + 3'(cbp_luma_r != '0 || cbp_chroma_r != '0);
         residual_bins_r <= luma_bins_r + chroma_bins_r;
       end
-      header_bins_r <= count;
+    end
+    if (active_r && i_slot_cycle == slot_cycle_t'(HEADER_CYCLE)) begin
+      header_bins_r <= GROUP_W'(p_slice_r) + GROUP_W'(1) + GROUP_W'(type_bins_r)
+          + GROUP_W'(sub_bins_r) + GROUP_W'(ref_bins_r) + GROUP_W'(mvd_bins_r)
+          + GROUP_W'(tail_bins_r);
     end
   end
 
