@@ -425,9 +425,11 @@ overflow abandon. The full flag and the fill level count every entry from its
 push to its pop.
 
 The entries are spread over 16 groups of 2,048, each behind its own RAM
-wrapper of 16 register-file macros. A write is registered, copied into 4
-branch registers and then into one register per group, so no net drives more
-than one group, and it reaches its macro in the third cycle after the push. A
+wrapper of 16 register-file macros. A write is registered, copied into one of
+4 branch registers and then into the register of its group, so no net drives
+more than one group, and it reaches its macro in the third cycle after the
+push. Each copy loads only for the groups below it, which also keeps
+synthesis from merging the copies back into one register. A
 read is issued only for an entry whose write has completed. It passes an
 equal tree, and the word comes back through a registered one-hot group select
 into an output buffer of 8 entries, where it can be popped 6 cycles after the
@@ -475,7 +477,9 @@ emulation stage, so the count ``N`` is final. It then writes 00 00 03 at one
 byte per cycle for as long as the excess is above ``32N``, and lowers the
 excess by 96 for each word, so no divide is needed. A byte with the end mark
 and no data closes the NAL unit. A picture whose excess is zero needs neither
-the wait nor that byte.
+the wait nor that byte. A NAL unit whose last byte is zero gets no words,
+because 00 00 would then complete a start code. A well-formed token stream
+never gives one, since the last byte holds the rbsp_stop_one_bit.
 
 Reset
 -----
