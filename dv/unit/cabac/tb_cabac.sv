@@ -82,6 +82,8 @@ module tb_cabac;
   int           work_bins;
   int           stall_cycles;
   int           stall_fast;
+  int           folds;
+  int           level_starts;
   int           same_context;
   int           init_start;
   int           init_max;
@@ -187,6 +189,8 @@ module tb_cabac;
     work_bins = 0;
     stall_cycles = 0;
     stall_fast = 0;
+    folds = 0;
+    level_starts = 0;
     same_context = 0;
     init_max = 0;
     init_start = -1;
@@ -307,6 +311,8 @@ module tb_cabac;
                      || (u_dut.u_coder.i_tok.valid && u_dut.u_coder.i_tok.kind inside
                          {TOK_CABAC_SE, TOK_CABAC_BLOCK, TOK_CABAC_COEF, TOK_CABAC_TERM});
       if (bin_now) bin_count++;
+      if (bin_now && u_dut.u_coder.u_bin.block_fold) folds++;
+      if (bin_now && u_dut.u_coder.u_bin.level_start) level_starts++;
       if (element_work) begin
         work_cycles++;
         if (bin_now) work_bins++;
@@ -450,6 +456,9 @@ module tb_cabac;
     $display("tb_cabac: %0d of them outside the cycles in which the bus is held back", stall_fast);
     $display("tb_cabac: %0d back-to-back bins on the same context", same_context);
     $display("tb_cabac: a context load holds the binarizer for %0d cycles", init_max);
+    $display(
+        "tb_cabac: %0d 8x8 block tokens taken with a flag, %0d levels started with their coefficient",
+        folds, level_starts);
     $display("tb_cabac: small FIFO checked over %0d pops, full in %0d cycles", small_pops,
              small_fills);
     if (cycle >= WATCHDOG) begin
@@ -465,6 +474,8 @@ module tb_cabac;
            "%0d cycles of element work without a bin", work_cycles - stall_cycles - work_bins));
     end else if (small_pops < 10000 || small_fills == 0 || small_peeks == 0) begin
       fail($sformatf("small FIFO popped %0d, full in %0d cycles", small_pops, small_fills));
+    end else if (folds == 0 || level_starts == 0) begin
+      fail("no 8x8 block token or flagless last coefficient met");
     end else if (same_context == 0) begin
       fail("no back-to-back bins on one context");
     end else if (aborts != 0) begin
