@@ -429,14 +429,14 @@ wrapper of 16 register-file macros. A write is registered, copied into one of
 4 branch registers and then into the register of its group, so no net drives
 more than one group, and it reaches its macro in the third cycle after the
 push. Each copy loads only for the groups below it, which also keeps
-synthesis from merging the copies back into one register. A
-read is issued only for an entry whose write has completed. It passes an
-equal tree, and the word comes back through a registered one-hot group select
-into an output buffer of 8 entries, where it can be popped 6 cycles after the
-issue. Reads are issued
-ahead while the buffer has room for every read in flight, so the FIFO gives
-one token per cycle. A token pushed while the RAM and both trees are empty goes
-straight into the output buffer and can be popped in the next cycle.
+synthesis from merging the copies back into one register. A read is issued
+only for an entry whose write has completed. It passes an equal tree, and the
+word comes back through a registered one-hot group select into an output
+buffer of 8 entries, where it can be popped 6 cycles after the issue. Reads
+are issued ahead while the buffer has room for every read in flight, so the
+FIFO gives one token per cycle. A token pushed while the RAM and both trees
+are empty goes straight into the output buffer and can be popped in the next
+cycle.
 
 The CABAC coder codes one bin per cycle. ``make test-cabac`` measures 1.000
 bins per cycle (150,832 bins in as many cycles) over the cycles in which the
@@ -466,8 +466,9 @@ The coder keeps the excess ``3B - 288M`` of the open picture (see the
 algorithm specification) in a signed 40-bit register, which adds 3 for each
 bin and takes away 288 for each end_of_slice_flag. It writes the excess into
 ``value[31:3]`` of the picture's ``TOK_NAL_END`` with ``NAL_END_FRAME`` on its
-way to the packer, as 0 when it is negative and as ``2^29 - 1`` when it is
-larger, which a picture reaches only past 178 million bins. The register
+way to the packer. A negative excess is written as 0, and one above
+``2^29 - 1`` as that value, which a picture reaches only past 178 million
+bins. The register
 clears after that token, after a ``TOK_FRAME_END`` and on an abandon.
 
 The packer counts the bytes of the picture's slice NAL units as they leave
