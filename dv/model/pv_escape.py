@@ -84,7 +84,8 @@ def make_pcm(picture, col, row):
     rec.update(pv_macroblock.pcm_fields(), kind='PCM', recon=source)
     picture.recon[0][16 * row:16 * row + 16, 16 * col:16 * col + 16] = source[0]
     for component in range(2):
-        picture.recon[1 + component][8 * row:8 * row + 8, 8 * col:8 * col + 8] = source[1 + component]
+        chroma = picture.recon[1 + component]
+        chroma[8 * row:8 * row + 8, 8 * col:8 * col + 8] = source[1 + component]
 
     # Follow the fallback in the trace
     entry = picture.trace[-1]
@@ -123,12 +124,13 @@ def code_macroblock(picture, writer, col, row, end_of_slice):
         cost = bins + fixed_cycles(slice_start, idr_start, True)
 
     backlog = budget.advance(cost)
-    picture.trace[-1].update(bins=bins, coder_cycles=cost, backlog=backlog, escape=escape,
-                             escape_check=check)
+    picture.trace[-1].update(slice=picture.slice_of_row[row], bins=bins, coder_cycles=cost,
+                             backlog=backlog, escape=escape, escape_check=check)
 
 
 def coder_budget(regs, frames, force_idr=()):
     """Per-macroblock bins, coder cycles, backlog and escape flag of a Main-profile run"""
+    # Import late, because pv_encoder imports this module
     import pv_encoder
     _, _, trace = pv_encoder.encode(regs, frames, force_idr)
     return [{'frame': entry['frame'], 'mb': entry['mb'], 'bins': entry['bins'],
