@@ -31,6 +31,7 @@ module pv_syn_pack
   emit_t emit_nxt;
   logic ctrl_pend_r;
   logic [2:0] bit_pos_r;
+  logic [2:0] align_bits;
 
   assign o_ready = !ctrl_pend_r && !(emit_r.valid && emit_r.ctrl);
 
@@ -59,6 +60,10 @@ module pv_syn_pack
     else emit_r <= emit_nxt;
   end
 
+  // Pad to the next byte boundary. Keep this subtraction at three bits, because inside the
+  // 16-bit sum it would add minus the position.
+  assign align_bits = 3'd0 - bit_pos_r;
+
   // Count the bits of the macroblock and track the byte position for I_PCM alignment
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -73,7 +78,7 @@ module pv_syn_pack
       end
       if (emit_r.valid && emit_r.ctrl && emit_r.kind == TOK_PCM_ALIGN) begin
         bit_pos_r <= '0;
-        o_mb_bits <= o_mb_bits + 16'(3'd0 - bit_pos_r);
+        o_mb_bits <= o_mb_bits + 16'(align_bits);
       end
     end
   end
