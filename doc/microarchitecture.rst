@@ -398,7 +398,9 @@ checks it.
        the final record and done come at cycle 250. The bin counter
        (pv_intra_bins) takes the macroblock as chosen at cycle 139, counts the
        levels on their way to the coefficient buffer up to cycle 187, and runs
-       its own vector predictors from cycle 150. ``o_coder_cost`` carries
+       its own vector predictors from cycle 150. It keeps the decoder's QP_Y
+       from each final record, so the bins of mb_qp_delta are known at cycle
+       3 from the record of the slot before. ``o_coder_cost`` carries
        ``C(n)`` at cycle 200 and the escape decision returns at cycle 202. An
        escaped macroblock reads its source rows from cycle 215 and writes
        them into the coefficient buffer and the reconstruction rows at cycles

@@ -62,6 +62,7 @@ module pv_intra_bins
   logic    avail_up_r;
   logic    avail_up_right_r;
   logic    avail_up_left_r;
+  qp_t     qp_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) active_r <= 1'b0;
@@ -71,6 +72,7 @@ module pv_intra_bins
   always_ff @(posedge i_clk) begin
     if (i_s3.start) begin
       mb_idx_r         <= i_s3.mb_idx;
+      qp_r             <= i_s3.qp;
       mb_col_r         <= i_s3.mb_col;
       p_slice_r        <= !i_frame.idr;
       two_refs_r       <= i_frame.num_refs_active == 2'd2;
@@ -164,6 +166,38 @@ module pv_intra_bins
     end
     if (active_r && i_slot_cycle == 2) up_right_r <= widen(neighbour_rd);
     if (i_rec.valid) left_r <= right_edge(i_rec);
+  end
+
+  // Track QP_Y of the previous macroblock as the decoder derives it
+  qp_t  qp_decoded_r;
+  qp_t  qp_predicted;
+  logic rec_codes_delta;
+
+  assign qp_predicted = slice_first_r ? qp_r : qp_decoded_r;
+  assign rec_codes_delta = i_rec.kind != MB_P_SKIP && i_rec.kind != MB_PCM
+      && (i_rec.kind == MB_I16 || i_rec.cbp != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) qp_decoded_r <= '0;
+    else if (i_rec.valid) qp_decoded_r <= rec_codes_delta ? i_rec.qp : qp_predicted;
+  end
+
+  // Bins of mb_qp_delta, its unary code plus the terminating bin
+  logic signed [6:0] qp_delta_r;
+  logic        [5:0] qp_bins_r;
+
+  always_ff @(posedge i_clk) begin
+    if (active_r && i_slot_cycle == 1) begin
+      logic signed [6:0] diff;
+      diff = 7'(qp_r) - 7'(qp_predicted);
+      if (diff > 7'sd25) diff = diff - 7'sd52;
+      else if (diff < -7'sd26) diff = diff + 7'sd52;
+      qp_delta_r <= diff;
+    end
+    if (active_r && i_slot_cycle == 2) begin
+      if (qp_delta_r > 0) qp_bins_r <= 6'({qp_delta_r, 1'b0});
+      else qp_bins_r <= 6'({-qp_delta_r, 1'b0}) + 6'd1;
+    end
   end
 
   // Take the macroblock as chosen, before its levels arrive
@@ -440,7 +474,7 @@ module pv_intra_bins
   logic [        3:0] sub_bins_r;
   logic [        3:0] ref_bins_r;
   logic [        9:0] mvd_bins_r;
-  logic [        2:0] tail_bins_r;
+  logic [        6:0] tail_bins_r;
   logic [GROUP_W-1:0] header_bins_r;
   logic [GROUP_W-1:0] residual_bins_r;
 
@@ -456,7 +490,8 @@ module pv_intra_bins
       residual_bins_r <= '0;
       if (!skip_r && kind_r == MB_I16) begin
         type_bins_r <= 4'd6 + 4'(p_slice_r) + 4'(cbp_chroma_r != '0);
-        tail_bins_r <= (chroma_mode_r == 2'd0) ? 3'd2 : ((chroma_mode_r == 2'd1) ? 3'd3 : 3'd4);
+        tail_bins_r <= 7'(qp_bins_r)
+            + ((chroma_mode_r == 2'd0) ? 7'd1 : ((chroma_mode_r == 2'd1) ? 7'd2 : 7'd3));
         residual_bins_r <= luma_bins_r + chroma_bins_r;
       end else if (!skip_r) begin
         sub_bins = '0;
@@ -479,7 +514,8 @@ module pv_intra_bins
         sub_bins_r <= sub_bins;
         ref_bins_r <= two_refs_r ? ref_bins : '0;
         mvd_bins_r <= mvd_total_r;
-        tail_bins_r <= 3'd5 + 3'(cbp_chroma_r != '0) + 3'(cbp_luma_r != '0 || cbp_chroma_r != '0);
+        tail_bins_r <= 7'd5 + 7'(cbp_chroma_r != '0)
+            + ((cbp_luma_r != '0 || cbp_chroma_r != '0) ? 7'(qp_bins_r) : '0);
         residual_bins_r <= luma_bins_r + chroma_bins_r;
       end
     end
@@ -543,6 +579,11 @@ module pv_intra_bins
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active_r && i_coef_wr.valid && i_coef_wr.blk < 5'd27 && i_slot_cycle < slot_cycle_t'(ESCAPE_COST_CYCLE)
         |-> i_slot_cycle < slot_cycle_t'(LEVEL_END_CYCLE));
+
+  // The wrapped mb_qp_delta stays inside the range of the standard
+  a_qp_delta_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r && i_slot_cycle == 2 |-> qp_delta_r >= -7'sd26 && qp_delta_r <= 7'sd25);
 
   // The cost leaves once per macroblock at its fixed cycle
   a_cost_cycle :

@@ -790,6 +790,12 @@ def run_case(case, args):
         reasons.append(f"stream of {len(rtl_stream)} bytes never wrapped the ring")
     if case.get("rate"):
         check_rate(case, name, work, values, pictures, rtl_stream, reasons)
+    if values["PROFILE"] == 1:
+        if fault or change or case.get("abandon"):
+            print(f"[{name}] bins: not compared, because pictures are cut, dropped or changed",
+                  flush=True)
+        else:
+            check_bins(name, work, reasons)
 
     # Decode, with concealment allowed only in a frame cut short
     decoded = subprocess.run(["ffmpeg", "-loglevel", "level+info", "-threads", "1", "-i",
@@ -861,6 +867,44 @@ def run_case(case, args):
         if missing:
             reasons.append(f"run does not reach {', '.join(missing)}")
     return reasons, worst
+
+
+def check_bins(name, work, reasons):
+    """Bin count B(n) of every macroblock as pv_slot reports it, against the model trace"""
+    with open(os.path.join(work, "model_trace.jsonl")) as f:
+        trace = [json.loads(line) for line in f]
+    expected = {}
+    for entry in trace:
+        expected.setdefault(entry["frame"], []).append((entry["mb"], entry["bins"]))
+
+    # Split the logged counts into pictures where the macroblock index starts again
+    pictures = []
+    with open(os.path.join(work, "timing.txt")) as f:
+        for line in f:
+            if not line.startswith("BINS"):
+                continue
+            mb, bins = (int(field) for field in line.split()[1:3])
+            if not pictures or mb <= pictures[-1][-1][0]:
+                pictures.append([])
+            pictures[-1].append((mb, bins))
+
+    # Compare picture by picture
+    if len(pictures) != len(expected):
+        reasons.append(f"bins: {len(pictures)} pictures logged, {len(expected)} in the model")
+    mismatches = []
+    for frame, (logged, model) in enumerate(zip(pictures, [expected[k] for k in sorted(expected)])):
+        if [mb for mb, _ in logged] != [mb for mb, _ in model]:
+            reasons.append(f"bins: picture {frame} logs macroblocks {len(logged)}, "
+                           f"model {len(model)}")
+            continue
+        mismatches += [(frame, mb, got, want)
+                       for (mb, got), (_, want) in zip(logged, model) if got != want]
+    if mismatches:
+        listed = ", ".join(f"picture {frame} macroblock {mb} {got} not {want}"
+                           for frame, mb, got, want in mismatches[:5])
+        reasons.append(f"bins: {len(mismatches)} macroblocks differ ({listed})")
+    print(f"[{name}] bins: {sum(len(p) for p in pictures)} macroblocks compared, "
+          f"{len(mismatches)} differ", flush=True)
 
 
 def check_rate(case, name, work, values, pictures, rtl_stream, reasons):

@@ -523,7 +523,7 @@ module tb_top;
     end
   end
 
-  // Stage entry and row completion log
+  // Stage entry, row completion and bin count log
   always @(posedge clk) begin
     if (rst_n && timing_fd != 0) begin
       if (dut.s1_strobe.start && !dut.s1_strobe.bubble) $fwrite(timing_fd, "S1 %0d %0d\n", dut.s1_strobe.mb_idx, cycle);
@@ -533,6 +533,9 @@ module tb_top;
       if (dut.s1_strobe.start) $fwrite(timing_fd, "SLOT %0d\n", cycle);
       if (dut.frame_start) $fwrite(timing_fd, "FRAMESTART %0d\n", cycle);
       if (dut.bs_row_done) $fwrite(timing_fd, "ROWDONE %0d\n", cycle);
+      if (dut.u_slot.mb_bins.valid)
+        $fwrite(timing_fd, "BINS %0d %0d %0d\n", dut.u_slot.mb_bins.mb_idx, dut.u_slot.mb_bins.bin_count,
+                dut.u_slot.mb_bins.cycles);
       if (dut.mb_rec.valid)
         $fwrite(timing_fd, "REC %0d kind %0d ref %0d cbp %0d qp %0d i16 %0d chroma %0d\n",
                 dut.mb_rec.mb_idx, dut.mb_rec.kind, dut.mb_rec.ref_idx[0], dut.mb_rec.cbp, dut.mb_rec.qp, dut.mb_rec.i16_mode,
