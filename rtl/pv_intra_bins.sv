@@ -585,6 +585,10 @@ module pv_intra_bins
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active_r && i_slot_cycle == 2 |-> qp_delta_r >= -7'sd26 && qp_delta_r <= 7'sd25);
 
+  // The previous record lands before mb_qp_delta is predicted from it
+  a_record_after_delta :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec.valid |-> i_slot_cycle > 2);
+
   // The cost leaves once per macroblock at its fixed cycle
   a_cost_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
