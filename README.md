@@ -80,7 +80,7 @@ its solvers, eqy, Python 3 with NumPy, and ffmpeg.
 | Main profile with CABAC: syntax elements with neighbour context increments, binarization, context initialization, arithmetic coder, I_PCM under CABAC | built, decoded bit-exact by ffmpeg in the `cabac_*` top-level cases; the coder runs at one bin per cycle, and the last slice NAL unit of a picture carries the cabac_zero_words of ITU-T Rec. H.264 clause 7.4.2.10 (`make test-cabac`) |
 | High profile, 8x8 transform, intra 4x4 and 8x8 | not built (PROFILE 2 is rejected as an invalid configuration) |
 | Constant bit rate: a leaky bucket of the coded picture buffer, a QP per macroblock, forced P_Skip and QP_MAX near overflow, filler data near underflow | built; the QP of macroblock `n` follows the counts of macroblocks up to `n-2` and the exact sizes of pictures up to two back |
-| The I_PCM escape on coder backlog that bounds the row latency under CABAC | not built (no escape) |
+| The I_PCM escape on coder backlog that bounds the row latency under CABAC | built; the bin count of every macroblock matches the reference model in the Main-profile top-level cases |
 | Rolling intra refresh | not built |
 
 The interface document (`doc/interface.rst`) specifies the ports, registers,
@@ -92,7 +92,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Stage time per macroblock | exactly SLOT_CYCLES (800) | exactly 800 cycles for every macroblock and stage, in every top-level case, at 0 to 300 cycles of read latency with 40% of bus cycles withheld | `make test-top` |
-| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,329 cycles in the Baseline cases and 6,945 cycles in the Main-profile cases (`cabac_edges_slices_idc2`); `cabac_strip_1920x32_rows`, at 7.7 times the scaled rate, takes 20,441 cycles (see known issues) | `make test-top` |
+| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,329 cycles in the Baseline cases and 4,607 cycles in the Main-profile cases (`cabac_zero_words_noise`); `cabac_strip_1920x32_rows` takes 3,340 cycles with the I_PCM escape | `make test-top` |
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
@@ -101,8 +101,10 @@ memory formats, timing and error outcomes. The algorithm specification
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured, because ABC ran out of memory at 16.9 GB on the flat netlist (see `syn/README.rst`) | `make synth BUILD=build/area SYN_ABC_AREA=1 SYN_MEMORY_MAX_BITS=8192` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (150,832 bins in 150,832 cycles) | `make test-cabac` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
+| Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | +2.1% to +3.1% in `cbr_moving_176`, `cbr_cut_176` and their CABAC versions; -19.9% in `cbr_still_176` and `cabac_cbr_still_176` (see known issues) | `make test-top` |
+| Coded picture buffer at constant bit rate | no overflow or underflow | none in the twelve `cbr_*` and `cabac_cbr_*` cases | `make test-top` |
 
-Rate control has no measured figure yet, because no constant bit rate case passes at the top level (see known issues). Its QP, forced skip, filler and picture sizes match the reference model in `make test-slot_rc`. The whole block
+The QP, forced skip, filler and picture sizes of the rate control also match the reference model in `make test-slot_rc`. The whole block
 has not been synthesized to the end, and the layout (`make pnr`) has not been
 run.
 
@@ -110,10 +112,10 @@ run.
 
 | Item | Reason |
 |---|---|
-| High profile, intra 4x4 and 8x8, the I_PCM escape on coder backlog, intra refresh | not built yet |
-| Constant bit rate cases | `cbr_swing_cut_176` and `cbr_guard_cut_176` fail because pv_syn_pack counts the pcm_alignment_zero_bit of an I_PCM macroblock as minus the bit position, 8 bits low, which moves the level and a QP; with that count taken modulo 8 both decode bit-exact against the model. `cabac_cbr_guard_cut_176` fails because the bin count from pv_slot_escape differs from the model's by one to three bins on a few macroblocks. The other CBR cases have not been run |
+| High profile, intra 4x4 and 8x8, intra refresh | not built yet |
+| Constant bit rate cases | `cbr_still_176` and `cabac_cbr_still_176` code 19.9% below the target over 30 pictures, because the rate control lets the level of a still scene wander between Low and High. This is a matter of the specification. `cbr_cut_176` matches the model bit for bit but fails its own target, because the model run never reaches QP_MIN (24, the lowest QP is 25) under CAVLC |
 | Rate control | pv_slot_rc has not been synthesized, so its 37-bit level arithmetic (one add or compare per register stage) has no timing figure. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 the macroblock count is three quarters of the bin count, so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it |
-| Row latency under CABAC | `cabac_strip_1920x32_rows` codes about 940 bits per macroblock, 7.7 times the 60 Mb/s rate scaled to the strip, and its worst row takes 20,441 cycles against 8,800, because the coder falls behind at one bin per cycle and the I_PCM escape that bounds the backlog is not built. The stream is bit-exact. No Main-profile case at the scaled 60 Mb/s rate has been added yet |
+| Bin count comparison | the top-level runner compares the bin count of every macroblock only in Main-profile cases whose pictures are not cut, dropped or changed, so `cabac_err_src_late` and `cabac_err_src_slverr_row_wait` are not compared. The bin count of a coded macroblock, its mb_qp_delta bins included, is checked only at the top level, because the pv_intra testbench checks the bin count of I_PCM macroblocks alone |
 | Mutant 14 | survives (pv_intra); it is equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so it is listed rather than waived |
 | Mutation table | the modules added for the fractional search (`pv_fme_*`), the CABAC coder (`pv_cabac_bin`, `_ctx`, `_arith`, `_put`, `_coder`) and the split syntax unit (`pv_syn_*`) have no rows drawn on their own lines yet |
 | Formal proofs | the NAL packer and CABAC engine proofs are unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded. The carry and first-bit rules of the CABAC engine are checked in simulation only |
