@@ -204,7 +204,8 @@ IDR picture with a new SPS and PPS.
    * - 0x04C
      - ESCAPE
      - RW, shadowed
-     - [15:0] escape watermark in coder cycles (0)
+     - [15:0] WATERMARK, escape watermark in coder cycles, 0 to 5,400
+       (5,400). Read with PROFILE 1 only
    * - 0x050
      - DEBLOCK
      - RW, shadowed
@@ -267,6 +268,16 @@ IDR picture with a new SPS and PPS.
      - ROW_DONE_COUNT
      - RO
      - slices committed to the ring (0)
+   * - 0x0A8
+     - RC_INIT
+     - RW, shadowed
+     - bucket level in bits at the start of a rate-control run, at most
+       RC_CPB (0)
+   * - 0x0AC
+     - RC_MB
+     - RW, shadowed
+     - [19:0] MB_TARGET, bits per macroblock in sixteenths, at least 1 (0);
+       [28:24] GAIN_SHIFT, one QP step per ``2^GAIN_SHIFT`` bits of level (12)
 
 Interrupts
 ----------
@@ -319,9 +330,22 @@ configuration is invalid is not coded: its descriptor is removed, its rows are
 subtracted from the credit, and CONFIG_ERROR and FRAME_DONE are set. The
 configuration is invalid when a field lies outside the range in the register
 table, when PROFILE is 2 or 3 (the High profile is not built in this release),
+when PROFILE is 1 and ESCAPE.WATERMARK exceeds 5,400,
 when SRC_STRIDE is below the visible width or not a multiple of 128,
 when a descriptor address is not a multiple of 128, when QP_MIN exceeds QP_MAX,
-or when a buffer address or the ring size breaks its alignment.
+when a buffer address or the ring size breaks its alignment, or when RC_CBR is
+set and RC_TARGET, RC_CPB or MB_TARGET is 0 or RC_INIT exceeds RC_CPB.
+
+With RC_CBR set, the QP of every macroblock follows the bucket of the rate
+control in the algorithm specification, within QP_MIN and QP_MAX. Set
+MB_TARGET to ``floor(16 * RC_TARGET / (MB_COLS * MB_ROWS))``, because the
+block does not divide. GAIN_SHIFT sets how strongly the QP follows the level:
+a level ``2^GAIN_SHIFT`` bits away from half of RC_CPB moves the QP by one,
+up to 12 steps either way. A picture that leaves the level low is followed by
+filler data NAL units of up to 4,096 bytes in NAL units of at most 1,030
+bytes. When a picture was coded with RC_CBR set, the next picture does not
+start until every picture before it except the last has been committed to the
+ring, because the bucket takes their exact sizes.
 
 The row credit counts source rows that the ISP has announced. Every change of
 level on ``i_isp_row_toggle`` adds one, including the last, partial row of a
@@ -350,6 +374,29 @@ its last macroblock entered the integer search (with SLICE_ROWS 1, after every
 row's last macroblock), at rates up to 60 Mb/s scaled
 to the picture size, provided the ring has room and the bus is within its
 stated load.
+
+Coder backlog
+-------------
+
+With PROFILE 1 the coder can fall behind the slots, and the I_PCM escape of
+the algorithm specification keeps its virtual backlog ``V`` below the
+watermark W (ESCAPE.WATERMARK). The largest legal watermark W_MAX is 5,400
+cycles, derived from the row latency at SLOT_CYCLES 800 as follows.
+
+Without bubbles, a row's last macroblock leaves S4 at the end of its fourth
+slot, 3,200 cycles after it entered the integer search, so 5,600 of the 8,800 cycles remain. Every macroblock either
+passes the check, so ``V(n-2) + C(n-1) + C(n) <= W``, or is coded I_PCM at a
+cost below one slot. In both cases ``V(n) <= max(0, W - 800)``. While the coder
+takes one cycle per bin and ``F(n)`` covers its other cycles, it therefore
+finishes the last bins of the slice at most ``W - 800`` cycles after the
+macroblock leaves S4. The remaining 1,000 cycles are kept for the tail: the coder cycles
+that carry no bin and are not in ``F(n)``, the coder flush, the packer, the
+last bursts into the ring at the stated bus load, the write responses and the
+commit. ``W - 800 + 1,000 <= 5,600`` gives W_MAX = 5,400.
+
+A watermark above 5,400 makes the configuration invalid when PROFILE is 1.
+With PROFILE 0 the field is ignored and never makes a configuration invalid.
+A smaller watermark escapes more macroblocks and shortens the backlog.
 
 Memory formats
 --------------

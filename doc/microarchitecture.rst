@@ -84,7 +84,9 @@ writes nothing into a buffer or neighbour row.
        an error discards the rest of the slice. pv_syn codes the end of a slice
        only on this flag, so a slice is never closed early
    * - ``qp``
-     - QP of the macroblock. For S1 and S2 it is the QP last issued to S3
+     - QP of the macroblock. S3 gets ``QP(n)`` from the rate control, S4 the
+       same value one slot later, and S1 and S2 get ``QP(n-2)`` of the
+       same picture (the picture QP for macroblocks 0 and 1)
 
 Every unit pulses ``o_done`` once per non-bubble slot when its work for the
 slot is complete. It must come before cycle ``STAGE_DONE_CYCLE`` (780). pv_slot
@@ -129,17 +131,19 @@ no bank is ever owned by two stages. Buffers carried as a struct with a
      - pv_fme to pv_xfm
      - ``pv_pred_wr_t``, 16 rows of 16 samples
    * - Coefficients
-     - pv_xfm to pv_syn
+     - pv_xfm to pv_syn (pv_intra for an escaped macroblock)
      - ``pv_coef_wr_t``, 32 entries of 16 levels (see below)
    * - Unfiltered reconstruction
-     - pv_xfm to pv_dbf
+     - pv_xfm to pv_dbf (pv_intra for an escaped macroblock)
      - ``pv_recon_wr_t``, rows 0 to 15 luma (16 samples), rows 16 to 23 chroma
        as interleaved Cb and Cr pairs, as in the memory tile
    * - Final macroblock record
-     - pv_intra to every unit
+     - pv_intra through pv_slot to every unit
      - ``pv_mb_rec_t``, one ``valid`` pulse at the end of S3. pv_syn and pv_dbf
        use it in the next slot. pv_ime, pv_fme, pv_intra and pv_dbf update their
-       neighbour rows from it
+       neighbour rows from it. pv_slot replaces ``qp`` of a macroblock that
+       codes no mb_qp_delta by the predicted QP on the way, without a register,
+       and leaves 0 for I_PCM
 
 Blocks in the record are in raster order inside the macroblock (block
 ``4*y + x`` for luma 4x4, Cb 0 to 3 then Cr 0 to 3 for chroma). Motion vectors
@@ -291,6 +295,15 @@ frame.
    * - ``TOK_FRAME_END``
      - end of a picture whose last NAL unit was dropped
 
+pv_syn sends no token for cabac_zero_words. pv_cabac counts them from the
+tokens of the picture by the rule of the algorithm specification and appends
+them to the NAL unit of the ``TOK_NAL_END`` that carries ``NAL_END_FRAME``,
+before that NAL unit is committed to the ring. Its coder counts the bins and
+the end_of_slice_flag bins, and its packer counts the bytes of the NAL units
+whose ``TOK_NAL_START`` gives nal_unit_type 1 or 5. Every count starts again
+from zero after each ``TOK_NAL_END`` with ``NAL_END_FRAME``, after each
+``TOK_FRAME_END`` and after an abandon.
+
 CABAC syntax elements
 ---------------------
 
@@ -382,7 +395,37 @@ checks it.
        order). There are no reads in IDR pictures or when S2 has no inter
        candidate. Intra prediction rows follow from cycle 110 and the code
        request at cycle 140. Transform and quantization take 106 cycles, and
-       the final record and done come at cycle 250
+       the final record and done come at cycle 250. The bin counter
+       (pv_intra_bins) takes the macroblock as chosen at cycle 139, counts the
+       levels on their way to the coefficient buffer up to cycle 187, and runs
+       its own vector predictors from cycle 150. It keeps the decoder's QP_Y
+       from each final record, so the bins of mb_qp_delta are known at cycle
+       3 from the record of the slot before. ``o_coder_cost`` carries
+       ``C(n)`` at cycle 200 and the escape decision returns at cycle 202. An
+       escaped macroblock reads its source rows from cycle 215 and writes
+       them into the coefficient buffer and the reconstruction rows at cycles
+       218 to 249, after the last row from pv_xfm. ``o_coder_final`` carries
+       the final bins and coder cycles at cycle 251 with the record
+   * - pv_slot
+     - The strobes start every slot at cycle 0. With PROFILE 1,
+       pv_slot_escape takes ``C(n)`` of the S3 macroblock at cycle 200 and
+       returns the escape decision, tagged with the macroblock index, at
+       cycle 202. The final cost at cycle 251 moves the virtual backlog on by
+       one macroblock, and ``mb_bins`` (``pv_mb_bins_t``) carries ``B(n)`` and
+       ``C(n)`` with the index one cycle later. Bubbles send nothing and
+       change nothing, and the backlog is cleared at frame start
+   * - pv_slot_rc
+     - The picture start takes four cycles after ``o_frame_start``: the exact
+       size of the picture two back, the start level, the base QP, then the
+       picture QP. The macroblock QP is recomputed every cycle in a pipeline of
+       seven registers from the macroblock held in S2, so it is settled eight
+       cycles after the last count and is taken at the slot boundary. Counts
+       arrive at cycle 777 (PROFILE 0, from pv_syn) or one cycle after
+       ``o_coder_final`` (PROFILE 1), both inside the slot before the boundary
+       that uses them. The forced skip is registered with the S2 strobe as
+       ``o_s2_force_skip``, and pv_fme applies it to the mode it chose at cycle
+       488. The filler byte count is settled before the frame-end boundary
+       and pv_syn takes it with ``o_frame_end``
    * - pv_syn
      - The upper neighbour entries are read in cycles 1 and 2. The vector
        predictors are formed in 16 partition steps, one per cycle whatever the
@@ -395,31 +438,86 @@ checks it.
        three cycles before its block token. The end_of_slice_flag of a
        macroblock is written at the start of the next macroblock of the slice,
        or by the slice close. The latest end of the CABAC syntax in the unit
-       testbench is cycle 521 (``make test-syn``)
+       testbench is cycle 521 (``make test-syn``). Filler data NAL units follow
+       the close of a picture's last slice at 32 bits a cycle, so 4,096 bytes
+       take about 1,040 cycles, which ends well before the next picture's
+       first macroblock reaches S4
    * - pv_dbf
      - one line filtered per cycle, 192 lines per macroblock, done at cycle
        266. 24 beats in 4 bursts per macroblock through a write buffer of 128
        beats and 32 requests
    * - pv_cabac
-     - Token FIFO of 32,768 entries of 50 bits. Two macroblock rows of 1080p60
-       at 60 Mb/s are 240 macroblocks of 122.5 bits, about 29,400 bits, and the
-       FIFO holds them when tokens carry one coded bit or more on average (a
-       CAVLC token carries up to 32). A denser mix fills it sooner and ends in
-       the overflow abandon. The CABAC coder codes one bin per cycle, and
-       ``make test-cabac`` measures 0.998 bins per cycle over the cycles in
-       which it holds element, block or coefficient tokens and the packer does
-       not hold it back. The cycles without a bin are spent on 8x8 block
-       tokens, which have no coded_block_flag, and on a coefficient at the last
-       position of its block that directly follows another coefficient, which
-       has no flags. Other tokens take one cycle each. A ``TOK_CABAC_INIT``
-       that loads the contexts holds the binarizer for 44 cycles (alignment
-       bits, 37 rows of 8 contexts through a three-stage pipeline, engine
-       start), and an engine-only one takes 1 cycle. The FIFO decouples the
-       coder from the slots and a slice starts at most once per slot of 800
-       cycles, so the load delays the slice's bins but never a slot. The NAL
-       packer writes one byte per cycle. cabac_zero_words (ITU-T Rec. H.264,
-       clause 7.4.2.10) are not written, so a picture whose bin count exceeds
-       the bound of that clause gives a stream that does not conform.
+     - Decoupled from the slots by the token FIFO. The coder takes one bin
+       per cycle and the NAL packer writes one byte per cycle, as described
+       below
+
+Token FIFO and coder
+--------------------
+
+The token FIFO holds 32,768 entries of 50 bits. Two macroblock rows of
+1080p60 at 60 Mb/s are 240 macroblocks of 122.5 bits, about 29,400 bits, and
+the FIFO holds them when tokens carry one coded bit or more on average (a
+CAVLC token carries up to 32). A denser mix fills it sooner and ends in the
+overflow abandon. The full flag and the fill level count every entry from its
+push to its pop.
+
+The entries are spread over 16 groups of 2,048, each behind its own RAM
+wrapper of 16 register-file macros. A write is registered, copied into one of
+4 branch registers and then into the register of its group, so no net drives
+more than one group, and it reaches its macro in the third cycle after the
+push. Each copy loads only for the groups below it, which also keeps
+synthesis from merging the copies back into one register. A read is issued
+only for an entry whose write has completed. It passes an equal tree, and the
+word comes back through a registered one-hot group select into an output
+buffer of 8 entries, where it can be popped 6 cycles after the issue. Reads
+are issued ahead while the buffer has room for every read in flight, so the
+FIFO gives one token per cycle. A token pushed while the RAM and both trees
+are empty goes straight into the output buffer and can be popped in the next
+cycle.
+
+The CABAC coder codes one bin per cycle. ``make test-cabac`` measures 1.000
+bins per cycle (150,832 bins in as many cycles) over the cycles in which the
+coder holds element, block or coefficient tokens and the packer does not hold
+it back, and fails on any such cycle without a bin. Two tokens have no bin of
+their own and are taken together with a neighbour:
+
+* An 8x8 block token, which has no coded_block_flag, is taken with the last
+  level bin of the block before it or with the first significance flag of its
+  first coefficient. For the second case the binarizer looks at the token
+  behind the head of the FIFO.
+* A coefficient at the last position of its block that directly follows
+  another has no flags, so the first bin of its level is coded in the cycle
+  in which it is taken.
+
+An 8x8 block token without coefficients still takes a cycle, and so does
+every token that is not coded into bins. A ``TOK_CABAC_INIT`` that loads the
+contexts holds the binarizer for 44 cycles (alignment bits, 37 rows of 8
+contexts through a three-stage pipeline, engine start), and an engine-only
+one takes 1 cycle. A slice starts at most once per slot of 800 cycles, so the
+load delays the slice's bins but never a slot.
+
+cabac_zero_words
+----------------
+
+The coder keeps the excess ``3B - 288M`` of the open picture (see the
+algorithm specification) in a signed 40-bit register, which adds 3 for each
+bin and takes away 288 for each end_of_slice_flag. It writes the excess into
+``value[31:3]`` of the picture's ``TOK_NAL_END`` with ``NAL_END_FRAME`` on its
+way to the packer. A negative excess is written as 0, and one above
+``2^29 - 1`` as that value, which a picture reaches only past 178 million
+bins. The register
+clears after that token, after a ``TOK_FRAME_END`` and on an abandon.
+
+The packer counts the bytes of the picture's slice NAL units as they leave
+its emulation stage. When the excess is not zero it hands on the last byte of
+the NAL unit without the end mark and waits until that byte has passed the
+emulation stage, so the count ``N`` is final. It then writes 00 00 03 at one
+byte per cycle for as long as the excess is above ``32N``, and lowers the
+excess by 96 for each word, so no divide is needed. A byte with the end mark
+and no data closes the NAL unit. A picture whose excess is zero needs neither
+the wait nor that byte. A NAL unit whose last byte is zero gets no words,
+because 00 00 would then complete a start code. A well-formed token stream
+never gives one, since the last byte holds the rbsp_stop_one_bit.
 
 Reset
 -----

@@ -96,6 +96,17 @@ package pv_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ROW_DONE_COUNT = 12'h0A4;
   localparam logic [APB_DATA_W-1:0] BLOCK_ID = 32'h5056_4E43;
 
+  // Rate control registers and limits
+  localparam logic [APB_ADDR_W-1:0] REG_RC_INIT = 12'h0A8;
+  localparam logic [APB_ADDR_W-1:0] REG_RC_MB = 12'h0AC;
+  localparam int unsigned RC_MB_TARGET_W = 20;
+  localparam int unsigned RC_SHIFT_W = 5;
+  localparam int unsigned RC_OFFSET_MAX = 12;
+  localparam int unsigned FILLER_MAX_BYTES = 4096;
+  localparam int unsigned FILLER_NAL_BYTES = 1024;
+  localparam int unsigned FILLER_W = $clog2(FILLER_MAX_BYTES + 1);
+  localparam logic [4:0] NAL_FILLER = 5'd12;
+
   // Interrupt causes, bit positions of IRQ_STATUS and IRQ_ENABLE
   localparam int unsigned IRQ_ROW_DONE = 0;
   localparam int unsigned IRQ_FRAME_DONE = 1;
@@ -173,6 +184,9 @@ package pv_pkg;
     logic [31:0] rec_base2;
     logic [31:0] ring_base;
     logic [31:0] ring_size;
+    logic [31:0] rc_init_bits;
+    logic [RC_MB_TARGET_W-1:0] rc_mb_target;
+    logic [RC_SHIFT_W-1:0] rc_gain_shift;
   } pv_cfg_t;
 
   // Per-frame information fixed at frame start
@@ -186,6 +200,7 @@ package pv_pkg;
     logic [1:0] num_refs_active;
     logic [31:0] src_luma;
     logic [31:0] src_chroma;
+    logic rc_restart;
   } pv_frame_t;
 
   // Stage start strobe; fields are valid in the cycle start is high
@@ -451,5 +466,40 @@ package pv_pkg;
     logic slot_overrun;
     pv_rd_err_t rd_err;
   } pv_events_t;
+
+  // I_PCM escape on coder backlog
+  localparam int unsigned ESCAPE_WATERMARK_MAX = 5400;
+  localparam int unsigned CODER_CYCLES_W = 16;
+  localparam int unsigned BACKLOG_W = 18;
+  localparam int unsigned SLICE_START_CYCLES = 64;
+  localparam int unsigned IDR_START_CYCLES = 32;
+  localparam int unsigned PCM_SAMPLE_CYCLES = 400;
+  localparam int unsigned ESCAPE_COST_CYCLE = 200;
+  localparam int unsigned ESCAPE_DECIDE_CYCLE = ESCAPE_COST_CYCLE + 2;
+
+  typedef logic [CODER_CYCLES_W-1:0] coder_cycles_t;
+  typedef logic [BACKLOG_W-1:0] backlog_t;
+
+  // Coder cycles of the macroblock in S3 as it would be coded, to pv_slot
+  typedef struct packed {
+    logic          valid;
+    mb_idx_t       mb_idx;
+    coder_cycles_t cycles;
+  } pv_coder_cost_t;
+
+  // Escape decision from pv_slot
+  typedef struct packed {
+    logic    valid;
+    mb_idx_t mb_idx;
+    logic    escape;
+  } pv_escape_t;
+
+  // Bins and coder cycles of a macroblock as finally coded
+  typedef struct packed {
+    logic          valid;
+    mb_idx_t       mb_idx;
+    coder_cycles_t bin_count;
+    coder_cycles_t cycles;
+  } pv_mb_bins_t;
 
 endpackage

@@ -126,8 +126,19 @@ module pv_top
   pv_s3_req_t            s3_req;
   pv_s3_rsp_t            s3_rsp;
   pv_mb_rec_t            mb_rec;
+  pv_mb_rec_t            intra_rec;
+  logic                  s2_force_skip;
+  logic [FILLER_W-1:0]   filler_bytes;
+  logic [31:0]           last_frame_bits;
   pv_coef_wr_t           coef_wr;
   pv_recon_wr_t          recon_wr;
+  pv_coef_wr_t           xfm_coef_wr;
+  pv_recon_wr_t          xfm_recon_wr;
+  pv_coef_wr_t           pcm_coef_wr;
+  pv_recon_wr_t          pcm_recon_wr;
+  pv_coder_cost_t        coder_cost;
+  pv_escape_t            coder_escape;
+  pv_mb_bins_t           coder_final;
 
   // Entropy path
   pv_token_t             token;
@@ -196,6 +207,7 @@ module pv_top
     .i_force_idr     (force_idr),
     .i_events        (events),
     .i_ring_wrptr    (ring_wrptr),
+    .i_last_frame_bits(last_frame_bits),
     .o_ring_rdptr    (ring_rdptr),
     .o_enable        (enable)
   );
@@ -233,6 +245,15 @@ module pv_top
     .i_bs_frame_done(bs_frame_done),
     .i_mb_bits_valid(mb_bits_valid),
     .i_mb_bits      (mb_bits),
+    .i_ring_wrptr   (ring_wrptr),
+    .o_s2_force_skip(s2_force_skip),
+    .o_filler_bytes (filler_bytes),
+    .o_last_frame_bits(last_frame_bits),
+    .i_rec          (intra_rec),
+    .o_rec          (mb_rec),
+    .i_coder_cost   (coder_cost),
+    .o_escape       (coder_escape),
+    .i_coder_final  (coder_final),
     .o_events       (events)
   );
 
@@ -354,6 +375,7 @@ module pv_top
     .i_frame      (frame),
     .i_frame_start(frame_start),
     .i_s2         (s2_strobe),
+    .i_force_skip (s2_force_skip),
     .i_slot_cycle (slot_cycle),
     .i_ime_result (ime_result),
     .o_lwin_req   (lwin_fme_req),
@@ -380,9 +402,19 @@ module pv_top
     .i_src_rsp    (src_s3a_rsp),
     .o_s3_req     (s3_req),
     .i_s3_rsp     (s3_rsp),
-    .o_rec        (mb_rec),
-    .o_done       (s3_done)
+    .o_rec        (intra_rec),
+    .o_done       (s3_done),
+    .i_coef_wr    (xfm_coef_wr),
+    .o_coder_cost (coder_cost),
+    .i_escape     (coder_escape),
+    .o_coder_final(coder_final),
+    .o_pcm_coef_wr(pcm_coef_wr),
+    .o_pcm_recon_wr(pcm_recon_wr)
   );
+
+  // The source rows of an escaped macroblock replace its levels and reconstruction
+  assign coef_wr  = pcm_coef_wr.valid ? pcm_coef_wr : xfm_coef_wr;
+  assign recon_wr = pcm_recon_wr.valid ? pcm_recon_wr : xfm_recon_wr;
 
   pv_xfm u_xfm (
     .i_clk        (i_clk),
@@ -400,8 +432,8 @@ module pv_top
     .i_cwin_rsp   (cwin_rsp),
     .o_src_req    (src_s3b_req),
     .i_src_rsp    (src_s3b_rsp),
-    .o_coef_wr    (coef_wr),
-    .o_recon_wr   (recon_wr),
+    .o_coef_wr    (xfm_coef_wr),
+    .o_recon_wr   (xfm_recon_wr),
     .o_done       (s3_xfm_done)
   );
 
@@ -417,6 +449,7 @@ module pv_top
     .i_bank         (bank),
     .i_rec          (mb_rec),
     .i_coef_wr      (coef_wr),
+    .i_filler_bytes (filler_bytes),
     .o_tok          (token),
     .o_mb_bits_valid(mb_bits_valid),
     .o_mb_bits      (mb_bits),

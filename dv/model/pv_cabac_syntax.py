@@ -1,8 +1,8 @@
 """Main-profile slices in CABAC tokens"""
 
 import pv_cabac as cabac
+import pv_escape
 import pv_inter
-from pv_bits import nal_unit
 from pv_tables import LUMA_CODING_ORDER, ZIGZAG
 
 PROFILE_MAIN = 1
@@ -13,9 +13,6 @@ PROFILE_IDC_MAIN = 77
 CONSTRAINT_FLAGS_MAIN = 0b01001100
 
 CABAC_INIT_IDC = 0
-
-# RawMbBits of 8-bit 4:2:0 samples, for the bin bound of clause 9.3.4.6
-RAW_MB_BITS = 3072
 
 # Intra mb_type offset of a P slice, and the I_PCM mb_type of each slice type
 P_INTRA_OFFSET = 5
@@ -69,7 +66,7 @@ class MacroblockState:
         self.intra = kind in ('I16', 'PCM')
         self.chroma_mode = rec.get('chroma_mode', 0) if self.i16 else 0
         self.cbp = 0 if self.skip or self.pcm else rec['cbp']
-        self.qp_delta = 0
+        self.qp_delta = rec.get('qp_delta') or 0
         self.luma_dc_cbf = 0
         self.luma_cbf = [0] * 16
         self.chroma_dc_cbf = [0, 0]
@@ -86,7 +83,7 @@ class SliceWriter:
         self.i_slice = bool(picture.idr)
         self.tokens = [cabac.nal_start(3, 5 if picture.idr else 1)]
         self.tokens += raw_tokens(''.join(header.bits))
-        self.tokens.append(cabac.cabac_init(picture.qp, CABAC_INIT_IDC, self.i_slice))
+        self.tokens.append(cabac.cabac_init(picture.slice_qp, CABAC_INIT_IDC, self.i_slice))
         self.previous = None
 
     # Neighbours
@@ -262,7 +259,7 @@ class SliceWriter:
         for plane in rec['recon']:
             for sample in plane.ravel():
                 tokens.append(cabac.raw(int(sample), 8))
-        tokens.append(cabac.cabac_init(self.picture.qp, CABAC_INIT_IDC, self.i_slice,
+        tokens.append(cabac.cabac_init(self.picture.slice_qp, CABAC_INIT_IDC, self.i_slice,
                                        engine_only=True))
 
     def intra16(self, rec):
@@ -271,7 +268,8 @@ class SliceWriter:
         self.tokens.append(self.intra_mb_type(mb_type))
         self.tokens.append(cabac.syntax_element(cabac.SE_CHROMA_MODE, rec['chroma_mode'],
                                                 self.chroma_mode_increment()))
-        self.tokens.append(cabac.syntax_element(cabac.SE_QP_DELTA, 0, self.qp_delta_increment()))
+        self.tokens.append(cabac.syntax_element(cabac.SE_QP_DELTA, rec['qp_delta'],
+                                                self.qp_delta_increment()))
         self.residual(rec)
 
     def inter(self, rec):
@@ -312,7 +310,8 @@ class SliceWriter:
         chroma_increments = [self.cbp_chroma_increment(False), self.cbp_chroma_increment(True)]
         tokens.append(cabac.cbp_element(cbp, luma_increments, chroma_increments))
         if cbp:
-            tokens.append(cabac.syntax_element(cabac.SE_QP_DELTA, 0, self.qp_delta_increment()))
+            tokens.append(cabac.syntax_element(cabac.SE_QP_DELTA, rec['qp_delta'],
+                                               self.qp_delta_increment()))
             self.residual(rec)
 
     def fill_ref(self, x4, y4, width4, height4, ref_idx):
@@ -373,6 +372,7 @@ def encode_slices(picture, stop_mb=None):
     """
     total = picture.rows * picture.cols if stop_mb is None else stop_mb
     picture.cabac_states = [[None] * picture.cols for _ in range(picture.rows)]
+    pv_escape.start_picture(picture)
     tokens = []
     writer = None
     for row in range(picture.rows):
@@ -386,29 +386,33 @@ def encode_slices(picture, stop_mb=None):
         for col in range(min(picture.cols, total - first)):
             picture.encode_mb(col, row)
             end = (last_row and col == picture.cols - 1) or first + col == total - 1
-            writer.macroblock(col, row, end)
+            written = len(writer.tokens)
+            pv_escape.code_macroblock(picture, writer, col, row, end)
+            if picture.rate is not None:
+                picture.rate.macroblock_coded(picture, first + col,
+                                              macroblock_count(picture, writer.tokens[written:]))
         if last_row or cut:
             tokens += writer.close(row == picture.rows - 1 or cut)
     return tokens
 
 
-def pack_picture(tokens, mb_count):
-    """Byte stream of a picture's tokens, refusing a picture that would need cabac_zero_word"""
+def macroblock_bins(tokens, i_slice):
+    """Bins of one macroblock's tokens, regular, bypass and terminate, end_of_slice_flag
+    included. The count does not depend on the coder state, so a fresh coder serves."""
     coder = cabac.Coder()
+    coder.feed(cabac.nal_start(3, 5 if i_slice else 1))
+    coder.feed(cabac.cabac_init(26, CABAC_INIT_IDC, i_slice))
     for token in tokens:
         coder.feed(token)
-    stream = b''
-    slice_bytes = 0
-    for unit in coder.units:
-        if unit.unit_type is None:
-            continue
-        packed = nal_unit(unit.ref_idc, unit.unit_type, unit.rbsp)
-        if unit.unit_type in (1, 5):
-            slice_bytes += len(packed) - 4
-        stream += packed
     stats = coder.stats
-    bins = stats['decision_bins'] + stats['bypass_bins'] + stats['terminate_0'] + stats['terminate_1']
-    if 3 * bins > 32 * slice_bytes + 3 * RAW_MB_BITS * mb_count // 32:
-        raise ValueError('%d bins in %d slice bytes exceed the bound of clause 9.3.4.6'
-                         % (bins, slice_bytes))
-    return stream
+    return (stats['decision_bins'] + stats['bypass_bins'] + stats['terminate_0']
+            + stats['terminate_1'])
+
+
+def macroblock_count(picture, tokens):
+    """Rate control count M(m) of a Main-profile macroblock from its tokens"""
+    bins = macroblock_bins(tokens, bool(picture.idr))
+    pcm = any(token.kind == cabac.TOK_PCM_ALIGN for token in tokens)
+    return ((3 * bins) >> 2) + (3072 if pcm else 0)
+
+

@@ -121,9 +121,10 @@ were run alone with `JOBS=2` and are the work that `make ci` no longer does.
 | AXI4 manager: 16 reads in flight, deadline-ordered grants, post-reset quiet period | built |
 | APB registers with shadow copies, descriptor queue, row credit, interrupts | built |
 | Error handling: read errors and late reads, reconstruction and bitstream write errors, ring abandon | built; top-level cases inject SLVERR and DECERR on the source, luma window and chroma window clients, on reconstruction and bitstream writes, and a late read |
-| Main profile with CABAC: syntax elements with neighbour context increments, binarization, context initialization, arithmetic coder, I_PCM under CABAC | built, decoded bit-exact by ffmpeg in the `cabac_*` top-level cases; the coder runs at 0.998 bins per cycle |
+| Main profile with CABAC: syntax elements with neighbour context increments, binarization, context initialization, arithmetic coder, I_PCM under CABAC | built, decoded bit-exact by ffmpeg in the `cabac_*` top-level cases; the coder runs at one bin per cycle, and the last slice NAL unit of a picture carries the cabac_zero_words of ITU-T Rec. H.264 clause 7.4.2.10 (`make test-cabac`) |
 | High profile, 8x8 transform, intra 4x4 and 8x8 | not built (PROFILE 2 is rejected as an invalid configuration) |
-| Constant bit rate, and the I_PCM escape on coder backlog that bounds the row latency under CABAC | not built (constant QP only, no escape) |
+| Constant bit rate: a leaky bucket of the coded picture buffer, a QP per macroblock, forced P_Skip and QP_MAX near overflow, filler data near underflow | built; the QP of macroblock `n` follows the counts of macroblocks up to `n-2` and the exact sizes of pictures up to two back |
+| The I_PCM escape on coder backlog that bounds the row latency under CABAC | built; the bin count of every macroblock matches the reference model in the Main-profile top-level cases |
 | Rolling intra refresh | not built |
 
 The interface document (`doc/interface.rst`) specifies the ports, registers,
@@ -135,16 +136,19 @@ memory formats, timing and error outcomes. The algorithm specification
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Stage time per macroblock | exactly SLOT_CYCLES (800) | exactly 800 cycles for every macroblock and stage, in every top-level case, at 0 to 300 cycles of read latency with 40% of bus cycles withheld | `make test-top` |
-| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,329 cycles in the Baseline cases and 6,945 cycles in the Main-profile cases (`cabac_edges_slices_idc2`); `cabac_strip_1920x32_rows`, at 7.7 times the scaled rate, takes 20,441 cycles (see known issues) | `make test-top` |
+| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,329 cycles in the Baseline cases and 4,607 cycles in the Main-profile cases (`cabac_zero_words_noise`); `cabac_strip_1920x32_rows` takes 3,340 cycles with the I_PCM escape | `make test-top` |
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 55 of 59 cover points hit | `make coverage` |
-| Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +446 ps (pv_xfm) to +1,374 ps (pv_xfm_mc) for the units and sub-units in `syn/README.rst`, with the settings of each row there; pv_cabac with the deeper token FIFO misses by 6,449 ps on the FIFO write bus before placement (see known issues) | `make synth UNIT=...` |
+| Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +427 ps (pv_cabac) to +1,374 ps (pv_xfm_mc) for the units and sub-units in `syn/README.rst`, with the settings of each row there | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured, because ABC ran out of memory at 16.9 GB on the flat netlist (see `syn/README.rst`) | `make synth BUILD=build/area SYN_ABC_AREA=1 SYN_MEMORY_MAX_BITS=8192` |
+| CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (150,832 bins in 150,832 cycles) | `make test-cabac` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
+| Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | +2.1% to +3.1% in `cbr_moving_176`, `cbr_cut_176` and their CABAC versions; -19.9% in `cbr_still_176` and `cabac_cbr_still_176` (see known issues) | `make test-top` |
+| Coded picture buffer at constant bit rate | no overflow or underflow | none in the twelve `cbr_*` and `cabac_cbr_*` cases | `make test-top` |
 
-Rate control has not been measured because it is not built. The whole block
+The QP, forced skip, filler and picture sizes of the rate control also match the reference model in `make test-slot_rc`. The whole block
 has not been synthesized to the end, and the layout (`make pnr`) has not been
 run.
 
@@ -152,15 +156,16 @@ run.
 
 | Item | Reason |
 |---|---|
-| High profile, intra 4x4 and 8x8, CBR rate control, the I_PCM escape on coder backlog, intra refresh | not built yet |
-| Row latency under CABAC | `cabac_strip_1920x32_rows` codes about 940 bits per macroblock, 7.7 times the 60 Mb/s rate scaled to the strip, and its worst row takes 20,441 cycles against 8,800, because the coder falls behind at one bin per cycle and the I_PCM escape that bounds the backlog is not built. The stream is bit-exact. No Main-profile case at the scaled 60 Mb/s rate has been added yet |
+| High profile, intra 4x4 and 8x8, intra refresh | not built yet |
+| Constant bit rate cases | `cbr_still_176` and `cabac_cbr_still_176` code 19.9% below the target over 30 pictures, because the rate control lets the level of a still scene wander between Low and High. This is a matter of the specification. `cbr_cut_176` matches the model bit for bit but fails its own target, because the model run never reaches QP_MIN (24, the lowest QP is 25) under CAVLC |
+| Rate control | pv_slot_rc has not been synthesized, so its 37-bit level arithmetic (one add or compare per register stage) has no timing figure. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 the macroblock count is three quarters of the bin count, so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it |
+| Bin count comparison | the top-level runner compares the bin count of every macroblock only in Main-profile cases whose pictures are not cut, dropped or changed, so `cabac_err_src_late` and `cabac_err_src_slverr_row_wait` are not compared. The bin count of a coded macroblock, its mb_qp_delta bins included, is checked only at the top level, because the pv_intra testbench checks the bin count of I_PCM macroblocks alone |
 | Mutant 14 | survives (pv_intra); it is equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so it is listed rather than waived |
 | Mutation table | the modules added for the fractional search (`pv_fme_*`), the CABAC coder (`pv_cabac_bin`, `_ctx`, `_arith`, `_put`, `_coder`) and the split syntax unit (`pv_syn_*`) have no rows drawn on their own lines yet |
 | Formal proofs | the NAL packer and CABAC engine proofs are unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded. The carry and first-bit rules of the CABAC engine are checked in simulation only |
 | Synthesis | Several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros. The whole block has not been synthesized to the end in two attempts: a flat run ran out of memory in ABC at 16.9 GB, and a hierarchical run (`SYNTH_HIERARCHICAL=1`) was still mapping module by module after 73 minutes when it was stopped, so no whole-block cell count, area or slack exists. No layout, hold check or gate-level simulation has been run. |
-| CABAC coder rate | 0.998 bins per cycle while coding, below the one bin per cycle asked for: a cycle is lost on an 8x8 block token that does not follow a level phase and on a last-position coefficient that directly follows another (`make test-cabac`) |
-| cabac_zero_words | not written, so a picture whose bin count passes the bound of ITU-T Rec. H.264 clause 7.4.2.10 would not conform; the densest case measured uses 43% of that bound |
-| Token FIFO | 32,768 entries of 50 bits map to 256 register-file macros. Before placement the unbuffered write bus to them gives -6,449 ps in `make synth UNIT=pv_cabac`; the other paths of pv_cabac meet 400 MHz with +210 ps |
+| Token FIFO | order and fill level are checked in simulation only, by an assertion against a reference queue in every run that contains pv_cabac and by a small banked FIFO checked against a queue in `make test-cabac`. `abc pdr` did not decide an order proof on a 16-entry shape within 20 minutes, so no formal proof exists |
+| cabac_zero_words | checked byte for byte in `make test-cabac` against the rule of the algorithm specification on two dense token pictures (452 and 7 words), but no top-level case reaches the bound of clause 7.4.2.10, so no stream with them has been decoded by ffmpeg |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
 | pv_fme synthesis | its four sub-units meet 400 MHz (`make synth UNIT=pv_fme_interp` and the others, see `syn/README.rst`), but pv_fme as a whole timed out in technology mapping after 30 minutes, so its top-level muxes have no timing figure; the pv_xfm figure predates the per-block chroma compensation |
 | pv_syn code table | Yosys infers the 512-entry CAVLC code table as a 5,632-bit ROM, over the flow's 4,096-bit limit, so a whole-block run needs `SYN_MEMORY_MAX_BITS=8192` |
