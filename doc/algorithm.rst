@@ -6,8 +6,8 @@ search, every cost and tie-break, the mode choices, quantization and the syntax
 the block writes. A bit-exact reference model can be written from it alone.
 Where a step follows the H.264 standard (ITU-T Rec. H.264), the clause is
 named and the standard's text applies unchanged. It covers the features of the
-current release: Baseline with CAVLC, Intra16x16 and chroma intra, P_Skip and
-every P partition down to 4x4 with quarter-sample vectors on one or two
+current release: Baseline with CAVLC, Intra16x16, Intra 4x4 and chroma
+intra, P_Skip and every P partition down to 4x4 with quarter-sample vectors on one or two
 references, I_PCM fallback, deblocking and constant QP.
 
 Notation
@@ -210,16 +210,97 @@ Intra16x16 prediction follows the standard (clause 8.3.3) on unfiltered
 reconstructed neighbours, with constrained_intra_pred_flag 0. Each available
 mode (0 vertical needs the upper neighbour, 1 horizontal the left, 2 DC always,
 3 plane the upper, left and upper-left) is given the 16x16 SAD against the
-source. The smallest wins, the lower mode number on a tie.
+source. The smallest wins, the lower mode number on a tie. ``SAD_I16`` is the
+SAD of the winning mode and ``J_I16 = SAD_I16 + 8 * L``.
 
 Chroma intra prediction follows clause 8.3.4. Each available mode (0 DC, 1
 horizontal, 2 vertical, 3 plane, with the same availability rules) is given the
 sum of the Cb and Cr SADs. The smallest wins, the lower mode number on a tie.
-The chroma mode is chosen for every intra macroblock.
+The chroma mode is chosen for every intra macroblock, whichever luma
+prediction it takes.
 
-In a P picture the intra cost is ``J_intra = SAD_I16 + 8 * L`` and the
-macroblock is coded intra when ``J_intra`` is below the S2 inter cost. I
-pictures code every macroblock intra.
+Intra 4x4 prediction
+~~~~~~~~~~~~~~~~~~~~
+
+The 16 luma 4x4 blocks are visited in the standard's decoding order
+(luma4x4BlkIdx 0 to 15, raster order of the 8x8 blocks and raster order of the
+4x4 blocks inside each). Each block is predicted by clause 8.3.1.2 from
+unfiltered reconstructed samples. Inside the macroblock these are the
+reconstruction of the blocks already visited, coded as described under
+"Intra 4x4 residual" below, so the choice of every block depends on the
+blocks before it. Outside the macroblock they are the final reconstruction of
+the neighbour macroblocks, whatever their kind.
+
+A neighbour sample is available when its macroblock is available by the
+slice rules above and, inside the current macroblock, when its block comes
+earlier in decoding order. The upper-left macroblock is available when the
+upper and left ones are. The upper-right macroblock is available when the
+upper one is and the current macroblock is not in the last column. The
+samples to the upper right (``p[4..7, -1]``) are therefore unavailable for
+luma4x4BlkIdx 3, 7, 11, 13 and 15, because they lie in a block not yet coded
+or in the macroblock to the right, and for luma4x4BlkIdx 5 when the
+upper-right macroblock is unavailable. As the standard requires, unavailable
+upper-right samples are replaced by ``p[3, -1]`` when the upper samples are
+available.
+
+A mode is tried only when the samples it needs are available:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Needs
+   * - 0 vertical, 3 diagonal down left, 7 vertical left
+     - upper samples
+   * - 1 horizontal, 8 horizontal up
+     - left samples
+   * - 2 DC
+     - nothing (128 with neither side)
+   * - 4 diagonal down right, 5 vertical right, 6 horizontal down
+     - upper, left and upper-left samples
+
+``predIntra4x4PredMode`` of a block follows clause 8.3.1.1 with
+constrained_intra_pred_flag 0. Its left and upper neighbour blocks A and B
+inside the macroblock give the mode already chosen for them. A neighbour block
+in another macroblock gives the mode that macroblock coded when it is I_NxN,
+and 2 when it is I_16x16, I_PCM, P_Skip or any other inter macroblock. When A
+or B is unavailable the predicted mode is 2, otherwise it is the smaller of
+the two.
+
+Each tried mode ``m`` of a block is given the cost
+
+``J_b(m) = SAD_b(m) + L * (m == predIntra4x4PredMode ? 1 : 4)``
+
+where ``SAD_b(m)`` is the 4x4 SAD of the source against the prediction. The
+smallest cost wins, the lower mode number on a tie. The macroblock cost is
+
+``J_I4 = sum over the 16 blocks of J_b(best mode) + 24 * L``
+
+Intra 4x4 residual
+~~~~~~~~~~~~~~~~~~
+
+The residual of each block against its chosen prediction is transformed and
+quantized as under "Transform and quantization" below, all 16 coefficients
+with the ordinary ``MF``, ``f`` from DEADZONE.INTRA and the luma QP, and
+clipped in the same way. The reconstruction of the block (clauses 8.5.6 and
+8.5.12, the DC coefficient scaled with the other coefficients) is the
+neighbour of the blocks that follow. A luma bit of coded_block_pattern is set
+when one of the four blocks of its 8x8 block holds a non-zero level. The
+levels of a block inside an 8x8 block whose bit is clear are all zero, so
+this matches the reconstruction the 4x4 loop used.
+
+Choice between intra and inter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The luma prediction of an intra macroblock is Intra 4x4 (mb_type I_NxN)
+when ``J_I4 < J_I16`` and Intra16x16 otherwise, so Intra16x16 wins a tie. The
+intra cost is ``J_intra = min(J_I4, J_I16)``. I pictures code every macroblock
+intra with this choice. In a P picture the macroblock is coded intra when
+``J_intra`` is below the S2 inter cost, and inter otherwise.
+
+All costs are non-negative integers. ``J_I4`` is below 2^17 and every
+comparison is exact. The I_PCM fallback below is applied after this choice,
+to the levels of the prediction chosen.
 
 Skip repair and skip promotion (S3)
 -----------------------------------
@@ -403,6 +484,22 @@ not yet coded. Then coded_block_pattern (me(v)), mb_qp_delta 0 when present,
 and the residual in CAVLC (clause 9.2) with nC from the neighbours of the same
 slice. I_PCM is coded with pcm_alignment_zero_bit and raw samples.
 
+An Intra 4x4 macroblock codes mb_type I_NxN (ue(v) 0 in I slices and 5 in P
+slices). mb_pred then holds, for luma4x4BlkIdx 0 to 15 in turn,
+prev_intra4x4_pred_mode_flag (1 when the chosen mode equals
+``predIntra4x4PredMode``) and, when the flag is 0, rem_intra4x4_pred_mode in 3
+bits (the chosen mode when it is below the predicted mode, the chosen mode
+minus 1 otherwise), followed by intra_chroma_pred_mode. The predicted mode is
+derived as under "Intra 4x4 prediction" from the modes of the same
+macroblock and of the coded left and upper neighbours in the same slice.
+coded_block_pattern is coded with the Intra_4x4 column of the me(v) mapping
+(clause 9.1.2, Table 9-4), then mb_qp_delta when coded_block_pattern is not 0.
+The luma residual is 16 blocks of ctxBlockCat LUMA_4X4 with 16 coefficients
+each, in luma4x4BlkIdx order, present for the 8x8 blocks whose
+coded_block_pattern bit is set. The nC of a block counts every coefficient of
+an Intra 4x4 neighbour block and the AC coefficients of an Intra16x16 one, as
+the standard defines TotalCoeff. Chroma follows as for Intra16x16.
+
 CABAC
 ~~~~~
 
@@ -444,6 +541,21 @@ macroblocks, mb_qp_delta (always 0, so its context increment is always 0) and
 the residual blocks with coded_block_flag. The context increments follow
 clause 9.3.3.1.1 with the left (A) and upper (B) neighbours. A neighbour in
 another slice or outside the picture is unavailable.
+
+An Intra 4x4 macroblock codes mb_type 0 (I_NxN) in I slices, whose first
+bin takes the ctxIdxInc of clause 9.3.3.1.1.3 (a neighbour counts when it is
+available and is not I_NxN), and mb_type 5 in P slices (prefix bin 1, then the
+I-slice bin 0 with the P-slice context). Each prev_intra4x4_pred_mode_flag uses
+ctxIdx 68 and each bin of rem_intra4x4_pred_mode ctxIdx 69, both with
+ctxIdxInc 0, and the three rem bits are coded as a fixed-length value, least
+significant bit first. coded_block_pattern is coded for Intra 4x4 macroblocks
+with the increments of clause 9.3.3.1.1.4. The coded_block_flag of a LUMA_4X4
+block takes its increment from the 4x4 blocks to the left and above (clause
+9.3.3.1.1.9): a block of an available neighbour that is I_PCM counts 1, a
+block of a P_Skip neighbour or one inside an 8x8 block whose
+coded_block_pattern bit is clear counts 0, an unavailable neighbour counts 1
+in an intra macroblock, and any other block counts 1 when it holds a non-zero
+level (a non-zero AC level for a block of an Intra16x16 neighbour).
 
 An I_PCM macroblock codes mb_type 25 in I slices and 30 in P slices. Its
 terminate bin of 1 flushes the arithmetic coder (clause 9.3.4.5), and
