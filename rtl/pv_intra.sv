@@ -34,12 +34,12 @@ module pv_intra
   localparam int unsigned SAD_STAGES = 3;
   localparam int unsigned COMPARE_CYCLE = SAD_END_CYCLE + SRC_LATENCY + SAD_STAGES;
   localparam int unsigned CHOOSE_CYCLE = COMPARE_CYCLE + 1;
-  localparam int unsigned DECIDE_CYCLE = CHOOSE_CYCLE + 1;
+  localparam int unsigned I4_CHOOSE_CYCLE = I4_END_CYCLE;
+  localparam int unsigned DECIDE_CYCLE = I4_CHOOSE_CYCLE + 1;
   localparam int unsigned PRED_GEN_CYCLE = INTRA_PRED_CYCLE - PRED_LATENCY;
   localparam int unsigned SAD_W = 16;
-  localparam int unsigned COST_MARGIN_W = SAD_W + 12;
   localparam int unsigned LINE_BITS = 32 * PIX_W;
-  localparam int unsigned NEIGHBOUR_BITS = 3 + 2 * 2 * MV_W;
+  localparam int unsigned NEIGHBOUR_BITS = 4 + 2 * 2 * MV_W + 16;
 
   typedef logic [15:0][PIX_W-1:0] row_t;
 
@@ -47,18 +47,22 @@ module pv_intra
   if (PRED_LATENCY != SRC_LATENCY) begin : g_latency_check
     $error("prediction and source latencies differ");
   end
-  if (SAD_END_CYCLE > PRED_GEN_CYCLE || DECIDE_CYCLE + 1 >= INTRA_PRED_CYCLE) begin : g_cycle_check
+  if (SAD_END_CYCLE > I4_START_CYCLE || CHOOSE_CYCLE >= I4_START_CYCLE
+      || DECIDE_CYCLE + 1 >= PRED_GEN_CYCLE) begin : g_cycle_check
     $error("mode decision does not fit before the prediction rows");
   end
 
-  // Neighbour motion kept per column: inter flag, reference bits of the
-  // lower 8x8 blocks, and vectors of blocks 12 and 15
+  // Neighbour state kept per column: inter flag, reference bits of the
+  // lower 8x8 blocks, vectors of blocks 12 and 15, and the 4x4 modes of
+  // blocks 12 to 15
   typedef struct packed {
+    logic i4;
+    logic [3:0][3:0] modes_low;
     logic inter;
     logic ref_low_left;
     logic ref_low_right;
-    mv_t  mv_low_left;
-    mv_t  mv_low_right;
+    mv_t mv_low_left;
+    mv_t mv_low_right;
   } neighbour_t;
 
   typedef struct packed {
@@ -125,6 +129,8 @@ module pv_intra
   row_t                               top_luma;
   logic    [          7:0][PIX_W-1:0] top_cb;
   logic    [          7:0][PIX_W-1:0] top_cr;
+  logic    [LINE_BITS-1:0]            top_line_r;
+  logic    [          3:0][PIX_W-1:0] top_right_r;
   logic                               neighbour_rd_en;
   mb_col_t                            neighbour_rd_col;
 
@@ -138,14 +144,20 @@ module pv_intra
       .i_wr_en  (record_write),
       .i_wr_addr(mb_col_r),
       .i_wr_data(line_wr_r),
-      .i_rd_en  (i_s3.start && !i_s3.bubble),
-      .i_rd_addr(i_s3.mb_col),
+      .i_rd_en  (neighbour_rd_en),
+      .i_rd_addr(neighbour_rd_col),
       .o_rd_data(line_rd)
   );
 
-  assign top_luma = line_rd[16*PIX_W-1:0];
-  assign top_cb   = line_rd[24*PIX_W-1:16*PIX_W];
-  assign top_cr   = line_rd[32*PIX_W-1:24*PIX_W];
+  // Hold the upper row, then read the upper-right column over it
+  always_ff @(posedge i_clk) begin
+    if (cycle_active && i_slot_cycle == 1) top_line_r <= line_rd;
+    if (cycle_active && i_slot_cycle == 2) top_right_r <= line_rd[4*PIX_W-1:0];
+  end
+
+  assign top_luma = top_line_r[16*PIX_W-1:0];
+  assign top_cb   = top_line_r[24*PIX_W-1:16*PIX_W];
+  assign top_cr   = top_line_r[32*PIX_W-1:24*PIX_W];
 
   // Final motion of every column, read for the upper and upper-right neighbours
   neighbour_t             neighbour_rd;
@@ -190,9 +202,9 @@ module pv_intra
       corner_cb_r       <= corner_cb_next_r;
       corner_cr_r       <= corner_cr_next_r;
       above_left_next_r <= neighbour_rd;
-      corner_next_r     <= top_luma[15];
-      corner_cb_next_r  <= top_cb[7];
-      corner_cr_next_r  <= top_cr[7];
+      corner_next_r     <= line_rd[16*PIX_W-1-:PIX_W];
+      corner_cb_next_r  <= line_rd[24*PIX_W-1-:PIX_W];
+      corner_cr_next_r  <= line_rd[32*PIX_W-1-:PIX_W];
     end
     if (cycle_active && i_slot_cycle == 2) above_right_r <= neighbour_rd;
   end
@@ -233,10 +245,13 @@ module pv_intra
   end
 
   // Prediction generator
-  logic       gen_chroma;
-  logic [1:0] gen_mode;
-  logic [3:0] gen_row;
-  row_t       gen_pred;
+  logic           i4_gen_valid;
+  i4_edge_t       i4_gen_edge;
+  logic     [3:0] i4_gen_mode;
+  logic           gen_chroma;
+  logic     [1:0] gen_mode;
+  logic     [3:0] gen_row;
+  row_t           gen_pred;
 
   pv_intra_pred u_pred (
       .i_clk       (i_clk),
@@ -252,6 +267,9 @@ module pv_intra
       .i_left_cr   (left_cr_r),
       .i_corner_cr (corner_cr_r),
       .i_chroma    (gen_chroma),
+      .i_i4        (i4_gen_valid),
+      .i_edge      (i4_gen_edge),
+      .i_i4_mode   (i4_gen_mode),
       .i_mode      (gen_mode),
       .i_row       (gen_row),
       .o_pred      (gen_pred)
@@ -332,6 +350,13 @@ module pv_intra
         src_planar[8+j] = i_src_rsp.pix[2*j+1];
       end
     end
+  end
+
+  // Keep the luma source rows of the first walk pass for the 4x4 loop
+  row_t [15:0] src_luma_r;
+
+  always_ff @(posedge i_clk) begin
+    if (src_pending_r[SRC_LATENCY-1] && rsp_step < 7'd16) src_luma_r[rsp_step[3:0]] <= src_planar;
   end
 
   // Take absolute differences
@@ -503,19 +528,72 @@ module pv_intra
     else skip_mv <= predictor;
   end
 
-  // Intra or inter, skip repair, and the residual mode for pv_xfm
-  logic                            intra_r;
-  logic                            no_residual_r;
-  logic                            skip_kept_r;
-  logic                            promotable_r;
-  logic        [        SAD_W-1:0] best_sad_r;
-  logic signed [COST_MARGIN_W-1:0] cost_margin_r;
+  // Intra 4x4 loop
+  logic              i4_done;
+  logic  [15:0][3:0] i4_modes;
+  cost_t             i4_cost;
+  row_t  [15:0]      i4_pred_rows;
+  logic              i4_start;
+  logic              left_i4;
+  logic  [ 3:0][3:0] left_modes;
 
-  // Fold the mode cost into the inter cost ahead of time. The decision is then
-  // one compare of the best luma SAD against the margin.
-  always_ff @(posedge i_clk) begin
-    cost_margin_r <= COST_MARGIN_W'(inter_r.cost) - COST_MARGIN_W'({lambda_of(qp_r), 3'b000});
+  assign i4_start = cycle_active && i_slot_cycle == slot_cycle_t'(I4_START_CYCLE - 1);
+  assign left_i4  = left_rec_r.kind == MB_I4;
+
+  always_comb begin
+    for (int y = 0; y < 4; y++) left_modes[y] = left_rec_r.i4_modes[4*y+3];
   end
+
+  pv_intra_i4 u_i4 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i4_start),
+      .i_top_avail  (top_avail_r),
+      .i_left_avail (left_avail_r),
+      .i_right_avail(right_avail_r),
+      .i_top        (top_luma),
+      .i_top_right  (top_right_r),
+      .i_left       (left_luma_r),
+      .i_corner     (corner_r),
+      .i_src        (src_luma_r),
+      .i_left_i4    (left_i4),
+      .i_left_modes (left_modes),
+      .i_top_i4     (above_r.i4),
+      .i_top_modes  (above_r.modes_low),
+      .i_lambda     (lambda_of(qp_r)),
+      .i_rem        (qp_mod6(qp_r)),
+      .i_div        (qp_div6(qp_r)),
+      .i_deadzone   (i_cfg.deadzone_intra),
+      .o_gen_valid  (i4_gen_valid),
+      .o_gen_edge   (i4_gen_edge),
+      .o_gen_mode   (i4_gen_mode),
+      .i_gen_pred   (gen_pred),
+      .o_done       (i4_done),
+      .o_modes      (i4_modes),
+      .o_cost       (i4_cost),
+      .o_pred_rows  (i4_pred_rows)
+  );
+
+  // Intra 4x4 against Intra16x16, Intra16x16 on a tie
+  logic            i4_r;
+  logic [COST_W:0] intra_cost_r;
+  logic [COST_W:0] i16_cost;
+
+  assign i16_cost = (COST_W + 1)'(best_sad_r) + (COST_W + 1)'({lambda_of(qp_r), 3'b000});
+
+  always_ff @(posedge i_clk) begin
+    if (cycle_active && i_slot_cycle == slot_cycle_t'(I4_CHOOSE_CYCLE)) begin
+      i4_r         <= (COST_W + 1)'(i4_cost) < i16_cost;
+      intra_cost_r <= (COST_W + 1)'(i4_cost) < i16_cost ? (COST_W + 1)'(i4_cost) : i16_cost;
+    end
+  end
+
+  // Intra or inter, skip repair, and the residual mode for pv_xfm
+  logic             intra_r;
+  logic             no_residual_r;
+  logic             skip_kept_r;
+  logic             promotable_r;
+  logic [SAD_W-1:0] best_sad_r;
 
   always_ff @(posedge i_clk) begin
     if (cycle_active && i_slot_cycle == slot_cycle_t'(CHOOSE_CYCLE)) begin
@@ -527,7 +605,7 @@ module pv_intra
       promotable_r  <= inter_r.kind == MB_P_16X16 && inter_r.ref_idx == '0 && inter_r.mv[0] == skip_mv;
     end
     if (cycle_active && i_slot_cycle == slot_cycle_t'(DECIDE_CYCLE)) begin
-      intra_r <= idr_r || !inter_r.valid || $signed(COST_MARGIN_W'(best_sad_r)) < cost_margin_r;
+      intra_r <= idr_r || !inter_r.valid || intra_cost_r < (COST_W + 1)'(inter_r.cost);
     end
   end
 
@@ -565,7 +643,8 @@ module pv_intra
       code_mode_r <= RES_NONE;
       if (active_r && i_slot_cycle == slot_cycle_t'(INTRA_CODE_CYCLE - 1)) begin
         code_valid_r <= 1'b1;
-        code_mode_r  <= intra_r ? RES_INTRA16 : (no_residual_r ? RES_NONE : RES_INTER);
+        if (intra_r) code_mode_r <= i4_r ? RES_INTRA4 : RES_INTRA16;
+        else code_mode_r <= no_residual_r ? RES_NONE : RES_INTER;
       end
     end
   end
@@ -577,7 +656,10 @@ module pv_intra
     o_s3_req.mc_mv      = inter_r.kind == MB_P_SKIP ? {16{inter_r.skip_mv}} : inter_r.mv;
     o_s3_req.pred_valid = pred_valid_r;
     o_s3_req.pred_row   = pred_row_r;
-    o_s3_req.pred       = pred_valid_r ? gen_pred : '0;
+    o_s3_req.pred       = '0;
+    if (pred_valid_r) begin
+      o_s3_req.pred = i4_r && !pred_row_r[4] ? i4_pred_rows[pred_row_r[3:0]] : gen_pred;
+    end
     o_s3_req.code_valid = code_valid_r;
     o_s3_req.mode       = code_mode_r;
   end
@@ -609,6 +691,12 @@ module pv_intra
       record.qp        = '0;
       record.luma_nz   = {16{5'd16}};
       record.chroma_nz = {8{5'd16}};
+    end else if (intra_r && i4_r) begin
+      record.kind      = MB_I4;
+      record.i4_modes  = i4_modes;
+      record.cbp       = summary_r.cbp;
+      record.luma_nz   = summary_r.luma_nz;
+      record.chroma_nz = summary_r.chroma_nz;
     end else if (intra_r) begin
       record.kind      = MB_I16;
       record.cbp       = summary_r.cbp;
@@ -633,6 +721,8 @@ module pv_intra
 
   always_comb begin
     neighbour_wr               = '0;
+    neighbour_wr.i4            = record.kind == MB_I4;
+    neighbour_wr.modes_low     = record.i4_modes[15:12];
     neighbour_wr.inter         = record.kind <= MB_P_8X8;
     neighbour_wr.ref_low_left  = record.ref_idx[2];
     neighbour_wr.ref_low_right = record.ref_idx[3];
@@ -666,9 +756,15 @@ module pv_intra
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s3_rsp.sum_valid |-> i_slot_cycle < slot_cycle_t'(INTRA_RECORD_CYCLE));
 
-  // The generator is never shared between the SAD walk and the prediction rows
+  // The generator serves one client at a time
   a_generator_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pred_gen_r && sad_issue_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(pred_gen_r && sad_issue_r) && !(i4_gen_valid && (pred_gen_r || sad_issue_r)));
+
+  // The 4x4 loop ends at its fixed cycle, before the choice reads its cost
+  a_i4_done_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i4_done |-> i_slot_cycle == slot_cycle_t'(I4_END_CYCLE));
 
   // The early decode relies on the start pulse at cycle 0 only
   a_start_at_zero :

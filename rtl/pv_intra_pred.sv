@@ -3,22 +3,25 @@ module pv_intra_pred
   import pv_pkg::*;
   import pv_s3_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_top_avail,
-    input  logic                        i_left_avail,
-    input  logic [     15:0][PIX_W-1:0] i_top,
-    input  logic [     15:0][PIX_W-1:0] i_left,
-    input  logic [PIX_W-1:0]            i_corner,
-    input  logic [      7:0][PIX_W-1:0] i_top_cb,
-    input  logic [      7:0][PIX_W-1:0] i_left_cb,
-    input  logic [PIX_W-1:0]            i_corner_cb,
-    input  logic [      7:0][PIX_W-1:0] i_top_cr,
-    input  logic [      7:0][PIX_W-1:0] i_left_cr,
-    input  logic [PIX_W-1:0]            i_corner_cr,
-    input  logic                        i_chroma,
-    input  logic [      1:0]            i_mode,
-    input  logic [      3:0]            i_row,
-    output logic [     15:0][PIX_W-1:0] o_pred
+    input  logic                            i_clk,
+    input  logic                            i_top_avail,
+    input  logic                            i_left_avail,
+    input  logic     [     15:0][PIX_W-1:0] i_top,
+    input  logic     [     15:0][PIX_W-1:0] i_left,
+    input  logic     [PIX_W-1:0]            i_corner,
+    input  logic     [      7:0][PIX_W-1:0] i_top_cb,
+    input  logic     [      7:0][PIX_W-1:0] i_left_cb,
+    input  logic     [PIX_W-1:0]            i_corner_cb,
+    input  logic     [      7:0][PIX_W-1:0] i_top_cr,
+    input  logic     [      7:0][PIX_W-1:0] i_left_cr,
+    input  logic     [PIX_W-1:0]            i_corner_cr,
+    input  logic                            i_chroma,
+    input  logic                            i_i4,
+    input  i4_edge_t                        i_edge,
+    input  logic     [      3:0]            i_i4_mode,
+    input  logic     [      1:0]            i_mode,
+    input  logic     [      3:0]            i_row,
+    output logic     [     15:0][PIX_W-1:0] o_pred
 );
 
   localparam int unsigned ACC_W = 20;
@@ -117,6 +120,89 @@ module pv_intra_pred
     if (shifted < 0) return '0;
     if (shifted > 255) return 8'd255;
     return PIX_W'(shifted);
+  endfunction
+
+  // Intra 4x4 prediction of one block, samples in raster order. Every
+  // directional mode is a two-tap average or a three-tap filter over the
+  // edge, so both are formed once for each edge position.
+  function automatic logic [15:0][PIX_W-1:0] predict_4x4(input i4_edge_t edge_in,
+                                                         input logic [3:0] mode);
+    logic [15:0][PIX_W-1:0] result;
+    logic [12:0][PIX_W-1:0] e;
+    logic [12:0][PIX_W-1:0] filt;
+    logic [11:0][PIX_W-1:0] avg;
+    logic [3:0][PIX_W-1:0] left;
+    logic [PIX_W+2:0] top_sum;
+    logic [PIX_W+2:0] left_sum;
+    logic [PIX_W-1:0] dc;
+    e = edge_in.pix;
+    for (int k = 0; k < 4; k++) left[k] = e[3-k];
+
+    // Form the filtered edge
+    for (int k = 0; k < 13; k++) begin
+      logic [PIX_W+1:0] low;
+      logic [PIX_W+1:0] high;
+      low = k == 0 ? (PIX_W + 2)'(e[0]) : (PIX_W + 2)'(e[k-1]);
+      high = k == 12 ? (PIX_W + 2)'(e[12]) : (PIX_W + 2)'(e[k+1]);
+      filt[k] = PIX_W'((low + {(PIX_W + 1)'(e[k]), 1'b0} + high + (PIX_W + 2)'(2)) >> 2);
+    end
+    for (int k = 0; k < 12; k++) begin
+      avg[k] = PIX_W'(((PIX_W + 1)'(e[k]) + (PIX_W + 1)'(e[k+1]) + (PIX_W + 1)'(1)) >> 1);
+    end
+
+    // Form DC
+    top_sum  = (PIX_W + 3)'(e[5]) + (PIX_W + 3)'(e[6]) + (PIX_W + 3)'(e[7]) + (PIX_W + 3)'(e[8]);
+    left_sum = (PIX_W + 3)'(e[0]) + (PIX_W + 3)'(e[1]) + (PIX_W + 3)'(e[2]) + (PIX_W + 3)'(e[3]);
+    if (edge_in.top_avail && edge_in.left_avail) dc = PIX_W'((top_sum + left_sum + 11'd4) >> 3);
+    else if (edge_in.left_avail) dc = PIX_W'((left_sum + 11'd2) >> 2);
+    else if (edge_in.top_avail) dc = PIX_W'((top_sum + 11'd2) >> 2);
+    else dc = 8'd128;
+
+    // Select each sample
+    for (int y = 0; y < 4; y++) begin
+      for (int x = 0; x < 4; x++) begin
+        int z;
+        case (mode)
+          4'd0: result[4*y+x] = e[5+x];
+          4'd1: result[4*y+x] = left[y];
+          4'd3: begin
+            if (x == 3 && y == 3)
+              result[4*y+x] = PIX_W'(((PIX_W + 2)'(e[11]) + 10'd3 * (PIX_W + 2)'(e[12]) + 10'd2) >> 2);
+            else result[4*y+x] = filt[6+x+y];
+          end
+          4'd4: result[4*y+x] = filt[4+x-y];
+          4'd5: begin
+            z = 2 * x - y;
+            if (z >= 0 && z % 2 == 0) result[4*y+x] = avg[4+x-y/2];
+            else if (z >= 0) result[4*y+x] = filt[4+x-y/2];
+            else if (z == -1) result[4*y+x] = filt[4];
+            else result[4*y+x] = filt[5-y];
+          end
+          4'd6: begin
+            z = 2 * y - x;
+            if (z >= 0 && z % 2 == 0) result[4*y+x] = avg[3-y+x/2];
+            else if (z >= 0) result[4*y+x] = filt[4-y+x/2];
+            else if (z == -1) result[4*y+x] = filt[4];
+            else result[4*y+x] = filt[3+x];
+          end
+          4'd7: begin
+            if (y % 2 == 0) result[4*y+x] = avg[5+x+y/2];
+            else result[4*y+x] = filt[6+x+y/2];
+          end
+          4'd8: begin
+            z = x + 2 * y;
+            // Horizontal up runs down the left edge, which the edge array holds reversed
+            if (z > 5) result[4*y+x] = left[3];
+            else if (z == 5)
+              result[4*y+x] = PIX_W'(((PIX_W + 2)'(left[2]) + 10'd3 * (PIX_W + 2)'(left[3]) + 10'd2) >> 2);
+            else if (z % 2 == 0) result[4*y+x] = avg[2-y-x/2];
+            else result[4*y+x] = filt[2-y-x/2];
+          end
+          default: result[4*y+x] = dc;
+        endcase
+      end
+    end
+    return result;
   endfunction
 
   // The parameter stages run without a valid. The neighbours hold still from
@@ -252,9 +338,13 @@ module pv_intra_pred
   logic [15:0][PIX_W-1:0] flat_r;
 
   always_ff @(posedge i_clk) begin
-    plane_r  <= i_mode == 2'd3;
+    plane_r  <= i_mode == 2'd3 && !i_i4;
     chroma_r <= i_chroma;
-    if (!i_chroma) begin
+    if (i_i4) begin
+      row_low_r  <= '0;
+      row_high_r <= '0;
+      flat_r     <= predict_4x4(i_edge, i_i4_mode);
+    end else if (!i_chroma) begin
       row_low_r  <= luma_plane_r.row[i_row];
       row_high_r <= luma_plane_r.row[i_row];
       for (int x = 0; x < 16; x++) begin

@@ -7,7 +7,8 @@ package pv_s3_pkg;
   typedef enum logic [1:0] {
     RES_NONE    = 2'd0,
     RES_INTER   = 2'd1,
-    RES_INTRA16 = 2'd2
+    RES_INTRA16 = 2'd2,
+    RES_INTRA4  = 2'd3
   } res_mode_e;
 
   localparam int unsigned LEVEL_W = 13;
@@ -50,11 +51,26 @@ package pv_s3_pkg;
     logic [7:0][4:0] chroma_nz;
   } pv_s3_rsp_t;
 
+  // Edge samples of one 4x4 block: p[-1, 3] to p[-1, 0], p[-1, -1], then
+  // p[0, -1] to p[7, -1]. Unavailable upper-right samples already repeat p[3, -1].
+  typedef struct packed {
+    logic top_avail;
+    logic left_avail;
+    logic [12:0][PIX_W-1:0] pix;
+  } i4_edge_t;
+
+  // Intra 4x4 loop, one block every I4_PERIOD cycles in decoding order
+  localparam int unsigned I4_MODES = 9;
+  localparam int unsigned I4_PERIOD = 27;
+  localparam int unsigned I4_BLOCKS = 16;
+  localparam int unsigned I4_START_CYCLE = 110;
+  localparam int unsigned I4_END_CYCLE = I4_START_CYCLE + I4_BLOCKS * I4_PERIOD;
+
   // Slot cycles of the S3 schedule
   localparam int unsigned INTRA_MC_CYCLE = 2;
-  localparam int unsigned INTRA_PRED_CYCLE = 110;
-  localparam int unsigned INTRA_CODE_CYCLE = 140;
-  localparam int unsigned INTRA_RECORD_CYCLE = 250;
+  localparam int unsigned INTRA_PRED_CYCLE = I4_END_CYCLE + 8;
+  localparam int unsigned INTRA_CODE_CYCLE = INTRA_PRED_CYCLE + 30;
+  localparam int unsigned INTRA_RECORD_CYCLE = INTRA_CODE_CYCLE + 110;
 
   // Cycles from code_valid to the summary, and the last cycle pv_intra may raise it
   localparam int unsigned XFM_CODE_CYCLES = 106;

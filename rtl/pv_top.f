@@ -30,10 +30,12 @@ rtl/pv_fme_choice.sv
 rtl/pv_fme_skip.sv
 rtl/pv_fme.sv
 rtl/pv_intra_pred.sv
+rtl/pv_intra_i4.sv
 rtl/pv_intra.sv
 rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv
 rtl/pv_xfm_inv.sv
+rtl/pv_xfm_blk.sv
 rtl/pv_xfm_mc.sv
 rtl/pv_xfm_dc.sv
 rtl/pv_xfm_sum.sv

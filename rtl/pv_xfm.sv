@@ -176,7 +176,7 @@ module pv_xfm
       .i_src_rd_group (src_rd_group),
       .i_pred_rd_en   (pred_rd_en),
       .i_pred_rd_group(pred_rd_group),
-      .i_inter        (mode_r != RES_INTRA16),
+      .i_inter        (mode_r == RES_INTER || mode_r == RES_NONE),
       .o_src_rows     (src_rows),
       .o_pred_rows    (pred_rows)
   );

@@ -5,10 +5,12 @@ rtl/sim/fakeregfile_64x64.sv
 rtl/sim/fakeregfile_32x46.sv
 rtl/pv_ram_1r1w.sv
 rtl/pv_intra_pred.sv
+rtl/pv_intra_i4.sv
 rtl/pv_intra.sv
 rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv
 rtl/pv_xfm_inv.sv
+rtl/pv_xfm_blk.sv
 rtl/pv_xfm_mc.sv
 rtl/pv_xfm_dc.sv
 rtl/pv_xfm_sum.sv
