@@ -98,7 +98,7 @@ module pv_syn
   assign avail_up = !s4_r.slice_top;
   assign avail_up_right = !s4_r.slice_top && (32'(s4_r.mb_col) + 1 < 32'(i_cfg.mb_cols));
   assign avail_up_left = !s4_r.slice_top && (s4_r.mb_col != '0);
-  assign intra_mb = (rec_r.kind == MB_I16) || (rec_r.kind == MB_PCM);
+  assign intra_mb = (rec_r.kind == MB_I16) || (rec_r.kind == MB_I4) || (rec_r.kind == MB_PCM);
   assign pcm_mb = (rec_r.kind == MB_PCM);
   assign skip_mb = (rec_r.kind == MB_P_SKIP);
 
@@ -116,6 +116,10 @@ module pv_syn
   syn_edge_t                            up_right;
   syn_edge_t                            up_left;
   syn_edge_t                            left;
+  logic                                 up_i4;
+  logic      [ 3:0][     3:0]           up_modes;
+  logic                                 left_i4;
+  logic      [ 3:0][     3:0]           left_modes;
   logic      [15:0][TC_W-1:0]           tc_luma;
   logic      [ 1:0][     3:0][TC_W-1:0] tc_chroma;
 
@@ -133,13 +137,47 @@ module pv_syn
       .i_mv         (rec_r.mv),
       .i_tc_luma    (tc_luma),
       .i_tc_chroma  (tc_chroma),
+      .i_i4         (rec_r.kind == MB_I4),
+      .i_i4_modes   (rec_r.i4_modes),
       .o_ready      (nb_ready),
       .o_last_read  (nb_last_read),
       .o_up         (up),
       .o_up_right   (up_right),
       .o_up_left    (up_left),
-      .o_left       (left)
+      .o_left       (left),
+      .o_up_i4      (up_i4),
+      .o_up_modes   (up_modes),
+      .o_left_i4    (left_i4),
+      .o_left_modes (left_modes)
   );
+
+  // Intra 4x4 mode syntax of each block in decoding order: the flag, then rem
+  logic [15:0][3:0] i4_code;
+
+  always_comb begin
+    for (int blk = 0; blk < 16; blk++) begin
+      logic [3:0] raster;
+      logic [3:0] mode;
+      logic [3:0] mode_a;
+      logic [3:0] mode_b;
+      logic [3:0] predicted;
+      logic avail_a;
+      logic avail_b;
+      raster = {blk[3], blk[1], blk[2], blk[0]};
+      mode = rec_r.i4_modes[raster];
+      avail_a = raster[1:0] != 0 || avail_left;
+      avail_b = raster[3:2] != 0 || avail_up;
+      if (raster[1:0] != 0) mode_a = rec_r.i4_modes[raster-4'd1];
+      else mode_a = left_i4 ? left_modes[raster[3:2]] : 4'd2;
+      if (raster[3:2] != 0) mode_b = rec_r.i4_modes[raster-4'd4];
+      else mode_b = up_i4 ? up_modes[raster[1:0]] : 4'd2;
+      if (!avail_a || !avail_b) predicted = 4'd2;
+      else predicted = mode_a < mode_b ? mode_a : mode_b;
+      if (mode == predicted) i4_code[blk] = 4'b1000;
+      else if (mode < predicted) i4_code[blk] = {1'b0, mode[2:0]};
+      else i4_code[blk] = {1'b0, 3'(mode - 4'd1)};
+    end
+  end
 
   // Vector predictors
   logic                                       mvp_done;
@@ -263,6 +301,7 @@ module pv_syn
       .i_rec             (rec_r),
       .i_p_slice         (p_slice),
       .i_two_refs        (two_refs),
+      .i_i4_code         (i4_code),
       .i_nb_ready        (nb_ready),
       .i_mvp_done        (mvp_done),
       .i_part_count      (part_count),
@@ -295,6 +334,9 @@ module pv_syn
       .i_rec        (rec_r),
       .i_p_slice    (p_slice),
       .i_two_refs   (two_refs),
+      .i_left_i4    (left_i4),
+      .i_up_i4      (up_i4),
+      .i_i4_code    (i4_code),
       .i_mb_col     (s4_r.mb_col),
       .i_avail_left (avail_left),
       .i_avail_up   (avail_up),

@@ -16,6 +16,9 @@ module pv_syn_cabac
     input  mb_col_t                                           i_mb_col,
     input  logic                                              i_avail_left,
     input  logic                                              i_avail_up,
+    input  logic                                              i_left_i4,
+    input  logic                                              i_up_i4,
+    input  logic       [            15:0][ 3:0]               i_i4_code,
     input  logic                                              i_pack_idle,
     input  logic                                              i_mvp_done,
     input  logic       [PART_COUNT_W-1:0]                     i_part_count,
@@ -45,6 +48,7 @@ module pv_syn_cabac
     ST_SKIP,
     ST_TYPE,
     ST_SUB_TYPE,
+    ST_I4_MODE,
     ST_REF,
     ST_MVD_X,
     ST_MVD_Y,
@@ -88,12 +92,14 @@ module pv_syn_cabac
   logic                                       pcm_mb;
   logic                                       skip_mb;
   logic                                       i16_mb;
+  logic                                       i4_mb;
   logic                                       sub_mb;
   logic            [ 1:0]                     cbp_chroma;
 
   assign i16_mb = (i_rec.kind == MB_I16);
   assign pcm_mb = (i_rec.kind == MB_PCM);
-  assign intra_mb = i16_mb || pcm_mb;
+  assign i4_mb = (i_rec.kind == MB_I4);
+  assign intra_mb = i16_mb || i4_mb || pcm_mb;
   assign skip_mb = (i_rec.kind == MB_P_SKIP);
   assign sub_mb = (i_rec.kind == MB_P_8X8);
   assign cbp_chroma = i_rec.cbp[5:4];
@@ -116,6 +122,7 @@ module pv_syn_cabac
     else if (diff < -8'sd26) diff = diff + 8'sd52;
     qp_delta = 16'(diff);
     if (pcm_mb) mb_type = 5'd25;
+    else if (i4_mb) mb_type = 5'd0;
     else if (i16_mb) begin
       mb_type = 5'd1 + 5'(i_rec.i16_mode) + 5'(4 * cbp_chroma)
           + ((i_rec.cbp[3:0] != '0) ? 5'd12 : 5'd0);
@@ -217,7 +224,7 @@ module pv_syn_cabac
     logic [3:0] luma_flag_b;
     logic [1:0][1:0] chroma_flag;
     skip_inc   = 2'(i_avail_left && !left.skip) + 2'(i_avail_up && !up.skip);
-    type_inc   = 2'(i_avail_left) + 2'(i_avail_up);
+    type_inc   = 2'(i_avail_left && !i_left_i4) + 2'(i_avail_up && !i_up_i4);
     chroma_inc = 2'(left.chroma_pred) + 2'(up.chroma_pred);
 
     // Compare ref_idx_l0 of the left and upper 8x8 blocks with 0
@@ -396,6 +403,10 @@ module pv_syn_cabac
         tok_nxt.aux   = (state_r == ST_MVD_Y) ? 8'(SE_MVD_Y) : 8'(SE_MVD_X);
         tok_nxt.value = {14'd0, mvd_inc, mvd_value};
       end
+      ST_I4_MODE: begin
+        tok_nxt.aux   = 8'(SE_INTRA_MODE);
+        tok_nxt.value = i_i4_code[index_r][3] ? 32'd1 : {28'd0, i_i4_code[index_r][2:0], 1'b0};
+      end
       ST_CHROMA: begin
         tok_nxt.aux   = 8'(SE_CHROMA_MODE);
         tok_nxt.value = {14'd0, chroma_inc, 14'd0, i_rec.chroma_mode};
@@ -478,6 +489,7 @@ module pv_syn_cabac
         ST_SKIP: state_r <= skip_mb ? ST_DONE : ST_TYPE;
         ST_TYPE: begin
           if (pcm_mb) state_r <= ST_PCM_ALIGN;
+          else if (i4_mb) state_r <= ST_I4_MODE;
           else if (intra_mb) state_r <= ST_CHROMA;
           else if (sub_mb) state_r <= ST_SUB_TYPE;
           else state_r <= i_two_refs ? ST_REF : ST_MVD_X;
@@ -503,7 +515,11 @@ module pv_syn_cabac
           state_r <= ST_MVD_X;
           if (5'(index_r) == i_part_count - 5'd1) state_r <= ST_CBP;
         end
-        ST_CHROMA: state_r <= ST_QP;
+        ST_I4_MODE: begin
+          index_r <= index_r + 4'd1;
+          if (index_r == 4'd15) state_r <= ST_CHROMA;
+        end
+        ST_CHROMA: state_r <= i4_mb ? ST_CBP : ST_QP;
         ST_CBP: state_r <= (i_rec.cbp != '0) ? ST_QP : ST_DONE;
         ST_QP: begin
           block_r <= first_block;
@@ -616,7 +632,7 @@ module pv_syn_cabac
     bottom = '0;
     bottom.skip = skip_mb;
     bottom.pcm = pcm_mb;
-    bottom.chroma_pred = i16_mb && (i_rec.chroma_mode != '0);
+    bottom.chroma_pred = (i16_mb || i4_mb) && (i_rec.chroma_mode != '0);
     bottom.cbp = (skip_mb || pcm_mb) ? '0 : i_rec.cbp;
     bottom.luma_dc_cbf = pcm_mb || cur_luma_dc_cbf_r;
     bottom.chroma_dc_cbf = {2{pcm_mb}} | cur_chroma_dc_cbf_r;

@@ -12,6 +12,7 @@ module pv_syn_mb
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                              i_p_slice,
     input  logic                                              i_two_refs,
+    input  logic       [            15:0][ 3:0]               i_i4_code,
     input  logic                                              i_nb_ready,
     input  logic                                              i_mvp_done,
     input  logic       [PART_COUNT_W-1:0]                     i_part_count,
@@ -39,6 +40,7 @@ module pv_syn_mb
     ST_RUN,
     ST_TYPE,
     ST_SUB_TYPE,
+    ST_I4_MODE,
     ST_REF,
     ST_MVD_X,
     ST_MVD_Y,
@@ -60,7 +62,8 @@ module pv_syn_mb
     MAP_TE1,
     MAP_BITS,
     MAP_RESIDUAL,
-    MAP_CTRL
+    MAP_CTRL,
+    MAP_I4_MODE
   } map_e;
 
   state_e                  state_r;
@@ -72,6 +75,7 @@ module pv_syn_mb
   logic        [ 1:0]      pcm_part_r;
   logic        [15:0][7:0] pcm_row_r;
   logic                    intra_mb;
+  logic                    i4_mb;
   logic                    pcm_mb;
   logic                    skip_mb;
   logic                    sub_mb;
@@ -82,7 +86,8 @@ module pv_syn_mb
   logic                    pcm_entry_last;
   logic                    advance;
 
-  assign intra_mb = (i_rec.kind == MB_I16) || (i_rec.kind == MB_PCM);
+  assign i4_mb = (i_rec.kind == MB_I4);
+  assign intra_mb = (i_rec.kind == MB_I16) || i4_mb || (i_rec.kind == MB_PCM);
   assign pcm_mb = (i_rec.kind == MB_PCM);
   assign skip_mb = (i_rec.kind == MB_P_SKIP);
   assign sub_mb = (i_rec.kind == MB_P_8X8);
@@ -118,12 +123,68 @@ module pv_syn_mb
     else if (diff < -8'sd26) diff = diff + 8'sd52;
     qp_delta = 7'(diff);
     if (pcm_mb) mb_type = i_p_slice ? 7'd30 : 7'd25;
+    else if (i4_mb) mb_type = i_p_slice ? 7'd5 : 7'd0;
     else if (intra_mb) begin
       mb_type = 7'd1 + 7'(i_rec.i16_mode) + 7'(4 * i_rec.cbp[5:4])
           + ((i_rec.cbp[3:0] != '0) ? 7'd12 : 7'd0);
       if (i_p_slice) mb_type = mb_type + 7'd5;
     end else mb_type = 7'(i_rec.kind) - 7'd1;
   end
+
+  // codeNum of an Intra 4x4 coded_block_pattern (me(v), Table 9-4)
+  function automatic logic [5:0] intra_cbp_code_num(input logic [5:0] cbp);
+    case (cbp)
+      6'd0: return 6'd3;
+      6'd1: return 6'd29;
+      6'd2: return 6'd30;
+      6'd3: return 6'd17;
+      6'd4: return 6'd31;
+      6'd5: return 6'd18;
+      6'd6: return 6'd37;
+      6'd7: return 6'd8;
+      6'd8: return 6'd32;
+      6'd9: return 6'd38;
+      6'd10: return 6'd19;
+      6'd11: return 6'd9;
+      6'd12: return 6'd20;
+      6'd13: return 6'd10;
+      6'd14: return 6'd11;
+      6'd15: return 6'd2;
+      6'd16: return 6'd16;
+      6'd17: return 6'd33;
+      6'd18: return 6'd34;
+      6'd19: return 6'd21;
+      6'd20: return 6'd35;
+      6'd21: return 6'd22;
+      6'd22: return 6'd39;
+      6'd23: return 6'd4;
+      6'd24: return 6'd36;
+      6'd25: return 6'd40;
+      6'd26: return 6'd23;
+      6'd27: return 6'd5;
+      6'd28: return 6'd24;
+      6'd29: return 6'd6;
+      6'd30: return 6'd7;
+      6'd31: return 6'd1;
+      6'd32: return 6'd41;
+      6'd33: return 6'd42;
+      6'd34: return 6'd43;
+      6'd35: return 6'd25;
+      6'd36: return 6'd44;
+      6'd37: return 6'd26;
+      6'd38: return 6'd46;
+      6'd39: return 6'd12;
+      6'd40: return 6'd45;
+      6'd41: return 6'd47;
+      6'd42: return 6'd27;
+      6'd43: return 6'd13;
+      6'd44: return 6'd28;
+      6'd45: return 6'd14;
+      6'd46: return 6'd15;
+      6'd47: return 6'd0;
+      default: return 6'd0;
+    endcase
+  endfunction
 
   // Element of the current state
   map_e                    map;
@@ -148,7 +209,14 @@ module pv_syn_mb
       end
       ST_MVD_Y: element = 33'(i_mvd_code[index_r][1]);
       ST_CHROMA: element = 33'(i_rec.chroma_mode);
-      ST_CBP: element = 33'(pv_syn_tables_pkg::inter_cbp_code_num(i_rec.cbp));
+      ST_I4_MODE: begin
+        map = MAP_I4_MODE;
+        element = 33'(i_i4_code[index_r]);
+      end
+      ST_CBP: begin
+        if (i4_mb) element = 33'(intra_cbp_code_num(i_rec.cbp));
+        else element = 33'(pv_syn_tables_pkg::inter_cbp_code_num(i_rec.cbp));
+      end
       ST_QP: element = 33'(se_map(16'(qp_delta)));
       ST_RESIDUAL: map = MAP_RESIDUAL;
       ST_PCM_ALIGN: map = MAP_CTRL;
@@ -196,6 +264,11 @@ module pv_syn_mb
         o_code.ctrl  = 1'b1;
         o_code.kind  = TOK_PCM_ALIGN;
       end
+      MAP_I4_MODE: begin
+        o_code.valid = 1'b1;
+        o_code.len   = element[3] ? 6'd1 : 6'd4;
+        o_code.value = element[3] ? 33'd1 : 33'(element[2:0]);
+      end
       default: o_code.valid = 1'b0;
     endcase
   end
@@ -239,9 +312,14 @@ module pv_syn_mb
               end
               ST_TYPE: begin
                 if (pcm_mb) state_r <= ST_PCM_ALIGN;
+                else if (i4_mb) state_r <= ST_I4_MODE;
                 else if (intra_mb) state_r <= ST_CHROMA;
                 else if (sub_mb) state_r <= ST_SUB_TYPE;
                 else state_r <= i_two_refs ? ST_REF : ST_MVD_X;
+              end
+              ST_I4_MODE: begin
+                index_r <= index_r + 4'd1;
+                if (index_r == 4'd15) state_r <= ST_CHROMA;
               end
               ST_SUB_TYPE: begin
                 index_r <= index_r + 4'd1;
@@ -263,7 +341,7 @@ module pv_syn_mb
                 state_r <= ST_MVD_X;
                 if (5'(index_r) == i_part_count - 5'd1) state_r <= ST_CBP;
               end
-              ST_CHROMA: state_r <= ST_QP;
+              ST_CHROMA: state_r <= i4_mb ? ST_CBP : ST_QP;
               ST_CBP: state_r <= (i_rec.cbp != '0) ? ST_QP : ST_DONE;
               ST_QP: state_r <= ST_RESIDUAL;
               ST_PCM_ALIGN: state_r <= ST_PCM_READ;

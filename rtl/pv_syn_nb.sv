@@ -16,12 +16,18 @@ module pv_syn_nb
     input  mv_t       [15:0]                     i_mv,
     input  logic      [15:0][TC_W-1:0]           i_tc_luma,
     input  logic      [ 1:0][     3:0][TC_W-1:0] i_tc_chroma,
+    input  logic                                 i_i4,
+    input  logic      [15:0][     3:0]           i_i4_modes,
     output logic                                 o_ready,
     output logic                                 o_last_read,
     output syn_edge_t                            o_up,
     output syn_edge_t                            o_up_right,
     output syn_edge_t                            o_up_left,
-    output syn_edge_t                            o_left
+    output syn_edge_t                            o_left,
+    output logic                                 o_up_i4,
+    output logic      [ 3:0][     3:0]           o_up_modes,
+    output logic                                 o_left_i4,
+    output logic      [ 3:0][     3:0]           o_left_modes
 );
 
   localparam int unsigned NB_DEPTH = 128;
@@ -52,6 +58,30 @@ module pv_syn_nb
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data)
   );
+
+  // Intra 4x4 modes of the bottom blocks, for predIntra4x4PredMode
+  logic [16:0] mode_rd_data;
+
+  pv_ram_1r1w #(
+      .WIDTH(17),
+      .DEPTH(NB_DEPTH)
+  ) u_mode_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_write),
+      .i_wr_addr(ADDR_W'(i_mb_col)),
+      .i_wr_data({i_i4, i_i4_modes[15:12]}),
+      .i_rd_en  (step_r == 2'd1),
+      .i_rd_addr(ADDR_W'(i_mb_col)),
+      .o_rd_data(mode_rd_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (step_r == 2'd2) {o_up_i4, o_up_modes} <= mode_rd_data;
+    if (i_write) begin
+      o_left_i4 <= i_i4;
+      for (int i = 0; i < 4; i++) o_left_modes[i] <= i_i4_modes[4*i+3];
+    end
+  end
 
   // Read the upper and upper-right entries at slot start
   always_ff @(posedge i_clk) begin
