@@ -2,6 +2,7 @@
 
 import pv_cabac as cabac
 import pv_inter
+import pv_intra
 from pv_bits import nal_unit
 from pv_tables import LUMA_CODING_ORDER, ZIGZAG
 
@@ -66,8 +67,9 @@ class MacroblockState:
         self.skip = kind == 'P_SKIP'
         self.pcm = kind == 'PCM'
         self.i16 = kind == 'I16'
-        self.intra = kind in ('I16', 'PCM')
-        self.chroma_mode = rec.get('chroma_mode', 0) if self.i16 else 0
+        self.i4 = kind == 'I4'
+        self.intra = kind in ('I16', 'I4', 'PCM')
+        self.chroma_mode = rec.get('chroma_mode', 0) if self.i16 or self.i4 else 0
         self.cbp = 0 if self.skip or self.pcm else rec['cbp']
         self.qp_delta = 0
         self.luma_dc_cbf = 0
@@ -112,14 +114,15 @@ class SliceWriter:
                    if state is not None and not state.skip)
 
     def mb_type_increment(self):
-        # Only I_NxN and SI give 0 among available neighbours; neither is produced
+        # I_NxN neighbours give 0, SI is never produced
         return sum(1 for state in (self.state(self.col - 1, self.row),
-                                   self.state(self.col, self.row - 1)) if state is not None)
+                                   self.state(self.col, self.row - 1))
+                   if state is not None and not state.i4)
 
     def chroma_mode_increment(self):
         return sum(1 for state in (self.state(self.col - 1, self.row),
                                    self.state(self.col, self.row - 1))
-                   if state is not None and state.i16 and state.chroma_mode != 0)
+                   if state is not None and (state.i16 or state.i4) and state.chroma_mode != 0)
 
     def cbp_luma_increment(self, b8, cbp):
         flags = []
@@ -245,6 +248,8 @@ class SliceWriter:
             self.pcm(rec)
         elif kind == 'I16':
             self.intra16(rec)
+        elif kind == 'I4':
+            self.intra4(rec)
         elif kind != 'P_SKIP':
             self.inter(rec)
         tokens.append(cabac.terminate(end_of_slice))
@@ -273,6 +278,31 @@ class SliceWriter:
                                                 self.chroma_mode_increment()))
         self.tokens.append(cabac.syntax_element(cabac.SE_QP_DELTA, 0, self.qp_delta_increment()))
         self.residual(rec)
+
+    def intra4(self, rec):
+        tokens = self.tokens
+        tokens.append(self.intra_mb_type(0))
+        for raster in pv_intra.I4_BLOCK_ORDER:
+            flag, remainder = pv_intra.i4_mode_syntax(rec['i4_modes'][raster],
+                                                      rec['i4_predicted'][raster])
+            tokens.append(cabac.syntax_element(cabac.SE_INTRA_MODE,
+                                               flag | (remainder or 0) << 1))
+        tokens.append(cabac.syntax_element(cabac.SE_CHROMA_MODE, rec['chroma_mode'],
+                                           self.chroma_mode_increment()))
+        self.coded_block_pattern(rec)
+
+    def coded_block_pattern(self, rec):
+        """coded_block_pattern, then mb_qp_delta and the residual when it is not 0"""
+        tokens = self.tokens
+        cbp = rec['cbp']
+        luma_increments = []
+        for b8 in range(4):
+            luma_increments.append(self.cbp_luma_increment(b8, cbp))
+        chroma_increments = [self.cbp_chroma_increment(False), self.cbp_chroma_increment(True)]
+        tokens.append(cabac.cbp_element(cbp, luma_increments, chroma_increments))
+        if cbp:
+            tokens.append(cabac.syntax_element(cabac.SE_QP_DELTA, 0, self.qp_delta_increment()))
+            self.residual(rec)
 
     def inter(self, rec):
         tokens = self.tokens
@@ -304,16 +334,7 @@ class SliceWriter:
             for y in range(y4, y4 + height4):
                 for x in range(x4, x4 + width4):
                     self.current.mvd[4 * y + x] = tuple(mvd)
-
-        cbp = rec['cbp']
-        luma_increments = []
-        for b8 in range(4):
-            luma_increments.append(self.cbp_luma_increment(b8, cbp))
-        chroma_increments = [self.cbp_chroma_increment(False), self.cbp_chroma_increment(True)]
-        tokens.append(cabac.cbp_element(cbp, luma_increments, chroma_increments))
-        if cbp:
-            tokens.append(cabac.syntax_element(cabac.SE_QP_DELTA, 0, self.qp_delta_increment()))
-            self.residual(rec)
+        self.coded_block_pattern(rec)
 
     def fill_ref(self, x4, y4, width4, height4, ref_idx):
         for y in range(y4 // 2, (y4 + height4 + 1) // 2):

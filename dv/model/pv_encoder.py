@@ -118,6 +118,7 @@ class Encoder:
         self.picture_count = 0
         self.unfiltered = None
         self.tokens = None
+        self.force_intra4 = None
 
     def encode_picture(self, planes, force_idr=False, coefficients=False):
         regs = self.regs
@@ -213,6 +214,7 @@ class Encoder:
 class Picture:
     def __init__(self, encoder, source, idr, idr_pic_id, qp, refs, coefficients):
         self.encoder = encoder
+        self.index = encoder.picture_count
         self.regs = encoder.regs
         self.cols = encoder.mb_cols
         self.rows = encoder.mb_rows
@@ -297,9 +299,10 @@ class Picture:
 
         s2 = None if self.idr else self.inter_stage(col, row, luma, trace)
         intra = self.intra_modes(col, row, luma, chroma, trace)
-        if pv_macroblock.intra_wins(intra['j_intra'], s2):
+        rec = pv_intra.intra4_stage(self, col, row, luma, chroma, intra, s2, trace)
+        if rec is None and pv_macroblock.intra_wins(intra['j_intra'], s2):
             rec = self.code_intra(luma, chroma, intra)
-        else:
+        elif rec is None:
             rec = self.code_inter(col, row, luma, chroma, s2, trace)
 
         # Replace the macroblock by its samples when the size bound fails
@@ -314,6 +317,7 @@ class Picture:
         trace.update(kind=rec['kind'], sub_kinds=rec['sub_kinds'], refs=list(rec['refs']),
                      mvs=[list(mv) for mv in rec['mvs']], cbp=rec['cbp'],
                      i16_mode=rec.get('i16_mode'), chroma_mode=rec.get('chroma_mode'),
+                     i4_modes=rec.get('i4_modes') if rec['kind'] == 'I4' else None,
                      deblock_qp=rec['qp'], pcm_bound=rec.get('pcm_bound'),
                      nonzero_levels=rec.get('nonzero_levels', 0),
                      luma_nz=rec['luma_nz'], chroma_nz=rec['chroma_nz'])
@@ -540,6 +544,8 @@ class Picture:
         if kind == 'I16':
             writer.ue(intra_offset + 1 + rec['i16_mode'] + 4 * cbp_chroma + (12 if cbp_luma else 0))
             writer.ue(rec['chroma_mode'])
+        elif kind == 'I4':
+            pv_intra.write_intra4_header(writer, rec, intra_offset)
         else:
             self.write_prediction(writer, col, row, rec)
             writer.ue(INTER_CODE_BY_CBP[rec['cbp']])
@@ -573,13 +579,17 @@ class Picture:
                     pv_cavlc.residual_block(writer, scan, nc, 15)
 
 
-def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None, tokens=None):
+def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None, tokens=None,
+           force_intra4=None):
     """Encode visible-size (Y, Cb, Cr) frames, return (stream, reconstruction, trace)
 
     A list passed as unfiltered receives every picture before deblocking, and a list passed
-    as tokens receives the entropy token list of every Main-profile picture.
+    as tokens receives the entropy token list of every Main-profile picture. force_intra4 is
+    a model-only plan ({'seed': S, 'share': F}) that codes a random share of the macroblocks
+    Intra_4x4 with random modes, for decoder checks.
     """
     encoder = Encoder(regs)
+    encoder.force_intra4 = force_intra4
     width, height = visible_size(encoder.regs)
     force = set(force_idr)
     stream = b''

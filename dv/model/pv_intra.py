@@ -120,3 +120,365 @@ def choose_modes(luma, chroma, luma_edges, chroma_edges, lam):
             'chroma_sads': chroma_sads, 'j_intra': luma_sads[i16_mode] + INTRA_LAMBDA * lam,
             'luma_pred': luma_preds[i16_mode],
             'chroma_pred': [preds[chroma_mode] for preds in chroma_preds]}
+
+
+# Intra 4x4
+I4_VERTICAL, I4_HORIZONTAL, I4_DC, I4_DIAGONAL_DOWN_LEFT, I4_DIAGONAL_DOWN_RIGHT = range(5)
+I4_VERTICAL_RIGHT, I4_HORIZONTAL_DOWN, I4_VERTICAL_LEFT, I4_HORIZONTAL_UP = range(5, 9)
+I4_MODES = 9
+
+# Raster index of each 4x4 block by luma4x4BlkIdx
+I4_BLOCK_ORDER = tuple(((index // 8) * 2 + (index % 4) // 2) * 4 + ((index // 4) % 2) * 2
+                       + index % 2 for index in range(16))
+
+
+def i4_block_position(raster):
+    return raster % 4, raster // 4
+
+
+def i4_availability(raster, left_mb, up_mb, up_right_mb, up_left_mb):
+    """(top, top_right, left, corner) availability of one block from its macroblock neighbours
+
+    Blocks inside the macroblock count as available when they come earlier in the
+    standard's block order.
+    """
+    order = {block: index for index, block in enumerate(I4_BLOCK_ORDER)}
+    bx, by = i4_block_position(raster)
+
+    def inside(x, y):
+        if x < 0 and y < 0:
+            return up_left_mb
+        if x < 0:
+            return left_mb
+        if y < 0:
+            return up_right_mb if x > 3 else up_mb
+        if x > 3:
+            return False
+        return order[4 * y + x] < order[raster]
+
+    return (inside(bx, by - 1), inside(bx + 1, by - 1), inside(bx - 1, by),
+            inside(bx - 1, by - 1))
+
+
+def i4_predictions(top, top_right, left, corner):
+    """Return {mode: 4x4 prediction} for every mode the edges allow
+
+    top, top_right and left hold four samples and corner one, each None when not available.
+    A missing top_right repeats the last top sample (clause 8.3.1.2).
+    """
+    preds = {}
+    t = None
+    if top is not None:
+        right = top_right if top_right is not None else [top[3]] * 4
+        t = [int(value) for value in top] + [int(value) for value in right]
+    l_edge = [int(value) for value in left] if left is not None else None
+    x = np.arange(4)[np.newaxis, :]
+    y = np.arange(4)[:, np.newaxis]
+
+    if t is not None:
+        preds[I4_VERTICAL] = np.tile(np.array(t[:4], dtype=np.int64), (4, 1))
+    if l_edge is not None:
+        preds[I4_HORIZONTAL] = np.tile(np.array(l_edge, dtype=np.int64)[:, np.newaxis], (1, 4))
+
+    # Take the mean of the available edges
+    if t is not None and l_edge is not None:
+        dc = (sum(t[:4]) + sum(l_edge) + 4) >> 3
+    elif l_edge is not None:
+        dc = (sum(l_edge) + 2) >> 2
+    elif t is not None:
+        dc = (sum(t[:4]) + 2) >> 2
+    else:
+        dc = 128
+    preds[I4_DC] = np.full((4, 4), dc, dtype=np.int64)
+
+    if t is not None:
+        tt = np.array(t, dtype=np.int64)
+        s = np.minimum(x + y, 5)
+        ddl = (tt[s] + 2 * tt[s + 1] + tt[s + 2] + 2) >> 2
+        ddl[3, 3] = (tt[6] + 3 * tt[7] + 2) >> 2
+        preds[I4_DIAGONAL_DOWN_LEFT] = ddl
+
+        vl = np.zeros((4, 4), dtype=np.int64)
+        for row in range(4):
+            for col in range(4):
+                k = col + (row >> 1)
+                if row % 2 == 0:
+                    vl[row, col] = (tt[k] + tt[k + 1] + 1) >> 1
+                else:
+                    vl[row, col] = (tt[k] + 2 * tt[k + 1] + tt[k + 2] + 2) >> 2
+        preds[I4_VERTICAL_LEFT] = vl
+
+    if l_edge is not None:
+        ll = l_edge + [l_edge[3]] * 3
+        hu = np.zeros((4, 4), dtype=np.int64)
+        for row in range(4):
+            for col in range(4):
+                z = col + 2 * row
+                k = row + (col >> 1)
+                if z > 5:
+                    hu[row, col] = ll[3]
+                elif z == 5:
+                    hu[row, col] = (ll[2] + 3 * ll[3] + 2) >> 2
+                elif z % 2 == 0:
+                    hu[row, col] = (ll[k] + ll[k + 1] + 1) >> 1
+                else:
+                    hu[row, col] = (ll[k] + 2 * ll[k + 1] + ll[k + 2] + 2) >> 2
+        preds[I4_HORIZONTAL_UP] = hu
+
+    if t is not None and l_edge is not None and corner is not None:
+        # Index the edge as p[-1, 3] .. p[-1, -1], p[0, -1] .. p[3, -1]
+        edge = l_edge[::-1] + [int(corner)] + t[:4]
+
+        def top_at(i):
+            return edge[5 + i]
+
+        def left_at(j):
+            return edge[3 - j]
+
+        def three(a, b, c):
+            return (a + 2 * b + c + 2) >> 2
+
+        ddr = np.zeros((4, 4), dtype=np.int64)
+        vr = np.zeros((4, 4), dtype=np.int64)
+        hd = np.zeros((4, 4), dtype=np.int64)
+        for row in range(4):
+            for col in range(4):
+                if col > row:
+                    ddr[row, col] = three(top_at(col - row - 2), top_at(col - row - 1),
+                                          top_at(col - row))
+                elif col < row:
+                    ddr[row, col] = three(left_at(row - col - 2), left_at(row - col - 1),
+                                          left_at(row - col))
+                else:
+                    ddr[row, col] = three(top_at(0), top_at(-1), left_at(0))
+
+                z = 2 * col - row
+                k = col - (row >> 1)
+                if z >= 0 and z % 2 == 0:
+                    vr[row, col] = (top_at(k - 1) + top_at(k) + 1) >> 1
+                elif z >= 0:
+                    vr[row, col] = three(top_at(k - 2), top_at(k - 1), top_at(k))
+                elif z == -1:
+                    vr[row, col] = three(left_at(0), top_at(-1), top_at(0))
+                else:
+                    vr[row, col] = three(left_at(row - 1), left_at(row - 2), left_at(row - 3))
+
+                z = 2 * row - col
+                k = row - (col >> 1)
+                if z >= 0 and z % 2 == 0:
+                    hd[row, col] = (left_at(k - 1) + left_at(k) + 1) >> 1
+                elif z >= 0:
+                    hd[row, col] = three(left_at(k - 2), left_at(k - 1), left_at(k))
+                elif z == -1:
+                    hd[row, col] = three(left_at(0), left_at(-1), top_at(0))
+                else:
+                    hd[row, col] = three(top_at(col - 1), top_at(col - 2), top_at(col - 3))
+        preds[I4_DIAGONAL_DOWN_RIGHT] = ddr
+        preds[I4_VERTICAL_RIGHT] = vr
+        preds[I4_HORIZONTAL_DOWN] = hd
+    return preds
+
+
+def i4_predicted_mode(mode_a, mode_b):
+    """predIntra4x4PredMode (clause 8.3.1.1)
+
+    A neighbour is None when its macroblock is not available, -1 when it is not coded
+    Intra_4x4 (DC then stands in), else the mode of its block.
+    """
+    if mode_a is None or mode_b is None:
+        return I4_DC
+    return min(I4_DC if mode_a < 0 else mode_a, I4_DC if mode_b < 0 else mode_b)
+
+
+def i4_mode_syntax(mode, predicted):
+    """(prev_intra4x4_pred_mode_flag, rem_intra4x4_pred_mode), rem None when the flag is 1"""
+    if mode == predicted:
+        return 1, None
+    return 0, mode if mode < predicted else mode - 1
+
+
+def i4_neighbour_modes(raster, modes, left_modes, up_modes):
+    """Modes of the left and upper 4x4 blocks for predIntra4x4PredMode
+
+    modes are the current macroblock's modes in raster order (earlier blocks filled in),
+    left_modes and up_modes those of the neighbour macroblocks: None when not available, a
+    list of 16 when coded Intra_4x4, else -1.
+    """
+    bx, by = i4_block_position(raster)
+
+    def pick(neighbour, index):
+        if neighbour is None or isinstance(neighbour, int):
+            return neighbour
+        return neighbour[index]
+
+    mode_a = modes[raster - 1] if bx > 0 else pick(left_modes, raster + 3)
+    mode_b = modes[raster - 4] if by > 0 else pick(up_modes, raster + 12)
+    return mode_a, mode_b
+
+
+def i4_edges(work, raster, available):
+    """Edges of one block from the work area (row 0 and column 0 hold the neighbours)"""
+    bx, by = i4_block_position(raster)
+    x0, y0 = 1 + 4 * bx, 1 + 4 * by
+    top_ok, top_right_ok, left_ok, corner_ok = available
+    return (work[y0 - 1, x0:x0 + 4].copy() if top_ok else None,
+            work[y0 - 1, x0 + 4:x0 + 8].copy() if top_right_ok and top_ok else None,
+            work[y0:y0 + 4, x0 - 1].copy() if left_ok else None,
+            int(work[y0 - 1, x0 - 1]) if corner_ok else None)
+
+
+def i4_work_area(plane, x0, y0, left_mb, up_mb, up_right_mb, up_left_mb):
+    """17 x 25 work area: the row above the macroblock and eight samples further right,
+    the column to its left, and the macroblock itself from row 1, column 1"""
+    work = np.zeros((17, 25), dtype=np.int64)
+    if up_mb:
+        work[0, 1:17] = plane[y0 - 1, x0:x0 + 16]
+    if up_right_mb:
+        work[0, 17:21] = plane[y0 - 1, x0 + 16:x0 + 20]
+    if left_mb:
+        work[1:17, 0] = plane[y0:y0 + 16, x0 - 1]
+    if up_left_mb:
+        work[0, 0] = plane[y0 - 1, x0 - 1]
+    return work
+
+
+def i4_macroblock(luma, work, neighbours, left_modes, up_modes, qp, deadzone, choose):
+    """Code the 16 blocks of an Intra_4x4 macroblock in the standard's block order
+
+    Every block is predicted from the reconstruction of the blocks before it. work is the
+    area of i4_work_area, neighbours the availability (left, up, up_right, up_left) of the
+    macroblocks around, and choose(raster, preds, source_block, predicted) gives the mode of
+    a block. Returns the modes, predicted modes, levels (16, 4, 4) in raster order and the
+    16x16 reconstruction.
+    """
+    from pv_xform import forward, inverse, quantize, scale
+
+    luma = np.asarray(luma, dtype=np.int64)
+    modes = [None] * 16
+    predicted = [None] * 16
+    levels = np.zeros((16, 4, 4), dtype=np.int64)
+    for raster in I4_BLOCK_ORDER:
+        bx, by = i4_block_position(raster)
+        available = i4_availability(raster, *neighbours)
+        preds = i4_predictions(*i4_edges(work, raster, available))
+        predicted[raster] = i4_predicted_mode(*i4_neighbour_modes(raster, modes, left_modes,
+                                                                  up_modes))
+        source = luma[4 * by:4 * by + 4, 4 * bx:4 * bx + 4]
+        mode = choose(raster, preds, source, predicted[raster])
+        if mode not in preds:
+            raise ValueError('block %d: mode %d is not available' % (raster, mode))
+        modes[raster] = mode
+
+        # Transform, quantize and reconstruct this block before the next one
+        block_levels = quantize(forward(source - preds[mode]), qp, deadzone)
+        decoded = inverse(scale(block_levels, qp))
+        levels[raster] = block_levels
+        work[1 + 4 * by:5 + 4 * by, 1 + 4 * bx:5 + 4 * bx] = np.clip(preds[mode] + decoded, 0, 255)
+    return {'i4_modes': modes, 'i4_predicted': predicted, 'luma_levels': levels,
+            'luma_recon': work[1:17, 1:17].copy()}
+
+
+# coded_block_pattern of Intra_4x4 by codeNum of me(v), chroma format 4:2:0 (Table 9-4)
+I4_CBP_BY_CODE = (
+    47, 31, 15, 0, 23, 27, 29, 30, 7, 11, 13, 14, 39, 43, 45, 46,
+    16, 3, 5, 10, 12, 19, 21, 26, 28, 35, 37, 42, 44, 1, 2, 4,
+    8, 17, 18, 20, 24, 6, 9, 22, 25, 32, 33, 34, 36, 40, 38, 41,
+)
+I4_CODE_BY_CBP = {cbp: code for code, cbp in enumerate(I4_CBP_BY_CODE)}
+
+
+def i4_neighbour_state(picture, col, row):
+    """Macroblock availability (left, up, up_right, up_left) and the neighbour modes"""
+    left = picture.record(col - 1, row, row)
+    up, up_right, up_left = picture.upper_records(col, row)
+
+    def modes(rec):
+        if rec is None:
+            return None
+        return list(rec['i4_modes']) if rec['kind'] == 'I4' else -1
+
+    return ((left is not None, up is not None, up_right is not None, up_left is not None),
+            modes(left), modes(up))
+
+
+def code_intra4(picture, col, row, luma, chroma, chroma_pred, choose):
+    """Coding result of an Intra_4x4 macroblock of a model picture, chroma as chosen for
+    Intra16x16"""
+    import pv_macroblock
+    from pv_tables import LUMA_CODING_ORDER
+
+    neighbours, left_modes, up_modes = i4_neighbour_state(picture, col, row)
+    work = i4_work_area(picture.recon[0], 16 * col, 16 * row, *neighbours)
+    result = i4_macroblock(luma, work, neighbours, left_modes, up_modes, picture.qp,
+                           picture.regs['DEADZONE_INTRA'], choose)
+    levels = result['luma_levels']
+    c_dc, c_ac, c_recon, cbp_chroma = pv_macroblock.code_chroma(chroma, chroma_pred, picture.qpc,
+                                                                picture.regs['DEADZONE_INTRA'])
+    cbp_luma = 0
+    for b8 in range(4):
+        if any(np.any(levels[LUMA_CODING_ORDER[4 * b8 + b4]]) for b4 in range(4)):
+            cbp_luma |= 1 << b8
+    all_levels = [levels] + c_dc + c_ac
+    return {'cbp': cbp_luma | (cbp_chroma << 4),
+            'pcm_bound': pv_macroblock.pcm_bound(all_levels),
+            'nonzero_levels': pv_macroblock.count_nonzero(all_levels),
+            'luma_levels': levels, 'chroma_dc': c_dc, 'chroma_ac': c_ac,
+            'luma_nz': pv_macroblock.nonzero_counts(levels),
+            'chroma_nz': (pv_macroblock.nonzero_counts(c_ac[0])
+                          + pv_macroblock.nonzero_counts(c_ac[1])),
+            'i4_modes': result['i4_modes'], 'i4_predicted': result['i4_predicted'],
+            'recon': (result['luma_recon'], c_recon[0], c_recon[1])}
+
+
+def forced_chooser(seed, picture_index, mb):
+    """Mode chooser of the forcing hook: the predicted mode a third of the time when it is
+    available, else any available mode, from a generator seeded per macroblock"""
+    rng = np.random.default_rng([seed, picture_index, mb])
+
+    def choose(raster, preds, source, predicted):
+        if predicted in preds and rng.random() < 1 / 3:
+            return predicted
+        return int(rng.choice(sorted(preds)))
+
+    return choose
+
+
+def forced_intra4(plan, picture_index, mb):
+    """True when the forcing plan codes this macroblock Intra_4x4"""
+    if plan is None:
+        return False
+    rng = np.random.default_rng([plan['seed'], picture_index, mb, 1])
+    return bool(rng.random() < plan.get('share', 1.0))
+
+
+def intra4_stage(picture, col, row, luma, chroma, intra, s2, trace):
+    """Final record of an Intra_4x4 macroblock, or None when the macroblock is not coded
+    Intra_4x4"""
+    mb = row * picture.cols + col
+    plan = picture.encoder.force_intra4
+    if not forced_intra4(plan, picture.index, mb):
+        return None
+    choose = forced_chooser(plan['seed'], picture.index, mb)
+    rec = code_intra4(picture, col, row, luma, chroma, intra['chroma_pred'], choose)
+    trace['i4_forced'] = True
+    return finish_intra4(picture, rec, intra)
+
+
+def finish_intra4(picture, rec, intra):
+    from pv_macroblock import PCM_BOUND_LIMIT
+    rec.update(kind='I4' if rec['pcm_bound'] <= PCM_BOUND_LIMIT else 'PCM',
+               refs=[-1] * 4, mvs=[(0, 0)] * 16, sub_kinds=None, qp=picture.qp,
+               chroma_mode=intra['chroma_mode'])
+    return rec
+
+
+def write_intra4_header(writer, rec, intra_offset):
+    """mb_type, the 16 prediction modes, intra_chroma_pred_mode and coded_block_pattern"""
+    writer.ue(intra_offset)
+    for raster in I4_BLOCK_ORDER:
+        flag, remainder = i4_mode_syntax(rec['i4_modes'][raster], rec['i4_predicted'][raster])
+        writer.flag(flag)
+        if not flag:
+            writer.put(remainder, 3)
+    writer.ue(rec['chroma_mode'])
+    writer.ue(I4_CODE_BY_CBP[rec['cbp']])

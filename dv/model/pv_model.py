@@ -54,7 +54,9 @@ def _command_encode(args):
     # Encode and write outputs
     started = time.time()
     unfiltered = [] if args.recon_unfiltered else None
-    stream, recon, trace = encode(regs, frames, force_idr, args.trace_coefficients, unfiltered)
+    force_intra4 = json.loads(args.force_intra4) if args.force_intra4 else None
+    stream, recon, trace = encode(regs, frames, force_idr, args.trace_coefficients, unfiltered,
+                                  force_intra4=force_intra4)
     with open(args.out, 'wb') as handle:
         handle.write(stream)
     if args.recon:
@@ -79,6 +81,8 @@ def main(argv=None):
     enc.add_argument('--height', type=int, required=True)
     enc.add_argument('--frames', type=int, required=True)
     enc.add_argument('--force-idr', default='')
+    enc.add_argument('--force-intra4', help='JSON plan {"seed": S, "share": F} that codes a '
+                     'random share of the macroblocks Intra_4x4 with random modes')
     enc.add_argument('--out', required=True)
     enc.add_argument('--recon')
     enc.add_argument('--recon-unfiltered', help='write the pictures before deblocking')
