@@ -26,12 +26,21 @@ module pv_cover_top
   mv_t    mv;
   logic   inter;
   logic [31:0] ring_wrptr_r;
+  logic [8:0] i4_mode_used;
 
   assign recorded = mb_rec.valid;
   assign mv = mb_rec.mv[0];
   assign inter = mb_rec.kind == MB_P_16X16 || mb_rec.kind == MB_P_SKIP;
   assign last_col = mb_rec.mb_col == cfg.mb_cols - mb_col_t'(1);
   assign last_row = mb_rec.mb_row == cfg.mb_rows - mb_row_t'(1);
+
+  // Collect the 4x4 modes of the record
+  always_comb begin
+    i4_mode_used = '0;
+    for (int block = 0; block < 16; block++) begin
+      if (mb_rec.i4_modes[block] < 4'd9) i4_mode_used[mb_rec.i4_modes[block]] = 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) ring_wrptr_r <= '0;
@@ -92,6 +101,41 @@ module pv_cover_top
   c_chroma_plane :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     recorded && mb_rec.kind == MB_I16 && mb_rec.chroma_mode == 2'd3);
+
+  // Intra 4x4
+  c_mb_i4_in_idr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I4 && frame.idr);
+  c_mb_i4_in_p :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I4 && !frame.idr);
+  c_i4_vertical :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I4 && i4_mode_used[0]);
+  c_i4_horizontal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I4 && i4_mode_used[1]);
+  c_i4_dc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I4 && i4_mode_used[2]);
+  c_i4_diagonal_down_left :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I4 && i4_mode_used[3]);
+  c_i4_diagonal_down_right :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I4 && i4_mode_used[4]);
+  c_i4_vertical_right :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I4 && i4_mode_used[5]);
+  c_i4_horizontal_down :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I4 && i4_mode_used[6]);
+  c_i4_vertical_left :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I4 && i4_mode_used[7]);
+  c_i4_horizontal_up :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I4 && i4_mode_used[8]);
 
   // Vectors past each picture edge
   c_mv_past_left :

@@ -141,6 +141,84 @@ def residual_levels(residual, qp, deadzone, dc_mode):
     return blocks, dc_levels
 
 
+def intra4_candidates(p, have_top, have_left, have_corner):
+    """Intra 4x4 predictions by the formulas of clauses 8.3.1.2.1 to 8.3.1.2.9, p(x, y) giving
+    the neighbour samples with the upper-right substitution already applied"""
+    preds = {}
+
+    def each(rule):
+        return [[rule(x, y) for x in range(4)] for y in range(4)]
+
+    if have_top:
+        preds[0] = each(lambda x, y: p(x, -1))
+    if have_left:
+        preds[1] = each(lambda x, y: p(-1, y))
+    top_sum = sum(p(x, -1) for x in range(4)) if have_top else None
+    left_sum = sum(p(-1, y) for y in range(4)) if have_left else None
+    if have_top and have_left:
+        dc = (top_sum + left_sum + 4) >> 3
+    elif have_left:
+        dc = (left_sum + 2) >> 2
+    elif have_top:
+        dc = (top_sum + 2) >> 2
+    else:
+        dc = 128
+    preds[2] = each(lambda x, y: dc)
+    if have_top:
+        preds[3] = each(lambda x, y: (p(6, -1) + 3 * p(7, -1) + 2) >> 2 if x == 3 and y == 3 else
+                        (p(x + y, -1) + 2 * p(x + y + 1, -1) + p(x + y + 2, -1) + 2) >> 2)
+        preds[7] = each(lambda x, y: (p(x + (y >> 1), -1) + p(x + (y >> 1) + 1, -1) + 1) >> 1
+                        if y in (0, 2) else
+                        (p(x + (y >> 1), -1) + 2 * p(x + (y >> 1) + 1, -1)
+                         + p(x + (y >> 1) + 2, -1) + 2) >> 2)
+    if have_left:
+        def horizontal_up(x, y):
+            z = x + 2 * y
+            if z > 5:
+                return p(-1, 3)
+            if z == 5:
+                return (p(-1, 2) + 3 * p(-1, 3) + 2) >> 2
+            if z % 2 == 0:
+                return (p(-1, y + (x >> 1)) + p(-1, y + (x >> 1) + 1) + 1) >> 1
+            return (p(-1, y + (x >> 1)) + 2 * p(-1, y + (x >> 1) + 1) + p(-1, y + (x >> 1) + 2)
+                    + 2) >> 2
+        preds[8] = each(horizontal_up)
+    if have_top and have_left and have_corner:
+        def down_right(x, y):
+            if x > y:
+                return (p(x - y - 2, -1) + 2 * p(x - y - 1, -1) + p(x - y, -1) + 2) >> 2
+            if x < y:
+                return (p(-1, y - x - 2) + 2 * p(-1, y - x - 1) + p(-1, y - x) + 2) >> 2
+            return (p(0, -1) + 2 * p(-1, -1) + p(-1, 0) + 2) >> 2
+
+        def vertical_right(x, y):
+            z = 2 * x - y
+            if z >= 0 and z % 2 == 0:
+                return (p(x - (y >> 1) - 1, -1) + p(x - (y >> 1), -1) + 1) >> 1
+            if z >= 0:
+                return (p(x - (y >> 1) - 2, -1) + 2 * p(x - (y >> 1) - 1, -1) + p(x - (y >> 1), -1)
+                        + 2) >> 2
+            if z == -1:
+                return (p(-1, 0) + 2 * p(-1, -1) + p(0, -1) + 2) >> 2
+            return (p(-1, y - 1) + 2 * p(-1, y - 2) + p(-1, y - 3) + 2) >> 2
+
+        def horizontal_down(x, y):
+            z = 2 * y - x
+            if z >= 0 and z % 2 == 0:
+                return (p(-1, y - (x >> 1) - 1) + p(-1, y - (x >> 1)) + 1) >> 1
+            if z >= 0:
+                return (p(-1, y - (x >> 1) - 2) + 2 * p(-1, y - (x >> 1) - 1) + p(-1, y - (x >> 1))
+                        + 2) >> 2
+            if z == -1:
+                return (p(-1, 0) + 2 * p(-1, -1) + p(0, -1) + 2) >> 2
+            return (p(x - 1, -1) + 2 * p(x - 2, -1) + p(x - 3, -1) + 2) >> 2
+
+        preds[4] = each(down_right)
+        preds[5] = each(vertical_right)
+        preds[6] = each(horizontal_down)
+    return preds
+
+
 def intra16_candidates(top, left, corner):
     preds = {}
     if top is not None:
@@ -336,7 +414,8 @@ class Checker:
         for entry in trace:
             self.by_frame.setdefault(entry['frame'], {})[(entry['col'], entry['row'])] = entry
         self.errors = []
-        self.counts = {'searches': 0, 'refinements': 0, 'choices': 0, 'residuals': 0, 'intra': 0}
+        self.counts = {'searches': 0, 'refinements': 0, 'choices': 0, 'residuals': 0, 'intra': 0,
+                       'intra4': 0}
 
     def neighbour(self, frame, col, row, cur_row):
         if col < 0 or col >= self.cols or row < 0:
@@ -595,8 +674,8 @@ class Checker:
         left = self.neighbour(frame, col - 1, row, row)
         exact = self.skip(left, up, up_right, up_left)
         s2 = entry['s2']
-        if s2['kind'] is None or entry['j_intra'] < s2['cost']:
-            kinds = ('I16', 'PCM')
+        if s2['kind'] is None or entry['j_intra'] < s2['cost'] or entry.get('i4_forced'):
+            kinds = (intra_kind(entry), 'PCM')
         elif s2['kind'] == 'P_SKIP':
             kinds = ('P_SKIP',) if exact == s2['skip_mv'] else ('P_16X16',)
         elif (s2['kind'] == 'P_16X16' and s2['refs'][0] == 0 and s2['mvs'][0] == exact
@@ -642,6 +721,86 @@ class Checker:
                          else chroma_candidates(top, left, corner))
         return preds
 
+    def intra4_prediction(self, frame, col, row, entry, luma):
+        """Intra 4x4 prediction of a macroblock coded Intra 4x4, block by block from the
+        unfiltered picture, which holds the final reconstruction of the earlier blocks"""
+        picture = self.unfiltered[frame][0].astype(np.int64)
+        lam = motion_lambda(entry['qp'])
+        left = self.neighbour(frame, col - 1, row, row)
+        up = self.neighbour(frame, col, row - 1, row)
+        up_right = self.neighbour(frame, col + 1, row - 1, row)
+        up_left = self.neighbour(frame, col - 1, row - 1, row)
+        decoded_before = {}
+        for index in range(16):
+            bx = 2 * ((index // 4) % 2) + index % 2
+            by = 2 * (index // 8) + (index // 2) % 2
+            decoded_before[(bx, by)] = index
+
+        def available(bx, by, x, y, index):
+            nx, ny = bx + (x >> 2), by + (y >> 2)
+            if ny < 0:
+                if nx < 0:
+                    return up_left is not None
+                return (up_right if nx > 3 else up) is not None
+            if nx < 0:
+                return left is not None
+            if nx > 3:
+                return False
+            return decoded_before[(nx, ny)] < index
+
+        def mode_of(bx, by, dx, dy):
+            nx, ny = bx + dx, by + dy
+            if 0 <= nx < 4 and 0 <= ny < 4:
+                return modes[4 * ny + nx]
+            neighbour = left if nx < 0 else up
+            if neighbour is None:
+                return None
+            if neighbour['kind'] != 'I4':
+                return 2
+            return neighbour['i4_modes'][4 * (ny % 4) + nx % 4]
+
+        modes = [None] * 16
+        prediction = [[0] * 16 for _ in range(16)]
+        costs = 0
+        for index in range(16):
+            bx = 2 * ((index // 4) % 2) + index % 2
+            by = 2 * (index // 8) + (index // 2) % 2
+            x0, y0 = 16 * col + 4 * bx, 16 * row + 4 * by
+            have_top = available(bx, by, 0, -1, index)
+            have_right = available(bx, by, 4, -1, index)
+
+            def p(x, y):
+                if x > 3 and y < 0 and not have_right:
+                    x = 3
+                return int(picture[y0 + y, x0 + x])
+
+            preds = intra4_candidates(p, have_top, available(bx, by, -1, 0, index),
+                                      available(bx, by, -1, -1, index))
+            mode_a, mode_b = mode_of(bx, by, -1, 0), mode_of(bx, by, 0, -1)
+            predicted = 2 if mode_a is None or mode_b is None else min(mode_a, mode_b)
+            block = [list(line[4 * bx:4 * bx + 4]) for line in luma[4 * by:4 * by + 4]]
+            block_costs = {mode: sad(block, pred) + lam * (1 if mode == predicted else 4)
+                           for mode, pred in preds.items()}
+            best = min(block_costs, key=lambda mode: (block_costs[mode], mode))
+            raster = 4 * by + bx
+            modes[raster] = entry['i4_modes'][raster] if entry.get('i4_forced') else best
+            if modes[raster] not in preds:
+                self.fail(frame, col, row, 'Intra 4x4 mode %d available' % raster,
+                          modes[raster], sorted(preds))
+                return None
+            costs += block_costs[best]
+            if not entry.get('i4_forced') and entry['i4_costs'][raster] != [
+                    block_costs.get(mode) for mode in range(9)]:
+                self.fail(frame, col, row, 'Intra 4x4 costs of block %d' % raster,
+                          entry['i4_costs'][raster], block_costs)
+            for y in range(4):
+                prediction[4 * by + y][4 * bx:4 * bx + 4] = preds[modes[raster]][y]
+        if modes != entry['i4_modes']:
+            self.fail(frame, col, row, 'Intra 4x4 modes', entry['i4_modes'], modes)
+        if not entry.get('i4_forced') and entry['j_i4'] != costs + 24 * lam:
+            self.fail(frame, col, row, 'J_I4', entry['j_i4'], costs + 24 * lam)
+        return prediction
+
     def check_residual(self, frame, col, row, entry, source, references, samplers, intra_ok):
         kind = entry['kind']
         coefficients = entry.get('coefficients')
@@ -650,7 +809,8 @@ class Checker:
         luma = source[0][16 * row:16 * row + 16, 16 * col:16 * col + 16]
         chroma = [plane[8 * row:8 * row + 8, 8 * col:8 * col + 8] for plane in source[1:]]
         s2 = entry.get('s2')
-        intra = entry['idr'] or s2['kind'] is None or entry['j_intra'] < s2['cost']
+        intra = (entry['idr'] or s2['kind'] is None or entry['j_intra'] < s2['cost']
+                 or entry.get('i4_forced', False))
 
         # Find the prediction the residual was taken from
         if intra:
@@ -667,16 +827,32 @@ class Checker:
                     != entry['chroma_sads']):
                 self.fail(frame, col, row, 'intra SADs', (entry['i16_sads'], entry['chroma_sads']),
                           (luma_sads, chroma_sads))
-            if entry['j_intra'] != luma_sads[i16_mode] + 8 * motion_lambda(entry['qp']):
-                self.fail(frame, col, row, 'J_intra', entry['j_intra'], luma_sads[i16_mode])
+            j_i16 = entry.get('j_i16', entry['j_intra'])
+            if j_i16 != luma_sads[i16_mode] + 8 * motion_lambda(entry['qp']):
+                self.fail(frame, col, row, 'J_I16', j_i16, luma_sads[i16_mode])
+            if 'j_i4' in entry and entry['j_intra'] != min(entry['j_i4'], j_i16):
+                self.fail(frame, col, row, 'J_intra', entry['j_intra'], (entry['j_i4'], j_i16))
+            if kind not in (intra_kind(entry), 'PCM'):
+                self.fail(frame, col, row, 'intra kind', kind, intra_kind(entry))
+
             if kind == 'I16' and (entry['i16_mode'], entry['chroma_mode']) != (i16_mode,
                                                                               chroma_mode):
                 self.fail(frame, col, row, 'intra modes', (entry['i16_mode'], entry['chroma_mode']),
                           (i16_mode, chroma_mode))
+            if kind == 'I4' and entry['chroma_mode'] != chroma_mode:
+                self.fail(frame, col, row, 'chroma mode', entry['chroma_mode'], chroma_mode)
+            self.counts['intra'] += 1
             luma_pred = luma_preds[i16_mode]
+            if intra_kind(entry) == 'I4':
+                # Only a macroblock coded Intra 4x4 leaves its block reconstruction behind
+                if kind != 'I4' or self.unfiltered is None:
+                    return
+                luma_pred = self.intra4_prediction(frame, col, row, entry, luma)
+                if luma_pred is None:
+                    return
+                self.counts['intra4'] += 1
             chroma_pred = [cb_preds[chroma_mode], cr_preds[chroma_mode]]
             deadzone = self.regs['DEADZONE_INTRA']
-            self.counts['intra'] += 1
         elif s2['kind'] == 'P_SKIP':
             if kind != 'PCM' and any(any(values) for values in coefficients):
                 self.fail(frame, col, row, 'levels of a skipped residual', 'non-zero', 'zero')
@@ -698,10 +874,11 @@ class Checker:
         qp = entry['qp']
         qpc = chroma_qp(qp, self.regs['CHROMA_QP_OFFSET'])
         residual = (np.asarray(luma) - np.asarray(luma_pred)).tolist()
-        luma_blocks, luma_dc = residual_levels(residual, qp, deadzone, intra)
+        intra16 = intra and intra_kind(entry) == 'I16'
+        luma_blocks, luma_dc = residual_levels(residual, qp, deadzone, intra16)
         expected = [[0] * 16 for _ in range(32)]
         expected[0:16] = luma_blocks
-        if intra:
+        if intra16:
             expected[16] = luma_dc
         for component in range(2):
             residual = (np.asarray(chroma[component]) - np.asarray(chroma_pred[component])).tolist()
@@ -753,6 +930,13 @@ class Checker:
                     self.check_residual(frame, col, row, entry, source, references, samplers,
                                         intra_ok)
         return self.counts
+
+
+def intra_kind(entry):
+    """Luma prediction of an intra macroblock by the costs in its trace entry"""
+    if entry.get('i4_forced') or ('j_i4' in entry and entry['j_i4'] < entry['j_i16']):
+        return 'I4'
+    return 'I16'
 
 
 def crosscheck(regs_path, input_path, recon_path, trace_path, width, height, frames, stride=7,

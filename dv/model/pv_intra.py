@@ -451,16 +451,58 @@ def forced_intra4(plan, picture_index, mb):
     return bool(rng.random() < plan.get('share', 1.0))
 
 
+I4_LAMBDA_PREDICTED = 1
+I4_LAMBDA_OTHER = 4
+I4_LAMBDA_MACROBLOCK = 24
+
+
+def i4_block_costs(preds, source, predicted, lam):
+    """J_b(m) = SAD_b(m) + L * (1 for the predicted mode, else 4) of every tried mode"""
+    source = np.asarray(source, dtype=np.int64)
+    return {mode: int(np.abs(source - pred).sum())
+            + lam * (I4_LAMBDA_PREDICTED if mode == predicted else I4_LAMBDA_OTHER)
+            for mode, pred in preds.items()}
+
+
+def i4_choose(costs):
+    """Smallest cost, lower mode number on a tie"""
+    return min(costs, key=lambda mode: (costs[mode], mode))
+
+
+def cost_chooser(lam, block_costs):
+    """Mode chooser of the Intra 4x4 cost rule, filling block_costs (raster order)"""
+    def choose(raster, preds, source, predicted):
+        costs = i4_block_costs(preds, source, predicted, lam)
+        block_costs[raster] = costs
+        return i4_choose(costs)
+
+    return choose
+
+
 def intra4_stage(picture, col, row, luma, chroma, intra, s2, trace):
-    """Final record of an Intra_4x4 macroblock, or None when the macroblock is not coded
-    Intra_4x4"""
+    """Final record of an Intra 4x4 macroblock, or None when the macroblock is not coded
+    Intra 4x4. Sets j_intra in the trace to the smaller of J_I4 and J_I16"""
+    import pv_macroblock
+
     mb = row * picture.cols + col
     plan = picture.encoder.force_intra4
-    if not forced_intra4(plan, picture.index, mb):
+    if forced_intra4(plan, picture.index, mb):
+        choose = forced_chooser(plan['seed'], picture.index, mb)
+        rec = code_intra4(picture, col, row, luma, chroma, intra['chroma_pred'], choose)
+        trace['i4_forced'] = True
+        return finish_intra4(picture, rec, intra)
+
+    # Cost the 16 blocks and compare with Intra16x16, which wins a tie
+    block_costs = [None] * 16
+    rec = code_intra4(picture, col, row, luma, chroma, intra['chroma_pred'],
+                      cost_chooser(picture.lam, block_costs))
+    j_i4 = (sum(min(costs.values()) for costs in block_costs)
+            + I4_LAMBDA_MACROBLOCK * picture.lam)
+    j_i16 = intra['j_intra']
+    trace.update(j_i16=j_i16, j_i4=j_i4, j_intra=min(j_i4, j_i16),
+                 i4_costs=[[costs.get(mode) for mode in range(I4_MODES)] for costs in block_costs])
+    if j_i4 >= j_i16 or not pv_macroblock.intra_wins(j_i4, s2):
         return None
-    choose = forced_chooser(plan['seed'], picture.index, mb)
-    rec = code_intra4(picture, col, row, luma, chroma, intra['chroma_pred'], choose)
-    trace['i4_forced'] = True
     return finish_intra4(picture, rec, intra)
 
 

@@ -21,6 +21,8 @@ sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.dirname(GEN_CASES))
 from crosscheck import crosscheck
 from gen_cases import missing_features
+from intra4_cases import missing as intra4_missing
+from intra4_cases import model_cases as intra4_model_cases
 from pv_cabac_cases import main_cases
 
 
@@ -86,6 +88,8 @@ def run_case(case, casedir, workdir, stride):
                '--trace-coefficients']
     if case['force_idr']:
         command += ['--force-idr', ','.join(str(item) for item in case['force_idr'])]
+    if case.get('force_intra4'):
+        command += ['--force-intra4', json.dumps(case['force_intra4'])]
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode:
         lines = result.stderr.strip().splitlines() or ['exit status %d' % result.returncode]
@@ -124,10 +128,13 @@ def run_case(case, casedir, workdir, stride):
     with open(trace) as handle:
         entries = [json.loads(line) for line in handle]
     missing = missing_features(case.get('targets_of', name), entries, width, height)
+    missing += intra4_missing(name, entries, regs.get('SLICE_ROWS', 0),
+                              case.get('intra4_targets', ()))
     if missing:
         return 'targets not reached: %s' % ', '.join(missing), None
     return None, ('bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
-                  '%(choices)d inter choices, %(residuals)d residuals, %(intra)d intra choices'
+                  '%(choices)d inter choices, %(residuals)d residuals, %(intra)d intra choices, '
+                  '%(intra4)d Intra 4x4 predictions'
                   % counts)
 
 
@@ -165,6 +172,7 @@ def main():
     with open(os.path.join(casedir, 'cases.json')) as handle:
         cases = json.load(handle)
     cases += main_cases(cases, casedir)
+    cases += intra4_model_cases(cases, casedir)
     if args.cases:
         unknown = set(args.cases) - {case['name'] for case in cases}
         if unknown:

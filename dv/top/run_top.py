@@ -15,6 +15,7 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "tests", "cases"))
 
 import gen_cases  # noqa: E402
+import intra4_cases  # noqa: E402
 
 SRC_BASE = 0x0010_0000
 REC_BASES = (0x0080_0000, 0x0090_0000, 0x00A0_0000)
@@ -207,12 +208,23 @@ INTER_TOP_CASES = [
 CASES += INTER_TOP_CASES
 CASES += gen_cases.MAIN_TOP_CASES
 
+# Intra 4x4 cases, whose model traces must hold Intra 4x4 macroblocks in I and P pictures
+INTRA4_TOP_CASES = [
+    {"name": "i4_tiles_qp30", "frames": 3},
+    {"name": "i4_tiles_slices", "frames": 3},
+    {"name": "cabac_i4_tiles_slices", "frames": 3},
+]
+CASES += INTRA4_TOP_CASES
+GENERATOR.update({entry[0]: entry for entry in intra4_cases.CASES})
+
 
 def check_targets(case, work, width, height):
     """Reasons why the model run of a case misses the features the case targets"""
     with open(os.path.join(work, "model_trace.jsonl")) as f:
         trace = [json.loads(line) for line in f]
     missing = gen_cases.missing_features(case["name"], trace, width, height)
+    slice_rows = GENERATOR[case["name"]][4].get("SLICE_ROWS", 0)
+    missing += intra4_cases.missing(case["name"], trace, slice_rows)
     return [f"model trace does not reach {', '.join(missing)}"] if missing else []
 
 
