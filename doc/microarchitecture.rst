@@ -143,7 +143,8 @@ no bank is ever owned by two stages. Buffers carried as a struct with a
 
 Blocks in the record are in raster order inside the macroblock (block
 ``4*y + x`` for luma 4x4, Cb 0 to 3 then Cr 0 to 3 for chroma). Motion vectors
-are in quarter samples. ``luma_nz`` and ``chroma_nz`` are the CAVLC
+are in quarter samples. ``i4_modes`` holds the Intra 4x4 mode of every block
+in the same raster order. ``luma_nz`` and ``chroma_nz`` are the CAVLC
 ``TotalCoeff`` of each coded 4x4 block (AC only for Intra16x16 and chroma).
 
 Coefficient buffer entries hold levels in zig-zag scan order:
@@ -380,9 +381,12 @@ checks it.
      - chroma compensation request at cycle 2, then 48 chroma window reads at
        cycles 5 to 52 (three support rows of each 2x2 block, blocks in raster
        order). There are no reads in IDR pictures or when S2 has no inter
-       candidate. Intra prediction rows follow from cycle 110 and the code
-       request at cycle 140. Transform and quantization take 106 cycles, and
-       the final record and done come at cycle 250
+       candidate. The Intra16x16 and chroma SAD walk runs at cycles 4 to 105.
+       The Intra 4x4 loop runs at cycles 110 to 541, one block every 27
+       cycles in decoding order, in every picture, and ends at cycle 542.
+       Intra prediction rows follow from cycle 550 and the code request at
+       cycle 580. Transform and quantization take 106 cycles, and the final
+       record and done come at cycle 690
    * - pv_syn
      - The upper neighbour entries are read in cycles 1 and 2. The vector
        predictors are formed in 16 partition steps, one per cycle whatever the
@@ -420,6 +424,79 @@ checks it.
        packer writes one byte per cycle. cabac_zero_words (ITU-T Rec. H.264,
        clause 7.4.2.10) are not written, so a picture whose bin count exceeds
        the bound of that clause gives a stream that does not conform.
+
+S3 schedule
+-----------
+
+S3 works on a fixed schedule, so its cycle count depends on nothing but the
+configuration. pv_intra owns the mode choice and the final record, and pv_xfm
+owns the coding of the chosen prediction. One prediction generator
+(pv_intra_pred) serves the Intra16x16 and chroma walk, the Intra 4x4 loop and
+the prediction rows in turn, and it produces 16 samples per cycle in every
+configuration: a 16-sample row for Intra16x16, a pair of 8-sample Cb and Cr
+rows for chroma, and a whole 4x4 block for Intra 4x4. Its two-cycle latency
+is the same in every configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - Work
+   * - 0 to 2
+     - upper row, upper-right block row and neighbour modes read from the
+       pv_intra neighbour row
+   * - 4 to 105
+     - Intra16x16 walk (4 modes of 16 rows) and chroma walk (4 modes of 8
+       rows) against the source, luma source rows kept for the 4x4 loop,
+       Intra16x16 and chroma modes chosen at cycle 106
+   * - 110 to 541
+     - Intra 4x4 loop, 16 blocks of 27 cycles
+   * - 542, 543
+     - Intra 4x4 against Intra16x16, then intra against the S2 inter cost
+   * - 550 to 573
+     - prediction rows to pv_xfm: 16 luma rows (Intra16x16 rows from the
+       generator or the kept Intra 4x4 prediction) and 8 chroma rows
+   * - 580 to 685
+     - pv_xfm codes the macroblock (106 cycles)
+   * - 690
+     - final record and ``o_done``
+
+Each 4x4 block of the loop takes these steps, counted from the first cycle
+of its 27-cycle period:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Work
+   * - 0
+     - edge samples and predIntra4x4PredMode of the block gathered from the
+       macroblock neighbours and the blocks already reconstructed
+   * - 1 to 9
+     - the nine modes issued to the generator, one per cycle
+   * - 3 to 15
+     - SAD, cost and running minimum of each mode (unavailable modes are
+       dropped at the cost step)
+   * - 16
+     - chosen mode issued to the generator again, block cost added to
+       ``J_I4``
+   * - 18
+     - residual of the chosen prediction enters pv_xfm_blk (forward
+       transform, quantization, scaling, inverse transform, 8 cycles)
+   * - 26
+     - reconstruction of the block written to the edge store, ready for the
+       next block at its step 0
+
+pv_xfm_blk repeats the arithmetic of the pv_xfm coding pass, so the levels
+pv_xfm writes for an Intra 4x4 macroblock at cycle 580 equal the ones the
+loop reconstructed. pv_xfm codes Intra 4x4 luma like inter luma (all 16
+coefficients per block, no DC transform) with DEADZONE.INTRA.
+
+The units assert the schedule: pv_intra checks that the loop ends at cycle
+542 and that the record comes before ``STAGE_DONE_CYCLE``, and pv_xfm checks
+that the code request comes no later than cycle 600. The unit testbench
+checks that the record and both done pulses come once per macroblock, inside
+the slot (``make test-intra``).
 
 Reset
 -----

@@ -575,9 +575,10 @@ module pv_intra
   );
 
   // Intra 4x4 against Intra16x16, Intra16x16 on a tie
-  logic            i4_r;
-  logic [COST_W:0] intra_cost_r;
-  logic [COST_W:0] i16_cost;
+  logic [SAD_W-1:0] best_sad_r;
+  logic             i4_r;
+  logic [ COST_W:0] intra_cost_r;
+  logic [ COST_W:0] i16_cost;
 
   assign i16_cost = (COST_W + 1)'(best_sad_r) + (COST_W + 1)'({lambda_of(qp_r), 3'b000});
 
@@ -589,11 +590,10 @@ module pv_intra
   end
 
   // Intra or inter, skip repair, and the residual mode for pv_xfm
-  logic             intra_r;
-  logic             no_residual_r;
-  logic             skip_kept_r;
-  logic             promotable_r;
-  logic [SAD_W-1:0] best_sad_r;
+  logic intra_r;
+  logic no_residual_r;
+  logic skip_kept_r;
+  logic promotable_r;
 
   always_ff @(posedge i_clk) begin
     if (cycle_active && i_slot_cycle == slot_cycle_t'(CHOOSE_CYCLE)) begin

@@ -10,14 +10,16 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 import pv_inter  # noqa: E402
 import pv_intra  # noqa: E402
+import pv_encoder  # noqa: E402
 import pv_macroblock  # noqa: E402
-from pv_tables import LAMBDA, chroma_qp  # noqa: E402
+from pv_tables import LAMBDA, LUMA_CODING_ORDER, chroma_qp  # noqa: E402
 from xfm_model import MODE_INTER, MODE_INTRA16, MODE_NONE, code_macroblock, random_motion  # noqa: E402
 
 SEED = 20240917
 
 # Record kinds as coded in mb_kind_e, and the names the reference model uses
-KIND_CODES = {"P_SKIP": 0, "P_16X16": 1, "P_16X8": 2, "P_8X16": 3, "P_8X8": 4, "I16": 7, "PCM": 8}
+KIND_CODES = {"P_SKIP": 0, "P_16X16": 1, "P_16X8": 2, "P_8X16": 3, "P_8X8": 4, "I4": 5, "I16": 7,
+              "PCM": 8}
 PARTITIONED = ("P_16X8", "P_8X16", "P_8X8")
 COST_LIMIT = pv_inter.COST_LIMIT
 
@@ -31,7 +33,7 @@ SRC_WORDS = 24 * 16
 FME_WORDS = 16 * 16
 COEF_WORDS = 32 * 16
 RECON_WORDS = 24 * 16
-RECORD_WORDS = 64
+RECORD_WORDS = 66
 MB_WORDS = PARAM_WORDS + SRC_WORDS + FME_WORDS + COEF_WORDS + RECON_WORDS + RECORD_WORDS
 
 # Word layout of one picture in frames.hex
@@ -78,6 +80,38 @@ def intra_record():
     return {"kind": "I16", "refs": [-1] * 4, "mvs": [(0, 0)] * 16, "sub_kinds": [0] * 4}
 
 
+def i4_modes_of(rec):
+    """Neighbour modes as the model takes them: None unavailable, -1 not Intra 4x4"""
+    if rec is None:
+        return None
+    return list(rec["i4_modes"]) if rec["kind"] == "I4" else -1
+
+
+def code_intra4(source, i4, chroma, chroma_pred, qpc, deadzone):
+    """Coefficient entries, reconstruction and summary of an Intra 4x4 macroblock"""
+    levels = i4["luma_levels"]
+    c_dc, c_ac, c_recon, cbp_chroma = pv_macroblock.code_chroma(chroma, chroma_pred, qpc, deadzone)
+    cbp_luma = 0
+    for b8 in range(4):
+        if any(np.any(levels[LUMA_CODING_ORDER[4 * b8 + b4]]) for b4 in range(4)):
+            cbp_luma |= 1 << b8
+    all_levels = [levels] + c_dc + c_ac
+    bound = pv_macroblock.pcm_bound(all_levels)
+    nonzero = pv_macroblock.count_nonzero(all_levels)
+    pcm = bound > pv_macroblock.PCM_BOUND_LIMIT
+    coded = dict(kind="PCM" if pcm else "I4", luma_levels=levels, chroma_dc=c_dc, chroma_ac=c_ac)
+    recon = (i4["luma_recon"], c_recon[0], c_recon[1])
+    if pcm:
+        recon = tuple(np.asarray(plane, dtype=np.int64) for plane in (source,) + tuple(chroma))
+    coded["recon"] = recon
+    entries = np.array(pv_encoder.coefficient_buffer(coded), dtype=np.int64)
+    summary = dict(pcm=int(pcm), nonzero_levels=nonzero, all_zero=int(nonzero == 0),
+                   cbp=cbp_luma | (cbp_chroma << 4), luma_nz=pv_macroblock.nonzero_counts(levels),
+                   chroma_nz=(pv_macroblock.nonzero_counts(c_ac[0])
+                              + pv_macroblock.nonzero_counts(c_ac[1])))
+    return entries, recon[0], [recon[1], recon[2]], summary
+
+
 def make_picture(rng, width, height, noisy):
     yy, xx = np.indices((height, width))
     base = int(rng.integers(50, 200))
@@ -103,7 +137,7 @@ def main():
     ref_bytes = []
     schedule = []
     stats = dict(mbs=0, intra=0, skip=0, repaired=0, promoted=0, inter=0, pcm=0, pictures=0,
-                 upper_left_used=0, cost_ties=0, luma_ties=0, chroma_ties=0, inter_pcm=0, no_candidate=0,
+                 upper_left_used=0, cost_ties=0, i4=0, i4_ties=0, luma_ties=0, chroma_ties=0, inter_pcm=0, no_candidate=0,
                  repaired_left_parts=0, skip_left_parts=0, kept_unpromoted=0, kinds={}, sub_kinds=[0] * 4)
     luma_modes = [0, 0, 0, 0]
     chroma_modes = [0, 0, 0, 0]
@@ -176,6 +210,19 @@ def main():
             rec_above = records.get(mb - cols) if top_ok else None
             rec_above_right = records.get(mb - cols + 1) if right_ok else None
             rec_above_left = records.get(mb - cols - 1) if top_ok and left_ok else None
+
+            # Intra 4x4 on the final reconstruction around the macroblock, Intra16x16 on a tie
+            i4_neighbours = (left_ok, top_ok, right_ok, top_ok and left_ok)
+            work = pv_intra.i4_work_area(recon_y, 16 * col, 16 * row, *i4_neighbours)
+            block_costs = [None] * 16
+            i4 = pv_intra.i4_macroblock(sy, work, i4_neighbours, i4_modes_of(rec_left),
+                                        i4_modes_of(rec_above), qp, dz_intra,
+                                        pv_intra.cost_chooser(lam, block_costs))
+            j_i4 = (sum(min(costs.values()) for costs in block_costs)
+                    + pv_intra.I4_LAMBDA_MACROBLOCK * lam)
+            i4_wins = j_i4 < j_intra
+            stats["i4_ties"] += int(j_i4 == j_intra)
+            j_intra = min(j_i4, j_intra)
             exact_skip = pv_inter.skip_vector(rec_left, rec_above, rec_above_right, rec_above_left)
             upper_left = rec_above_right is None and exact_skip != pv_inter.skip_vector(
                 rec_left, rec_above, None, None)
@@ -251,8 +298,12 @@ def main():
                 pred_cb, pred_cr = pv_inter.predict_chroma(refs_c, col, row, inter["refs"], inter["mvs"])
                 mode = MODE_NONE if inter["kind"] == "P_SKIP" else MODE_INTER
                 deadzone = dz_inter
-            entries, mb_recon_y, mb_recon_c, summary = code_macroblock(
-                sy, scb, scr, pred_y, pred_cb, pred_cr, mode, qp, qpc, deadzone)
+            if intra and i4_wins:
+                entries, mb_recon_y, mb_recon_c, summary = code_intra4(
+                    sy, i4, (scb, scr), (pred_cb, pred_cr), qpc, dz_intra)
+            else:
+                entries, mb_recon_y, mb_recon_c, summary = code_macroblock(
+                    sy, scb, scr, pred_y, pred_cb, pred_cr, mode, qp, qpc, deadzone)
 
             # Final record
             rec = dict(intra_record(), qp=qp, cbp=summary["cbp"], luma_nz=summary["luma_nz"],
@@ -262,6 +313,10 @@ def main():
                 rec.update(pv_macroblock.pcm_fields(), kind="PCM")
                 stats["pcm"] += 1
                 stats["inter_pcm"] += int(not intra)
+            elif intra and i4_wins:
+                rec.update(kind="I4", i4_modes=list(i4["i4_modes"]))
+                stats["i4"] += 1
+                chroma_modes[best_chroma] += 1
             elif intra:
                 stats["intra"] += 1
                 luma_modes[best_luma] += 1
@@ -321,6 +376,8 @@ def main():
             record = [KIND_CODES[rec["kind"]], rec["i16"], rec["chroma"], bits_of(rec["refs"]), rec["qp"],
                       rec["cbp"], sub_bits_of(rec["sub_kinds"]), 0] + rec["luma_nz"] + rec["chroma_nz"]
             record += [v & 0xFFF for mv in rec["mvs"] for v in mv]
+            modes = rec.get("i4_modes", [0] * 16) if rec["kind"] == "I4" else [0] * 16
+            record += [sum(modes[8 * w + k] << (4 * k) for k in range(8)) for w in range(2)]
             words += record + [0] * (RECORD_WORDS - len(record))
             assert len(words) == MB_WORDS
             mb_words += words
@@ -346,7 +403,8 @@ def main():
     with open(os.path.join(args.builddir, "sizes.txt"), "w") as fh:
         fh.write(f"{len(PICTURES)} {stats['mbs']} {len(schedule)}\n")
     print(f"intra model: {stats['pictures']} pictures, {stats['mbs']} macroblocks in {len(schedule)} slots")
-    print(f"intra model: intra {stats['intra']}, I_PCM {stats['pcm']}, P_Skip {stats['skip']}, "
+    print(f"intra model: Intra16x16 {stats['intra']}, Intra 4x4 {stats['i4']} "
+          f"({stats['i4_ties']} ties with Intra16x16), I_PCM {stats['pcm']}, P_Skip {stats['skip']}, "
           f"repaired {stats['repaired']}, promoted {stats['promoted']}, other inter {stats['inter']}")
     print(f"intra model: inter kinds {dict(sorted(stats['kinds'].items()))}, P_8x8 sub-types "
           f"{stats['sub_kinds']}, no inter candidate {stats['no_candidate']}")

@@ -8,7 +8,7 @@ module tb_intra;
   localparam int MAX_PICS = 32;
   localparam int MAX_MBS = 1024;
   localparam int MAX_SLOTS = 2048;
-  localparam int MB_WORDS = 1664;
+  localparam int MB_WORDS = 1666;
   localparam int PARAM_BASE = 0;
   localparam int PARAM_MV_BASE = 16;
   localparam int SRC_BASE = 64;
@@ -412,6 +412,18 @@ module tb_intra;
                  index, base + 2
              )
              ));
+    if (kind == int'(MB_I4)) begin
+      if (int'(got_rec.chroma_mode) != mb_word(index, base + 2))
+        report(index, errors, $sformatf(
+               "chroma mode %0d, expected %0d", got_rec.chroma_mode, mb_word(index, base + 2)));
+      for (int b = 0; b < 16; b++) begin
+        int expected_mode;
+        expected_mode = (mb_word(index, base + 64 + b / 8) >> (4 * (b % 8))) & 15;
+        if (int'(got_rec.i4_modes[b]) != expected_mode)
+          report(index, errors, $sformatf(
+                 "i4 mode[%0d] %0d, expected %0d", b, got_rec.i4_modes[b], expected_mode));
+      end
+    end
     if (int'(got_rec.ref_idx) != mb_word(index, base + 3))
       report(index, errors, $sformatf(
              "ref_idx %b, expected %b", got_rec.ref_idx, 4'(mb_word(index, base + 3))));
