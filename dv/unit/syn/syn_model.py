@@ -12,13 +12,15 @@ import pv_cabac  # noqa: E402
 import pv_cabac_syntax  # noqa: E402
 import pv_encoder  # noqa: E402
 import pv_inter  # noqa: E402
+import pv_intra  # noqa: E402
 from pv_encoder import coefficient_buffer, nonzero_counts  # noqa: E402
 from pv_tables import ZIGZAG  # noqa: E402
 
 # Record kinds as pv_mb_kind_e numbers them, and the model's names
-KIND_CODE = {"P_SKIP": 0, "P_16X16": 1, "P_16X8": 2, "P_8X16": 3, "P_8X8": 4, "I16": 7, "PCM": 8}
+KIND_CODE = {"P_SKIP": 0, "P_16X16": 1, "P_16X8": 2, "P_8X16": 3, "P_8X8": 4, "I4": 5, "I16": 7,
+             "PCM": 8}
 SUB_KINDS = pv_inter.SUB_KINDS
-INTRA = ("I16", "PCM")
+INTRA = ("I16", "I4", "PCM")
 MV_LIMIT = 2047
 
 
@@ -106,6 +108,8 @@ def model_record(mb):
     rec = {"kind": kind, "cbp": mb["cbp"], "qp": mb["qp"], "i16_mode": mb["i16"],
            "chroma_mode": mb["cmode"], "refs": list(mb["refs"]), "mvs": list(mb["mvs"]),
            "sub_kinds": list(mb["sub_kinds"]) if kind == "P_8X8" else None}
+    if kind == "I4":
+        rec["i4_modes"] = list(mb["i4_modes"])
     if kind == "PCM":
         rec["recon"] = (np.array(coef[0:16], dtype=np.int64),
                         np.array([entry[:8] for entry in coef[16:24]], dtype=np.int64),
@@ -125,6 +129,22 @@ def model_record(mb):
     rec["luma_nz"] = nonzero_counts(luma)
     rec["chroma_nz"] = nonzero_counts(rec["chroma_ac"][0]) + nonzero_counts(rec["chroma_ac"][1])
     return rec
+
+
+def i4_allowed(raster, has_left, has_up, has_up_right):
+    """Intra 4x4 modes whose samples are available, so that a decoder accepts the stream"""
+    top, _, left, corner = pv_intra.i4_availability(raster, has_left, has_up, has_up_right,
+                                                    has_left and has_up)
+    return ([2] + [0, 3, 7] * top + [1, 8] * left + [4, 5, 6] * (top and left and corner))
+
+
+def predict_i4_modes(picture, rec, col, row):
+    """predIntra4x4PredMode of every block from the neighbours already in the picture"""
+    if rec["kind"] != "I4":
+        return
+    _, left_modes, up_modes = pv_intra.i4_neighbour_state(picture, col, row)
+    rec["i4_predicted"] = [pv_intra.i4_predicted_mode(*pv_intra.i4_neighbour_modes(
+        raster, rec["i4_modes"], left_modes, up_modes)) for raster in range(16)]
 
 
 def rbsp_units(stream):
@@ -181,6 +201,7 @@ def code_picture(pic_cfg, mbs, cfg, patterns):
                 nals.append(rbsp_units(picture.close_slice(writer))[0] + (3,))
             writer = picture.open_slice(row * cfg["cols"] + col)
         rec = model_record(mb)
+        predict_i4_modes(picture, rec, col, row)
         picture.records[row][col] = rec
         if rec["kind"] in pv_inter.INTER_KINDS and rec["kind"] != "P_SKIP":
             note_patterns(patterns, rec, picture.record(col - 1, row, row),
@@ -229,6 +250,7 @@ def code_picture_main(pic_cfg, mbs, cfg, patterns):
                 tokens += writer.close(False)
             writer = pv_cabac_syntax.SliceWriter(picture, picture.open_slice(row * cfg["cols"]))
         rec = model_record(mb)
+        predict_i4_modes(picture, rec, col, row)
         picture.records[row][col] = rec
         if rec["kind"] in pv_inter.INTER_KINDS and rec["kind"] != "P_SKIP":
             note_patterns(patterns, rec, picture.record(col - 1, row, row),
@@ -454,6 +476,9 @@ def reached_increments(pictures):
 KINDS_16X16 = ["P_SKIP", "P_SKIP", "P_16X16", "P_16X16", "I16"]
 KINDS_ALL = ["P_SKIP", "P_16X16", "P_16X8", "P_16X8", "P_8X16", "P_8X16", "P_8X8", "P_8X8",
              "P_8X8", "I16", "PCM"]
+# Kinds of the Intra 4x4 pictures at the end of the plan, IDR then P
+KINDS_I4_IDR = ["I4", "I4", "I16"]
+KINDS_I4 = ["P_SKIP", "P_16X16", "P_8X8", "I4", "I4", "I16", "PCM"]
 
 
 def write_expected(out, pictures):
@@ -531,13 +556,18 @@ def main():
             (False, 14, 0, 1, 27, 7, 1, KINDS_16X16, {(1, 0): False}),
             (True, 0, 1, 1, 28, 0, 1, None, {}),
             (False, 1, 0, 2, 29, 10, 2, KINDS_ALL, {}),
-            (False, 2, 0, 1, 31, 12, 3, KINDS_ALL, {})]
+            (False, 2, 0, 1, 31, 12, 3, KINDS_ALL, {}),
+            (True, 0, 2, 1, 27, total, 0, KINDS_I4_IDR, {}),
+            (False, 1, 0, 1, 30, total, 0, KINDS_I4, {}),
+            (False, 2, 0, 2, 24, total, 0, KINDS_I4, {})]
     for idr, frame_num, idr_pic_id, refs, qp, coded, close, kinds, worst in plan:
         mbs = []
         for row in range(cfg["rows"]):
             for col in range(cfg["cols"]):
                 if idr:
                     kind = "PCM" if (row, col) == (1, 2) else "I16"
+                    if kinds is not None:
+                        kind = rng.choice(kinds)
                 else:
                     kind = rng.choice(kinds)
                     if kinds is KINDS_16X16 and (row, col) == (2, 1):
@@ -565,6 +595,11 @@ def main():
                 if (row, col) not in worst:
                     mb["i16"] = rng.choice(luma_modes)
                     mb["cmode"] = rng.choice(chroma_modes)
+                mb["i4_modes"] = [0] * 16
+                if kind == "I4":
+                    mb["i4_modes"] = [rng.choice(i4_allowed(raster, has_left, has_up,
+                                                            has_up and col + 1 < cfg["cols"]))
+                                      for raster in range(16)]
                 mbs.append(mb)
         if not idr and frame_num == 8:
             single_quadrant(mbs)
@@ -589,6 +624,7 @@ def main():
                 f.write(f"M {mb['col']} {mb['row']} {KIND_CODE[mb['kind']]} {mb['i16']} "
                         f"{mb['cmode']} {mb['cbp']} {mb['qp']} {refs} {subs}\n")
                 f.write("V " + " ".join(f"{x} {y}" for x, y in mb["mvs"]) + "\n")
+                f.write("I " + " ".join(str(mode) for mode in mb["i4_modes"]) + "\n")
                 f.write("C " + " ".join(f"{v & 0xFFFF:04x}" for e in coef for v in e) + "\n")
     if args.main:
         write_main_expected(out, pictures)

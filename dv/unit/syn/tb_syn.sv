@@ -59,6 +59,7 @@ module tb_syn;
   int           mb_kind          [MAX_PICS] [MAX_MBS];
   int           mb_i16           [MAX_PICS] [MAX_MBS];
   int           mb_cmode         [MAX_PICS] [MAX_MBS];
+  int           mb_i4            [MAX_PICS] [MAX_MBS] [16];
   int           mb_refs          [MAX_PICS] [MAX_MBS];
   int           mb_sub           [MAX_PICS] [MAX_MBS] [ 4];
   int           mb_mvx           [MAX_PICS] [MAX_MBS] [16];
@@ -197,6 +198,14 @@ module tb_syn;
           code = $fscanf(fd, "%d %d", mb_mvx[pic][mb][b], mb_mvy[pic][mb][b]);
           if (code != 2) begin
             $display("TEST FAILED: unparsed vector line in stim.txt");
+            $finish;
+          end
+        end
+      end else if (tag == "I") begin
+        for (int b = 0; b < 16; b++) begin
+          code = $fscanf(fd, "%d", mb_i4[pic][mb][b]);
+          if (code != 1) begin
+            $display("TEST FAILED: unparsed Intra 4x4 mode line in stim.txt");
             $finish;
           end
         end
@@ -390,6 +399,7 @@ module tb_syn;
           rec.kind <= mb_kind_e'(mb_kind[pic][s3_mb]);
           rec.i16_mode <= 2'(mb_i16[pic][s3_mb]);
           rec.chroma_mode <= 2'(mb_cmode[pic][s3_mb]);
+          for (int b = 0; b < 16; b++) rec.i4_modes[b] <= 4'(mb_i4[pic][s3_mb][b]);
           rec.ref_idx <= 4'(mb_refs[pic][s3_mb]);
           for (int q = 0; q < 4; q++) rec.sub_kind[q] <= sub_kind_e'(mb_sub[pic][s3_mb][q]);
           for (int b = 0; b < 16; b++) begin

@@ -20,8 +20,10 @@ module tb_xfm;
   localparam int BUBBLE_EVERY = 9;
   localparam int NUM_SLOTS = NUM_CASES + NUM_CASES / (BUBBLE_EVERY - 1) + 4;
   localparam int MC_CYCLE = INTRA_MC_CYCLE;
-  localparam int PRED_CYCLE = INTRA_PRED_CYCLE;
-  localparam int CODE_CYCLE = INTRA_CODE_CYCLE;
+  // Drive the rows and the code request earlier than pv_intra does, to fit the
+  // short slot. pv_xfm times its work from the request alone.
+  localparam int PRED_CYCLE = 110;
+  localparam int CODE_CYCLE = 140;
   localparam int FME_CYCLE = 260;
   localparam int WATCHDOG = (NUM_SLOTS + 4) * SLOT;
   localparam int CWIN_READS = 48;
@@ -109,7 +111,7 @@ module tb_xfm;
     if (running && cur >= 0) begin
       res_mode_e mode;
       mode = res_mode_e'(word(cur, PARAM_BASE));
-      if (cyc_r == MC_CYCLE && mode != RES_INTRA16) begin
+      if (cyc_r == MC_CYCLE && mode != RES_INTRA16 && mode != RES_INTRA4) begin
         s3_req.mc_valid = 1'b1;
         s3_req.mc_ref   = 4'(word(cur, PARAM_BASE + 7));
         for (int b = 0; b < 16; b++) begin
@@ -117,7 +119,8 @@ module tb_xfm;
           s3_req.mc_mv[b].y = MV_W'(word(cur, MV_BASE + 2 * b + 1));
         end
       end
-      if (cyc_r >= PRED_CYCLE && cyc_r < PRED_CYCLE + 24 && mode == RES_INTRA16) begin
+      if (cyc_r >= PRED_CYCLE && cyc_r < PRED_CYCLE + 24 && (mode == RES_INTRA16 || mode == RES_INTRA4))
+      begin
         s3_req.pred_valid = 1'b1;
         s3_req.pred_row   = 5'(cyc_r - PRED_CYCLE);
         for (int j = 0; j < 16; j++) begin
@@ -291,7 +294,7 @@ module tb_xfm;
     end
     if (res_mode_e'(word(
             index, PARAM_BASE
-        )) == RES_INTRA16 ? cwin_count != 0 : cwin_count != CWIN_READS ||
+        )) inside {RES_INTRA16, RES_INTRA4} ? cwin_count != 0 : cwin_count != CWIN_READS ||
             cwin_first != CWIN_FIRST || cwin_last != CWIN_FIRST + CWIN_READS - 1) begin
       errors++;
       $display(

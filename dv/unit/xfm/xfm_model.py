@@ -21,7 +21,7 @@ CHROMA_H = PIC_MB_ROWS * 8
 NUM_CASES = 320
 SEED = 20240611
 
-MODE_NONE, MODE_INTER, MODE_INTRA16 = 0, 1, 2
+MODE_NONE, MODE_INTER, MODE_INTRA16, MODE_INTRA4 = 0, 1, 2, 3
 
 PARAM_WORDS = 48
 SRC_WORDS = 24 * 16
@@ -45,7 +45,8 @@ def code_macroblock(src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, q
         coded = pv_macroblock.code_intra16(src_y, chroma, pred_y, chroma_pred, qp, qpc, deadzone)
         levels = [coded["luma_dc"], coded["luma_ac"]]
         kind = "I16"
-    elif mode == MODE_INTER:
+    elif mode in (MODE_INTER, MODE_INTRA4):
+        # Intra 4x4 luma is coded block by block exactly as inter luma, with the intra dead zone
         coded = pv_macroblock.code_inter(src_y, chroma, pred_y, chroma_pred, qp, qpc, deadzone)
         levels = [coded["luma_levels"]]
         kind = "P_16X16"
@@ -178,7 +179,7 @@ def main():
 
     refs = rng.integers(0, 256, size=(2, 2, CHROMA_H, CHROMA_W)).astype(np.int64)
     words = []
-    stats = dict(pcm=0, clipped_cases=0, all_zero=0, modes=[0, 0, 0])
+    stats = dict(pcm=0, clipped_cases=0, all_zero=0, modes=[0, 0, 0, 0])
     kinds_seen = {kind: 0 for kind in MODES}
     sub_kinds_seen = [0, 0, 0, 0]
     fractions_seen = set()
@@ -188,6 +189,8 @@ def main():
     mixed_refs = 0
     for case in range(NUM_CASES):
         mode = [MODE_NONE, MODE_INTER, MODE_INTER, MODE_INTRA16, MODE_INTRA16][case % 5]
+        if case % 10 == 8:
+            mode = MODE_INTRA4
         qp = int(rng.integers(0, 52)) if case >= 6 else [0, 51, 0, 1, 50, 25][case]
         offset = int(rng.integers(-12, 13))
         dz_intra = int(rng.choice([341, 171, 0, 512, 1023, int(rng.integers(0, 1024))]))
@@ -209,7 +212,7 @@ def main():
         intra_y = make_planes(rng, pred_kind)[0]
         if case < 6:
             fme_y[:], intra_y[:], intra_cb[:], intra_cr[:] = 0, 0, 0, 0
-        if mode == MODE_INTRA16:
+        if mode in (MODE_INTRA16, MODE_INTRA4):
             pred_y, pred_cb, pred_cr = intra_y, intra_cb, intra_cr
             qpc_dz = dz_intra
         else:
@@ -269,7 +272,7 @@ def main():
         fh.write("\n".join(f"{w & 0xFFFFFFFF:08x}" for w in words) + "\n")
     with open(os.path.join(args.builddir, "refs.hex"), "w") as fh:
         fh.write("\n".join(f"{int(v):02x}" for v in refs.flatten()) + "\n")
-    print(f"xfm model: {NUM_CASES} cases, modes none/inter/intra16 {stats['modes']}, "
+    print(f"xfm model: {NUM_CASES} cases, modes none/inter/intra16/intra4 {stats['modes']}, "
           f"pcm {stats['pcm']}, with clipped levels {stats['clipped_cases']}, all zero {stats['all_zero']}")
     print(f"xfm model: compensated partitions {kinds_seen}, P_8x8 sub-types {sub_kinds_seen}, "
           f"{mixed_refs} with both references")
