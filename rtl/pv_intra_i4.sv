@@ -259,7 +259,9 @@ module pv_intra_i4
 
   // Modes arrive in rising order, so a strict compare keeps the lower mode on a tie
   always_ff @(posedge i_clk) begin
-    if (running_r && phase_r == '0) begin
+    if (!i_rst_n) begin
+      best_found_r <= 1'b0;
+    end else if (running_r && phase_r == '0) begin
       best_found_r <= 1'b0;
     end else if (cost_valid_r && (!best_found_r || cost_r < best_cost_r)) begin
       best_found_r <= 1'b1;
