@@ -608,8 +608,9 @@ module tb_intra;
              num_mbs, num_slots);
     wait (slot_r == num_slots + 2);
     @(posedge clk);
-    $display("tb_intra: %0d checked: P_Skip %0d, P_L0_16x16 %0d, I16 %0d, I_PCM %0d", checked,
-             kind_seen[MB_P_SKIP], kind_seen[MB_P_16X16], kind_seen[MB_I16], kind_seen[MB_PCM]);
+    $display("tb_intra: %0d checked: P_Skip %0d, P_L0_16x16 %0d, I16 %0d, I4 %0d, I_PCM %0d",
+             checked, kind_seen[MB_P_SKIP], kind_seen[MB_P_16X16], kind_seen[MB_I16],
+             kind_seen[MB_I4], kind_seen[MB_PCM]);
     $display("tb_intra: P_L0_L0_16x8 %0d, P_L0_L0_8x16 %0d, P_8x8 %0d", kind_seen[MB_P_16X8],
              kind_seen[MB_P_8X16], kind_seen[MB_P_8X8]);
     $display("tb_intra: %0d skip repairs, %0d skip promotions", repaired, promoted);
@@ -622,7 +623,7 @@ module tb_intra;
     else if (stray_writes != 0) $display("TEST FAILED: %0d outputs in bubble slots", stray_writes);
     else if (kind_seen[MB_P_SKIP] == 0 || kind_seen[MB_P_16X16] == 0 || kind_seen[MB_P_16X8] == 0
              || kind_seen[MB_P_8X16] == 0 || kind_seen[MB_P_8X8] == 0 || kind_seen[MB_I16] == 0
-             || kind_seen[MB_PCM] == 0 || repaired == 0 || promoted == 0)
+             || kind_seen[MB_I4] == 0 || kind_seen[MB_PCM] == 0 || repaired == 0 || promoted == 0)
       $display("TEST FAILED: vectors miss a macroblock kind, a skip repair or a promotion");
     else $display("TEST PASSED");
     $finish;
