@@ -1,4 +1,3 @@
-#!/usr/bin/env python3
 """Intra 4x4 test cases"""
 
 import numpy as np
@@ -77,13 +76,13 @@ TARGETS = {
 # plan that forces Intra 4x4 with random modes on a share of the macroblocks
 FORCED_CASES = (
     ('i4_forced_shapes_2ref', 'shapes_2ref_qp24', {}, {'seed': 11, 'share': 0.5},
-     ('I4_I', 'I4_P')),
+     ('I4_I', 'I4_P') + MODE_TARGETS),
     ('i4_forced_edges_slices', 'edges_slices_idc2', {}, {'seed': 12, 'share': 0.8},
-     ('I4_I', 'I4_P', 'I4_slice_edge')),
+     ('I4_I', 'I4_P', 'I4_slice_edge') + MODE_TARGETS),
     ('main_i4_forced_shapes_slices', 'shapes_2ref_qp24', {'PROFILE': 1, 'SLICE_ROWS': 3},
-     {'seed': 13, 'share': 0.5}, ('I4_I', 'I4_P', 'I4_slice_edge')),
+     {'seed': 13, 'share': 0.5}, ('I4_I', 'I4_P', 'I4_slice_edge') + MODE_TARGETS),
     ('main_i4_forced_edges_all', 'edges_slices_idc2', {'PROFILE': 1}, {'seed': 14, 'share': 1.0},
-     ('I4_I', 'I4_P', 'I4_slice_edge')),
+     ('I4_I', 'I4_P', 'I4_slice_edge') + MODE_TARGETS),
 )
 
 
