@@ -965,3 +965,48 @@ if __name__ == '__main__':
           'choices, %(residuals)d residuals, %(intra)d intra' % counts)
     print('crosscheck: %d mismatches' % len(errors))
     sys.exit(1 if errors else 0)
+
+
+def intra4_predictions_check(count=500, seed=4):
+    """Compare the model's Intra 4x4 predictions with intra4_candidates on random edges under
+    all 16 availability patterns of the upper, upper-right, left and upper-left samples.
+    Returns (edge sets compared, mismatches)"""
+    import pv_intra
+
+    rng = np.random.default_rng(seed)
+    errors = []
+    for trial in range(count):
+        # Mix random, flat and extreme edges
+        style = trial % 3
+        if style == 0:
+            samples = rng.integers(0, 256, 13)
+        elif style == 1:
+            samples = np.full(13, rng.integers(0, 256))
+        else:
+            samples = rng.choice([0, 255], 13)
+        top, top_right, left, corner = samples[0:4], samples[4:8], samples[8:12], int(samples[12])
+        for pattern in range(16):
+            have_top, have_right = bool(pattern & 1), bool(pattern & 2)
+            have_left, have_corner = bool(pattern & 4), bool(pattern & 8)
+            model = pv_intra.i4_predictions(top if have_top else None,
+                                            top_right if have_right else None,
+                                            left if have_left else None,
+                                            corner if have_corner else None)
+
+            def p(x, y):
+                if y < 0 and x < 0:
+                    return corner
+                if y < 0:
+                    return int(top[x] if x < 4 else top_right[x - 4] if have_right else top[3])
+                return int(left[y])
+
+            expected = intra4_candidates(p, have_top, have_left, have_corner)
+            if sorted(model) != sorted(expected):
+                errors.append('pattern %d: modes %s, expected %s' % (pattern, sorted(model),
+                                                                     sorted(expected)))
+                continue
+            for mode in expected:
+                if model[mode].tolist() != expected[mode]:
+                    errors.append('pattern %d mode %d: %s, expected %s' % (
+                        pattern, mode, model[mode].tolist(), expected[mode]))
+    return count, errors

@@ -469,6 +469,14 @@ def i4_choose(costs):
     return min(costs, key=lambda mode: (costs[mode], mode))
 
 
+def i4_block_choice(top, top_right, left, corner, source, predicted, lam):
+    """(mode, {mode: cost}, prediction) of one block by the cost rule"""
+    preds = i4_predictions(top, top_right, left, corner)
+    costs = i4_block_costs(preds, source, predicted, lam)
+    mode = i4_choose(costs)
+    return mode, costs, preds[mode]
+
+
 def cost_chooser(lam, block_costs):
     """Mode chooser of the Intra 4x4 cost rule, filling block_costs (raster order)"""
     def choose(raster, preds, source, predicted):

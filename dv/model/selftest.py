@@ -19,7 +19,7 @@ MODEL = os.path.join(HERE, 'pv_model.py')
 
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.dirname(GEN_CASES))
-from crosscheck import crosscheck
+from crosscheck import crosscheck, intra4_predictions_check
 from gen_cases import missing_features
 from intra4_cases import missing as intra4_missing
 from intra4_cases import model_cases as intra4_model_cases
@@ -197,6 +197,18 @@ def main():
         for line in result.stdout.splitlines() + result.stderr.splitlines()[-5:]:
             if 'FAIL' in line or 'Error' in line:
                 print('selftest:   ' + line)
+
+    # Compare the Intra 4x4 predictions with the second implementation
+    started = time.time()
+    count, errors = intra4_predictions_check()
+    print('selftest: %-28s %5.1f s  %s' % (
+        'intra4_predictions', time.time() - started,
+        'pass (%d edge sets, 16 availability patterns each)' % count if not errors else
+        'FAIL %d mismatches, first %s' % (len(errors), errors[0])), flush=True)
+    if errors:
+        failed += 1
+    else:
+        passed += 1
 
     # Run the cases side by side
     with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
