@@ -1,6 +1,10 @@
-"""Intra 16x16 and chroma prediction"""
+"""Intra 16x16, Intra 4x4 and chroma prediction"""
 
 import numpy as np
+
+import pv_macroblock
+from pv_tables import LUMA_CODING_ORDER
+from pv_xform import forward, inverse, quantize, scale
 
 I16_VERTICAL, I16_HORIZONTAL, I16_DC, I16_PLANE = range(4)
 CHROMA_DC, CHROMA_HORIZONTAL, CHROMA_VERTICAL, CHROMA_PLANE = range(4)
@@ -351,8 +355,6 @@ def i4_macroblock(luma, work, neighbours, left_modes, up_modes, qp, deadzone, ch
     a block. Returns the modes, predicted modes, levels (16, 4, 4) in raster order and the
     16x16 reconstruction.
     """
-    from pv_xform import forward, inverse, quantize, scale
-
     luma = np.asarray(luma, dtype=np.int64)
     modes = [None] * 16
     predicted = [None] * 16
@@ -404,9 +406,6 @@ def i4_neighbour_state(picture, col, row):
 def code_intra4(picture, col, row, luma, chroma, chroma_pred, choose):
     """Coding result of an Intra_4x4 macroblock of a model picture, chroma as chosen for
     Intra16x16"""
-    import pv_macroblock
-    from pv_tables import LUMA_CODING_ORDER
-
     neighbours, left_modes, up_modes = i4_neighbour_state(picture, col, row)
     work = i4_work_area(picture.recon[0], 16 * col, 16 * row, *neighbours)
     result = i4_macroblock(luma, work, neighbours, left_modes, up_modes, picture.qp,
@@ -490,8 +489,6 @@ def cost_chooser(lam, block_costs):
 def intra4_stage(picture, col, row, luma, chroma, intra, s2, trace):
     """Final record of an Intra 4x4 macroblock, or None when the macroblock is not coded
     Intra 4x4. Sets j_intra in the trace to the smaller of J_I4 and J_I16"""
-    import pv_macroblock
-
     mb = row * picture.cols + col
     plan = picture.encoder.force_intra4
     if forced_intra4(plan, picture.index, mb):
@@ -515,8 +512,7 @@ def intra4_stage(picture, col, row, luma, chroma, intra, s2, trace):
 
 
 def finish_intra4(picture, rec, intra):
-    from pv_macroblock import PCM_BOUND_LIMIT
-    rec.update(kind='I4' if rec['pcm_bound'] <= PCM_BOUND_LIMIT else 'PCM',
+    rec.update(kind='I4' if rec['pcm_bound'] <= pv_macroblock.PCM_BOUND_LIMIT else 'PCM',
                refs=[-1] * 4, mvs=[(0, 0)] * 16, sub_kinds=None, qp=picture.qp,
                chroma_mode=intra['chroma_mode'])
     return rec

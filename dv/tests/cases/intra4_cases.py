@@ -1,5 +1,8 @@
 """Intra 4x4 test cases"""
 
+import json
+import os
+
 import numpy as np
 
 import gen_cases
@@ -109,9 +112,6 @@ def missing(name, trace, slice_rows, targets=None):
 def model_cases(cases, casedir):
     """Write the inputs and register files of the model self-check cases, return their index
     entries"""
-    import json
-    import os
-
     derived = []
     for name, size, frames, source, regs, force_idr in CASES:
         print('intra4_cases: %s (%dx%d, %d frames)' % (name, size[0], size[1], frames), flush=True)
