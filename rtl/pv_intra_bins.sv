@@ -20,6 +20,7 @@ module pv_intra_bins
     input  mv_t            [15:0] i_mv,
     input  logic           [ 1:0] i_chroma_mode,
     input  logic                  i_promotable,
+    input  logic           [15:0] i_i4_hits,
     // Levels on their way to the coefficient buffer, and the final record
     input  pv_coef_wr_t           i_coef_wr,
     // Only the motion fields of the record are kept for the neighbours
@@ -35,9 +36,9 @@ module pv_intra_bins
 );
 
   // Schedule inside the slot
-  localparam int unsigned MVP_START_CYCLE = 150;
+  localparam int unsigned MVP_START_CYCLE = INTRA_CODE_CYCLE + 10;
   localparam int unsigned MVD_SUM_CYCLE = MVP_START_CYCLE + MAX_PARTS + 8;
-  localparam int unsigned LEVEL_END_CYCLE = 188;
+  localparam int unsigned LEVEL_END_CYCLE = INTRA_CODE_CYCLE + 48;
   localparam int unsigned GROUP_CYCLE = LEVEL_END_CYCLE + 4;
   localparam int unsigned RESIDUAL_CYCLE = GROUP_CYCLE + 1;
   localparam int unsigned TERMS_CYCLE = RESIDUAL_CYCLE + 1;
@@ -173,6 +174,7 @@ module pv_intra_bins
   mv_t       [15:0] mv_r;
   logic      [ 1:0] chroma_mode_r;
   logic             promotable_r;
+  logic      [15:0] i4_hits_r;
   logic             mvp_start;
 
   assign mvp_start = active_r && i_slot_cycle == slot_cycle_t'(MVP_START_CYCLE);
@@ -185,6 +187,7 @@ module pv_intra_bins
       mv_r          <= i_mv;
       chroma_mode_r <= i_chroma_mode;
       promotable_r  <= i_promotable;
+      i4_hits_r     <= i_i4_hits;
     end
   end
 
@@ -435,12 +438,13 @@ module pv_intra_bins
     end
   end
 
-  // Bins of the macroblock layer outside the residual, as separate terms first
+  // Bins of the macroblock layer outside the residual, as separate terms first.
+  // The prediction term holds the mvd_l0 bins, or the Intra 4x4 mode bins.
   logic [        3:0] type_bins_r;
   logic [        3:0] sub_bins_r;
   logic [        3:0] ref_bins_r;
-  logic [        9:0] mvd_bins_r;
-  logic [        2:0] tail_bins_r;
+  logic [        9:0] prediction_bins_r;
+  logic [        3:0] tail_bins_r;
   logic [GROUP_W-1:0] header_bins_r;
   logic [GROUP_W-1:0] residual_bins_r;
 
@@ -448,15 +452,23 @@ module pv_intra_bins
     if (active_r && i_slot_cycle == slot_cycle_t'(TERMS_CYCLE)) begin
       logic [3:0] sub_bins;
       logic [3:0] ref_bins;
+      logic [4:0] hits;
+      hits = 5'($countones(i4_hits_r));
       type_bins_r <= '0;
       sub_bins_r <= '0;
       ref_bins_r <= '0;
-      mvd_bins_r <= '0;
+      prediction_bins_r <= '0;
       tail_bins_r <= '0;
       residual_bins_r <= '0;
       if (!skip_r && kind_r == MB_I16) begin
         type_bins_r <= 4'd6 + 4'(p_slice_r) + 4'(cbp_chroma_r != '0);
-        tail_bins_r <= (chroma_mode_r == 2'd0) ? 3'd2 : ((chroma_mode_r == 2'd1) ? 3'd3 : 3'd4);
+        tail_bins_r <= (chroma_mode_r == 2'd0) ? 4'd2 : ((chroma_mode_r == 2'd1) ? 4'd3 : 4'd4);
+        residual_bins_r <= luma_bins_r + chroma_bins_r;
+      end else if (!skip_r && kind_r == MB_I4) begin
+        type_bins_r <= 4'd1 + 4'(p_slice_r);
+        prediction_bins_r <= 10'd64 - 10'({hits, 1'b0}) - 10'(hits);
+        tail_bins_r <= ((chroma_mode_r == 2'd0) ? 4'd6 : ((chroma_mode_r == 2'd1) ? 4'd7 : 4'd8))
+            + 4'(cbp_chroma_r != '0) + 4'(cbp_luma_r != '0 || cbp_chroma_r != '0);
         residual_bins_r <= luma_bins_r + chroma_bins_r;
       end else if (!skip_r) begin
         sub_bins = '0;
@@ -478,14 +490,14 @@ module pv_intra_bins
         type_bins_r <= 4'd3;
         sub_bins_r <= sub_bins;
         ref_bins_r <= two_refs_r ? ref_bins : '0;
-        mvd_bins_r <= mvd_total_r;
-        tail_bins_r <= 3'd5 + 3'(cbp_chroma_r != '0) + 3'(cbp_luma_r != '0 || cbp_chroma_r != '0);
+        prediction_bins_r <= mvd_total_r;
+        tail_bins_r <= 4'd5 + 4'(cbp_chroma_r != '0) + 4'(cbp_luma_r != '0 || cbp_chroma_r != '0);
         residual_bins_r <= luma_bins_r + chroma_bins_r;
       end
     end
     if (active_r && i_slot_cycle == slot_cycle_t'(HEADER_CYCLE)) begin
       header_bins_r <= GROUP_W'(p_slice_r) + GROUP_W'(1) + GROUP_W'(type_bins_r)
-          + GROUP_W'(sub_bins_r) + GROUP_W'(ref_bins_r) + GROUP_W'(mvd_bins_r)
+          + GROUP_W'(sub_bins_r) + GROUP_W'(ref_bins_r) + GROUP_W'(prediction_bins_r)
           + GROUP_W'(tail_bins_r);
     end
   end

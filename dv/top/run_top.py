@@ -16,6 +16,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "tests", "cases"))
 
 import escape_cases  # noqa: E402
 import gen_cases  # noqa: E402
+import intra4_cases  # noqa: E402
 
 SRC_BASE = 0x0010_0000
 REC_BASES = (0x0080_0000, 0x0090_0000, 0x00A0_0000)
@@ -212,6 +213,15 @@ CASES += gen_cases.MAIN_TOP_CASES
 CASES += escape_cases.TOP_CASES
 GENERATOR.update((entry[0], entry) for entry in escape_cases.CASES)
 
+# Intra 4x4 cases, whose model traces must hold Intra 4x4 macroblocks in I and P pictures
+INTRA4_TOP_CASES = [
+    {"name": "i4_tiles_qp30", "frames": 3},
+    {"name": "i4_tiles_slices", "frames": 3},
+    {"name": "cabac_i4_tiles_slices", "frames": 3},
+]
+CASES += INTRA4_TOP_CASES
+GENERATOR.update({entry[0]: entry for entry in intra4_cases.CASES})
+
 
 def check_targets(case, work, width, height):
     """Reasons why the model run of a case misses the features the case targets"""
@@ -221,6 +231,8 @@ def check_targets(case, work, width, height):
     stream = open(os.path.join(work, "model.264"), "rb").read()
     missing += escape_cases.missing_targets(case.get("test", case["name"]), trace, stream,
                                             ((width + 15) // 16) * ((height + 15) // 16))
+    slice_rows = GENERATOR[case["name"]][4].get("SLICE_ROWS", 0)
+    missing += intra4_cases.missing(case["name"], trace, slice_rows)
     reasons = [f"model trace does not reach {', '.join(missing)}"] if missing else []
     regs = json.load(open(os.path.join(work, "model_regs.json")))
     errors = escape_cases.backlog_errors(trace, regs)
