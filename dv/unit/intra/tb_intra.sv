@@ -8,7 +8,7 @@ module tb_intra;
   localparam int MAX_PICS = 32;
   localparam int MAX_MBS = 1024;
   localparam int MAX_SLOTS = 2048;
-  localparam int MB_WORDS = 1664;
+  localparam int MB_WORDS = 1666;
   localparam int PARAM_BASE = 0;
   localparam int PARAM_MV_BASE = 16;
   localparam int SRC_BASE = 64;
@@ -412,6 +412,18 @@ module tb_intra;
                  index, base + 2
              )
              ));
+    if (kind == int'(MB_I4)) begin
+      if (int'(got_rec.chroma_mode) != mb_word(index, base + 2))
+        report(index, errors, $sformatf(
+               "chroma mode %0d, expected %0d", got_rec.chroma_mode, mb_word(index, base + 2)));
+      for (int b = 0; b < 16; b++) begin
+        int expected_mode;
+        expected_mode = (mb_word(index, base + 64 + b / 8) >> (4 * (b % 8))) & 15;
+        if (int'(got_rec.i4_modes[b]) != expected_mode)
+          report(index, errors, $sformatf(
+                 "i4 mode[%0d] %0d, expected %0d", b, got_rec.i4_modes[b], expected_mode));
+      end
+    end
     if (int'(got_rec.ref_idx) != mb_word(index, base + 3))
       report(index, errors, $sformatf(
              "ref_idx %b, expected %b", got_rec.ref_idx, 4'(mb_word(index, base + 3))));
@@ -596,8 +608,9 @@ module tb_intra;
              num_mbs, num_slots);
     wait (slot_r == num_slots + 2);
     @(posedge clk);
-    $display("tb_intra: %0d checked: P_Skip %0d, P_L0_16x16 %0d, I16 %0d, I_PCM %0d", checked,
-             kind_seen[MB_P_SKIP], kind_seen[MB_P_16X16], kind_seen[MB_I16], kind_seen[MB_PCM]);
+    $display("tb_intra: %0d checked: P_Skip %0d, P_L0_16x16 %0d, I16 %0d, I4 %0d, I_PCM %0d",
+             checked, kind_seen[MB_P_SKIP], kind_seen[MB_P_16X16], kind_seen[MB_I16],
+             kind_seen[MB_I4], kind_seen[MB_PCM]);
     $display("tb_intra: P_L0_L0_16x8 %0d, P_L0_L0_8x16 %0d, P_8x8 %0d", kind_seen[MB_P_16X8],
              kind_seen[MB_P_8X16], kind_seen[MB_P_8X8]);
     $display("tb_intra: %0d skip repairs, %0d skip promotions", repaired, promoted);
@@ -610,7 +623,7 @@ module tb_intra;
     else if (stray_writes != 0) $display("TEST FAILED: %0d outputs in bubble slots", stray_writes);
     else if (kind_seen[MB_P_SKIP] == 0 || kind_seen[MB_P_16X16] == 0 || kind_seen[MB_P_16X8] == 0
              || kind_seen[MB_P_8X16] == 0 || kind_seen[MB_P_8X8] == 0 || kind_seen[MB_I16] == 0
-             || kind_seen[MB_PCM] == 0 || repaired == 0 || promoted == 0)
+             || kind_seen[MB_I4] == 0 || kind_seen[MB_PCM] == 0 || repaired == 0 || promoted == 0)
       $display("TEST FAILED: vectors miss a macroblock kind, a skip repair or a promotion");
     else $display("TEST PASSED");
     $finish;
