@@ -599,6 +599,7 @@ bypass and terminate bin counts:
 
 - mb_skip_flag in P slices;
 - every bin of mb_type, sub_mb_type, ref_idx_l0, mvd_l0,
+  prev_intra4x4_pred_mode_flag, rem_intra4x4_pred_mode,
   intra_chroma_pred_mode, coded_block_pattern and mb_qp_delta;
 - coded_block_flag, significant_coeff_flag, last_significant_coeff_flag,
   coeff_abs_level_minus1 and coeff_sign_flag of every residual block;
