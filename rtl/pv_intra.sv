@@ -65,24 +65,6 @@ module pv_intra
     $error("escape exchange does not fit between the code request and the record");
   end
 
-  // Neighbour state kept per column: inter flag, reference bits of the
-  // lower 8x8 blocks, vectors of blocks 12 and 15, and the 4x4 modes of
-  // blocks 12 to 15
-  typedef struct packed {
-    logic i4;
-    logic [3:0][3:0] modes_low;
-    logic inter;
-    logic ref_low_left;
-    logic ref_low_right;
-    mv_t mv_low_left;
-    mv_t mv_low_right;
-  } neighbour_t;
-
-  typedef struct packed {
-    logic avail;
-    logic ref0;
-    mv_t  mv;
-  } candidate_t;
 
   // Slot state
   logic      active_r;
@@ -173,21 +155,21 @@ module pv_intra
   assign top_cr   = top_line_r[32*PIX_W-1:24*PIX_W];
 
   // Final motion of every column, read for the upper and upper-right neighbours
-  neighbour_t             neighbour_rd;
-  neighbour_t             neighbour_wr;
+  intra_neighbour_t             neighbour_rd;
+  intra_neighbour_t             neighbour_wr;
   // Each neighbour position reads only its own block of the stored pair
   /* verilator lint_off UNUSEDSIGNAL */
-  neighbour_t             above_r;
-  neighbour_t             above_right_r;
-  neighbour_t             above_left_r;
+  intra_neighbour_t             above_r;
+  intra_neighbour_t             above_right_r;
+  intra_neighbour_t             above_left_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [PIX_W-1:0] corner_r;
-  logic       [PIX_W-1:0] corner_cb_r;
-  logic       [PIX_W-1:0] corner_cr_r;
-  logic       [PIX_W-1:0] corner_next_r;
-  logic       [PIX_W-1:0] corner_cb_next_r;
-  logic       [PIX_W-1:0] corner_cr_next_r;
-  neighbour_t             above_left_next_r;
+  logic             [PIX_W-1:0] corner_r;
+  logic             [PIX_W-1:0] corner_cb_r;
+  logic             [PIX_W-1:0] corner_cr_r;
+  logic             [PIX_W-1:0] corner_next_r;
+  logic             [PIX_W-1:0] corner_cb_next_r;
+  logic             [PIX_W-1:0] corner_cr_next_r;
+  intra_neighbour_t             above_left_next_r;
 
   assign neighbour_rd_en  = (i_s3.start && !i_s3.bubble)
                             || (cycle_active && i_slot_cycle == 1 && right_avail_r);
@@ -386,77 +368,26 @@ module pv_intra
     if (src_pending_r[SRC_LATENCY-1] && rsp_step < 7'd16) src_luma_r[rsp_step[3:0]] <= src_planar;
   end
 
-  // Take absolute differences
-  row_t       diff_r;
-  logic       diff_valid_r;
-  logic [6:0] diff_step_r;
+  // Sum and compare the mode SADs
+  logic [3:0][SAD_W-1:0] luma_sad_r;
+  logic [3:0][      3:0] luma_no_worse_r;
+  logic [3:0][      3:0] chroma_no_worse_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) diff_valid_r <= 1'b0;
-    else diff_valid_r <= src_pending_r[SRC_LATENCY-1];
-    for (int j = 0; j < 16; j++) begin
-      diff_r[j] <= src_planar[j] > gen_pred[j] ? src_planar[j] - gen_pred[j]
-                                               : gen_pred[j] - src_planar[j];
-    end
-    diff_step_r <= rsp_step;
-  end
-
-  // Add the differences in groups of four
-  logic [3:0][PIX_W+1:0] quad_sad_r;
-  logic                  quad_valid_r;
-  logic [6:0]            quad_step_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) quad_valid_r <= 1'b0;
-    else quad_valid_r <= diff_valid_r;
-    for (int q = 0; q < 4; q++) begin
-      quad_sad_r[q] <= (PIX_W + 2)'(diff_r[4*q]) + (PIX_W + 2)'(diff_r[4*q+1])
-          + (PIX_W + 2)'(diff_r[4*q+2]) + (PIX_W + 2)'(diff_r[4*q+3]);
-    end
-    quad_step_r <= diff_step_r;
-  end
-
-  // Add the groups into the row SAD
-  logic [ 3:0][SAD_W-1:0] luma_sad_r;
-  logic [ 3:0][SAD_W-1:0] chroma_sad_r;
-  logic [12:0]            row_sad_r;
-  logic                   row_sad_valid_r;
-  logic [ 6:0]            row_sad_step_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) row_sad_valid_r <= 1'b0;
-    else row_sad_valid_r <= quad_valid_r;
-    row_sad_r <= 13'(quad_sad_r[0]) + 13'(quad_sad_r[1]) + 13'(quad_sad_r[2]) + 13'(quad_sad_r[3]);
-    row_sad_step_r <= quad_step_r;
-  end
-
-  // Accumulate per mode
-  always_ff @(posedge i_clk) begin
-    if (i_s3.start) begin
-      luma_sad_r   <= '0;
-      chroma_sad_r <= '0;
-    end else if (row_sad_valid_r) begin
-      if (row_sad_step_r < 7'd64)
-        luma_sad_r[row_sad_step_r[5:4]] <= luma_sad_r[row_sad_step_r[5:4]] + SAD_W'(row_sad_r);
-      else
-        chroma_sad_r[row_sad_step_r[4:3]] <= chroma_sad_r[row_sad_step_r[4:3]] + SAD_W'(row_sad_r);
-    end
-  end
-
-  // Compare every pair of mode SADs
-  logic [3:0][3:0] luma_no_worse_r;
-  logic [3:0][3:0] chroma_no_worse_r;
-
-  always_ff @(posedge i_clk) begin
-    if (cycle_active && i_slot_cycle == slot_cycle_t'(COMPARE_CYCLE)) begin
-      for (int i = 0; i < 4; i++) begin
-        for (int j = 0; j < 4; j++) begin
-          luma_no_worse_r[i][j]   <= luma_sad_r[i] <= luma_sad_r[j];
-          chroma_no_worse_r[i][j] <= chroma_sad_r[i] <= chroma_sad_r[j];
-        end
-      end
-    end
-  end
+  pv_intra_sad #(
+      .SAD_W(SAD_W)
+  ) u_sad (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (i_s3.start),
+      .i_valid          (src_pending_r[SRC_LATENCY-1]),
+      .i_step           (rsp_step),
+      .i_src            (src_planar),
+      .i_pred           (gen_pred),
+      .i_compare        (cycle_active && i_slot_cycle == slot_cycle_t'(COMPARE_CYCLE)),
+      .o_luma_sad       (luma_sad_r),
+      .o_luma_no_worse  (luma_no_worse_r),
+      .o_chroma_no_worse(chroma_no_worse_r)
+  );
 
   // Choose the luma and chroma modes, lower number on a tie
   function automatic logic [1:0] pick_mode(
@@ -480,80 +411,21 @@ module pv_intra
   assign chroma_best    = pick_mode(chroma_allowed, chroma_no_worse_r, 2'd0);
 
   // Exact P_Skip vector from the final neighbour records
-  candidate_t cand_a;
-  candidate_t cand_b;
-  candidate_t cand_c;
-  candidate_t cand_a_r;
-  candidate_t cand_b_r;
-  // Availability of C only matters when B is missing, which already forces a zero vector
-  /* verilator lint_off UNUSEDSIGNAL */
-  candidate_t cand_c_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  mv_t        skip_mv;
+  mv_t skip_mv;
 
-  always_comb begin
-    cand_a       = '0;
-    cand_a.avail = left_avail_r;
-    if (left_avail_r && left_rec_r.kind <= MB_P_8X8) begin
-      cand_a.ref0 = !left_rec_r.ref_idx[1];
-      cand_a.mv   = left_rec_r.mv[3];
-    end
-    cand_b       = '0;
-    cand_b.avail = top_avail_r;
-    if (top_avail_r && above_r.inter) begin
-      cand_b.ref0 = !above_r.ref_low_left;
-      cand_b.mv   = above_r.mv_low_left;
-    end
-    cand_c = '0;
-    if (right_avail_r) begin
-      cand_c.avail = 1'b1;
-      if (above_right_r.inter) begin
-        cand_c.ref0 = !above_right_r.ref_low_left;
-        cand_c.mv   = above_right_r.mv_low_left;
-      end
-    end else if (top_avail_r && left_avail_r) begin
-      cand_c.avail = 1'b1;
-      if (above_left_r.inter) begin
-        cand_c.ref0 = !above_left_r.ref_low_right;
-        cand_c.mv   = above_left_r.mv_low_right;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    cand_a_r <= cand_a;
-    cand_b_r <= cand_b;
-    cand_c_r <= cand_c;
-  end
-
-  function automatic logic signed [MV_W-1:0] median3(input logic signed [MV_W-1:0] a,
-                                                     input logic signed [MV_W-1:0] b,
-                                                     input logic signed [MV_W-1:0] c);
-    logic signed [MV_W-1:0] low;
-    logic signed [MV_W-1:0] high;
-    low  = (a < b) ? a : b;
-    high = (a < b) ? b : a;
-    if (c < low) return low;
-    if (c > high) return high;
-    return c;
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    mv_t predictor;
-    logic [1:0] ref_matches;
-    ref_matches = 2'(cand_a_r.ref0) + 2'(cand_b_r.ref0) + 2'(cand_c_r.ref0);
-    predictor.x = median3(cand_a_r.mv.x, cand_b_r.mv.x, cand_c_r.mv.x);
-    predictor.y = median3(cand_a_r.mv.y, cand_b_r.mv.y, cand_c_r.mv.y);
-    if (ref_matches == 2'd1) begin
-      if (cand_a_r.ref0) predictor = cand_a_r.mv;
-      else if (cand_b_r.ref0) predictor = cand_b_r.mv;
-      else predictor = cand_c_r.mv;
-    end
-    if (!cand_a_r.avail || !cand_b_r.avail || (cand_a_r.ref0 && cand_a_r.mv == '0)
-        || (cand_b_r.ref0 && cand_b_r.mv == '0))
-      skip_mv <= '0;
-    else skip_mv <= predictor;
-  end
+  pv_intra_skip u_skip (
+      .i_clk        (i_clk),
+      .i_left_avail (left_avail_r),
+      .i_top_avail  (top_avail_r),
+      .i_right_avail(right_avail_r),
+      .i_left_inter (left_rec_r.kind <= MB_P_8X8),
+      .i_left_ref   (left_rec_r.ref_idx[1]),
+      .i_left_mv    (left_rec_r.mv[3]),
+      .i_above      (above_r),
+      .i_above_right(above_right_r),
+      .i_above_left (above_left_r),
+      .o_skip_mv    (skip_mv)
+  );
 
   // Intra 4x4 loop
   logic              i4_done;

@@ -51,6 +51,19 @@ package pv_s3_pkg;
     logic [7:0][4:0] chroma_nz;
   } pv_s3_rsp_t;
 
+  // Neighbour state kept per column: inter flag, reference bits of the
+  // lower 8x8 blocks, vectors of blocks 12 and 15, and the 4x4 modes of
+  // blocks 12 to 15
+  typedef struct packed {
+    logic i4;
+    logic [3:0][3:0] modes_low;
+    logic inter;
+    logic ref_low_left;
+    logic ref_low_right;
+    mv_t mv_low_left;
+    mv_t mv_low_right;
+  } intra_neighbour_t;
+
   // Edge samples of one 4x4 block: p[-1, 3] to p[-1, 0], p[-1, -1], then
   // p[0, -1] to p[7, -1]. Unavailable upper-right samples already repeat p[3, -1].
   typedef struct packed {

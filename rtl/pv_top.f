@@ -32,6 +32,8 @@ rtl/pv_fme_skip.sv
 rtl/pv_fme.sv
 rtl/pv_intra_pred.sv
 rtl/pv_intra_i4.sv
+rtl/pv_intra_skip.sv
+rtl/pv_intra_sad.sv
 rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv
 rtl/pv_xfm_inv.sv

@@ -6,6 +6,8 @@ rtl/sim/fakeregfile_32x46.sv
 rtl/pv_ram_1r1w.sv
 rtl/pv_intra_pred.sv
 rtl/pv_intra_i4.sv
+rtl/pv_intra_skip.sv
+rtl/pv_intra_sad.sv
 rtl/pv_syn_pkg.sv
 rtl/pv_syn_mvp.sv
 rtl/pv_intra_bins.sv
