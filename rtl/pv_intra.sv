@@ -748,6 +748,13 @@ module pv_intra
   a_escape_walk_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) record_write |-> !pcm_busy);
 
+  // pv_xfm has written its last row before the first escape write. Only the
+  // I_PCM fill of a fallback macroblock, which is never escaped, runs later.
+  a_xfm_before_escape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cycle_active && !bins_fallback && (i_s3_rsp.recon_valid || i_coef_wr.valid)
+        |-> i_slot_cycle < slot_cycle_t'(PCM_ESCAPE_CYCLE + SRC_LATENCY + 2));
+
   // The escape writes never meet those of pv_xfm or the SAD walk
   a_escape_writes_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
