@@ -424,6 +424,26 @@ def check_events(case, events, starts, failed, reasons):
     return mb
 
 
+def check_bins(path, trace_path, reasons):
+    """Compare the final bins and coder cycles of every macroblock with the model trace"""
+    lines = open(path).read().splitlines()
+    resets = [i for i, line in enumerate(lines) if line.startswith("RESET")]
+    if resets:
+        lines = lines[resets[-1] + 1:]
+    seen = [tuple(int(v) for v in line.split()[1:4]) for line in lines if line.startswith("BINS")]
+    with open(trace_path) as f:
+        expected = [(e["mb"], e["bins"], e["coder_cycles"]) for e in map(json.loads, f)]
+    if len(seen) != len(expected):
+        reasons.append(f"bins: {len(seen)} macroblock counts, model has {len(expected)}")
+    for index, (got, want) in enumerate(zip(seen, expected)):
+        if got != want:
+            reasons.append(f"bins: macroblock {index} of the run (mb {want[0]}) has mb, bins, cycles "
+                           f"{got}, model {want}")
+            break
+    name = os.path.basename(os.path.dirname(path))
+    print(f"[{name}] {len(seen)} macroblock bin counts compared with the model", flush=True)
+
+
 def check_timing(path, slot_cycles, slices, reasons, partial=False):
     entries = {"S1": {}, "S2": {}, "S3": {}, "S4": {}}
     slots = []
@@ -829,6 +849,11 @@ def run_case(case, args):
                 if not np.array_equal(a[:shape[0], :shape[1]], b):
                     reasons.append(f"frame {k} plane {plane}: ffmpeg decode differs from the RTL "
                                    "reconstruction")
+
+    # Final bins of every macroblock against the model's own coder
+    if values["PROFILE"] == 1 and not failed and not cut and not change:
+        check_bins(os.path.join(work, "timing.txt"), os.path.join(work, "model_trace.jsonl"),
+                   reasons)
 
     # Exact slots and row latency
     slice_rows = values["SLICE_ROWS"] or mb_rows

@@ -533,6 +533,9 @@ module tb_top;
       if (dut.s1_strobe.start) $fwrite(timing_fd, "SLOT %0d\n", cycle);
       if (dut.frame_start) $fwrite(timing_fd, "FRAMESTART %0d\n", cycle);
       if (dut.bs_row_done) $fwrite(timing_fd, "ROWDONE %0d\n", cycle);
+      if (dut.coder_final.valid)
+        $fwrite(timing_fd, "BINS %0d %0d %0d\n", dut.coder_final.mb_idx, dut.coder_final.bin_count,
+                dut.coder_final.cycles);
       if (dut.mb_rec.valid)
         $fwrite(timing_fd, "REC %0d kind %0d ref %0d cbp %0d qp %0d i16 %0d chroma %0d\n",
                 dut.mb_rec.mb_idx, dut.mb_rec.kind, dut.mb_rec.ref_idx[0], dut.mb_rec.cbp, dut.mb_rec.qp, dut.mb_rec.i16_mode,
