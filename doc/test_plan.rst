@@ -10,7 +10,9 @@ the RTL stream equals the reference model's stream byte for byte, ffmpeg decodes
 it, and ffmpeg's output, the model's reconstruction and the reconstruction that
 the RTL wrote to memory are equal. The same run checks that every macroblock
 spends exactly one slot in each stage and that each slice is committed within
-the row latency limit.
+the row latency limit. With PROFILE 1 the final bins and coder cycles of every
+macroblock, as S3 reports them to the escape, must also equal those that the
+model's own coder counts.
 
 Every top-level case runs with 0 to 300 cycles of AXI read latency and 40% of
 bus cycles withheld for other masters, from random initial state and with
@@ -373,6 +375,5 @@ top-level case reaches are checked by unit tests:
      - ``make test-slot`` (1,000-cycle slots). Every top-level case uses
        800-cycle slots
 
-No test runs rate control, the I_PCM escape on coder backlog, the High
-profile, intra 4x4 or 8x8 or intra refresh, because those features are not
-built in this release.
+No test runs rate control, the High profile, intra 8x8 or intra refresh,
+because those features are not built in this release.
