@@ -407,6 +407,7 @@ module pv_intra_bins
   logic [1:0] cbp_chroma_r;
   logic       skip_r;
   logic       pcm_r;
+  logic [4:0] i4_misses_r;
 
   always_ff @(posedge i_clk) begin
     if (active_r && i_slot_cycle == slot_cycle_t'(GROUP_CYCLE)) begin
@@ -416,6 +417,7 @@ module pv_intra_bins
       cbp_chroma_r <= chroma_ac_nz_r ? 2'd2 : (chroma_dc_nz_r ? 2'd1 : 2'd0);
       skip_r <= kind_r == MB_P_SKIP || (promotable_r && all_zero);
       pcm_r <= bound_r > GROUP_W'(PCM_BOUND_LIMIT);
+      i4_misses_r <= 5'd16 - 5'($countones(i4_hits_r));
     end
   end
 
@@ -452,8 +454,6 @@ module pv_intra_bins
     if (active_r && i_slot_cycle == slot_cycle_t'(TERMS_CYCLE)) begin
       logic [3:0] sub_bins;
       logic [3:0] ref_bins;
-      logic [4:0] hits;
-      hits = 5'($countones(i4_hits_r));
       type_bins_r <= '0;
       sub_bins_r <= '0;
       ref_bins_r <= '0;
@@ -466,7 +466,7 @@ module pv_intra_bins
         residual_bins_r <= luma_bins_r + chroma_bins_r;
       end else if (!skip_r && kind_r == MB_I4) begin
         type_bins_r <= 4'd1 + 4'(p_slice_r);
-        prediction_bins_r <= 10'd64 - 10'({hits, 1'b0}) - 10'(hits);
+        prediction_bins_r <= 10'd16 + 10'({i4_misses_r, 1'b0}) + 10'(i4_misses_r);
         tail_bins_r <= ((chroma_mode_r == 2'd0) ? 4'd6 : ((chroma_mode_r == 2'd1) ? 4'd7 : 4'd8))
             + 4'(cbp_chroma_r != '0) + 4'(cbp_luma_r != '0 || cbp_chroma_r != '0);
         residual_bins_r <= luma_bins_r + chroma_bins_r;
