@@ -78,8 +78,10 @@ its solvers, eqy, Python 3 with NumPy, and ffmpeg.
 | APB registers with shadow copies, descriptor queue, row credit, interrupts | built |
 | Error handling: read errors and late reads, reconstruction and bitstream write errors, ring abandon | built; top-level cases inject SLVERR and DECERR on the source, luma window and chroma window clients, on reconstruction and bitstream writes, and a late read |
 | Main profile with CABAC: syntax elements with neighbour context increments, binarization, context initialization, arithmetic coder, I_PCM under CABAC | built, decoded bit-exact by ffmpeg in the `cabac_*` top-level cases; the coder runs at one bin per cycle, and the last slice NAL unit of a picture carries the cabac_zero_words of ITU-T Rec. H.264 clause 7.4.2.10 (`make test-cabac`) |
-| High profile, 8x8 transform, intra 4x4 and 8x8 | not built (PROFILE 2 is rejected as an invalid configuration) |
-| Constant bit rate, and the I_PCM escape on coder backlog that bounds the row latency under CABAC | not built (constant QP only, no escape) |
+| Intra 4x4 with all nine modes, chosen against Intra16x16 in I and P pictures | built, in the `i4_*` and `cabac_i4_*` top-level cases |
+| I_PCM escape on coder backlog under CABAC | built; every Main-profile top-level case compares the final bins and coder cycles of each macroblock with the model |
+| High profile, 8x8 transform, intra 8x8 | not built (PROFILE 2 is rejected as an invalid configuration) |
+| Constant bit rate | not built (constant QP only) |
 | Rolling intra refresh | not built |
 
 The interface document (`doc/interface.rst`) specifies the ports, registers,
@@ -91,7 +93,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Stage time per macroblock | exactly SLOT_CYCLES (800) | exactly 800 cycles for every macroblock and stage, in every top-level case, at 0 to 300 cycles of read latency with 40% of bus cycles withheld | `make test-top` |
-| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,329 cycles in the Baseline cases and 6,945 cycles in the Main-profile cases (`cabac_edges_slices_idc2`); `cabac_strip_1920x32_rows`, at 7.7 times the scaled rate, takes 20,441 cycles (see known issues) | `make test-top` |
+| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,316 cycles in the Baseline cases and 4,607 cycles in the Main-profile cases (`cabac_zero_words_noise`), with the I_PCM escape at its reset watermark; `cabac_strip_1920x32_rows` takes 3,298 cycles | `make test-top` |
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
@@ -109,8 +111,8 @@ run.
 
 | Item | Reason |
 |---|---|
-| High profile, intra 4x4 and 8x8, CBR rate control, the I_PCM escape on coder backlog, intra refresh | not built yet |
-| Row latency under CABAC | `cabac_strip_1920x32_rows` codes about 940 bits per macroblock, 7.7 times the 60 Mb/s rate scaled to the strip, and its worst row takes 20,441 cycles against 8,800, because the coder falls behind at one bin per cycle and the I_PCM escape that bounds the backlog is not built. The stream is bit-exact. No Main-profile case at the scaled 60 Mb/s rate has been added yet |
+| High profile, intra 8x8, CBR rate control, intra refresh | not built yet |
+| Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed until its stimulus reaches the target again |
 | Mutant 14 | survives (pv_intra); it is equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so it is listed rather than waived |
 | Mutation table | the modules added for the fractional search (`pv_fme_*`), the CABAC coder (`pv_cabac_bin`, `_ctx`, `_arith`, `_put`, `_coder`) and the split syntax unit (`pv_syn_*`) have no rows drawn on their own lines yet |
 | Formal proofs | the NAL packer and CABAC engine proofs are unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded. The carry and first-bit rules of the CABAC engine are checked in simulation only |
