@@ -4,7 +4,6 @@ import pv_cabac as cabac
 import pv_escape
 import pv_inter
 import pv_intra
-from pv_bits import nal_unit
 from pv_tables import LUMA_CODING_ORDER, ZIGZAG
 
 PROFILE_MAIN = 1
