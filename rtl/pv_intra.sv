@@ -41,13 +41,13 @@ module pv_intra
   localparam int unsigned SAD_STAGES = 3;
   localparam int unsigned COMPARE_CYCLE = SAD_END_CYCLE + SRC_LATENCY + SAD_STAGES;
   localparam int unsigned CHOOSE_CYCLE = COMPARE_CYCLE + 1;
-  localparam int unsigned DECIDE_CYCLE = CHOOSE_CYCLE + 1;
+  localparam int unsigned I4_CHOOSE_CYCLE = I4_END_CYCLE;
+  localparam int unsigned DECIDE_CYCLE = I4_CHOOSE_CYCLE + 1;
   localparam int unsigned PRED_GEN_CYCLE = INTRA_PRED_CYCLE - PRED_LATENCY;
   localparam int unsigned SAD_W = 16;
-  localparam int unsigned COST_MARGIN_W = SAD_W + 12;
   localparam int unsigned LINE_BITS = 32 * PIX_W;
-  localparam int unsigned NEIGHBOUR_BITS = 3 + 2 * 2 * MV_W;
-  localparam int unsigned PCM_ESCAPE_CYCLE = 214;
+  localparam int unsigned NEIGHBOUR_BITS = 4 + 2 * 2 * MV_W + 16;
+  localparam int unsigned PCM_ESCAPE_CYCLE = INTRA_CODE_CYCLE + 74;
 
   typedef logic [15:0][PIX_W-1:0] row_t;
 
@@ -55,29 +55,16 @@ module pv_intra
   if (PRED_LATENCY != SRC_LATENCY) begin : g_latency_check
     $error("prediction and source latencies differ");
   end
-  if (SAD_END_CYCLE > PRED_GEN_CYCLE || DECIDE_CYCLE + 1 >= INTRA_PRED_CYCLE) begin : g_cycle_check
+  if (SAD_END_CYCLE > I4_START_CYCLE || CHOOSE_CYCLE >= I4_START_CYCLE
+      || DECIDE_CYCLE + 1 >= PRED_GEN_CYCLE) begin : g_cycle_check
     $error("mode decision does not fit before the prediction rows");
   end
-  if (PCM_ESCAPE_CYCLE <= ESCAPE_DECIDE_CYCLE || PCM_ESCAPE_CYCLE + 32 + SRC_LATENCY + 2 > INTRA_RECORD_CYCLE)
-  begin : g_escape_check
-    $error("escape source walk does not fit between the decision and the record");
+  if (ESCAPE_COST_CYCLE <= INTRA_CODE_CYCLE || PCM_ESCAPE_CYCLE <= ESCAPE_DECIDE_CYCLE
+      || PCM_ESCAPE_CYCLE + 32 + SRC_LATENCY + 2 > INTRA_RECORD_CYCLE
+      || INTRA_RECORD_CYCLE + 2 >= STAGE_DONE_CYCLE) begin : g_escape_check
+    $error("escape exchange does not fit between the code request and the record");
   end
 
-  // Neighbour motion kept per column: inter flag, reference bits of the
-  // lower 8x8 blocks, and vectors of blocks 12 and 15
-  typedef struct packed {
-    logic inter;
-    logic ref_low_left;
-    logic ref_low_right;
-    mv_t  mv_low_left;
-    mv_t  mv_low_right;
-  } neighbour_t;
-
-  typedef struct packed {
-    logic avail;
-    logic ref0;
-    mv_t  mv;
-  } candidate_t;
 
   // Slot state
   logic      active_r;
@@ -137,6 +124,8 @@ module pv_intra
   row_t                               top_luma;
   logic    [          7:0][PIX_W-1:0] top_cb;
   logic    [          7:0][PIX_W-1:0] top_cr;
+  logic    [LINE_BITS-1:0]            top_line_r;
+  logic    [          3:0][PIX_W-1:0] top_right_r;
   logic                               neighbour_rd_en;
   mb_col_t                            neighbour_rd_col;
 
@@ -150,31 +139,37 @@ module pv_intra
       .i_wr_en  (record_write),
       .i_wr_addr(mb_col_r),
       .i_wr_data(line_wr_r),
-      .i_rd_en  (i_s3.start && !i_s3.bubble),
-      .i_rd_addr(i_s3.mb_col),
+      .i_rd_en  (neighbour_rd_en),
+      .i_rd_addr(neighbour_rd_col),
       .o_rd_data(line_rd)
   );
 
-  assign top_luma = line_rd[16*PIX_W-1:0];
-  assign top_cb   = line_rd[24*PIX_W-1:16*PIX_W];
-  assign top_cr   = line_rd[32*PIX_W-1:24*PIX_W];
+  // Hold the upper row, then read the upper-right column over it
+  always_ff @(posedge i_clk) begin
+    if (cycle_active && i_slot_cycle == 1) top_line_r <= line_rd;
+    if (cycle_active && i_slot_cycle == 2) top_right_r <= line_rd[4*PIX_W-1:0];
+  end
+
+  assign top_luma = top_line_r[16*PIX_W-1:0];
+  assign top_cb   = top_line_r[24*PIX_W-1:16*PIX_W];
+  assign top_cr   = top_line_r[32*PIX_W-1:24*PIX_W];
 
   // Final motion of every column, read for the upper and upper-right neighbours
-  neighbour_t             neighbour_rd;
-  neighbour_t             neighbour_wr;
+  intra_neighbour_t             neighbour_rd;
+  intra_neighbour_t             neighbour_wr;
   // Each neighbour position reads only its own block of the stored pair
   /* verilator lint_off UNUSEDSIGNAL */
-  neighbour_t             above_r;
-  neighbour_t             above_right_r;
-  neighbour_t             above_left_r;
+  intra_neighbour_t             above_r;
+  intra_neighbour_t             above_right_r;
+  intra_neighbour_t             above_left_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [PIX_W-1:0] corner_r;
-  logic       [PIX_W-1:0] corner_cb_r;
-  logic       [PIX_W-1:0] corner_cr_r;
-  logic       [PIX_W-1:0] corner_next_r;
-  logic       [PIX_W-1:0] corner_cb_next_r;
-  logic       [PIX_W-1:0] corner_cr_next_r;
-  neighbour_t             above_left_next_r;
+  logic             [PIX_W-1:0] corner_r;
+  logic             [PIX_W-1:0] corner_cb_r;
+  logic             [PIX_W-1:0] corner_cr_r;
+  logic             [PIX_W-1:0] corner_next_r;
+  logic             [PIX_W-1:0] corner_cb_next_r;
+  logic             [PIX_W-1:0] corner_cr_next_r;
+  intra_neighbour_t             above_left_next_r;
 
   assign neighbour_rd_en  = (i_s3.start && !i_s3.bubble)
                             || (cycle_active && i_slot_cycle == 1 && right_avail_r);
@@ -202,9 +197,9 @@ module pv_intra
       corner_cb_r       <= corner_cb_next_r;
       corner_cr_r       <= corner_cr_next_r;
       above_left_next_r <= neighbour_rd;
-      corner_next_r     <= top_luma[15];
-      corner_cb_next_r  <= top_cb[7];
-      corner_cr_next_r  <= top_cr[7];
+      corner_next_r     <= line_rd[16*PIX_W-1-:PIX_W];
+      corner_cb_next_r  <= line_rd[24*PIX_W-1-:PIX_W];
+      corner_cr_next_r  <= line_rd[32*PIX_W-1-:PIX_W];
     end
     if (cycle_active && i_slot_cycle == 2) above_right_r <= neighbour_rd;
   end
@@ -254,10 +249,13 @@ module pv_intra
   end
 
   // Prediction generator
-  logic       gen_chroma;
-  logic [1:0] gen_mode;
-  logic [3:0] gen_row;
-  row_t       gen_pred;
+  logic           i4_gen_valid;
+  i4_edge_t       i4_gen_edge;
+  logic     [3:0] i4_gen_mode;
+  logic           gen_chroma;
+  logic     [1:0] gen_mode;
+  logic     [3:0] gen_row;
+  row_t           gen_pred;
 
   pv_intra_pred u_pred (
       .i_clk       (i_clk),
@@ -273,6 +271,9 @@ module pv_intra
       .i_left_cr   (left_cr_r),
       .i_corner_cr (corner_cr_r),
       .i_chroma    (gen_chroma),
+      .i_i4        (i4_gen_valid),
+      .i_edge      (i4_gen_edge),
+      .i_i4_mode   (i4_gen_mode),
       .i_mode      (gen_mode),
       .i_row       (gen_row),
       .o_pred      (gen_pred)
@@ -360,77 +361,33 @@ module pv_intra
     end
   end
 
-  // Take absolute differences
-  row_t       diff_r;
-  logic       diff_valid_r;
-  logic [6:0] diff_step_r;
+  // Keep the luma source rows of the first walk pass for the 4x4 loop
+  row_t [15:0] src_luma_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) diff_valid_r <= 1'b0;
-    else diff_valid_r <= src_pending_r[SRC_LATENCY-1];
-    for (int j = 0; j < 16; j++) begin
-      diff_r[j] <= src_planar[j] > gen_pred[j] ? src_planar[j] - gen_pred[j]
-                                               : gen_pred[j] - src_planar[j];
-    end
-    diff_step_r <= rsp_step;
+    if (src_pending_r[SRC_LATENCY-1] && rsp_step < 7'd16) src_luma_r[rsp_step[3:0]] <= src_planar;
   end
 
-  // Add the differences in groups of four
-  logic [3:0][PIX_W+1:0] quad_sad_r;
-  logic                  quad_valid_r;
-  logic [6:0]            quad_step_r;
+  // Sum and compare the mode SADs
+  logic [3:0][SAD_W-1:0] luma_sad_r;
+  logic [3:0][      3:0] luma_no_worse_r;
+  logic [3:0][      3:0] chroma_no_worse_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) quad_valid_r <= 1'b0;
-    else quad_valid_r <= diff_valid_r;
-    for (int q = 0; q < 4; q++) begin
-      quad_sad_r[q] <= (PIX_W + 2)'(diff_r[4*q]) + (PIX_W + 2)'(diff_r[4*q+1])
-          + (PIX_W + 2)'(diff_r[4*q+2]) + (PIX_W + 2)'(diff_r[4*q+3]);
-    end
-    quad_step_r <= diff_step_r;
-  end
-
-  // Add the groups into the row SAD
-  logic [ 3:0][SAD_W-1:0] luma_sad_r;
-  logic [ 3:0][SAD_W-1:0] chroma_sad_r;
-  logic [12:0]            row_sad_r;
-  logic                   row_sad_valid_r;
-  logic [ 6:0]            row_sad_step_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) row_sad_valid_r <= 1'b0;
-    else row_sad_valid_r <= quad_valid_r;
-    row_sad_r <= 13'(quad_sad_r[0]) + 13'(quad_sad_r[1]) + 13'(quad_sad_r[2]) + 13'(quad_sad_r[3]);
-    row_sad_step_r <= quad_step_r;
-  end
-
-  // Accumulate per mode
-  always_ff @(posedge i_clk) begin
-    if (i_s3.start) begin
-      luma_sad_r   <= '0;
-      chroma_sad_r <= '0;
-    end else if (row_sad_valid_r) begin
-      if (row_sad_step_r < 7'd64)
-        luma_sad_r[row_sad_step_r[5:4]] <= luma_sad_r[row_sad_step_r[5:4]] + SAD_W'(row_sad_r);
-      else
-        chroma_sad_r[row_sad_step_r[4:3]] <= chroma_sad_r[row_sad_step_r[4:3]] + SAD_W'(row_sad_r);
-    end
-  end
-
-  // Compare every pair of mode SADs
-  logic [3:0][3:0] luma_no_worse_r;
-  logic [3:0][3:0] chroma_no_worse_r;
-
-  always_ff @(posedge i_clk) begin
-    if (cycle_active && i_slot_cycle == slot_cycle_t'(COMPARE_CYCLE)) begin
-      for (int i = 0; i < 4; i++) begin
-        for (int j = 0; j < 4; j++) begin
-          luma_no_worse_r[i][j]   <= luma_sad_r[i] <= luma_sad_r[j];
-          chroma_no_worse_r[i][j] <= chroma_sad_r[i] <= chroma_sad_r[j];
-        end
-      end
-    end
-  end
+  pv_intra_sad #(
+      .SAD_W(SAD_W)
+  ) u_sad (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (i_s3.start),
+      .i_valid          (src_pending_r[SRC_LATENCY-1]),
+      .i_step           (rsp_step),
+      .i_src            (src_planar),
+      .i_pred           (gen_pred),
+      .i_compare        (cycle_active && i_slot_cycle == slot_cycle_t'(COMPARE_CYCLE)),
+      .o_luma_sad       (luma_sad_r),
+      .o_luma_no_worse  (luma_no_worse_r),
+      .o_chroma_no_worse(chroma_no_worse_r)
+  );
 
   // Choose the luma and chroma modes, lower number on a tie
   function automatic logic [1:0] pick_mode(
@@ -454,94 +411,90 @@ module pv_intra
   assign chroma_best    = pick_mode(chroma_allowed, chroma_no_worse_r, 2'd0);
 
   // Exact P_Skip vector from the final neighbour records
-  candidate_t cand_a;
-  candidate_t cand_b;
-  candidate_t cand_c;
-  candidate_t cand_a_r;
-  candidate_t cand_b_r;
-  // Availability of C only matters when B is missing, which already forces a zero vector
-  /* verilator lint_off UNUSEDSIGNAL */
-  candidate_t cand_c_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  mv_t        skip_mv;
+  mv_t skip_mv;
+
+  pv_intra_skip u_skip (
+      .i_clk        (i_clk),
+      .i_left_avail (left_avail_r),
+      .i_top_avail  (top_avail_r),
+      .i_right_avail(right_avail_r),
+      .i_left_inter (left_rec_r.kind <= MB_P_8X8),
+      .i_left_ref   (left_rec_r.ref_idx[1]),
+      .i_left_mv    (left_rec_r.mv[3]),
+      .i_above      (above_r),
+      .i_above_right(above_right_r),
+      .i_above_left (above_left_r),
+      .o_skip_mv    (skip_mv)
+  );
+
+  // Intra 4x4 loop
+  logic              i4_done;
+  logic  [15:0][3:0] i4_modes;
+  logic  [15:0]      i4_hits;
+  cost_t             i4_cost;
+  row_t  [15:0]      i4_pred_rows;
+  logic              i4_start;
+  logic              left_i4;
+  logic  [ 3:0][3:0] left_modes;
+
+  assign i4_start = cycle_active && i_slot_cycle == slot_cycle_t'(I4_START_CYCLE - 1);
+  assign left_i4  = left_rec_r.kind == MB_I4;
 
   always_comb begin
-    cand_a       = '0;
-    cand_a.avail = left_avail_r;
-    if (left_avail_r && left_rec_r.kind <= MB_P_8X8) begin
-      cand_a.ref0 = !left_rec_r.ref_idx[1];
-      cand_a.mv   = left_rec_r.mv[3];
-    end
-    cand_b       = '0;
-    cand_b.avail = top_avail_r;
-    if (top_avail_r && above_r.inter) begin
-      cand_b.ref0 = !above_r.ref_low_left;
-      cand_b.mv   = above_r.mv_low_left;
-    end
-    cand_c = '0;
-    if (right_avail_r) begin
-      cand_c.avail = 1'b1;
-      if (above_right_r.inter) begin
-        cand_c.ref0 = !above_right_r.ref_low_left;
-        cand_c.mv   = above_right_r.mv_low_left;
-      end
-    end else if (top_avail_r && left_avail_r) begin
-      cand_c.avail = 1'b1;
-      if (above_left_r.inter) begin
-        cand_c.ref0 = !above_left_r.ref_low_right;
-        cand_c.mv   = above_left_r.mv_low_right;
-      end
-    end
+    for (int y = 0; y < 4; y++) left_modes[y] = left_rec_r.i4_modes[4*y+3];
   end
 
-  always_ff @(posedge i_clk) begin
-    cand_a_r <= cand_a;
-    cand_b_r <= cand_b;
-    cand_c_r <= cand_c;
-  end
+  pv_intra_i4 u_i4 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i4_start),
+      .i_top_avail  (top_avail_r),
+      .i_left_avail (left_avail_r),
+      .i_right_avail(right_avail_r),
+      .i_top        (top_luma),
+      .i_top_right  (top_right_r),
+      .i_left       (left_luma_r),
+      .i_corner     (corner_r),
+      .i_src        (src_luma_r),
+      .i_left_i4    (left_i4),
+      .i_left_modes (left_modes),
+      .i_top_i4     (above_r.i4),
+      .i_top_modes  (above_r.modes_low),
+      .i_lambda     (lambda_of(qp_r)),
+      .i_rem        (qp_mod6(qp_r)),
+      .i_div        (qp_div6(qp_r)),
+      .i_deadzone   (i_cfg.deadzone_intra),
+      .o_gen_valid  (i4_gen_valid),
+      .o_gen_edge   (i4_gen_edge),
+      .o_gen_mode   (i4_gen_mode),
+      .i_gen_pred   (gen_pred),
+      .o_done       (i4_done),
+      .o_modes      (i4_modes),
+      .o_hits       (i4_hits),
+      .o_cost       (i4_cost),
+      .o_pred_rows  (i4_pred_rows)
+  );
 
-  function automatic logic signed [MV_W-1:0] median3(input logic signed [MV_W-1:0] a,
-                                                     input logic signed [MV_W-1:0] b,
-                                                     input logic signed [MV_W-1:0] c);
-    logic signed [MV_W-1:0] low;
-    logic signed [MV_W-1:0] high;
-    low  = (a < b) ? a : b;
-    high = (a < b) ? b : a;
-    if (c < low) return low;
-    if (c > high) return high;
-    return c;
-  endfunction
+  // Intra 4x4 against Intra16x16, Intra16x16 on a tie
+  logic [SAD_W-1:0] best_sad_r;
+  logic             i4_r;
+  logic [ COST_W:0] intra_cost_r;
+  logic [ COST_W:0] i16_cost;
+
+  assign i16_cost = (COST_W + 1)'(best_sad_r) + (COST_W + 1)'({lambda_of(qp_r), 3'b000});
 
   always_ff @(posedge i_clk) begin
-    mv_t predictor;
-    logic [1:0] ref_matches;
-    ref_matches = 2'(cand_a_r.ref0) + 2'(cand_b_r.ref0) + 2'(cand_c_r.ref0);
-    predictor.x = median3(cand_a_r.mv.x, cand_b_r.mv.x, cand_c_r.mv.x);
-    predictor.y = median3(cand_a_r.mv.y, cand_b_r.mv.y, cand_c_r.mv.y);
-    if (ref_matches == 2'd1) begin
-      if (cand_a_r.ref0) predictor = cand_a_r.mv;
-      else if (cand_b_r.ref0) predictor = cand_b_r.mv;
-      else predictor = cand_c_r.mv;
+    if (cycle_active && i_slot_cycle == slot_cycle_t'(I4_CHOOSE_CYCLE)) begin
+      i4_r         <= (COST_W + 1)'(i4_cost) < i16_cost;
+      intra_cost_r <= (COST_W + 1)'(i4_cost) < i16_cost ? (COST_W + 1)'(i4_cost) : i16_cost;
     end
-    if (!cand_a_r.avail || !cand_b_r.avail || (cand_a_r.ref0 && cand_a_r.mv == '0)
-        || (cand_b_r.ref0 && cand_b_r.mv == '0))
-      skip_mv <= '0;
-    else skip_mv <= predictor;
   end
 
   // Intra or inter, skip repair, and the residual mode for pv_xfm
-  logic                            intra_r;
-  logic                            no_residual_r;
-  logic                            skip_kept_r;
-  logic                            promotable_r;
-  logic        [        SAD_W-1:0] best_sad_r;
-  logic signed [COST_MARGIN_W-1:0] cost_margin_r;
-
-  // Fold the mode cost into the inter cost ahead of time. The decision is then
-  // one compare of the best luma SAD against the margin.
-  always_ff @(posedge i_clk) begin
-    cost_margin_r <= COST_MARGIN_W'(inter_r.cost) - COST_MARGIN_W'({lambda_of(qp_r), 3'b000});
-  end
+  logic intra_r;
+  logic no_residual_r;
+  logic skip_kept_r;
+  logic promotable_r;
 
   always_ff @(posedge i_clk) begin
     if (cycle_active && i_slot_cycle == slot_cycle_t'(CHOOSE_CYCLE)) begin
@@ -553,7 +506,7 @@ module pv_intra
       promotable_r  <= inter_r.kind == MB_P_16X16 && inter_r.ref_idx == '0 && inter_r.mv[0] == skip_mv;
     end
     if (cycle_active && i_slot_cycle == slot_cycle_t'(DECIDE_CYCLE)) begin
-      intra_r <= idr_r || !inter_r.valid || $signed(COST_MARGIN_W'(best_sad_r)) < cost_margin_r;
+      intra_r <= idr_r || !inter_r.valid || intra_cost_r < (COST_W + 1)'(inter_r.cost);
     end
   end
 
@@ -591,7 +544,8 @@ module pv_intra
       code_mode_r <= RES_NONE;
       if (active_r && i_slot_cycle == slot_cycle_t'(INTRA_CODE_CYCLE - 1)) begin
         code_valid_r <= 1'b1;
-        code_mode_r  <= intra_r ? RES_INTRA16 : (no_residual_r ? RES_NONE : RES_INTER);
+        if (intra_r) code_mode_r <= i4_r ? RES_INTRA4 : RES_INTRA16;
+        else code_mode_r <= no_residual_r ? RES_NONE : RES_INTER;
       end
     end
   end
@@ -603,7 +557,10 @@ module pv_intra
     o_s3_req.mc_mv      = inter_r.kind == MB_P_SKIP ? {16{inter_r.skip_mv}} : inter_r.mv;
     o_s3_req.pred_valid = pred_valid_r;
     o_s3_req.pred_row   = pred_row_r;
-    o_s3_req.pred       = pred_valid_r ? gen_pred : '0;
+    o_s3_req.pred       = '0;
+    if (pred_valid_r) begin
+      o_s3_req.pred = i4_r && !pred_row_r[4] ? i4_pred_rows[pred_row_r[3:0]] : gen_pred;
+    end
     o_s3_req.code_valid = code_valid_r;
     o_s3_req.mode       = code_mode_r;
   end
@@ -629,7 +586,7 @@ module pv_intra
   mb_kind_e      chosen_kind;
 
   always_comb begin
-    if (intra_r) chosen_kind = MB_I16;
+    if (intra_r) chosen_kind = i4_r ? MB_I4 : MB_I16;
     else if (no_residual_r) chosen_kind = skip_kept_r ? MB_P_SKIP : MB_P_16X16;
     else chosen_kind = inter_r.kind;
   end
@@ -647,6 +604,7 @@ module pv_intra
       .i_mv         (no_residual_r ? {16{inter_r.skip_mv}} : inter_r.mv),
       .i_chroma_mode(chroma_mode_r),
       .i_promotable (promotable_r && !intra_r && !no_residual_r),
+      .i_i4_hits    (i4_hits),
       .i_coef_wr    (i_coef_wr),
       .i_rec        (o_rec),
       .o_cost       (o_coder_cost),
@@ -696,6 +654,12 @@ module pv_intra
       record.qp        = '0;
       record.luma_nz   = {16{5'd16}};
       record.chroma_nz = {8{5'd16}};
+    end else if (intra_r && i4_r) begin
+      record.kind      = MB_I4;
+      record.i4_modes  = i4_modes;
+      record.cbp       = summary_r.cbp;
+      record.luma_nz   = summary_r.luma_nz;
+      record.chroma_nz = summary_r.chroma_nz;
     end else if (intra_r) begin
       record.kind      = MB_I16;
       record.cbp       = summary_r.cbp;
@@ -720,6 +684,8 @@ module pv_intra
 
   always_comb begin
     neighbour_wr               = '0;
+    neighbour_wr.i4            = record.kind == MB_I4;
+    neighbour_wr.modes_low     = record.i4_modes[15:12];
     neighbour_wr.inter         = record.kind <= MB_P_8X8;
     neighbour_wr.ref_low_left  = record.ref_idx[2];
     neighbour_wr.ref_low_right = record.ref_idx[3];
@@ -760,9 +726,15 @@ module pv_intra
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s3_rsp.sum_valid |-> i_slot_cycle < slot_cycle_t'(INTRA_RECORD_CYCLE));
 
-  // The generator is never shared between the SAD walk and the prediction rows
+  // The generator serves one client at a time
   a_generator_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pred_gen_r && sad_issue_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(pred_gen_r && sad_issue_r) && !(i4_gen_valid && (pred_gen_r || sad_issue_r)));
+
+  // The 4x4 loop ends at its fixed cycle, before the choice reads its cost
+  a_i4_done_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i4_done |-> i_slot_cycle == slot_cycle_t'(I4_END_CYCLE));
 
   // The early decode relies on the start pulse at cycle 0 only
   a_start_at_zero :
@@ -775,6 +747,13 @@ module pv_intra
 
   a_escape_walk_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) record_write |-> !pcm_busy);
+
+  // pv_xfm has written its last row before the first escape write. Only the
+  // I_PCM fill of a fallback macroblock, which is never escaped, runs later.
+  a_xfm_before_escape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cycle_active && !bins_fallback && (i_s3_rsp.recon_valid || i_coef_wr.valid)
+        |-> i_slot_cycle < slot_cycle_t'(PCM_ESCAPE_CYCLE + SRC_LATENCY + 2));
 
   // The escape writes never meet those of pv_xfm or the SAD walk
   a_escape_writes_alone :

@@ -20,6 +20,7 @@ module pv_intra_bins
     input  mv_t            [15:0] i_mv,
     input  logic           [ 1:0] i_chroma_mode,
     input  logic                  i_promotable,
+    input  logic           [15:0] i_i4_hits,
     // Levels on their way to the coefficient buffer, and the final record
     input  pv_coef_wr_t           i_coef_wr,
     // Only the motion fields of the record are kept for the neighbours
@@ -35,9 +36,9 @@ module pv_intra_bins
 );
 
   // Schedule inside the slot
-  localparam int unsigned MVP_START_CYCLE = 150;
+  localparam int unsigned MVP_START_CYCLE = INTRA_CODE_CYCLE + 10;
   localparam int unsigned MVD_SUM_CYCLE = MVP_START_CYCLE + MAX_PARTS + 8;
-  localparam int unsigned LEVEL_END_CYCLE = 188;
+  localparam int unsigned LEVEL_END_CYCLE = INTRA_CODE_CYCLE + 48;
   localparam int unsigned GROUP_CYCLE = LEVEL_END_CYCLE + 4;
   localparam int unsigned RESIDUAL_CYCLE = GROUP_CYCLE + 1;
   localparam int unsigned TERMS_CYCLE = RESIDUAL_CYCLE + 1;
@@ -207,6 +208,7 @@ module pv_intra_bins
   mv_t       [15:0] mv_r;
   logic      [ 1:0] chroma_mode_r;
   logic             promotable_r;
+  logic      [15:0] i4_hits_r;
   logic             mvp_start;
 
   assign mvp_start = active_r && i_slot_cycle == slot_cycle_t'(MVP_START_CYCLE);
@@ -219,6 +221,7 @@ module pv_intra_bins
       mv_r          <= i_mv;
       chroma_mode_r <= i_chroma_mode;
       promotable_r  <= i_promotable;
+      i4_hits_r     <= i_i4_hits;
     end
   end
 
@@ -438,6 +441,7 @@ module pv_intra_bins
   logic [1:0] cbp_chroma_r;
   logic       skip_r;
   logic       pcm_r;
+  logic [4:0] i4_misses_r;
 
   always_ff @(posedge i_clk) begin
     if (active_r && i_slot_cycle == slot_cycle_t'(GROUP_CYCLE)) begin
@@ -447,6 +451,7 @@ module pv_intra_bins
       cbp_chroma_r <= chroma_ac_nz_r ? 2'd2 : (chroma_dc_nz_r ? 2'd1 : 2'd0);
       skip_r <= kind_r == MB_P_SKIP || (promotable_r && all_zero);
       pcm_r <= bound_r > GROUP_W'(PCM_BOUND_LIMIT);
+      i4_misses_r <= 5'd16 - 5'($countones(i4_hits_r));
     end
   end
 
@@ -469,11 +474,12 @@ module pv_intra_bins
     end
   end
 
-  // Bins of the macroblock layer outside the residual, as separate terms first
+  // Bins of the macroblock layer outside the residual, as separate terms first.
+  // The prediction term holds the mvd_l0 bins, or the Intra 4x4 mode bins.
   logic [        3:0] type_bins_r;
   logic [        3:0] sub_bins_r;
   logic [        3:0] ref_bins_r;
-  logic [        9:0] mvd_bins_r;
+  logic [        9:0] prediction_bins_r;
   logic [        6:0] tail_bins_r;
   logic [GROUP_W-1:0] header_bins_r;
   logic [GROUP_W-1:0] residual_bins_r;
@@ -485,13 +491,20 @@ module pv_intra_bins
       type_bins_r <= '0;
       sub_bins_r <= '0;
       ref_bins_r <= '0;
-      mvd_bins_r <= '0;
+      prediction_bins_r <= '0;
       tail_bins_r <= '0;
       residual_bins_r <= '0;
       if (!skip_r && kind_r == MB_I16) begin
         type_bins_r <= 4'd6 + 4'(p_slice_r) + 4'(cbp_chroma_r != '0);
         tail_bins_r <= 7'(qp_bins_r)
             + ((chroma_mode_r == 2'd0) ? 7'd1 : ((chroma_mode_r == 2'd1) ? 7'd2 : 7'd3));
+        residual_bins_r <= luma_bins_r + chroma_bins_r;
+      end else if (!skip_r && kind_r == MB_I4) begin
+        type_bins_r <= 4'd1 + 4'(p_slice_r);
+        prediction_bins_r <= 10'd16 + 10'({i4_misses_r, 1'b0}) + 10'(i4_misses_r);
+        tail_bins_r <= ((chroma_mode_r == 2'd0) ? 7'd6 : ((chroma_mode_r == 2'd1) ? 7'd7 : 7'd8))
+            + 7'(cbp_chroma_r != '0)
+            + ((cbp_luma_r != '0 || cbp_chroma_r != '0) ? 7'(qp_bins_r) : '0);
         residual_bins_r <= luma_bins_r + chroma_bins_r;
       end else if (!skip_r) begin
         sub_bins = '0;
@@ -513,7 +526,7 @@ module pv_intra_bins
         type_bins_r <= 4'd3;
         sub_bins_r <= sub_bins;
         ref_bins_r <= two_refs_r ? ref_bins : '0;
-        mvd_bins_r <= mvd_total_r;
+        prediction_bins_r <= mvd_total_r;
         tail_bins_r <= 7'd5 + 7'(cbp_chroma_r != '0)
             + ((cbp_luma_r != '0 || cbp_chroma_r != '0) ? 7'(qp_bins_r) : '0);
         residual_bins_r <= luma_bins_r + chroma_bins_r;
@@ -521,7 +534,7 @@ module pv_intra_bins
     end
     if (active_r && i_slot_cycle == slot_cycle_t'(HEADER_CYCLE)) begin
       header_bins_r <= GROUP_W'(p_slice_r) + GROUP_W'(1) + GROUP_W'(type_bins_r)
-          + GROUP_W'(sub_bins_r) + GROUP_W'(ref_bins_r) + GROUP_W'(mvd_bins_r)
+          + GROUP_W'(sub_bins_r) + GROUP_W'(ref_bins_r) + GROUP_W'(prediction_bins_r)
           + GROUP_W'(tail_bins_r);
     end
   end

@@ -131,6 +131,7 @@ class Encoder:
         self.unfiltered = None
         self.tokens = None
         self.rate = pv_rate.RateControl() if self.regs['RC_CBR'] else None
+        self.force_intra4 = None
 
     def encode_picture(self, planes, force_idr=False, coefficients=False):
         regs = self.regs
@@ -228,6 +229,7 @@ class Encoder:
 class Picture:
     def __init__(self, encoder, source, idr, idr_pic_id, qp, refs, coefficients):
         self.encoder = encoder
+        self.index = encoder.picture_count
         self.regs = encoder.regs
         self.cols = encoder.mb_cols
         self.rows = encoder.mb_rows
@@ -321,9 +323,10 @@ class Picture:
 
         s2 = None if self.idr else self.inter_stage(col, row, luma, trace)
         intra = self.intra_modes(col, row, luma, chroma, trace)
-        if pv_macroblock.intra_wins(intra['j_intra'], s2):
+        rec = pv_intra.intra4_stage(self, col, row, luma, chroma, intra, s2, trace)
+        if rec is None and pv_macroblock.intra_wins(intra['j_intra'], s2):
             rec = self.code_intra(luma, chroma, intra)
-        else:
+        elif rec is None:
             rec = self.code_inter(col, row, luma, chroma, s2, trace)
 
         # Replace the macroblock by its samples when the size bound fails
@@ -339,6 +342,7 @@ class Picture:
         trace.update(kind=rec['kind'], sub_kinds=rec['sub_kinds'], refs=list(rec['refs']),
                      mvs=[list(mv) for mv in rec['mvs']], cbp=rec['cbp'],
                      i16_mode=rec.get('i16_mode'), chroma_mode=rec.get('chroma_mode'),
+                     i4_modes=rec.get('i4_modes') if rec['kind'] == 'I4' else None,
                      deblock_qp=rec['qp'], qp_delta=rec['qp_delta'],
                      pcm_bound=rec.get('pcm_bound'),
                      nonzero_levels=rec.get('nonzero_levels', 0),
@@ -609,6 +613,8 @@ class Picture:
         if kind == 'I16':
             writer.ue(intra_offset + 1 + rec['i16_mode'] + 4 * cbp_chroma + (12 if cbp_luma else 0))
             writer.ue(rec['chroma_mode'])
+        elif kind == 'I4':
+            pv_intra.write_intra4_header(writer, rec, intra_offset)
         else:
             self.write_prediction(writer, col, row, rec)
             writer.ue(INTER_CODE_BY_CBP[rec['cbp']])
@@ -643,16 +649,19 @@ class Picture:
 
 
 def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None, tokens=None,
-           rate=None):
+           rate=None, force_intra4=None):
     """Encode visible-size (Y, Cb, Cr) frames, return (stream, reconstruction, trace)
 
     A list passed as unfiltered receives every picture before deblocking, and a list passed
     as tokens receives the entropy token list of every Main-profile picture. rate replaces the
-    QP of every macroblock (pv_rate).
+    QP of every macroblock (pv_rate). force_intra4 is a model-only plan ({'seed': S,
+    'share': F}) that codes a random share of the macroblocks Intra_4x4 with random modes, for
+    decoder checks.
     """
     encoder = Encoder(regs)
     if rate is not None:
         encoder.rate = rate
+    encoder.force_intra4 = force_intra4
     width, height = visible_size(encoder.regs)
     force = set(force_idr)
     stream = b''

@@ -19,9 +19,11 @@ MODEL = os.path.join(HERE, 'pv_model.py')
 
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.dirname(GEN_CASES))
-from crosscheck import crosscheck
+from crosscheck import crosscheck, intra4_predictions_check
 from escape_cases import backlog_errors, missing_targets, model_cases
 from gen_cases import missing_features
+from intra4_cases import missing as intra4_missing
+from intra4_cases import model_cases as intra4_model_cases
 from pv_cabac_cases import main_cases
 from pv_rate_cases import missing_qp_features, rate_cases
 
@@ -90,6 +92,8 @@ def run_case(case, casedir, workdir, stride):
         command += ['--force-idr', ','.join(str(item) for item in case['force_idr'])]
     if case.get('qp_pattern'):
         command += ['--qp-pattern', case['qp_pattern']]
+    if case.get('force_intra4'):
+        command += ['--force-intra4', json.dumps(case['force_intra4'])]
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode:
         lines = result.stderr.strip().splitlines() or ['exit status %d' % result.returncode]
@@ -135,10 +139,13 @@ def run_case(case, casedir, workdir, stride):
         return 'backlog: %s (%d mismatches)' % (errors[0], len(errors)), None
     missing += missing_targets(name, entries, open(stream, 'rb').read(),
                                regs['MB_COLS'] * regs['MB_ROWS'])
+    missing += intra4_missing(name, entries, regs.get('SLICE_ROWS', 0),
+                              case.get('intra4_targets', ()))
     if missing:
         return 'targets not reached: %s' % ', '.join(missing), None
     return None, ('bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
-                  '%(choices)d inter choices, %(residuals)d residuals, %(intra)d intra choices'
+                  '%(choices)d inter choices, %(residuals)d residuals, %(intra)d intra choices, '
+                  '%(intra4)d Intra 4x4 predictions'
                   % counts)
 
 
@@ -182,6 +189,7 @@ def main():
         cases = json.load(handle)
     cases += main_cases(cases, casedir) + rate_cases(cases, casedir)
     cases += model_cases(cases, casedir)
+    cases += intra4_model_cases(cases, casedir)
     if args.cases:
         unknown = set(args.cases) - {case['name'] for case in cases}
         if unknown:
@@ -206,6 +214,18 @@ def main():
         for line in result.stdout.splitlines() + result.stderr.splitlines()[-5:]:
             if 'FAIL' in line or 'Error' in line:
                 print('selftest:   ' + line)
+
+    # Compare the Intra 4x4 predictions with the second implementation
+    started = time.time()
+    count, errors = intra4_predictions_check()
+    print('selftest: %-28s %5.1f s  %s' % (
+        'intra4_predictions', time.time() - started,
+        'pass (%d edge sets, 16 availability patterns each)' % count if not errors else
+        'FAIL %d mismatches, first %s' % (len(errors), errors[0])), flush=True)
+    if errors:
+        failed += 1
+    else:
+        passed += 1
 
     # Run the cases side by side
     with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:

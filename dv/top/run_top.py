@@ -21,6 +21,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "tests", "cases"))
 
 import escape_cases  # noqa: E402
 import gen_cases  # noqa: E402
+import intra4_cases  # noqa: E402
 import pv_bucket  # noqa: E402
 import rc_cases  # noqa: E402
 
@@ -242,6 +243,15 @@ for entry in RC_TOP_CASES:
 CASES += RC_TOP_CASES
 RATE_FIGURES = {}
 
+# Intra 4x4 cases, whose model traces must hold Intra 4x4 macroblocks in I and P pictures
+INTRA4_TOP_CASES = [
+    {"name": "i4_tiles_qp30", "frames": 3},
+    {"name": "i4_tiles_slices", "frames": 3},
+    {"name": "cabac_i4_tiles_slices", "frames": 3},
+]
+CASES += INTRA4_TOP_CASES
+GENERATOR.update({entry[0]: entry for entry in intra4_cases.CASES})
+
 
 def check_targets(case, work, width, height):
     """Reasons why the model run of a case misses the features the case targets"""
@@ -251,6 +261,8 @@ def check_targets(case, work, width, height):
     stream = open(os.path.join(work, "model.264"), "rb").read()
     missing += escape_cases.missing_targets(case.get("test", case["name"]), trace, stream,
                                             ((width + 15) // 16) * ((height + 15) // 16))
+    slice_rows = GENERATOR[case["name"]][4].get("SLICE_ROWS", 0)
+    missing += intra4_cases.missing(case["name"], trace, slice_rows)
     reasons = [f"model trace does not reach {', '.join(missing)}"] if missing else []
     regs = json.load(open(os.path.join(work, "model_regs.json")))
     errors = escape_cases.backlog_errors(trace, regs)
@@ -497,6 +509,26 @@ def check_events(case, events, starts, failed, reasons):
         reasons.append(f"ERROR_INFO client {client} kind {kind}, expected client "
                        f"{info_case['client']} kind {info_case['kind']}")
     return mb
+
+
+def check_bins(path, trace_path, reasons):
+    """Compare the final bins and coder cycles of every macroblock with the model trace"""
+    lines = open(path).read().splitlines()
+    resets = [i for i, line in enumerate(lines) if line.startswith("RESET")]
+    if resets:
+        lines = lines[resets[-1] + 1:]
+    seen = [tuple(int(v) for v in line.split()[1:4]) for line in lines if line.startswith("BINS")]
+    with open(trace_path) as f:
+        expected = [(e["mb"], e["bins"], e["coder_cycles"]) for e in map(json.loads, f)]
+    if len(seen) != len(expected):
+        reasons.append(f"bins: {len(seen)} macroblock counts, model has {len(expected)}")
+    for index, (got, want) in enumerate(zip(seen, expected)):
+        if got != want:
+            reasons.append(f"bins: macroblock {index} of the run (mb {want[0]}) has mb, bins, cycles "
+                           f"{got}, model {want}")
+            break
+    name = os.path.basename(os.path.dirname(path))
+    print(f"[{name}] {len(seen)} macroblock bin counts compared with the model", flush=True)
 
 
 def check_timing(path, slot_cycles, slices, reasons, partial=False):
@@ -863,12 +895,6 @@ def run_case(case, args):
         reasons.append(f"stream of {len(rtl_stream)} bytes never wrapped the ring")
     if case.get("rate"):
         check_rate(case, name, work, values, pictures, rtl_stream, reasons)
-    if values["PROFILE"] == 1:
-        if fault or change or case.get("abandon"):
-            print(f"[{name}] bins: not compared, because pictures are cut, dropped or changed",
-                  flush=True)
-        else:
-            check_bins(name, work, reasons)
 
     # Decode, with concealment allowed only in a frame cut short
     decoded = subprocess.run(["ffmpeg", "-loglevel", "level+info", "-threads", "1", "-i",
@@ -926,6 +952,11 @@ def run_case(case, args):
                     reasons.append(f"frame {k} plane {plane}: ffmpeg decode differs from the RTL "
                                    "reconstruction")
 
+    # Final bins of every macroblock against the model's own coder
+    if values["PROFILE"] == 1 and not failed and not cut and not change:
+        check_bins(os.path.join(work, "timing.txt"), os.path.join(work, "model_trace.jsonl"),
+                   reasons)
+
     # Exact slots and row latency
     slice_rows = values["SLICE_ROWS"] or mb_rows
     slices = [min((r + slice_rows) * mb_cols, mb_cols * mb_rows) - 1
@@ -940,44 +971,6 @@ def run_case(case, args):
         if missing:
             reasons.append(f"run does not reach {', '.join(missing)}")
     return reasons, worst
-
-
-def check_bins(name, work, reasons):
-    """Bin count B(n) of every macroblock as pv_slot reports it, against the model trace"""
-    with open(os.path.join(work, "model_trace.jsonl")) as f:
-        trace = [json.loads(line) for line in f]
-    expected = {}
-    for entry in trace:
-        expected.setdefault(entry["frame"], []).append((entry["mb"], entry["bins"]))
-
-    # Split the logged counts into pictures where the macroblock index starts again
-    pictures = []
-    with open(os.path.join(work, "timing.txt")) as f:
-        for line in f:
-            if not line.startswith("BINS"):
-                continue
-            mb, bins = (int(field) for field in line.split()[1:3])
-            if not pictures or mb <= pictures[-1][-1][0]:
-                pictures.append([])
-            pictures[-1].append((mb, bins))
-
-    # Compare picture by picture
-    if len(pictures) != len(expected):
-        reasons.append(f"bins: {len(pictures)} pictures logged, {len(expected)} in the model")
-    mismatches = []
-    for frame, (logged, model) in enumerate(zip(pictures, [expected[k] for k in sorted(expected)])):
-        if [mb for mb, _ in logged] != [mb for mb, _ in model]:
-            reasons.append(f"bins: picture {frame} logs macroblocks {len(logged)}, "
-                           f"model {len(model)}")
-            continue
-        mismatches += [(frame, mb, got, want)
-                       for (mb, got), (_, want) in zip(logged, model) if got != want]
-    if mismatches:
-        listed = ", ".join(f"picture {frame} macroblock {mb} {got} not {want}"
-                           for frame, mb, got, want in mismatches[:5])
-        reasons.append(f"bins: {len(mismatches)} macroblocks differ ({listed})")
-    print(f"[{name}] bins: {sum(len(p) for p in pictures)} macroblocks compared, "
-          f"{len(mismatches)} differ", flush=True)
 
 
 def check_rate(case, name, work, values, pictures, rtl_stream, reasons):

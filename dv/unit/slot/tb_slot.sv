@@ -118,7 +118,7 @@ module tb_slot;
   int                          count_overrun = 0;
 
   // Coder costs and expected escapes of the current frame
-  localparam int FINAL_CYCLE = 251;
+  localparam int FINAL_CYCLE = 691;
   int   escape_fd;
   int   trace_count;
   int   trace_cost       [MAX_MB];

@@ -122,9 +122,10 @@ were run alone with `JOBS=2` and are the work that `make ci` no longer does.
 | APB registers with shadow copies, descriptor queue, row credit, interrupts | built |
 | Error handling: read errors and late reads, reconstruction and bitstream write errors, ring abandon | built; top-level cases inject SLVERR and DECERR on the source, luma window and chroma window clients, on reconstruction and bitstream writes, and a late read |
 | Main profile with CABAC: syntax elements with neighbour context increments, binarization, context initialization, arithmetic coder, I_PCM under CABAC | built, decoded bit-exact by ffmpeg in the `cabac_*` top-level cases; the coder runs at one bin per cycle, and the last slice NAL unit of a picture carries the cabac_zero_words of ITU-T Rec. H.264 clause 7.4.2.10 (`make test-cabac`) |
-| High profile, 8x8 transform, intra 4x4 and 8x8 | not built (PROFILE 2 is rejected as an invalid configuration) |
+| Intra 4x4 with all nine modes, chosen against Intra16x16 in I and P pictures | built, in the `i4_*` and `cabac_i4_*` top-level cases |
+| High profile, 8x8 transform, intra 8x8 | not built (PROFILE 2 is rejected as an invalid configuration) |
 | Constant bit rate: a leaky bucket of the coded picture buffer, a QP per macroblock, forced P_Skip and QP_MAX near overflow, filler data near underflow | built; the QP of macroblock `n` follows the counts of macroblocks up to `n-2` and the exact sizes of pictures up to two back |
-| The I_PCM escape on coder backlog that bounds the row latency under CABAC | built; the bin count of every macroblock matches the reference model in the Main-profile top-level cases |
+| I_PCM escape on coder backlog under CABAC | built; every Main-profile top-level case whose pictures are complete compares the final bins and coder cycles of each macroblock with the model |
 | Rolling intra refresh | not built |
 
 The interface document (`doc/interface.rst`) specifies the ports, registers,
@@ -136,7 +137,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Stage time per macroblock | exactly SLOT_CYCLES (800) | exactly 800 cycles for every macroblock and stage, in every top-level case, at 0 to 300 cycles of read latency with 40% of bus cycles withheld | `make test-top` |
-| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,329 cycles in the Baseline cases and 4,607 cycles in the Main-profile cases (`cabac_zero_words_noise`); `cabac_strip_1920x32_rows` takes 3,340 cycles with the I_PCM escape | `make test-top` |
+| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,316 cycles in the Baseline cases and 4,607 cycles in the Main-profile cases (`cabac_zero_words_noise`), with the I_PCM escape at its reset watermark; `cabac_strip_1920x32_rows` takes 3,298 cycles | `make test-top` |
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
@@ -156,10 +157,11 @@ run.
 
 | Item | Reason |
 |---|---|
-| High profile, intra 4x4 and 8x8, intra refresh | not built yet |
+| High profile, intra 8x8, intra refresh | not built yet |
 | Constant bit rate cases | `cbr_still_176` and `cabac_cbr_still_176` code 19.9% below the target over 30 pictures, because the rate control lets the level of a still scene wander between Low and High. This is a matter of the specification. `cbr_cut_176` matches the model bit for bit but fails its own target, because the model run never reaches QP_MIN (24, the lowest QP is 25) under CAVLC |
 | Rate control | pv_slot_rc has not been synthesized, so its 37-bit level arithmetic (one add or compare per register stage) has no timing figure. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 the macroblock count is three quarters of the bin count, so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it |
 | Bin count comparison | the top-level runner compares the bin count of every macroblock only in Main-profile cases whose pictures are not cut, dropped or changed, so `cabac_err_src_late` and `cabac_err_src_slverr_row_wait` are not compared. The bin count of a coded macroblock, its mb_qp_delta bins included, is checked only at the top level, because the pv_intra testbench checks the bin count of I_PCM macroblocks alone |
+| Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed until its stimulus reaches the target again |
 | Mutant 14 | survives (pv_intra); it is equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so it is listed rather than waived |
 | Mutation table | the modules added for the fractional search (`pv_fme_*`), the CABAC coder (`pv_cabac_bin`, `_ctx`, `_arith`, `_put`, `_coder`) and the split syntax unit (`pv_syn_*`) have no rows drawn on their own lines yet |
 | Formal proofs | the NAL packer and CABAC engine proofs are unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded. The carry and first-bit rules of the CABAC engine are checked in simulation only |
