@@ -30,13 +30,22 @@ First review
      - high
      - The escape uses a virtual backlog updated once per slot from token
        counts. Rate control uses bit counts of macroblocks that left S4
-     - Not yet covered (the escape and rate control are not built)
+     - ``make test-top``. Every case, the Main-profile, escape and ``cbr_``
+       cases included, runs at 0 to 300 cycles of read latency with 40% of
+       bus cycles withheld and must equal the model byte for byte. The
+       Main-profile cases also compare every macroblock's bins and coder
+       cycles with the model. ``make test-slot`` checks the backlog against
+       the model
    * - The escape checked before a macroblock's tokens exist cannot bound the
        row latency of dense last macroblocks
      - high
      - S3 decides the escape after its own work from the backlog, the
        macroblock in S4 and its own bins
-     - Not yet covered (the escape is not built)
+     - ``make test-slot`` (decision in S3's slot against the model),
+       ``make test-top`` cases ``cabac_escape_mid_slice`` and
+       ``cabac_escape_default_ramp``. The latter and
+       ``cabac_strip_1920x32_rows`` measure the row latency with the escape
+       at its reset watermark
    * - A mode change at a non-IDR frame leaves the SPS and PPS stale
      - high
      - A change of any SPS or PPS field forces an IDR with new parameter sets
@@ -73,8 +82,10 @@ First review
      - high
      - S3 recomputes the exact skip vector from the final left record whatever
        changed it and falls back to P_L0_16x16 with coded_block_pattern 0
-     - ``make test-intra`` (skip repairs and promotions against the model);
-       the forced skip needs rate control, not yet covered
+     - ``make test-intra`` (skip repairs and promotions against the model,
+       also after an escaped left neighbour), and the forced skip in
+       ``make test-top`` cases ``cbr_guard_cut_176`` and
+       ``cabac_cbr_guard_cut_176``
    * - Source bursts cross 4 KB with a 176-byte stride
      - medium
      - Source bases and stride are multiples of 128 bytes, buffers and ring of
@@ -113,7 +124,11 @@ Second review
      - high
      - Rate-control and escape feedback are defined by macroblock index, and
        bubbles do not update the backlog (algorithm specification)
-     - Not yet covered (rate control and the escape are not built)
+     - ``make test-slot`` (escapes at the largest watermark with late rows),
+       ``make test-slot_rc`` (QP, forced skips and filler against the model
+       with random bubbles and delayed commits), ``make test-top`` case
+       ``cabac_err_src_slverr_row_wait`` (whole-slot row waits with the
+       escape on)
    * - The latency from a row's arrival to its slice varies with bus load,
        because macroblock 0 waited for priming data
      - high
@@ -133,8 +148,10 @@ Second review
      - high
      - The slice end is coded only on the S4 strobe's close_slice, raised in
        the slot after the slice's last macroblock or on an error
-     - close_slice in ``make test-slot``; top-level ``cabac_err_src_late``
-       closes a CABAC slice on a late read, but without a row wait before it
+     - close_slice in ``make test-slot``, and ``make test-top`` case
+       ``cabac_err_src_slverr_row_wait``, which must take whole-slot row
+       waits in frame 1 before the SLVERR in row 7 and close the CABAC slice
+       after macroblock 76
    * - Rolling intra refresh leaves decoder errors alive, because refreshed
        columns can predict from damaged ones
      - medium

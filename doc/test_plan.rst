@@ -12,7 +12,11 @@ the RTL wrote to memory are equal. The same run checks that every macroblock
 spends exactly one slot in each stage and that each slice is committed within
 the row latency limit. With PROFILE 1 the final bins and coder cycles of every
 macroblock, as S3 reports them to the escape, must also equal those that the
-model's own coder counts.
+model's own coder counts. This comparison is skipped in runs with a cut,
+dropped or changed picture, so ``cabac_err_src_late`` and
+``cabac_err_src_slverr_row_wait`` are not compared. In every Main-profile case
+the runner also recomputes the coder cost, virtual backlog and escape decision
+of each macroblock from the model trace, and any disagreement fails the case.
 
 Every top-level case runs with 0 to 300 cycles of AXI read latency and 40% of
 bus cycles withheld for other masters, from random initial state and with
@@ -21,19 +25,28 @@ assertions on.
 Running the tests
 -----------------
 
+Continuous integration runs ``make ci``. It runs every unit testbench and
+every top-level case once, in the coverage builds of ``make coverage``, and
+takes their pass or fail from those runs, so it does not run ``make test-NAME``
+or ``make test-top`` again. You use those two targets to run the tests alone
+and without coverage.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 75
 
    * - Command
      - What it runs
+   * - ``make ci``
+     - lint and elab, then three streams side by side: ``make coverage``,
+       the formal proofs followed by the model check, and the mutants
    * - ``make test-NAME``
-     - the unit testbench ``dv/unit/NAME``
+     - the unit testbench ``dv/unit/NAME`` alone, without coverage
    * - ``make test-top``
-     - the top-level cases listed below
+     - the top-level cases listed below, alone and without coverage
    * - ``make coverage``
-     - every unit testbench and top-level case again with line, branch and
-       cover point collection (see ``dv/coverage/README.rst``)
+     - every unit testbench and top-level case once, built with line, branch
+       and cover point collection (see ``dv/coverage/README.rst``)
 
 Top-level cases
 ---------------
@@ -99,8 +112,8 @@ Top-level cases
        CABAC, with a 64 KB ring
    * - ``cabac_strip_1920x32_rows``
      - Main profile on a panning 1920x32 strip with one-row slices and two
-       references. It codes about 940 bits per macroblock and fails its row
-       latency check, which is listed as a known issue
+       references. Its rows are dense enough that the I_PCM escape, at its
+       reset watermark, must hold the row latency within the limit
    * - ``cabac_err_src_late``
      - ``err_src_late`` under the Main profile. The slice closes with
        end_of_slice_flag after the last good macroblock
@@ -144,6 +157,73 @@ Top-level cases
        RING_NEAR_FULL and BUS_ERROR are each checked masked, unmasked and
        cleared, then ROW_DONE is cleared in every other cycle while frames 2
        and 3 are coded
+   * - ``cabac_escape_mid_slice``
+     - ``shapes_2ref_qp24`` under the Main profile with ESCAPE 900 and a
+       64 KB ring. The model must escape a macroblock inside a slice and one
+       in a P picture
+   * - ``cabac_escape_default_ramp``
+     - 176x144, 3 frames of luma noise that brightens by 12 per picture and
+       by 6 more for each column within a 4x4 block, so P macroblocks code DC
+       and AC levels. Main profile, QP_I 10, QP_P 4, ESCAPE at its reset value
+       (5,400) and a 64 KB ring. The model must escape inside a slice and in
+       a P picture
+   * - ``cabac_zero_words_noise``
+     - 176x144, 3 frames of luma noise that brightens by 12 per picture, so
+       the IDR picture is coded I_PCM and P macroblocks code only DC levels.
+       Main profile, QP_I 10, QP_P 12 and a 64 KB ring. The model stream must
+       end a P slice with cabac_zero_words
+   * - ``cabac_rate60_strip_1920x32``
+     - ``strip_1920x32_pan`` under the Main profile, 3 frames at QP 38. The
+       model stream must code 98 to 122.5 bits per macroblock, which is 80%
+       to 100% of 60 Mb/s at 1080p60. Known failure, because the model run
+       codes 123.8 bits per macroblock since Intra 4x4 changed the mode
+       choice. The RTL stream is still bit-exact
+   * - ``cabac_err_src_slverr_row_wait``
+     - ``shapes_2ref_qp24`` under the Main profile, 3 frames, 10,000 cycles
+       between ISP rows and SLVERR on a source read in row 7 of frame 1. The
+       run must take a whole-slot row wait after macroblock 0 of frame 1 and
+       before its last good macroblock (76), so the CABAC slice is closed
+       after a wait
+   * - ``cbr_still_176``, ``cabac_cbr_still_176``
+     - 176x144, 32 frames of one detailed still picture. The model must write
+       filler and reach QP_MIN. Known failures, because both code 19.9% below
+       30 times RC_TARGET over frames 0 to 29 while the level of a still
+       scene wanders between Low and High, which is a matter of the
+       specification
+   * - ``cbr_moving_176``, ``cabac_cbr_moving_176``
+     - 176x144, 32 frames of a detailed picture panning by (2, 1) samples per
+       frame with six bright boxes moving across it, QP_MIN 10
+   * - ``cbr_cut_176``, ``cabac_cbr_cut_176``
+     - 176x144, 32 frames, the still picture up to frame 12, then a moving
+       scene without a forced IDR. The model must reach QP_MIN.
+       ``cbr_cut_176`` is a known failure, because its model run never goes
+       below QP 25 although its stream matches the model
+   * - ``cbr_moving_strip``, ``cabac_cbr_moving_strip``
+     - 1920x32 strip, 8 frames panning by 5 samples per frame with moving
+       boxes, one-row slices, RC_TARGET 25,000 (750 kb/s), GAIN_SHIFT 12,
+       QP_MIN 10
+   * - ``cbr_swing_cut_176``, ``cabac_cbr_swing_cut_176``
+     - 176x144, 10 frames with a cut at frame 5, GAIN_SHIFT 0, QP_MIN 0,
+       QP_MAX 51 and QP 30. The model must change the QP by 24 between
+       neighbouring macroblocks of a P picture
+   * - ``cbr_guard_cut_176``, ``cabac_cbr_guard_cut_176``
+     - 176x144, 10 frames of a plain gradient up to frame 3, then a moving
+       scene, RC_TARGET 6,000, QP_MIN 20, QP_MAX 30, QP_I 32. QP_MAX is too
+       low for the scene after the cut, so the model must force P_Skip and
+       reach QP_MAX
+   * - ``i4_tiles_qp30``
+     - 176x144, 3 frames of 16-sample tiles of oriented stripes, edges and
+       flat grey, about half of them redrawn in every picture, QP 30. The model
+       must code Intra 4x4 in I and P pictures with all nine modes
+   * - ``i4_tiles_slices``
+     - 176x144, 3 frames of 8-sample tiles, about 40% redrawn in every picture,
+       three-row slices, two references, QP_I 34 and QP_P 32. The model must
+       code Intra 4x4 in I and P pictures and in the top row of a slice below
+       the first
+   * - ``cabac_i4_tiles_slices``
+     - Main profile, 3 frames of 16-sample tiles, about half redrawn in every
+       picture, four-row slices, QP_I 28 and QP_P 30, with the targets of
+       ``i4_tiles_slices``
 
 Read errors and mode changes
 ----------------------------
@@ -192,12 +272,39 @@ least one slice must be committed in the cycle of a clear, which shows that
 the bit stayed set. In the last ``make test-top`` run, 19 slices were
 committed in that phase, 9 of them in the cycle of a clear.
 
+Constant bit rate and the escape
+--------------------------------
+
+Every ``cbr_`` case also runs under the Main profile as its ``cabac_``
+version, with a 64 KB ring. Unless its row says otherwise, a rate case codes
+176x144 at RC_TARGET 10,000 (300 kb/s at 30 frames a second) with GAIN_SHIFT
+11, QP_I 30, QP_P 28, QP_MIN 24 and QP_MAX 46. RC_CPB holds 16 times
+RC_TARGET, RC_INIT is half of RC_CPB, and MB_TARGET is 16 times RC_TARGET
+divided by the number of macroblocks in a picture.
+
+The runner splits the RTL stream into pictures and replays a decoder buffer
+that starts at RC_CPB minus RC_INIT, gains RC_TARGET per picture and loses
+each picture's bits at its removal time. A case fails on an underflow or when
+the buffer holds more than RC_CPB. In the 32-frame cases the bits of every 30
+consecutive pictures must also be within 5% of 30 times RC_TARGET. The
+targets of each case (filler, QP_MIN, QP_MAX, forced skips, the largest QP
+step) must appear in the model trace or the stream, and the stream must still
+equal the model's byte for byte.
+
+The escape cases are checked the same way as every other Main-profile case,
+by the stream, the bin comparison and the backlog recomputation, and their
+targets must appear in the model trace. ``cabac_escape_default_ramp`` and
+``cabac_strip_1920x32_rows`` leave ESCAPE at its reset value, so their row
+latency check measures the latency that the escape allows at the largest
+legal watermark.
+
 Features
 --------
 
 Each feature of this release is listed with the tests that check it and the
 cover points that show the top-level runs reached it. Cover point names are
-those of ``dv/coverage/pv_cover_top.sv``.
+those of ``dv/coverage/pv_cover_top.sv``. CABAC, the escape and the rate
+control have no cover points of their own.
 
 .. list-table::
    :header-rows: 1
@@ -276,12 +383,40 @@ those of ``dv/coverage/pv_cover_top.sv``.
      - ``c_read_slverr``, ``c_read_decerr``, ``c_read_late``,
        ``c_bus_error``, ``c_config_error``, ``c_frame_abandoned``,
        ``c_rec_overflow``
+   * - Intra 4x4 with all nine modes, chosen against Intra 16x16 in I and P
+       pictures
+     - ``make test-intra`` against the model, ``make model-check`` (Intra 4x4
+       forced on a share of the macroblocks, decoded by ffmpeg), top-level
+       ``i4_tiles_qp30``, ``i4_tiles_slices`` and ``cabac_i4_tiles_slices``
+     - ``c_mb_i4_in_idr``, ``c_mb_i4_in_p``, ``c_i4_vertical`` to
+       ``c_i4_horizontal_up``, added after the last coverage run
+   * - Main profile with CABAC, the coder at one bin per cycle, the banked
+       token FIFO, cabac_zero_words
+     - ``make test-cabac`` (token streams against the model's coder, the coder
+       rate, a small banked FIFO against a queue, cabac_zero_words byte for
+       byte), ``make test-syn`` (CABAC syntax), the top-level ``cabac_`` cases
+       with their bin comparison, and ``cabac_zero_words_noise``
+     - none
+   * - I_PCM escape on coder backlog
+     - ``make test-slot`` (decisions and backlog against the model at
+       watermarks from 0 to above the largest, with late rows), ``make
+       test-intra`` (escaped macroblocks and the skip repair after them),
+       top-level ``cabac_escape_mid_slice`` and ``cabac_escape_default_ramp``,
+       and the backlog recomputation of every Main-profile case
+     - none
+   * - Constant bit rate with a QP per macroblock, forced P_Skip and QP_MAX
+       near overflow, filler near underflow
+     - ``make test-slot_rc`` (QP, forced skips, filler and picture sizes
+       against the model with random bubbles and delayed commits), the
+       top-level ``cbr_`` and ``cabac_cbr_`` cases
+     - none
 
 Design review rows
 ------------------
 
 Each failing case of ``doc/design_review.rst`` is listed with the test that
-checks its fix. Rows whose feature is not built have no test.
+checks its fix. The row of rolling intra refresh has no test, because that
+feature is not built.
 
 .. list-table::
    :header-rows: 1
@@ -295,10 +430,18 @@ checks its fix. Rows whose feature is not built have no test.
        ``shapes_2ref_qp24``
      - ``c_p_two_refs``
    * - I_PCM escape and rate control follow the real FIFO level
-     - none, CABAC and rate control are not built
+     - every top-level case under read latency and 40% withholding, the
+       Main-profile, escape and ``cbr_`` cases included (each must equal the
+       model byte for byte), the bin comparison and backlog recomputation of
+       the Main-profile cases, and ``make test-slot`` (backlog against the
+       model)
      - none
    * - Escape checked before a macroblock's tokens exist
-     - none, CABAC is not built
+     - ``make test-slot`` (decision in S3's slot against the model),
+       top-level ``cabac_escape_mid_slice`` and
+       ``cabac_escape_default_ramp``. The row latency under the escape is
+       measured by ``cabac_escape_default_ramp`` and
+       ``cabac_strip_1920x32_rows``
      - none
    * - Mode change at a non-IDR frame leaves SPS and PPS stale
      - ``make test-ctl`` (IDR flag on a changed field), top-level
@@ -324,8 +467,9 @@ checks its fix. Rows whose feature is not built have no test.
        cycle 521 of 780)
      - none
    * - Skip repair covered only an intra left neighbour
-     - ``make test-intra`` (repairs and promotions against the model). The
-       forced skip needs rate control, which is not built
+     - ``make test-intra`` (repairs and promotions against the model, also
+       after an escaped left neighbour), and the forced skip in top-level
+       ``cbr_guard_cut_176`` and ``cabac_cbr_guard_cut_176``
      - ``c_mb_i16_in_p``
    * - Source bursts cross 4 KB with a 176-byte stride
      - ``make test-ctl`` (alignment check), the 4 KB assertion of every AXI
@@ -338,7 +482,11 @@ checks its fix. Rows whose feature is not built have no test.
      - ``make test-nal`` (small ring, long NAL unit)
      - ``c_frame_abandoned``
    * - QP and I_PCM decisions depend on ISP row timing
-     - none, rate control and CABAC are not built
+     - ``make test-slot`` (escapes at the largest watermark with late rows),
+       ``make test-slot_rc`` (QP, forced skips and filler against the model
+       with random bubbles and delayed commits), top-level
+       ``cabac_err_src_slverr_row_wait`` (whole-slot row waits with the
+       escape on)
      - none
    * - Row latency varies with bus load because macroblock 0 waited for
        priming
@@ -349,7 +497,8 @@ checks its fix. Rows whose feature is not built have no test.
      - ``make test-dbf`` (stalled write responder)
      - ``c_rec_overflow``
    * - A CABAC slice cannot be closed after a later read error
-     - ``make test-slot`` (close_slice). The CABAC part is not built
+     - ``make test-slot`` (close_slice), top-level
+       ``cabac_err_src_slverr_row_wait``
      - ``c_close_slice``
    * - Rolling intra refresh leaves decoder errors alive
      - none, intra refresh is not built
@@ -358,8 +507,11 @@ checks its fix. Rows whose feature is not built have no test.
 Gaps
 ----
 
-The last ``make coverage`` run hit 55 of the 59 cover points. The four that no
-top-level case reaches are checked by unit tests:
+The last ``make coverage`` run hit 55 of the 59 cover points. That run was
+made before the I_PCM escape, the rate control, Intra 4x4 and their cases were
+merged, and the Intra 4x4 cover points were added after it, so the figure will
+change with the next run. The four points that no top-level case reached are
+checked by unit tests:
 
 .. list-table::
    :header-rows: 1
@@ -375,5 +527,5 @@ top-level case reaches are checked by unit tests:
      - ``make test-slot`` (1,000-cycle slots). Every top-level case uses
        800-cycle slots
 
-No test runs rate control, the High profile, intra 8x8 or intra refresh,
-because those features are not built in this release.
+No test runs the High profile, the 8x8 transform, intra 8x8 or rolling intra
+refresh, because those features are not built in this release.
