@@ -178,6 +178,9 @@ Top-level cases
        to 100% of 60 Mb/s at 1080p60. Known failure, because the model run
        codes 123.8 bits per macroblock since Intra 4x4 changed the mode
        choice. The RTL stream is still bit-exact
+   * - ``cabac_rate60_strip_1920x32_qp39``
+     - the same strip and target at QP 39, which keeps a Main-profile case at
+       the scaled 60 Mb/s rate with Intra 4x4 in the mode choice
    * - ``cabac_err_src_slverr_row_wait``
      - ``shapes_2ref_qp24`` under the Main profile, 3 frames, 10,000 cycles
        between ISP rows and SLVERR on a source read in row 7 of frame 1. The
