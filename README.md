@@ -137,7 +137,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Stage time per macroblock | exactly SLOT_CYCLES (800) | exactly 800 cycles for every macroblock and stage, in every top-level case, at 0 to 300 cycles of read latency with 40% of bus cycles withheld | `make test-top` |
-| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,316 cycles in the Baseline cases and 4,607 cycles in the Main-profile cases (`cabac_zero_words_noise`), with the I_PCM escape at its reset watermark; `cabac_strip_1920x32_rows` takes 3,298 cycles | `make test-top` |
+| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,324 cycles in the Baseline cases (`cbr_swing_cut_176`) and 4,607 cycles in the Main-profile cases (`cabac_zero_words_noise`), with the I_PCM escape at its reset watermark; `cabac_strip_1920x32_rows` takes 3,298 cycles | `make test-top` |
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
@@ -146,8 +146,8 @@ memory formats, timing and error outcomes. The algorithm specification
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured, because ABC ran out of memory at 16.9 GB on the flat netlist (see `syn/README.rst`) | `make synth BUILD=build/area SYN_ABC_AREA=1 SYN_MEMORY_MAX_BITS=8192` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (150,832 bins in 150,832 cycles) | `make test-cabac` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
-| Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | +2.1% to +3.1% in `cbr_moving_176`, `cbr_cut_176` and their CABAC versions; -19.9% in `cbr_still_176` and `cabac_cbr_still_176` (see known issues) | `make test-top` |
-| Coded picture buffer at constant bit rate | no overflow or underflow | none in the twelve `cbr_*` and `cabac_cbr_*` cases | `make test-top` |
+| Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | +5.0% in `cbr_moving_176`, +5.3% in `cbr_cut_176`, +6.0% in `cabac_cbr_moving_176`, +6.5% in `cabac_cbr_cut_176`, -19.9% in `cbr_still_176` and `cabac_cbr_still_176`, so five of the six 32-frame cases miss the target (see known issues) | `make test-top` |
+| Coded picture buffer at constant bit rate | no overflow or underflow | none in eleven of the twelve `cbr_*` and `cabac_cbr_*` cases; `cabac_cbr_guard_cut_176` underflows by 128 bits at frame 3 | `make test-top` |
 
 The QP, forced skip, filler and picture sizes of the rate control also match the reference model in `make test-slot_rc`. The whole block
 has not been synthesized to the end, and the layout (`make pnr`) has not been
@@ -158,18 +158,23 @@ run.
 | Item | Reason |
 |---|---|
 | High profile, intra 8x8, intra refresh | not built yet |
-| Constant bit rate cases | `cbr_still_176` and `cabac_cbr_still_176` code 19.9% below the target over 30 pictures, because the rate control lets the level of a still scene wander between Low and High. This is a matter of the specification. `cbr_cut_176` matches the model bit for bit but fails its own target, because the model run never reaches QP_MIN (24, the lowest QP is 25) under CAVLC |
+| Constant bit rate target | the rate control of the algorithm specification misses the 5% window in five of the six 32-frame cases (`make test-top`): `cbr_still_176` and `cabac_cbr_still_176` code 19.9% below the target over 30 pictures, because the level of a still scene may wander between Low and High before filler is written, and `cbr_cut_176` (+5.3%), `cabac_cbr_moving_176` (+6.0%) and `cabac_cbr_cut_176` (+6.5%) code above it since Intra 4x4 joined the mode choice. `cabac_cbr_guard_cut_176` underflows the decoder buffer by 128 bits at frame 3, because the forced skip acts on three quarters of the bin count. Every one of these streams equals the model byte for byte. `cbr_cut_176` also misses its own target, because the model run never reaches QP_MIN (24, the lowest QP is 25) under CAVLC |
 | Rate control | pv_slot_rc has not been synthesized, so its 37-bit level arithmetic (one add or compare per register stage) has no timing figure. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 the macroblock count is three quarters of the bin count, so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it |
 | Bin count comparison | the top-level runner compares the bin count of every macroblock only in Main-profile cases whose pictures are not cut, dropped or changed, so `cabac_err_src_late` and `cabac_err_src_slverr_row_wait` are not compared. The bin count of a coded macroblock, its mb_qp_delta bins included, is checked only at the top level, because the pv_intra testbench checks the bin count of I_PCM macroblocks alone |
-| Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed until its stimulus reaches the target again |
+| Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed. The same strip at QP 39 (`cabac_rate60_strip_1920x32_qp39`) reaches the target and passes with a worst row latency of 3,320 cycles |
 | Mutant 14 | survives (pv_intra); it is equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so it is listed rather than waived |
-| Mutation table | the modules added for the fractional search (`pv_fme_*`), the CABAC coder (`pv_cabac_bin`, `_ctx`, `_arith`, `_put`, `_coder`) and the split syntax unit (`pv_syn_*`) have no rows drawn on their own lines yet |
+| Mutation table | rows 35 to 44 were drawn on `pv_fme_choice`, `pv_fme_satd`, `pv_fme_skip`, `pv_cabac_arith`, `pv_cabac_ctx`, `pv_cabac_put`, `pv_syn_mvp` and `pv_syn_nb` (nine killed, row 41 proved equivalent with eqy). No row has been drawn on `pv_fme_interp`, `pv_fme_best`, `pv_syn_pack`, `pv_cabac_bin`, `pv_cabac_coder`, `pv_cabac_fifo`, or on the modules of the escape, the rate control and Intra 4x4 (`pv_intra_bins`, `pv_intra_pcm`, `pv_intra_i4`, `pv_intra_skip`, `pv_intra_sad`, `pv_xfm_blk`, `pv_slot_escape`, `pv_slot_rc`) |
 | Formal proofs | the NAL packer and CABAC engine proofs are unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded. The carry and first-bit rules of the CABAC engine are checked in simulation only |
 | Synthesis | Several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros. The whole block has not been synthesized to the end in two attempts: a flat run ran out of memory in ABC at 16.9 GB, and a hierarchical run (`SYNTH_HIERARCHICAL=1`) was still mapping module by module after 73 minutes when it was stopped, so no whole-block cell count, area or slack exists. No layout, hold check or gate-level simulation has been run. |
 | Token FIFO | order and fill level are checked in simulation only, by an assertion against a reference queue in every run that contains pv_cabac and by a small banked FIFO checked against a queue in `make test-cabac`. `abc pdr` did not decide an order proof on a 16-entry shape within 20 minutes, so no formal proof exists |
-| cabac_zero_words | checked byte for byte in `make test-cabac` against the rule of the algorithm specification on two dense token pictures (452 and 7 words), but no top-level case reaches the bound of clause 7.4.2.10, so no stream with them has been decoded by ffmpeg |
+| cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
 | pv_fme synthesis | its four sub-units meet 400 MHz (`make synth UNIT=pv_fme_interp` and the others, see `syn/README.rst`), but pv_fme as a whole timed out in technology mapping after 30 minutes, so its top-level muxes have no timing figure; the pv_xfm figure predates the per-block chroma compensation |
 | pv_syn code table | Yosys infers the 512-entry CAVLC code table as a 5,632-bit ROM, over the flow's 4,096-bit limit, so a whole-block run needs `SYN_MEMORY_MAX_BITS=8192` |
 | Skip repair | the repair of a P_Skip whose left neighbour holds several partitions is modelled and unit-tested (`make test-intra`) but no top-level case reaches it |
+| New modules without synthesis | `pv_intra_i4`, `pv_xfm_blk`, `pv_intra_bins`, `pv_intra_pcm`, `pv_slot_escape` and `pv_slot_rc` have not been synthesized, so the escape, the rate control and the Intra 4x4 loop have no timing or area figure. `pv_xfm_blk` is a second copy of the transform, quantizer and inverse datapath for the 4x4 loop rather than a shared one, and about 5,000 flops hold the luma source rows, prediction rows and block edges of the loop |
+| pv_fifo | the shared FIFO wrapper gives at most one entry every second cycle. The token FIFO of pv_cabac has its own banked FIFO now, but the coder's record FIFO and the other users of `pv_fifo` keep this limit |
+| Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
+| Row wait before an error | `cabac_err_src_slverr_row_wait` checks that a whole-slot wait happens in the frame before the failed burst, but not that the last good macroblock had already left S4 before the wait |
+| CI time | the six 32-frame rate-control cases dominate the run time of `make ci`, because a 176x144 picture takes about half a minute to simulate. On a machine with two cores `make ci` will take several times as long as on eight |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
