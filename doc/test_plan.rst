@@ -195,12 +195,16 @@ Top-level cases
        specification
    * - ``cbr_moving_176``, ``cabac_cbr_moving_176``
      - 176x144, 32 frames of a detailed picture panning by (2, 1) samples per
-       frame with six bright boxes moving across it, QP_MIN 10
+       frame with six bright boxes moving across it, QP_MIN 10.
+       ``cabac_cbr_moving_176`` is a known failure, because frames 0 to 29
+       code 6.0% above the target
    * - ``cbr_cut_176``, ``cabac_cbr_cut_176``
      - 176x144, 32 frames, the still picture up to frame 12, then a moving
        scene without a forced IDR. The model must reach QP_MIN.
-       ``cbr_cut_176`` is a known failure, because its model run never goes
-       below QP 25 although its stream matches the model
+       Both are known failures. ``cbr_cut_176`` never goes below QP 25 in
+       its model run and codes 5.3% above the target over frames 0 to 29,
+       and ``cabac_cbr_cut_176`` codes 6.5% above it. Both streams match the
+       model
    * - ``cbr_moving_strip``, ``cabac_cbr_moving_strip``
      - 1920x32 strip, 8 frames panning by 5 samples per frame with moving
        boxes, one-row slices, RC_TARGET 25,000 (750 kb/s), GAIN_SHIFT 12,
@@ -213,7 +217,8 @@ Top-level cases
      - 176x144, 10 frames of a plain gradient up to frame 3, then a moving
        scene, RC_TARGET 6,000, QP_MIN 20, QP_MAX 30, QP_I 32. QP_MAX is too
        low for the scene after the cut, so the model must force P_Skip and
-       reach QP_MAX
+       reach QP_MAX. ``cabac_cbr_guard_cut_176`` is a known failure, because
+       the decoder buffer underflows by 128 bits at frame 3
    * - ``i4_tiles_qp30``
      - 176x144, 3 frames of 16-sample tiles of oriented stripes, edges and
        flat grey, about half of them redrawn in every picture, QP 30. The model
