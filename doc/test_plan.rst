@@ -515,11 +515,9 @@ feature is not built.
 Gaps
 ----
 
-The last ``make coverage`` run hit 55 of the 59 cover points. That run was
-made before the I_PCM escape, the rate control, Intra 4x4 and their cases were
-merged, and the Intra 4x4 cover points were added after it, so the figure will
-change with the next run. The four points that no top-level case reached are
-checked by unit tests:
+The last ``make coverage`` run, inside ``make ci`` with the escape, the rate
+control and Intra 4x4 merged, hit 66 of the 70 cover points. The four points
+that no top-level case reaches are checked by unit tests:
 
 .. list-table::
    :header-rows: 1

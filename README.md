@@ -84,25 +84,23 @@ inputs (the error cases on `shapes_2ref_qp24`, for example) share one model
 run. Both runners also record the time of every case and unit, and use it to
 start the longest ones first on the next run.
 
-The times below were taken on an 8-core machine that other jobs kept at a load
-of 30 to 50 runnable processes, so the wall times are long and only the
-processor times compare. The `make ci` rows come from one run from a clean
-build folder with `JOBS=2`, which passed with 39 mutant rows, 47 unit and
-top-level runs and 48 model-check cases. That run still had 2 mutant runs
-side by side and built the top-level testbench with two compile jobs. `make test-unit` and `make test-top`
-were run alone with `JOBS=2` and are the work that `make ci` no longer does.
+The times below come from one `.ci/run` on a clean clone, on an 8-core
+machine that was otherwise lightly loaded, with the 55 top-level cases of this
+release. That run failed on three rate-control cases that are listed as known
+failures in `dv/known_failures.txt` since then, and every other step passed.
+The six 32-frame rate-control cases take about 15 minutes each in the
+coverage build, so the coverage stream sets the length of the run, about an
+hour against the aim of half an hour.
 
 | Step | Wall time | Processor time |
 |---|---|---|
-| `make lint` | 20 s | 19 s |
-| `make elab` | 118 s | 110 s |
-| `make coverage` (the tests of `make ci`) | 4,844 s | 4,162 s |
-| `make formal` | 3,367 s | 331 s |
-| `make model-check` (after formal) | 1,555 s | 1,200 s |
-| `make mutants` | 3,468 s | 4,841 s |
-| `make ci` in all | 5,060 s | 10,663 s |
-| `make test-unit`, no longer in `make ci` | 1,534 s | 1,147 s |
-| `make test-top`, no longer in `make ci` | 2,572 s | 1,881 s |
+| `make lint` | 18 s | 17 s |
+| `make elab` | 92 s | 108 s |
+| `make coverage` (the tests of `make ci`) | 3,470 s | 10,662 s |
+| `make formal` | 1,063 s | 304 s |
+| `make model-check` (after formal) | 1,201 s | 1,953 s |
+| `make mutants` | 838 s | 4,412 s |
+| `make ci` in all | 3,580 s | |
 
 ## Features
 
@@ -141,7 +139,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
-| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 55 of 59 cover points hit | `make coverage` |
+| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.8% of branches; 66 of 70 cover points hit | `make coverage` |
 | Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +427 ps (pv_cabac) to +1,374 ps (pv_xfm_mc) for the units and sub-units in `syn/README.rst`, with the settings of each row there | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured, because ABC ran out of memory at 16.9 GB on the flat netlist (see `syn/README.rst`) | `make synth BUILD=build/area SYN_ABC_AREA=1 SYN_MEMORY_MAX_BITS=8192` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (150,832 bins in 150,832 cycles) | `make test-cabac` |
