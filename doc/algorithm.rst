@@ -388,6 +388,137 @@ Reconstruction scales and inverse-transforms the levels exactly as the
 standard's decoding process does (clauses 8.5.6 to 8.5.14), so it equals a
 decoder's output.
 
+8x8 transform
+~~~~~~~~~~~~~
+
+With PROFILE 2 and TRANSFORM_8X8 set, the luma residual of an Intra 8x8
+macroblock and of an inter macroblock that takes the 8x8 transform (below) is
+coded in four 8x8 blocks, in raster order of the 8x8 blocks. Chroma is coded
+as above.
+
+The forward transform of an 8x8 residual block ``X`` applies the
+one-dimensional transform ``T8`` to each row of ``X`` and then to each column
+of the result. Every value is an exact integer and ``>>`` is the arithmetic
+shift of the Notation section. For an input ``x0`` to ``x7``, ``T8`` gives
+``y0`` to ``y7``::
+
+   s0 = x0 + x7    s1 = x1 + x6    s2 = x2 + x5    s3 = x3 + x4
+   d0 = x0 - x7    d1 = x1 - x6    d2 = x2 - x5    d3 = x3 - x4
+
+   e0 = s0 + s3    e1 = s1 + s2    e2 = s0 - s3    e3 = s1 - s2
+   e4 = d1 + d2 + (d0 >> 1) + d0
+   e5 = d0 - d3 - (d2 >> 1) - d2
+   e6 = d0 + d3 - (d1 >> 1) - d1
+   e7 = d1 - d2 + (d3 >> 1) + d3
+
+   y0 = e0 + e1           y4 = e0 - e1
+   y1 = e4 + (e7 >> 2)    y5 = e6 - (e5 >> 2)
+   y2 = e2 + (e3 >> 1)    y6 = (e2 >> 1) - e3
+   y3 = e5 + (e6 >> 2)    y7 = (e4 >> 2) - e7
+
+The coefficient ``W(i, j)`` has the vertical frequency ``i`` (column pass) and
+the horizontal frequency ``j`` (row pass). Its gain is 8 per dimension, so the
+DC coefficient of a flat residual ``r`` is ``64 r``.
+
+A coefficient is quantized as
+``level = sign(W) * ((|W| * MF8 + f8) >> qbits8)``, with
+``qbits8 = 16 + QP / 6`` and ``f8 = (DZ << qbits8) >> 10``. ``DZ`` is
+DEADZONE.INTRA for Intra 8x8 and DEADZONE.INTER for inter macroblocks. ``MF8``
+depends on ``QP mod 6`` and the class of the position:
+
+- class 0: ``i mod 4 = 0`` and ``j mod 4 = 0``,
+- class 1: ``i`` and ``j`` both odd,
+- class 2: ``i mod 4 = 2`` and ``j mod 4 = 2``,
+- class 3: one index is a multiple of 4 and the other is odd,
+- class 4: one index is a multiple of 4 and the other is ``2 mod 4``,
+- class 5: one index is odd and the other is ``2 mod 4``.
+
+.. list-table:: MF8 by QP mod 6 and class
+   :header-rows: 1
+
+   * - QP mod 6
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+   * - 0
+     - 13107
+     - 11428
+     - 20972
+     - 12222
+     - 16777
+     - 15481
+   * - 1
+     - 11916
+     - 10826
+     - 19174
+     - 11058
+     - 14980
+     - 14290
+   * - 2
+     - 10082
+     - 8943
+     - 15978
+     - 9675
+     - 12710
+     - 11985
+   * - 3
+     - 9362
+     - 8228
+     - 14913
+     - 8931
+     - 11984
+     - 11259
+   * - 4
+     - 8192
+     - 7346
+     - 13159
+     - 7740
+     - 10486
+     - 9777
+   * - 5
+     - 7282
+     - 6428
+     - 11570
+     - 6830
+     - 9118
+     - 8640
+
+Every level is clipped to ``[-2063, 2063]``, as for 4x4 blocks. The 64 levels
+of a block are listed in the 8x8 frame zig-zag scan (clause 8.5.7), which is
+the order of the 8x8 residual block in the syntax. The luma bit of
+coded_block_pattern is set when the 8x8 block holds a non-zero level.
+
+Reconstruction follows clause 8.5.13 with flat scaling lists
+(``Weight_scale8x8`` 16 everywhere, so ``LevelScale8x8`` is 16 times
+normAdjust8x8 of clause 8.5.9), the luma QP and the transform of clause
+8.5.13.2. The result is added to the prediction and clipped to 0 to 255
+(clause 8.5.14).
+
+Inter macroblocks. With PROFILE 2 and TRANSFORM_8X8 set, an inter macroblock
+that is not P_Skip takes the 8x8 transform whenever the standard allows it:
+for mb_type P_L0_16x16, P_L0_L0_16x8 and P_L0_L0_8x16, and for P_8x8 when the
+sub_mb_type of every quadrant is 8x8. Any other inter macroblock takes the 4x4
+transform. No cost is compared, so the choice follows from the mode alone.
+
+transform_size_8x8_flag is coded as 1 for such a macroblock when its luma
+coded_block_pattern is not 0. When the luma coded_block_pattern is 0 the flag
+is not coded and the decoder infers 0. This changes neither the
+reconstruction, because all luma levels are 0, nor the deblocking, because
+every internal 4-sample luma edge then lies inside one partition of at least
+8x8 samples and has bS 0 with either value. The final record carries the
+value the decoder derives, which is 1 for an inter macroblock only when the
+8x8 transform was taken and the luma coded_block_pattern is not 0, and 1 for
+every Intra 8x8 macroblock.
+
+Skip promotion tests the levels of the transform the macroblock takes, so a
+P_L0_16x16 macroblock with the 8x8 transform is promoted to P_Skip when every
+8x8 luma level and every chroma level is 0. A macroblock from the skip repair
+codes coded_block_pattern 0, so it codes no transform_size_8x8_flag. The I_PCM
+fallback bound counts the 8x8 levels like any others.
+
 I_PCM fallback
 --------------
 
@@ -403,6 +534,15 @@ Deblocking follows the standard (clause 8.7) for frame macroblocks, with
 disable_deblocking_filter_idc, FilterOffsetA and FilterOffsetB from the
 DEBLOCK register. Boundary strength uses the standard's rules with
 ``luma_nz`` standing for the non-zero coefficients of a 4x4 block.
+
+A macroblock whose transform_size_8x8_flag is 1 (as the decoder derives it,
+see "8x8 transform") has no internal luma edges at 4 and 12 samples. Its
+internal luma edge at 8 samples and its chroma edges are filtered as usual.
+For bS 2 (clause 8.7.2.1), a sample of such a macroblock lies in a block with
+non-zero coefficients when its 8x8 luma block holds a non-zero level. The
+rule is applied to each side of an edge on its own, so an edge between an
+8x8-transformed macroblock and a 4x4-transformed one uses the 8x8 block on
+one side and the 4x4 block on the other.
 
 Rate control
 ------------

@@ -332,6 +332,7 @@ configuration is invalid when a field lies outside the range in the register
 table, when PROFILE is 2 or 3 (the High profile is not built in this release),
 when PROFILE is 1 and ESCAPE.WATERMARK exceeds 5,400,
 when SRC_STRIDE is below the visible width or not a multiple of 128,
+when TRANSFORM_8X8 is set and PROFILE is 0 or 1,
 when a descriptor address is not a multiple of 128, when QP_MIN exceeds QP_MAX,
 when a buffer address or the ring size breaks its alignment, or when RC_CBR is
 set and RC_TARGET, RC_CPB or MB_TARGET is 0 or RC_INIT exceeds RC_CPB.
