@@ -150,6 +150,14 @@ Blocks in the record are in raster order inside the macroblock (block
 are in quarter samples. ``i4_modes`` holds the Intra 4x4 mode of every block
 in the same raster order. ``luma_nz`` and ``chroma_nz`` are the CAVLC
 ``TotalCoeff`` of each coded 4x4 block (AC only for Intra16x16 and chroma).
+In a macroblock coded with the 8x8 transform, the four ``luma_nz`` entries
+of an 8x8 block all hold the number of non-zero levels of the 8x8 block,
+limited to 16. A test for a non-zero ``luma_nz`` therefore gives the 8x8
+block's coded_block_pattern bit, which is what the coded_block_flag
+increments and the bS 2 test of the deblocking filter need for such a
+neighbour. ``transform_8x8`` is transform_size_8x8_flag as the decoder
+derives it, so it is 0 for an inter macroblock whose luma coded_block_pattern
+is 0.
 
 Coefficient buffer entries hold levels in zig-zag scan order:
 
@@ -161,6 +169,11 @@ Coefficient buffer entries hold levels in zig-zag scan order:
    * - 0 to 15
      - luma 4x4 blocks in raster order. For Intra16x16 position 0 is 0 and
        positions 1 to 15 hold the AC levels
+   * - 0 to 15, 8x8 transform
+     - entry ``4 * b + k`` holds positions ``16 k`` to ``16 k + 15`` of
+       the 64 levels of 8x8 block ``b`` (raster order of the 8x8 blocks), in
+       the 8x8 frame zig-zag scan. The 64 levels of a block are therefore
+       entries ``4 b`` to ``4 b + 3`` read in turn
    * - 16
      - Intra16x16 luma DC levels in zig-zag order
    * - 17, 18
@@ -595,6 +608,61 @@ The units assert the schedule: pv_intra checks that the loop ends at cycle
 that the code request comes no later than cycle 600. The unit testbench
 checks that the record and both done pulses come once per macroblock, inside
 the slot (``make test-intra``).
+
+8x8 block engine
+----------------
+
+pv_xfm_blk8 codes one 8x8 luma block: forward 8x8 transform, quantization,
+scaling, inverse transform, prediction added and clipped, with the
+arithmetic of the algorithm specification ("8x8 transform"). A block enters
+as four beats on consecutive cycles, and each beat carries two rows of 8
+samples (rows ``2 b`` and ``2 b + 1`` in beat ``b``, row ``2 b`` in samples 0
+to 7). A new block can start in the cycle after the last beat of the one
+before, so the engine takes one block every 4 cycles. The Intra 8x8 loop
+and the pv_xfm coding pass each have their own instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_valid``, ``i_beat``
+     - 1, 2
+     - a beat of the input block, beats 0 to 3 on consecutive cycles
+   * - ``i_tag``
+     - ``TAG_W`` (parameter, 4 by default)
+     - label of the block, returned with its levels and samples
+   * - ``i_src``, ``i_pred``
+     - 16 x 8
+     - source and prediction samples of the beat
+   * - ``i_rem``, ``i_div``
+     - 3, 4
+     - ``QP mod 6`` and ``QP / 6`` of the luma QP
+   * - ``i_deadzone``
+     - 10
+     - DEADZONE.INTRA or DEADZONE.INTER
+   * - ``o_level_valid``, ``o_level_beat``, ``o_level_tag``
+     - 1, 2, ``TAG_W``
+     - a beat of levels, beats 0 to 3 on consecutive cycles
+   * - ``o_level``
+     - 16 x 13, signed
+     - levels at zig-zag positions ``16 k`` to ``16 k + 15`` in beat ``k``
+   * - ``o_recon_valid``, ``o_recon_beat``, ``o_recon_tag``
+     - 1, 2, ``TAG_W``
+     - a beat of reconstructed samples, beats 0 to 3 on consecutive cycles
+   * - ``o_recon``
+     - 16 x 8
+     - reconstructed rows ``2 b`` and ``2 b + 1`` in beat ``b``
+
+``i_tag``, ``i_rem``, ``i_div`` and ``i_deadzone`` are taken with beat 0 and
+ignored in the other beats. Beat ``k`` of the levels leaves 17 cycles after
+input beat 0 (that is, ``o_level_valid`` is high in cycles 17 to 20 when
+beat 0 entered in cycle 0), and beat ``b`` of the reconstruction leaves 21
+cycles after input beat ``b`` (cycles 21 to 24). The last row of a block is
+therefore ready 25 cycles after its first beat entered. The engine has no
+back-pressure and no reset of its data path. It asserts that the four beats
+of a block come in order on consecutive cycles.
 
 Reset
 -----

@@ -230,4 +230,182 @@ package pv_s3_pkg;
     endcase
   endfunction
 
+  // 8x8 transform
+
+  localparam int unsigned BLK8_BEATS = 4;
+
+  // Position class of row i and column j of an 8x8 block, 0 to 5
+  function automatic logic [2:0] pos_class8(input int i, input int j);
+    if ((i % 4) == 0 && (j % 4) == 0) return 3'd0;
+    if ((i % 2) == 1 && (j % 2) == 1) return 3'd1;
+    if ((i % 4) == 2 && (j % 4) == 2) return 3'd2;
+    if (((i % 4) == 0 && (j % 2) == 1) || ((i % 2) == 1 && (j % 4) == 0)) return 3'd3;
+    if (((i % 4) == 0 && (j % 4) == 2) || ((i % 4) == 2 && (j % 4) == 0)) return 3'd4;
+    return 3'd5;
+  endfunction
+
+  // Quantization multiplier of the 8x8 transform
+  function automatic logic [14:0] quant_mf8(input logic [2:0] rem, input logic [2:0] cls);
+    logic [14:0] result;
+    case ({
+      rem, cls
+    })
+      {3'd0, 3'd0} : result = 15'd13107;
+      {3'd0, 3'd1} : result = 15'd11428;
+      {3'd0, 3'd2} : result = 15'd20972;
+      {3'd0, 3'd3} : result = 15'd12222;
+      {3'd0, 3'd4} : result = 15'd16777;
+      {3'd0, 3'd5} : result = 15'd15481;
+      {3'd1, 3'd0} : result = 15'd11916;
+      {3'd1, 3'd1} : result = 15'd10826;
+      {3'd1, 3'd2} : result = 15'd19174;
+      {3'd1, 3'd3} : result = 15'd11058;
+      {3'd1, 3'd4} : result = 15'd14980;
+      {3'd1, 3'd5} : result = 15'd14290;
+      {3'd2, 3'd0} : result = 15'd10082;
+      {3'd2, 3'd1} : result = 15'd8943;
+      {3'd2, 3'd2} : result = 15'd15978;
+      {3'd2, 3'd3} : result = 15'd9675;
+      {3'd2, 3'd4} : result = 15'd12710;
+      {3'd2, 3'd5} : result = 15'd11985;
+      {3'd3, 3'd0} : result = 15'd9362;
+      {3'd3, 3'd1} : result = 15'd8228;
+      {3'd3, 3'd2} : result = 15'd14913;
+      {3'd3, 3'd3} : result = 15'd8931;
+      {3'd3, 3'd4} : result = 15'd11984;
+      {3'd3, 3'd5} : result = 15'd11259;
+      {3'd4, 3'd0} : result = 15'd8192;
+      {3'd4, 3'd1} : result = 15'd7346;
+      {3'd4, 3'd2} : result = 15'd13159;
+      {3'd4, 3'd3} : result = 15'd7740;
+      {3'd4, 3'd4} : result = 15'd10486;
+      {3'd4, 3'd5} : result = 15'd9777;
+      {3'd5, 3'd0} : result = 15'd7282;
+      {3'd5, 3'd1} : result = 15'd6428;
+      {3'd5, 3'd2} : result = 15'd11570;
+      {3'd5, 3'd3} : result = 15'd6830;
+      {3'd5, 3'd4} : result = 15'd9118;
+      {3'd5, 3'd5} : result = 15'd8640;
+      default: result = '0;
+    endcase
+    return result;
+  endfunction
+
+  // normAdjust8x8, the dequantization scale with flat weights divided by 16
+  function automatic logic [5:0] norm_adjust8(input logic [2:0] rem, input logic [2:0] cls);
+    logic [5:0] result;
+    case ({
+      rem, cls
+    })
+      {3'd0, 3'd0} : result = 6'd20;
+      {3'd0, 3'd1} : result = 6'd18;
+      {3'd0, 3'd2} : result = 6'd32;
+      {3'd0, 3'd3} : result = 6'd19;
+      {3'd0, 3'd4} : result = 6'd25;
+      {3'd0, 3'd5} : result = 6'd24;
+      {3'd1, 3'd0} : result = 6'd22;
+      {3'd1, 3'd1} : result = 6'd19;
+      {3'd1, 3'd2} : result = 6'd35;
+      {3'd1, 3'd3} : result = 6'd21;
+      {3'd1, 3'd4} : result = 6'd28;
+      {3'd1, 3'd5} : result = 6'd26;
+      {3'd2, 3'd0} : result = 6'd26;
+      {3'd2, 3'd1} : result = 6'd23;
+      {3'd2, 3'd2} : result = 6'd42;
+      {3'd2, 3'd3} : result = 6'd24;
+      {3'd2, 3'd4} : result = 6'd33;
+      {3'd2, 3'd5} : result = 6'd31;
+      {3'd3, 3'd0} : result = 6'd28;
+      {3'd3, 3'd1} : result = 6'd25;
+      {3'd3, 3'd2} : result = 6'd45;
+      {3'd3, 3'd3} : result = 6'd26;
+      {3'd3, 3'd4} : result = 6'd35;
+      {3'd3, 3'd5} : result = 6'd33;
+      {3'd4, 3'd0} : result = 6'd32;
+      {3'd4, 3'd1} : result = 6'd28;
+      {3'd4, 3'd2} : result = 6'd51;
+      {3'd4, 3'd3} : result = 6'd30;
+      {3'd4, 3'd4} : result = 6'd40;
+      {3'd4, 3'd5} : result = 6'd38;
+      {3'd5, 3'd0} : result = 6'd36;
+      {3'd5, 3'd1} : result = 6'd32;
+      {3'd5, 3'd2} : result = 6'd58;
+      {3'd5, 3'd3} : result = 6'd34;
+      {3'd5, 3'd4} : result = 6'd46;
+      {3'd5, 3'd5} : result = 6'd43;
+      default: result = '0;
+    endcase
+    return result;
+  endfunction
+
+  // Raster index of each 8x8 zig-zag position
+  function automatic int zigzag8(input int pos);
+    case (pos)
+      0: return 0;
+      1: return 1;
+      2: return 8;
+      3: return 16;
+      4: return 9;
+      5: return 2;
+      6: return 3;
+      7: return 10;
+      8: return 17;
+      9: return 24;
+      10: return 32;
+      11: return 25;
+      12: return 18;
+      13: return 11;
+      14: return 4;
+      15: return 5;
+      16: return 12;
+      17: return 19;
+      18: return 26;
+      19: return 33;
+      20: return 40;
+      21: return 48;
+      22: return 41;
+      23: return 34;
+      24: return 27;
+      25: return 20;
+      26: return 13;
+      27: return 6;
+      28: return 7;
+      29: return 14;
+      30: return 21;
+      31: return 28;
+      32: return 35;
+      33: return 42;
+      34: return 49;
+      35: return 56;
+      36: return 57;
+      37: return 50;
+      38: return 43;
+      39: return 36;
+      40: return 29;
+      41: return 22;
+      42: return 15;
+      43: return 23;
+      44: return 30;
+      45: return 37;
+      46: return 44;
+      47: return 51;
+      48: return 58;
+      49: return 59;
+      50: return 52;
+      51: return 45;
+      52: return 38;
+      53: return 31;
+      54: return 39;
+      55: return 46;
+      56: return 53;
+      57: return 60;
+      58: return 61;
+      59: return 54;
+      60: return 47;
+      61: return 55;
+      62: return 62;
+      default: return 63;
+    endcase
+  endfunction
+
 endpackage

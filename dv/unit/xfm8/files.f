@@ -1,0 +1,4 @@
+rtl/pv_pkg.sv
+rtl/pv_s3_pkg.sv
+rtl/pv_xfm_blk8.sv
+dv/unit/xfm8/tb_xfm8.sv
