@@ -609,6 +609,55 @@ that the code request comes no later than cycle 600. The unit testbench
 checks that the record and both done pulses come once per macroblock, inside
 the slot (``make test-intra``).
 
+Coding pass with the 8x8 transform
+----------------------------------
+
+pv_intra asks for the 8x8 transform with ``transform_8x8`` of
+``pv_s3_req_t``, valid with ``code_valid``. pv_xfm takes it with mode
+``RES_INTER`` (DEADZONE.INTER, luma prediction from pv_fme) and
+``RES_INTRA4`` (Intra 8x8, DEADZONE.INTRA, luma prediction rows from
+pv_intra), and ignores it with the other modes. pv_intra sets it for an
+Intra 8x8 macroblock, and for an inter macroblock when
+``inter_transform_8x8()`` of ``pv_s3_pkg`` returns 1 for
+``cfg.transform_8x8``, the kind and the sub-types. The summary returns
+``transform_8x8`` of ``pv_s3_rsp_t`` with ``sum_valid``. It is 1 for Intra
+8x8 and for an inter macroblock that took the 8x8 transform with a non-zero
+luma coded_block_pattern, and pv_intra copies it into the record of those
+macroblocks. A macroblock that ends as P_Skip or I_PCM carries 0.
+
+The pass keeps its 106 cycles. Chroma runs first, on the steps of the 4x4
+pass moved 16 cycles earlier, and the luma 8x8 blocks follow through the
+pass's own pv_xfm_blk8. The inverse 4x4 pass leaves out the luma blocks. With
+the code request at cycle 580 the steps are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - Work
+   * - 582 to 589
+     - chroma 4x4 blocks enter the forward transform
+   * - 588 to 603
+     - chroma levels, the zero luma DC entry, the chroma DC levels and the
+       zero entries 27 to 31 written to the coefficient buffer
+   * - 590 to 597, 600 to 607
+     - luma beats into the 8x8 engine, blocks 0 and 1, then blocks 2 and 3.
+       The gap keeps block 2 from overwriting assembled rows that are still
+       waiting to be written
+   * - 608 to 615, 618 to 625
+     - luma levels written to entries 0 to 15, as listed under "Double
+       buffers"
+   * - 617 to 624, 627 to 634
+     - luma reconstruction rows 0 to 7, then 8 to 15
+   * - 633 onwards
+     - chroma inverse pass, the I_PCM decision and the rest of the pass as
+       with the 4x4 transform, ``o_done`` at cycle 686
+
+The last level write comes at cycle 625, inside the window in which the bin
+counter takes levels (up to cycle 627). pv_xfm asserts that the 8x8 path never shares
+a cycle of the coefficient or reconstruction writes, or of the row reads,
+with the 4x4 path.
+
 8x8 block engine
 ----------------
 

@@ -35,6 +35,7 @@ package pv_s3_pkg;
     logic [15:0][PIX_W-1:0] pred;
     logic code_valid;
     res_mode_e mode;
+    logic transform_8x8;
   } pv_s3_req_t;
 
   // Reconstruction rows and the residual summary from pv_xfm to pv_intra.
@@ -49,6 +50,7 @@ package pv_s3_pkg;
     logic [5:0] cbp;
     logic [15:0][4:0] luma_nz;
     logic [7:0][4:0] chroma_nz;
+    logic transform_8x8;
   } pv_s3_rsp_t;
 
   // Neighbour state kept per column: inter flag, reference bits of the
@@ -233,6 +235,20 @@ package pv_s3_pkg;
   // 8x8 transform
 
   localparam int unsigned BLK8_BEATS = 4;
+
+  // An inter macroblock other than P_Skip takes the 8x8 transform whenever
+  // it has no partition below 8x8
+  function automatic logic inter_transform_8x8(input logic enabled, input mb_kind_e kind,
+                                               input sub_kind_e [3:0] sub_kind);
+    logic all_8x8;
+    all_8x8 = 1'b1;
+    for (int q = 0; q < 4; q++) if (sub_kind[q] != SUB_8X8) all_8x8 = 1'b0;
+    case (kind)
+      MB_P_16X16, MB_P_16X8, MB_P_8X16: return enabled;
+      MB_P_8X8: return enabled && all_8x8;
+      default: return 1'b0;
+    endcase
+  endfunction
 
   // Position class of row i and column j of an 8x8 block, 0 to 5
   function automatic logic [2:0] pos_class8(input int i, input int j);

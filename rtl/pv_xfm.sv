@@ -35,6 +35,13 @@ module pv_xfm
   localparam int unsigned INV_READ = 36;
   localparam int unsigned PCM_READ = 70;
   localparam int unsigned SUM_STEP = XFM_CODE_CYCLES - 1;
+  localparam int unsigned CHROMA_FIRST_SHIFT = 16;
+  localparam int unsigned FEED_FIRST = 9;
+  localparam int unsigned FEED_GAP = 2;
+  localparam int unsigned FEED_SECOND = FEED_FIRST + 2 * BLK8_BEATS + FEED_GAP;
+  // The bin counter takes levels up to INTRA_CODE_CYCLE + 47, two cycles
+  // after the write is decided on a step
+  localparam int unsigned XFM_LEVEL_END_STEP = 46;
   localparam int unsigned STEP_W = 8;
   localparam int unsigned DC_W = 28;
   localparam int unsigned LEVEL_ROW_BITS = 16 * LEVEL_W;
@@ -74,6 +81,7 @@ module pv_xfm
   logic      [STEP_W-1:0] step_r;
   logic      [STEP_W-1:0] step_nxt;
   res_mode_e              mode_r;
+  logic                   blk8_r;
 
   always_comb begin
     running_nxt = running_r;
@@ -98,8 +106,19 @@ module pv_xfm
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_s3_req.code_valid) mode_r <= i_s3_req.mode;
+    if (i_s3_req.code_valid) begin
+      mode_r <= i_s3_req.mode;
+      blk8_r <= i_s3_req.transform_8x8 && (i_s3_req.mode == RES_INTER || i_s3_req.mode == RES_INTRA4);
+    end
   end
+
+  // With the 8x8 transform, chroma runs first on the steps of the 4x4 path
+  // shifted by 16, and the luma blocks go through the 8x8 engine after it
+  logic [STEP_W-1:0] chroma_shift;
+  logic [STEP_W-1:0] xstep;
+
+  assign chroma_shift = blk8_r ? STEP_W'(CHROMA_FIRST_SHIFT) : '0;
+  assign xstep = step_r + chroma_shift;
 
   // Step decode
   logic              fwd_read;
@@ -115,13 +134,14 @@ module pv_xfm
   logic [STEP_W-1:0] inv_offset;
   logic [STEP_W-1:0] pcm_offset;
 
-  assign fwd_offset = step_r - STEP_W'(FWD_FIRST);
+  assign fwd_offset = xstep - STEP_W'(FWD_FIRST);
   assign inv_offset = step_r - STEP_W'(INV_READ);
   assign pcm_offset = step_r - STEP_W'(PCM_READ);
-  assign fwd_read = running_r && step_r < STEP_W'(S3_ROWS) && step_r[1:0] == 2'd0;
+  assign fwd_read = running_r && xstep < STEP_W'(S3_ROWS) && xstep[1:0] == 2'd0;
   assign fwd_enter = running_r && step_r >= STEP_W'(FWD_FIRST) && fwd_offset < STEP_W'(S3_ROWS);
   assign fwd_index = fwd_offset[4:0];
-  assign inv_read = running_r && step_r >= STEP_W'(INV_READ) && inv_offset < STEP_W'(S3_ROWS);
+  assign inv_read = running_r && step_r >= STEP_W'(INV_READ) && inv_offset < STEP_W'(S3_ROWS)
+      && !(blk8_r && inv_offset < STEP_W'(16));
   assign inv_group_read = inv_read && inv_offset[1:0] == 2'd0;
   assign inv_index = inv_offset[4:0];
   assign pcm_read = running_r && step_r >= STEP_W'(PCM_READ) && pcm_offset < STEP_W'(32);
@@ -131,6 +151,35 @@ module pv_xfm
     if (!i_rst_n) inv_enter <= 1'b0;
     else inv_enter <= inv_read;
   end
+
+  // Luma beats of the 8x8 engine, one block row at a time
+  logic       feed_valid;
+  logic [3:0] feed_beat;
+  logic       feed_read;
+  logic [2:0] feed_read_group;
+
+  function automatic logic [4:0] feed_slot(input logic [STEP_W-1:0] step);
+    if (step >= STEP_W'(FEED_FIRST) && step < STEP_W'(FEED_FIRST + 2 * BLK8_BEATS))
+      return {1'b1, 4'(step - STEP_W'(FEED_FIRST))};
+    if (step >= STEP_W'(FEED_SECOND) && step < STEP_W'(FEED_SECOND + 2 * BLK8_BEATS))
+      return {1'b1, 4'(step - STEP_W'(FEED_SECOND) + STEP_W'(2 * BLK8_BEATS))};
+    return '0;
+  endfunction
+
+  // Read the group of each beat a step ahead: block b8, beat k takes rows
+  // 2k and 2k+1 of the block, which lie in group 2 * b8[1] + k[1]
+  logic [4:0] feed_now;
+  // The next step's read needs only its block row and beat pair
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [4:0] feed_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign feed_now        = feed_slot(step_r);
+  assign feed_next       = feed_slot(step_r + 1'b1);
+  assign feed_valid      = running_r && blk8_r && feed_now[4];
+  assign feed_beat       = feed_now[3:0];
+  assign feed_read       = running_r && blk8_r && feed_next[4];
+  assign feed_read_group = {1'b0, feed_next[3], feed_next[1]};
 
   // Source and prediction rows
   logic       pcm_use;
@@ -150,15 +199,15 @@ module pv_xfm
   row_t       local_wr_pix;
 
   // Cr entries 24 to 31 read the chroma rows again
-  assign pcm_row       = pcm_entry[4:3] == 2'b11 ? pcm_entry[4:2] - 3'd2 : pcm_entry[4:2];
+  assign pcm_row = pcm_entry[4:3] == 2'b11 ? pcm_entry[4:2] - 3'd2 : pcm_entry[4:2];
 
-  assign pcm_use       = pcm_read;
-  assign src_rd_group  = pcm_use ? pcm_row[4:2] : step_r[4:2];
-  assign pred_rd_en    = fwd_read || inv_group_read;
-  assign pred_rd_group = inv_group_read ? inv_offset[4:2] : step_r[4:2];
-  assign local_wr_en   = i_s3_req.pred_valid || mc_row_valid;
-  assign local_wr_row  = i_s3_req.pred_valid ? i_s3_req.pred_row : {2'b10, mc_row};
-  assign local_wr_pix  = i_s3_req.pred_valid ? i_s3_req.pred : mc_pix;
+  assign pcm_use = pcm_read;
+  assign src_rd_group = pcm_use ? pcm_row[4:2] : feed_read ? feed_read_group : xstep[4:2];
+  assign pred_rd_en = fwd_read || inv_group_read || feed_read;
+  assign pred_rd_group = inv_group_read ? inv_offset[4:2] : feed_read ? feed_read_group : xstep[4:2];
+  assign local_wr_en = i_s3_req.pred_valid || mc_row_valid;
+  assign local_wr_row = i_s3_req.pred_valid ? i_s3_req.pred_row : {2'b10, mc_row};
+  assign local_wr_pix = i_s3_req.pred_valid ? i_s3_req.pred : mc_pix;
 
   pv_xfm_rows u_rows (
       .i_clk          (i_clk),
@@ -172,7 +221,7 @@ module pv_xfm
       .i_local_wr_en  (local_wr_en),
       .i_local_wr_row (local_wr_row),
       .i_local_wr_pix (local_wr_pix),
-      .i_src_rd_en    (fwd_read || pcm_use),
+      .i_src_rd_en    (fwd_read || pcm_use || feed_read),
       .i_src_rd_group (src_rd_group),
       .i_pred_rd_en   (pred_rd_en),
       .i_pred_rd_group(pred_rd_group),
@@ -273,8 +322,8 @@ module pv_xfm
       luma_dc_step   <= 1'b0;
       chroma_dc_step <= 1'b0;
     end else begin
-      luma_dc_step   <= running_nxt && step_nxt == STEP_W'(LUMA_DC_STEP);
-      chroma_dc_step <= running_nxt && step_nxt == STEP_W'(CHROMA_DC_STEP);
+      luma_dc_step   <= running_nxt && step_nxt + chroma_shift == STEP_W'(LUMA_DC_STEP);
+      chroma_dc_step <= running_nxt && step_nxt + chroma_shift == STEP_W'(CHROMA_DC_STEP);
     end
   end
 
@@ -426,6 +475,76 @@ module pv_xfm
     end
   end
 
+  // 8x8 luma blocks
+  logic [15:0][PIX_W-1:0] blk8_src;
+  logic [15:0][PIX_W-1:0] blk8_pred;
+
+  always_comb begin
+    for (int p = 0; p < 16; p++) begin
+      blk8_src[p]  = src_rows[2*feed_beat[0]+p/8][8*feed_beat[2]+p%8];
+      blk8_pred[p] = pred_rows[2*feed_beat[0]+p/8][8*feed_beat[2]+p%8];
+    end
+  end
+
+  logic                            blk8_level_valid;
+  logic        [ 1:0]              blk8_level_beat;
+  logic        [ 1:0]              blk8_level_tag;
+  logic signed [15:0][LEVEL_W-1:0] blk8_level;
+  logic                            blk8_recon_valid;
+  logic        [ 1:0]              blk8_recon_beat;
+  logic        [ 1:0]              blk8_recon_tag;
+  logic        [15:0][  PIX_W-1:0] blk8_recon;
+
+  pv_xfm_blk8 #(
+      .TAG_W(2)
+  ) u_blk8 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (feed_valid),
+      .i_beat       (feed_beat[1:0]),
+      .i_tag        (feed_beat[3:2]),
+      .i_src        (blk8_src),
+      .i_pred       (blk8_pred),
+      .i_rem        (luma_rem_r),
+      .i_div        (luma_div_r),
+      .i_deadzone   (mode_r == RES_INTER ? i_cfg.deadzone_inter : i_cfg.deadzone_intra),
+      .o_level_valid(blk8_level_valid),
+      .o_level_beat (blk8_level_beat),
+      .o_level_tag  (blk8_level_tag),
+      .o_level      (blk8_level),
+      .o_recon_valid(blk8_recon_valid),
+      .o_recon_beat (blk8_recon_beat),
+      .o_recon_tag  (blk8_recon_tag),
+      .o_recon      (blk8_recon)
+  );
+
+  // Assemble the eight rows of a block row. Writing starts with the right
+  // block's first beat, and every row is written before the next block row
+  // reaches it.
+  row_t [7:0] blk8_rows_r;
+  logic [3:0] blk8_emit_count_r;
+  logic       blk8_emit_half_r;
+  logic [2:0] blk8_emit_row;
+
+  always_ff @(posedge i_clk) begin
+    if (blk8_recon_valid) begin
+      for (int p = 0; p < 16; p++) begin
+        blk8_rows_r[2*blk8_recon_beat+p/8][8*blk8_recon_tag[0]+p%8] <= blk8_recon[p];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) blk8_emit_count_r <= '0;
+    else if (blk8_recon_valid && blk8_recon_tag[0] && blk8_recon_beat == 2'd0)
+      blk8_emit_count_r <= 4'd8;
+    else if (blk8_emit_count_r != '0) blk8_emit_count_r <= blk8_emit_count_r - 4'd1;
+    if (blk8_recon_valid && blk8_recon_tag[0] && blk8_recon_beat == 2'd0)
+      blk8_emit_half_r <= blk8_recon_tag[1];
+  end
+
+  assign blk8_emit_row = 3'(4'd8 - blk8_emit_count_r);
+
   // Residual summary
   logic [PCM_BOUND_W-1:0]      bound;
   logic                        pcm_r;
@@ -438,10 +557,11 @@ module pv_xfm
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_clear      (i_s3_req.code_valid),
-      .i_quant_valid(quant_valid),
-      .i_quant_tag  (quant_tag),
-      .i_quant_level(quant_level),
+      .i_quant_valid(quant_valid || blk8_level_valid),
+      .i_quant_tag  (blk8_level_valid ? {1'b0, blk8_level_tag, blk8_level_beat} : quant_tag),
+      .i_quant_level(blk8_level_valid ? blk8_level : quant_level),
       .i_intra16    (mode_r == RES_INTRA16),
+      .i_blk8       (blk8_r),
       .o_bound      (bound),
       .o_all_zero   (all_zero),
       .o_cbp        (cbp),
@@ -484,13 +604,17 @@ module pv_xfm
         end else begin
           o_coef_wr.level <= zigzag_levels(quant_level);
         end
-      end else if (running_r && step_r == STEP_W'(CR_DC_STEP)) begin
+      end else if (blk8_level_valid) begin
+        o_coef_wr.valid <= 1'b1;
+        o_coef_wr.blk   <= {1'b0, blk8_level_tag, blk8_level_beat};
+        for (int k = 0; k < 16; k++) o_coef_wr.level[k] <= 16'($signed(blk8_level[k]));
+      end else if (running_r && xstep == STEP_W'(CR_DC_STEP)) begin
         o_coef_wr.valid <= 1'b1;
         o_coef_wr.blk   <= 5'd18;
         for (int k = 0; k < 4; k++) o_coef_wr.level[k] <= 16'($signed(chroma_dc_level[4+k]));
-      end else if (running_r && step_r >= STEP_W'(ZERO_STEP) && step_r < STEP_W'(ZERO_STEP + 5)) begin
+      end else if (running_r && xstep >= STEP_W'(ZERO_STEP) && xstep < STEP_W'(ZERO_STEP + 5)) begin
         o_coef_wr.valid <= 1'b1;
-        o_coef_wr.blk   <= 5'(27 + 32'(step_r - STEP_W'(ZERO_STEP)));
+        o_coef_wr.blk   <= 5'(27 + 32'(xstep - STEP_W'(ZERO_STEP)));
       end else if (pcm_fill && pcm_r) begin
         o_coef_wr.valid <= 1'b1;
         o_coef_wr.blk   <= pcm_fill_entry;
@@ -526,6 +650,10 @@ module pv_xfm
         o_recon_wr.valid <= 1'b1;
         o_recon_wr.row   <= row;
         o_recon_wr.pix   <= row[4] ? interleave(emit_rows_r[row[1:0]]) : emit_rows_r[row[1:0]];
+      end else if (blk8_emit_count_r != '0) begin
+        o_recon_wr.valid <= 1'b1;
+        o_recon_wr.row   <= {1'b0, blk8_emit_half_r, blk8_emit_row};
+        o_recon_wr.pix   <= blk8_rows_r[blk8_emit_row];
       end else if (pcm_fill && pcm_r && pcm_fill_entry < 5'd24) begin
         o_recon_wr.valid <= 1'b1;
         o_recon_wr.row <= pcm_fill_entry;
@@ -538,16 +666,17 @@ module pv_xfm
 
   // Summary and reconstruction rows for pv_intra
   always_comb begin
-    o_s3_rsp             = '0;
-    o_s3_rsp.recon_valid = o_recon_wr.valid;
-    o_s3_rsp.recon_row   = o_recon_wr.row;
-    o_s3_rsp.recon       = o_recon_wr.pix;
-    o_s3_rsp.sum_valid   = o_done;
-    o_s3_rsp.pcm         = pcm_r;
-    o_s3_rsp.all_zero    = all_zero;
-    o_s3_rsp.cbp         = cbp;
-    o_s3_rsp.luma_nz     = luma_nz;
-    o_s3_rsp.chroma_nz   = chroma_nz;
+    o_s3_rsp               = '0;
+    o_s3_rsp.recon_valid   = o_recon_wr.valid;
+    o_s3_rsp.recon_row     = o_recon_wr.row;
+    o_s3_rsp.recon         = o_recon_wr.pix;
+    o_s3_rsp.sum_valid     = o_done;
+    o_s3_rsp.pcm           = pcm_r;
+    o_s3_rsp.all_zero      = all_zero;
+    o_s3_rsp.cbp           = cbp;
+    o_s3_rsp.luma_nz       = luma_nz;
+    o_s3_rsp.chroma_nz     = chroma_nz;
+    o_s3_rsp.transform_8x8 = blk8_r && (mode_r != RES_INTER || cbp[3:0] != '0);
   end
 
   always_ff @(posedge i_clk) begin
@@ -582,6 +711,24 @@ module pv_xfm
   a_slot_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s3.start |-> !running_r && !fetch_busy);
+
+  // The 8x8 path shares the coefficient and reconstruction writes with no other source
+  a_blk8_level_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    blk8_level_valid |-> !quant_valid && !(running_r && xstep >= STEP_W'(CR_DC_STEP)
+        && xstep < STEP_W'(ZERO_STEP + 5)));
+
+  a_blk8_rows_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    blk8_emit_count_r != '0 |-> emit_count_r == '0 && !(pcm_fill && pcm_r));
+
+  a_blk8_feed_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    feed_read |-> !fwd_read && !inv_group_read && !pcm_use);
+
+  a_blk8_levels_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    blk8_level_valid |-> running_r && step_r < STEP_W'(XFM_LEVEL_END_STEP));
 
   // Coefficient and reconstruction writes stay inside the layouts
   a_recon_row :

@@ -10,6 +10,7 @@ module pv_xfm_sum
     input  logic    [            4:0]      i_quant_tag,
     input  levels_t                        i_quant_level,
     input  logic                           i_intra16,
+    input  logic                           i_blk8,
     output logic    [PCM_BOUND_W-1:0]      o_bound,
     output logic                           o_all_zero,
     output logic    [            5:0]      o_cbp,
@@ -37,6 +38,7 @@ module pv_xfm_sum
   logic                                       any_level_r;
   logic [             15:0][             4:0] luma_nz_r;
   logic [              7:0][             4:0] chroma_nz_r;
+  logic [              6:0]                   blk8_count_r;
 
   // Price each level, capped cost plus three
   always_ff @(posedge i_clk) begin
@@ -88,7 +90,21 @@ module pv_xfm_sum
     end else if (count_valid_r) begin
       bound_r <= bound_r + PCM_BOUND_W'(block_bound_r);
       if (count_any_r) any_level_r <= 1'b1;
-      if (count_tag_r < 5'd16) begin
+      if (count_tag_r < 5'd16 && i_blk8) begin
+        logic [6:0] blk8_count;
+        logic [1:0] blk8;
+        blk8 = count_tag_r[3:2];
+        blk8_count = (count_tag_r[1:0] == 2'd0 ? 7'd0 : blk8_count_r) + 7'(level_count_r);
+        blk8_count_r <= blk8_count;
+        if (count_any_r) luma_cbp_r[blk8] <= 1'b1;
+        if (count_tag_r[1:0] == 2'd3) begin
+          for (int b = 0; b < 4; b++) begin
+            luma_nz_r[{
+              blk8[1], b[1], blk8[0], b[0]
+            }] <= blk8_count > 7'd16 ? 5'd16 : 5'(blk8_count);
+          end
+        end
+      end else if (count_tag_r < 5'd16) begin
         luma_nz_r[count_tag_r[3:0]] <= level_count_r;
         if (count_any_r) begin
           luma_ac_any_r <= 1'b1;

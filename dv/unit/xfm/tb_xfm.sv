@@ -4,7 +4,7 @@ module tb_xfm;
   import pv_pkg::*;
   import pv_s3_pkg::*;
 
-  localparam int NUM_CASES = 320;
+  localparam int NUM_CASES = 360;
   localparam int CASE_WORDS = 2000;
   localparam int PARAM_BASE = 0;
   localparam int MV_BASE = 16;
@@ -128,8 +128,9 @@ module tb_xfm;
         end
       end
       if (cyc_r == CODE_CYCLE) begin
-        s3_req.code_valid = 1'b1;
-        s3_req.mode       = mode;
+        s3_req.code_valid    = 1'b1;
+        s3_req.mode          = mode;
+        s3_req.transform_8x8 = word(cur, PARAM_BASE + 10) != 0;
       end
     end
     if (running && next >= 0 && cyc_r >= FME_CYCLE && cyc_r < FME_CYCLE + 16) begin
@@ -332,6 +333,11 @@ module tb_xfm;
               )
           );
       end
+    end
+    if (int'(got_summary.transform_8x8) != word(index, SUMMARY_BASE + 27)) begin
+      errors++;
+      $display("  case %0d: summary transform_8x8 %0d, expected %0d", index,
+               got_summary.transform_8x8, word(index, SUMMARY_BASE + 27));
     end
     for (int b = 0; b < 8; b++) begin
       if (int'(got_summary.chroma_nz[b]) != word(index, SUMMARY_BASE + 19 + b)) begin

@@ -14,11 +14,16 @@ import pv_macroblock  # noqa: E402
 import pv_tables  # noqa: E402
 import pv_xform  # noqa: E402
 
+# The 8x8 luma of a case comes from the separate implementation of the 8x8 engine testbench
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "xfm8"))
+import xfm8_ref  # noqa: E402
+
 PIC_MB_COLS = 6
 PIC_MB_ROWS = 5
 CHROMA_W = PIC_MB_COLS * 8
 CHROMA_H = PIC_MB_ROWS * 8
-NUM_CASES = 320
+BASE_CASES = 320
+NUM_CASES = 360
 SEED = 20240611
 
 MODE_NONE, MODE_INTER, MODE_INTRA16, MODE_INTRA4 = 0, 1, 2, 3
@@ -37,7 +42,22 @@ LEVEL_LIMIT = pv_xform.LEVEL_LIMIT
 MODES = ("P_16X16", "P_16X8", "P_8X16", "P_8X8")
 
 
-def code_macroblock(src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, qpc, deadzone):
+def code_luma8(src_y, pred_y, qp, deadzone):
+    """Levels of the four 8x8 blocks in scan order and the luma reconstruction"""
+    scans = []
+    recon = np.zeros((16, 16), dtype=np.int64)
+    for b8 in range(4):
+        rows = slice(8 * (b8 // 2), 8 * (b8 // 2) + 8)
+        cols = slice(8 * (b8 % 2), 8 * (b8 % 2) + 8)
+        scan, block = xfm8_ref.code8(np.asarray(src_y)[rows, cols].tolist(),
+                                     np.asarray(pred_y)[rows, cols].tolist(), qp, deadzone)
+        scans.append(np.array(scan, dtype=np.int64))
+        recon[rows, cols] = block
+    return scans, recon
+
+
+def code_macroblock(src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, qpc, deadzone,
+                    transform_8x8=False):
     """Coefficient entries, reconstruction planes and the summary of one macroblock"""
     chroma = (src_cb, src_cr)
     chroma_pred = (pred_cb, pred_cr)
@@ -57,17 +77,34 @@ def code_macroblock(src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, q
         kind = "P_SKIP"
     levels += coded["chroma_dc"] + coded["chroma_ac"]
 
+    # Replace the 4x4 luma by the four 8x8 blocks
+    blk8 = transform_8x8 and mode in (MODE_INTER, MODE_INTRA4)
+    if blk8:
+        scans, recon_y = code_luma8(src_y, pred_y, qp, deadzone)
+        chroma_levels = coded["chroma_dc"] + coded["chroma_ac"]
+        levels = scans + chroma_levels
+        coded["pcm_bound"] = pv_macroblock.pcm_bound(levels)
+        coded["nonzero_levels"] = pv_macroblock.count_nonzero(levels)
+        cbp_luma = sum(1 << b8 for b8 in range(4) if np.any(scans[b8]))
+        coded["cbp"] = (coded["cbp"] & 0x30) | cbp_luma
+        coded["luma_nz"] = [min(16, int(np.count_nonzero(scans[2 * (b // 8) + (b % 4) // 2])))
+                            for b in range(16)]
+        coded["recon"] = (recon_y,) + tuple(coded["recon"][1:])
+
     # Replace the residual by the source samples past the size bound
     pcm = coded["pcm_bound"] > pv_macroblock.PCM_BOUND_LIMIT
     if pcm:
         kind = "PCM"
         coded["recon"] = tuple(np.asarray(plane, dtype=np.int64) for plane in (src_y, src_cb, src_cr))
     entries = np.array(pv_encoder.coefficient_buffer(dict(coded, kind=kind)), dtype=np.int64)
+    if blk8 and not pcm:
+        entries[0:16] = np.concatenate(scans).reshape(16, 16)
     clipped = sum(int(np.count_nonzero(np.abs(values) == LEVEL_LIMIT)) for values in levels)
     summary = dict(pcm=int(pcm), nonzero_levels=coded["nonzero_levels"],
                    all_zero=int(coded["nonzero_levels"] == 0), cbp=coded["cbp"],
                    luma_nz=coded["luma_nz"], chroma_nz=coded["chroma_nz"], clipped=clipped,
-                   bound=coded["pcm_bound"])
+                   bound=coded["pcm_bound"],
+                   transform_8x8=int(blk8 and (mode == MODE_INTRA4 or coded["cbp"] & 15 != 0)))
     recon_y, recon_cb, recon_cr = coded["recon"]
     return entries, recon_y, [recon_cb, recon_cr], summary
 
@@ -179,7 +216,7 @@ def main():
 
     refs = rng.integers(0, 256, size=(2, 2, CHROMA_H, CHROMA_W)).astype(np.int64)
     words = []
-    stats = dict(pcm=0, clipped_cases=0, all_zero=0, modes=[0, 0, 0, 0])
+    stats = dict(pcm=0, clipped_cases=0, all_zero=0, modes=[0, 0, 0, 0], blk8=[0, 0, 0, 0], blk8_coded=0)
     kinds_seen = {kind: 0 for kind in MODES}
     sub_kinds_seen = [0, 0, 0, 0]
     fractions_seen = set()
@@ -191,6 +228,10 @@ def main():
         mode = [MODE_NONE, MODE_INTER, MODE_INTER, MODE_INTRA16, MODE_INTRA16][case % 5]
         if case % 10 == 8:
             mode = MODE_INTRA4
+        # The cases past the base set code inter or Intra 4x4 luma with the 8x8 transform
+        # on a small residual, so few of them fall back to I_PCM
+        if case >= BASE_CASES:
+            mode = (MODE_INTER, MODE_INTRA4)[case % 2]
         qp = int(rng.integers(0, 52)) if case >= 6 else [0, 51, 0, 1, 50, 25][case]
         offset = int(rng.integers(-12, 13))
         dz_intra = int(rng.choice([341, 171, 0, 512, 1023, int(rng.integers(0, 1024))]))
@@ -233,15 +274,24 @@ def main():
             for edge in support_edges(mb_col, mb_row, mvs, CHROMA_W, CHROMA_H):
                 edges_seen[edge] = edges_seen.get(edge, 0) + 1
             mixed_refs += int(len(set(quadrant_refs)) > 1)
-        if case % 17 == 9:
+        if case >= BASE_CASES:
+            spread = int(rng.choice([1, 3, 8, 20]))
+            src_y, src_cb, src_cr = [np.clip(p + rng.integers(-spread, spread + 1, size=p.shape), 0, 255)
+                                     for p in (pred_y, pred_cb, pred_cr)]
+        elif case % 17 == 9:
             src_y, src_cb, src_cr = pred_y.copy(), pred_cb.copy(), pred_cr.copy()
         elif case >= 6 and case % 2 == 1:
             spread = int(rng.choice([2, 8, 32]))
             src_y, src_cb, src_cr = [np.clip(p + rng.integers(-spread, spread + 1, size=p.shape), 0, 255)
                                      for p in (pred_y, pred_cb, pred_cr)]
         qpc = pv_tables.chroma_qp(qp, offset)
+        # Ask for the 8x8 transform in every third case, where it is ignored for Intra16x16 and
+        # for macroblocks without a residual
+        transform_8x8 = case % 3 == 0 or case >= BASE_CASES
         entries, recon_y, recon_c, summary = code_macroblock(
-            src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, qpc, qpc_dz)
+            src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, qpc, qpc_dz, transform_8x8)
+        stats["blk8"][mode] += int(transform_8x8)
+        stats["blk8_coded"] += int(summary["transform_8x8"] and not summary["pcm"])
         stats["pcm"] += summary["pcm"]
         stats["clipped_cases"] += int(summary["clipped"] > 0)
         stats["all_zero"] += summary["all_zero"]
@@ -249,7 +299,7 @@ def main():
 
         ref_bits = sum(r << q for q, r in enumerate(quadrant_refs))
         params = [mode, qp, offset & 0x1F, dz_intra, dz_inter, mb_col, mb_row, ref_bits,
-                  summary["clipped"], summary["bound"], 0, 0, 0, 0, 0, 0]
+                  summary["clipped"], summary["bound"], int(transform_8x8), 0, 0, 0, 0, 0]
         params += [v & 0xFFF for mv in mvs for v in mv]
         assert len(params) == PARAM_WORDS
         words += params
@@ -263,7 +313,8 @@ def main():
         recon_rows = [recon_y[r] for r in range(16)] + [
             interleave(recon_c[0][r], recon_c[1][r]) for r in range(8)]
         words += [int(v) for row in recon_rows for v in row]
-        summary_words = [summary["pcm"], summary["all_zero"], summary["cbp"]] + summary["luma_nz"] + summary["chroma_nz"]
+        summary_words = ([summary["pcm"], summary["all_zero"], summary["cbp"]] + summary["luma_nz"]
+                         + summary["chroma_nz"] + [summary["transform_8x8"]])
         words += summary_words + [0] * (SUMMARY_WORDS - len(summary_words))
         assert len(words) == (case + 1) * CASE_WORDS
 
@@ -274,6 +325,8 @@ def main():
         fh.write("\n".join(f"{int(v):02x}" for v in refs.flatten()) + "\n")
     print(f"xfm model: {NUM_CASES} cases, modes none/inter/intra16/intra4 {stats['modes']}, "
           f"pcm {stats['pcm']}, with clipped levels {stats['clipped_cases']}, all zero {stats['all_zero']}")
+    print(f"xfm model: 8x8 transform asked for in none/inter/intra16/intra4 {stats['blk8']}, "
+          f"{stats['blk8_coded']} coded with 8x8 levels")
     print(f"xfm model: compensated partitions {kinds_seen}, P_8x8 sub-types {sub_kinds_seen}, "
           f"{mixed_refs} with both references")
     print(f"xfm model: quarter-sample positions per partition "
