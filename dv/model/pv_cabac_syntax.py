@@ -2,8 +2,10 @@
 
 import pv_cabac as cabac
 import pv_escape
+import pv_high
 import pv_inter
 import pv_intra
+import pv_intra8
 from pv_tables import LUMA_CODING_ORDER, ZIGZAG
 
 PROFILE_MAIN = 1
@@ -25,7 +27,8 @@ SUB_MB_TYPES = {'8X8': 0, '8X4': 1, '4X8': 2, '4X4': 3}
 
 
 def is_main(regs):
-    return regs['PROFILE'] == PROFILE_MAIN
+    """CABAC entropy coding, which the High profile shares with Main"""
+    return regs['PROFILE'] in (PROFILE_MAIN, pv_high.PROFILE_HIGH)
 
 
 def rbsp_tokens(unit_type, rbsp):
@@ -64,8 +67,9 @@ class MacroblockState:
         self.skip = kind == 'P_SKIP'
         self.pcm = kind == 'PCM'
         self.i16 = kind == 'I16'
-        self.i4 = kind == 'I4'
-        self.intra = kind in ('I16', 'I4', 'PCM')
+        self.i4 = kind in ('I4', 'I8')
+        self.transform_8x8 = bool(rec.get('transform_8x8'))
+        self.intra = kind in ('I16', 'I4', 'I8', 'PCM')
         self.chroma_mode = rec.get('chroma_mode', 0) if self.i16 or self.i4 else 0
         self.cbp = 0 if self.skip or self.pcm else rec['cbp']
         self.qp_delta = rec.get('qp_delta') or 0
@@ -157,6 +161,13 @@ class SliceWriter:
             return 0
         return int(state.qp_delta != 0)
 
+    def transform_flag(self, value):
+        """transform_size_8x8_flag with the increment of clause 9.3.3.1.1.10"""
+        increment = sum(1 for state in (self.state(self.col - 1, self.row),
+                                        self.state(self.col, self.row - 1))
+                        if state is not None and state.transform_8x8)
+        return cabac.syntax_element(cabac.SE_TRANSFORM_8X8, int(value), increment)
+
     def ref_increment(self, x4, y4):
         flags = []
         for dx, dy in ((-1, 0), (0, -1)):
@@ -245,7 +256,7 @@ class SliceWriter:
             self.pcm(rec)
         elif kind == 'I16':
             self.intra16(rec)
-        elif kind == 'I4':
+        elif kind in ('I4', 'I8'):
             self.intra4(rec)
         elif kind != 'P_SKIP':
             self.inter(rec)
@@ -280,7 +291,18 @@ class SliceWriter:
     def intra4(self, rec):
         tokens = self.tokens
         tokens.append(self.intra_mb_type(0))
-        for raster in pv_intra.I4_BLOCK_ORDER:
+
+        # High profile: transform_size_8x8_flag and the 8x8 prediction modes
+        if pv_high.transform_mode(self.picture.regs):
+            tokens.append(self.transform_flag(rec['kind'] == 'I8'))
+        if rec['kind'] == 'I8':
+            for b8 in range(4):
+                flag, remainder = pv_intra8.mode_syntax(rec['i8_modes'][b8],
+                                                        rec['i8_predicted'][b8])
+                tokens.append(cabac.syntax_element(cabac.SE_INTRA_MODE,
+                                                   flag | (remainder or 0) << 1))
+
+        for raster in pv_intra.I4_BLOCK_ORDER if rec['kind'] == 'I4' else ():
             flag, remainder = pv_intra.i4_mode_syntax(rec['i4_modes'][raster],
                                                       rec['i4_predicted'][raster])
             tokens.append(cabac.syntax_element(cabac.SE_INTRA_MODE,
@@ -298,6 +320,11 @@ class SliceWriter:
             luma_increments.append(self.cbp_luma_increment(b8, cbp))
         chroma_increments = [self.cbp_chroma_increment(False), self.cbp_chroma_increment(True)]
         tokens.append(cabac.cbp_element(cbp, luma_increments, chroma_increments))
+
+        # High profile: transform_size_8x8_flag of an inter macroblock with luma levels
+        if (not self.current.intra and cbp & 15 and pv_high.transform_mode(self.picture.regs)
+                and pv_high.inter8_allowed(rec)):
+            tokens.append(self.transform_flag(self.current.transform_8x8))
         if cbp:
             tokens.append(cabac.syntax_element(cabac.SE_QP_DELTA, rec['qp_delta'],
                                                self.qp_delta_increment()))
@@ -351,7 +378,17 @@ class SliceWriter:
             dc_scan = [int(level) for level in rec['luma_dc'].ravel()[list(ZIGZAG)]]
             tokens += cabac.residual_tokens(cabac.CAT_LUMA_DC, dc_scan, self.cbf_luma_dc_increment())
             state.luma_dc_cbf = int(any(dc_scan))
-        for index, block in enumerate(LUMA_CODING_ORDER):
+        # High profile: one ctxBlockCat 5 block per coded 8x8 block, whose coded_block_flag
+        # is inferred 1, so the 4x4 blocks inside count 1 for their neighbours
+        if state.transform_8x8:
+            for b8 in range(4):
+                if not cbp_luma >> b8 & 1:
+                    continue
+                scan = [int(level) for level in rec['levels8'][b8].ravel()[list(pv_high.ZIGZAG8)]]
+                tokens += cabac.residual_tokens(cabac.CAT_LUMA_8X8, scan)
+                for sub in range(4):
+                    state.luma_cbf[pv_intra8.I8_RASTER_BLOCKS[4 * b8 + sub]] = 1
+        for index, block in enumerate(LUMA_CODING_ORDER if not state.transform_8x8 else ()):
             if not cbp_luma >> (index // 4) & 1:
                 continue
             if state.i16:

@@ -4,6 +4,7 @@ import numpy as np
 
 import pv_cabac_syntax
 import pv_cavlc
+import pv_high
 import pv_inter
 import pv_intra
 import pv_macroblock
@@ -58,7 +59,8 @@ def resolve_registers(regs):
 
     # Refuse modes the model does not cover rather than code something else
     for name in ('PROFILE', 'TRANSFORM_8X8', 'REFRESH_EN'):
-        if values[name] and not (name == 'PROFILE' and pv_cabac_syntax.is_main(values)):
+        if values[name] and not (name == 'PROFILE' and pv_cabac_syntax.is_main(values)) and not (
+                name == 'TRANSFORM_8X8' and pv_high.is_high(values)):
             raise NotImplementedError('%s = %d is not modelled' % (name, values[name]))
     if values['RC_CBR'] and (not values['RC_TARGET'] or not values['RC_CPB']
                              or not values['MB_TARGET'] or values['RC_INIT'] > values['RC_CPB']):
@@ -105,6 +107,8 @@ def coefficient_buffer(rec):
     elif kind == 'I16':
         entries[0:16] = rec['luma_ac'].reshape(16, 16)[:, list(ZIGZAG)]
         entries[16] = rec['luma_dc'].ravel()[list(ZIGZAG)]
+    elif 'levels8' in rec:
+        pv_high.coefficient_entries(entries, rec)
     else:
         entries[0:16] = rec['luma_levels'].reshape(16, 16)[:, list(ZIGZAG)]
     if kind != 'PCM':
@@ -132,6 +136,7 @@ class Encoder:
         self.tokens = None
         self.rate = pv_rate.RateControl() if self.regs['RC_CBR'] else None
         self.force_intra4 = None
+        self.force_high = None
 
     def encode_picture(self, planes, force_idr=False, coefficients=False):
         regs = self.regs
@@ -173,12 +178,19 @@ class Encoder:
         sps = BitWriter()
 
         # Write profile, constraint flags and level
-        sps.put(pv_cabac_syntax.PROFILE_IDC_MAIN if main else 66, 8)
-        sps.put(pv_cabac_syntax.CONSTRAINT_FLAGS_MAIN if main else 0b11000000, 8)
+        high = pv_high.is_high(regs)
+        if high:
+            sps.put(pv_high.PROFILE_IDC_HIGH, 8)
+            sps.put(pv_high.CONSTRAINT_FLAGS_HIGH, 8)
+        else:
+            sps.put(pv_cabac_syntax.PROFILE_IDC_MAIN if main else 66, 8)
+            sps.put(pv_cabac_syntax.CONSTRAINT_FLAGS_MAIN if main else 0b11000000, 8)
         sps.put(regs['LEVEL_IDC'], 8)
 
         # Write ids, frame_num size, POC type and reference count
         sps.ue(0)
+        if high:
+            pv_high.write_sps_fields(sps)
         sps.ue(0)
         sps.ue(2)
         sps.ue(2)
@@ -222,6 +234,8 @@ class Encoder:
         pps.flag(1)
         pps.flag(0)
         pps.flag(0)
+        if high:
+            pv_high.write_pps_fields(pps, regs)
         pps.trailing()
         return sps.payload(), pps.payload()
 
@@ -323,7 +337,10 @@ class Picture:
 
         s2 = None if self.idr else self.inter_stage(col, row, luma, trace)
         intra = self.intra_modes(col, row, luma, chroma, trace)
-        rec = pv_intra.intra4_stage(self, col, row, luma, chroma, intra, s2, trace)
+        if pv_high.is_high(self.regs):
+            rec = pv_high.intra_stage(self, col, row, luma, chroma, intra, s2, trace)
+        else:
+            rec = pv_intra.intra4_stage(self, col, row, luma, chroma, intra, s2, trace)
         if rec is None and pv_macroblock.intra_wins(intra['j_intra'], s2):
             rec = self.code_intra(luma, chroma, intra)
         elif rec is None:
@@ -347,6 +364,8 @@ class Picture:
                      pcm_bound=rec.get('pcm_bound'),
                      nonzero_levels=rec.get('nonzero_levels', 0),
                      luma_nz=rec['luma_nz'], chroma_nz=rec['chroma_nz'])
+        if pv_high.is_high(self.regs):
+            pv_high.trace_fields(trace, rec)
         if self.coefficients:
             trace['coefficients'] = coefficient_buffer(rec)
         self.trace.append(trace)
@@ -473,8 +492,12 @@ class Picture:
             return rec
 
         # Code the residual
-        rec.update(pv_macroblock.code_inter(luma, chroma, luma_pred, chroma_pred, self.mb_qp,
-                                            self.mb_qpc, self.regs['DEADZONE_INTER']))
+        if pv_high.is_high(self.regs):
+            rec.update(pv_high.inter_residual(self, luma, chroma, luma_pred, chroma_pred, rec,
+                                              trace))
+        else:
+            rec.update(pv_macroblock.code_inter(luma, chroma, luma_pred, chroma_pred, self.mb_qp,
+                                                self.mb_qpc, self.regs['DEADZONE_INTER']))
 
         # Promote to P_Skip when nothing is left to code
         if pv_macroblock.skip_promoted(kind, refs, mvs, rec['nonzero_levels'], exact_skip):
@@ -649,7 +672,7 @@ class Picture:
 
 
 def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None, tokens=None,
-           rate=None, force_intra4=None):
+           rate=None, force_intra4=None, force_high=None):
     """Encode visible-size (Y, Cb, Cr) frames, return (stream, reconstruction, trace)
 
     A list passed as unfiltered receives every picture before deblocking, and a list passed
@@ -662,6 +685,7 @@ def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None, toke
     if rate is not None:
         encoder.rate = rate
     encoder.force_intra4 = force_intra4
+    encoder.force_high = force_high
     width, height = visible_size(encoder.regs)
     force = set(force_idr)
     stream = b''

@@ -397,7 +397,8 @@ def i4_neighbour_state(picture, col, row):
     def modes(rec):
         if rec is None:
             return None
-        return list(rec['i4_modes']) if rec['kind'] == 'I4' else -1
+        # An Intra 8x8 neighbour holds its 8x8 modes per 4x4 block (High profile)
+        return list(rec['i4_modes']) if rec['kind'] in ('I4', 'I8') else -1
 
     return ((left is not None, up is not None, up_right is not None, up_left is not None),
             modes(left), modes(up))

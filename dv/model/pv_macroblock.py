@@ -43,7 +43,7 @@ def skip_promoted(kind, refs, mvs, nonzero_levels, exact_skip_mv):
 def pcm_fields():
     """Final record fields of an I_PCM macroblock"""
     return {'qp': 0, 'refs': [-1] * 4, 'mvs': [(0, 0)] * 16, 'sub_kinds': None, 'cbp': 0,
-            'luma_nz': [16] * 16, 'chroma_nz': [16] * 8}
+            'luma_nz': [16] * 16, 'chroma_nz': [16] * 8, 'transform_8x8': False}
 
 
 def code_chroma(chroma, preds, qpc, deadzone):

@@ -57,8 +57,9 @@ def _command_encode(args):
     unfiltered = [] if args.recon_unfiltered else None
     rate = pv_rate.QpPattern.parse(args.qp_pattern) if args.qp_pattern else None
     force_intra4 = json.loads(args.force_intra4) if args.force_intra4 else None
+    force_high = json.loads(args.force_high) if args.force_high else None
     stream, recon, trace = encode(regs, frames, force_idr, args.trace_coefficients, unfiltered,
-                                  rate=rate, force_intra4=force_intra4)
+                                  rate=rate, force_intra4=force_intra4, force_high=force_high)
     with open(args.out, 'wb') as handle:
         handle.write(stream)
     if args.recon:
@@ -85,6 +86,10 @@ def main(argv=None):
     enc.add_argument('--force-idr', default='')
     enc.add_argument('--force-intra4', help='JSON plan {"seed": S, "share": F} that codes a '
                      'random share of the macroblocks Intra_4x4 with random modes')
+    enc.add_argument('--force-high', help='JSON plan {"seed": S, "intra8": F, "transform8": G} '
+                     'that codes a random share F of the macroblocks Intra 8x8 with random modes '
+                     'and gives a random share G of the eligible inter macroblocks the 8x8 '
+                     'transform')
     enc.add_argument('--out', required=True)
     enc.add_argument('--recon')
     enc.add_argument('--recon-unfiltered', help='write the pictures before deblocking')

@@ -130,3 +130,147 @@ def code_chroma(residual, qp, deadzone):
     scaled[:, 0, 0] = chroma_dc_inverse(dc_levels, qp).reshape(4)
     decoded = from_blocks(inverse(scaled), 8, 8)
     return dc_levels, ac_levels, decoded
+
+
+# High profile 8x8 transform
+
+# Forward multipliers and scales of the 8x8 transform by QP mod 6 and position class
+QUANT_MF_8X8 = (
+    (13107, 11428, 20972, 12222, 16777, 15481),
+    (11916, 10826, 19174, 11058, 14980, 14290),
+    (10082, 8943, 15978, 9675, 12710, 11985),
+    (9362, 8228, 14913, 8931, 11984, 11259),
+    (8192, 7346, 13159, 7740, 10486, 9777),
+    (7282, 6428, 11570, 6830, 9118, 8640),
+)
+DEQUANT_V_8X8 = (
+    (20, 18, 32, 19, 25, 24),
+    (22, 19, 35, 21, 28, 26),
+    (26, 23, 42, 24, 33, 31),
+    (28, 25, 45, 26, 35, 33),
+    (32, 28, 51, 30, 40, 38),
+    (36, 32, 58, 34, 46, 43),
+)
+
+# Flat weight of the default scaling lists (Flat_8x8_16)
+WEIGHT_8X8 = 16
+
+
+def _class_8x8(i, j):
+    """Position class of normAdjust8x8 (clause 8.5.9)"""
+    if i % 4 == 0 and j % 4 == 0:
+        return 0
+    if i % 2 == 1 and j % 2 == 1:
+        return 1
+    if i % 4 == 2 and j % 4 == 2:
+        return 2
+    if (i % 4 == 0 and j % 2 == 1) or (i % 2 == 1 and j % 4 == 0):
+        return 3
+    if (i % 4 == 0 and j % 4 == 2) or (i % 4 == 2 and j % 4 == 0):
+        return 4
+    return 5
+
+
+CLASS_8X8 = np.array([[_class_8x8(i, j) for j in range(8)] for i in range(8)])
+
+
+def to_blocks8(plane):
+    """Split a 16x16 array into (4, 8, 8) blocks in raster order"""
+    return plane.reshape(2, 8, 2, 8).swapaxes(1, 2).reshape(4, 8, 8)
+
+
+def from_blocks8(blocks):
+    return blocks.reshape(2, 2, 8, 8).swapaxes(1, 2).reshape(16, 16)
+
+
+def _forward8_1d(x):
+    """One pass of the forward 8x8 core transform along the last axis"""
+    a0 = x[..., 0] + x[..., 7]
+    a1 = x[..., 1] + x[..., 6]
+    a2 = x[..., 2] + x[..., 5]
+    a3 = x[..., 3] + x[..., 4]
+    b0 = a0 + a3
+    b1 = a1 + a2
+    b2 = a0 - a3
+    b3 = a1 - a2
+
+    a4 = x[..., 0] - x[..., 7]
+    a5 = x[..., 1] - x[..., 6]
+    a6 = x[..., 2] - x[..., 5]
+    a7 = x[..., 3] - x[..., 4]
+    b4 = a5 + a6 + ((a4 >> 1) + a4)
+    b5 = a4 - a7 - ((a6 >> 1) + a6)
+    b6 = a4 + a7 - ((a5 >> 1) + a5)
+    b7 = a5 - a6 + ((a7 >> 1) + a7)
+    return np.stack([b0 + b1, b4 + (b7 >> 2), b2 + (b3 >> 1), b5 + (b6 >> 2),
+                     b0 - b1, b6 - (b5 >> 2), (b2 >> 1) - b3, (b4 >> 2) - b7], axis=-1)
+
+
+def forward8(blocks):
+    """Forward 8x8 core transform of (..., 8, 8) residuals, rows first"""
+    rows = _forward8_1d(blocks.astype(np.int64))
+    return _forward8_1d(rows.swapaxes(-1, -2)).swapaxes(-1, -2)
+
+
+def quant_params8(qp, deadzone):
+    qbits = 16 + qp // 6
+    offset = (deadzone << qbits) >> 10
+    multiplier = np.array(QUANT_MF_8X8[qp % 6], dtype=np.int64)[CLASS_8X8]
+    return qbits, offset, multiplier
+
+
+def quantize8(coeffs, qp, deadzone):
+    qbits, offset, multiplier = quant_params8(qp, deadzone)
+    magnitude = (np.abs(coeffs) * multiplier + offset) >> qbits
+    return _clip(np.sign(coeffs) * magnitude)
+
+
+def scale8(levels, qp):
+    """Scale 8x8 levels with the flat weights (clause 8.5.13.1)"""
+    level_scale = WEIGHT_8X8 * np.array(DEQUANT_V_8X8[qp % 6], dtype=np.int64)[CLASS_8X8]
+    product = levels.astype(np.int64) * level_scale
+    if qp >= 36:
+        return product << (qp // 6 - 6)
+    return (product + (1 << (5 - qp // 6))) >> (6 - qp // 6)
+
+
+def _inverse8_1d(d):
+    """One pass of the inverse 8x8 transform along the last axis (clause 8.5.13.2)"""
+    a0 = d[..., 0] + d[..., 4]
+    a4 = d[..., 0] - d[..., 4]
+    a2 = (d[..., 2] >> 1) - d[..., 6]
+    a6 = d[..., 2] + (d[..., 6] >> 1)
+    b0 = a0 + a6
+    b2 = a4 + a2
+    b4 = a4 - a2
+    b6 = a0 - a6
+
+    a1 = -d[..., 3] + d[..., 5] - d[..., 7] - (d[..., 7] >> 1)
+    a3 = d[..., 1] + d[..., 7] - d[..., 3] - (d[..., 3] >> 1)
+    a5 = -d[..., 1] + d[..., 7] + d[..., 5] + (d[..., 5] >> 1)
+    a7 = d[..., 3] + d[..., 5] + d[..., 1] + (d[..., 1] >> 1)
+    b1 = a1 + (a7 >> 2)
+    b7 = a7 - (a1 >> 2)
+    b3 = a3 + (a5 >> 2)
+    b5 = (a3 >> 2) - a5
+    return np.stack([b0 + b7, b2 + b5, b4 + b3, b6 + b1, b6 - b1, b4 - b3, b2 - b5, b0 - b7],
+                    axis=-1)
+
+
+def inverse8(coeffs):
+    """Inverse 8x8 transform of (..., 8, 8) scaled coefficients, rows first"""
+    rows = _inverse8_1d(coeffs.astype(np.int64))
+    return (_inverse8_1d(rows.swapaxes(-1, -2)).swapaxes(-1, -2) + 32) >> 6
+
+
+def code_block8(residual, qp, deadzone):
+    """Levels (8, 8) and decoded residual of one 8x8 block"""
+    levels = quantize8(forward8(np.asarray(residual, dtype=np.int64)), qp, deadzone)
+    return levels, inverse8(scale8(levels, qp))
+
+
+def code_luma8(residual, qp, deadzone):
+    """Quantize and reconstruct a 16x16 residual with the 8x8 transform, levels (4, 8, 8)"""
+    levels = quantize8(forward8(to_blocks8(np.asarray(residual, dtype=np.int64))), qp, deadzone)
+    decoded = from_blocks8(inverse8(scale8(levels, qp)))
+    return levels, decoded

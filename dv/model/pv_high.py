@@ -1,0 +1,187 @@
+"""High profile macroblocks and parameter sets"""
+
+import numpy as np
+
+import pv_intra
+import pv_intra8
+import pv_macroblock
+import pv_xform
+from pv_tables import LAMBDA, ZIGZAG
+
+PROFILE_HIGH = 2
+PROFILE_IDC_HIGH = 100
+
+# constraint_set4_flag (frame_mbs_only_flag 1) and constraint_set5_flag (no B slices)
+CONSTRAINT_FLAGS_HIGH = 0b00001100
+
+
+def _zigzag8():
+    """Frame zig-zag scan of an 8x8 block as raster indices"""
+    order = []
+    for diagonal in range(15):
+        rows = [y for y in range(8) if 0 <= diagonal - y < 8]
+        if diagonal % 2 == 0:
+            rows.reverse()
+        order += [8 * y + diagonal - y for y in rows]
+    return tuple(order)
+
+
+ZIGZAG8 = _zigzag8()
+
+
+def is_high(regs):
+    return regs['PROFILE'] == PROFILE_HIGH
+
+
+def transform_mode(regs):
+    """transform_8x8_mode_flag of the PPS"""
+    return is_high(regs) and bool(regs['TRANSFORM_8X8'])
+
+
+def write_sps_fields(sps):
+    """chroma_format_idc to seq_scaling_matrix_present_flag, after seq_parameter_set_id"""
+    sps.ue(1)
+    sps.ue(0)
+    sps.ue(0)
+    sps.flag(0)
+    sps.flag(0)
+
+
+def write_pps_fields(pps, regs):
+    """transform_8x8_mode_flag, pic_scaling_matrix_present_flag and the second chroma offset"""
+    pps.flag(transform_mode(regs))
+    pps.flag(0)
+    pps.se(regs['CHROMA_QP_OFFSET'])
+
+
+def interleave(levels8):
+    """4x4 level blocks (16, 4, 4) in raster order of an 8x8-transform macroblock
+
+    Coefficient k of the scan of 8x8 block b goes to position k >> 2 of the zig-zag scan of
+    its 4x4 block k & 3, as the CAVLC layer splits it (clause 7.3.5.3.2)."""
+    out = np.zeros((16, 16), dtype=np.int64)
+    for b8 in range(4):
+        scan = levels8[b8].ravel()[list(ZIGZAG8)]
+        for sub in range(4):
+            raster = pv_intra8.I8_RASTER_BLOCKS[4 * b8 + sub]
+            out[raster, list(ZIGZAG)] = scan[sub::4]
+    return out.reshape(16, 4, 4)
+
+
+def cbp_luma8(levels8):
+    return sum(1 << b8 for b8 in range(4) if np.any(levels8[b8]))
+
+
+def _finish(rec, levels8, c_dc, c_ac, cbp_chroma):
+    all_levels = [levels8] + c_dc + c_ac
+    luma_levels = interleave(levels8)
+    cbp_luma = cbp_luma8(levels8)
+    rec.update(cbp=cbp_luma | (cbp_chroma << 4), pcm_bound=pv_macroblock.pcm_bound(all_levels),
+               nonzero_levels=pv_macroblock.count_nonzero(all_levels), levels8=levels8,
+               luma_levels=luma_levels, chroma_dc=c_dc, chroma_ac=c_ac,
+               luma_nz=pv_macroblock.nonzero_counts(luma_levels),
+               chroma_nz=(pv_macroblock.nonzero_counts(c_ac[0])
+                          + pv_macroblock.nonzero_counts(c_ac[1])),
+               transform_8x8=cbp_luma != 0)
+    return rec
+
+
+def code_inter8(luma, chroma, luma_pred, chroma_pred, qp, qpc, deadzone):
+    """Residual of an inter macroblock with the 8x8 transform
+
+    transform_8x8 is left set only when a luma level is coded, because a decoder infers
+    transform_size_8x8_flag 0 otherwise and filters the inner 4x4 edges.
+    """
+    residual = np.asarray(luma, dtype=np.int64) - luma_pred
+    levels8, decoded = pv_xform.code_luma8(residual, qp, deadzone)
+    c_dc, c_ac, c_recon, cbp_chroma = pv_macroblock.code_chroma(chroma, chroma_pred, qpc,
+                                                                deadzone)
+    rec = {'recon': (np.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1])}
+    return _finish(rec, levels8, c_dc, c_ac, cbp_chroma)
+
+
+def inter8_allowed(rec):
+    """No sub-macroblock partition below 8x8, so transform_size_8x8_flag can be coded"""
+    if rec['kind'] == 'P_8X8':
+        return all(sub == '8X8' for sub in rec['sub_kinds'])
+    return rec['kind'] in ('P_16X16', 'P_16X8', 'P_8X16')
+
+
+def neighbour_records(picture, col, row):
+    left = picture.record(col - 1, row, row)
+    up, up_right, up_left = picture.upper_records(col, row)
+    availability = (left is not None, up is not None, up_right is not None, up_left is not None)
+    return availability, left, up
+
+
+def code_intra8(picture, col, row, luma, chroma, chroma_pred, choose):
+    """Coding result of an Intra 8x8 macroblock, chroma as chosen for Intra16x16"""
+    availability, left, up = neighbour_records(picture, col, row)
+    work = pv_intra8.work_area(picture.recon[0], 16 * col, 16 * row, *availability)
+    result = pv_intra8.i8_macroblock(luma, work, availability, left, up, picture.mb_qp,
+                                     picture.regs['DEADZONE_INTRA'], choose)
+    c_dc, c_ac, c_recon, cbp_chroma = pv_macroblock.code_chroma(chroma, chroma_pred,
+                                                                picture.mb_qpc,
+                                                                picture.regs['DEADZONE_INTRA'])
+    modes = result['i8_modes']
+    rec = {'i8_modes': modes, 'i8_predicted': result['i8_predicted'],
+           'i4_modes': [modes[2 * (raster // 8) + (raster % 4) // 2] for raster in range(16)],
+           'recon': (result['luma_recon'], c_recon[0], c_recon[1])}
+    _finish(rec, result['levels8'], c_dc, c_ac, cbp_chroma)
+    rec['transform_8x8'] = True
+    return rec
+
+
+def finish_intra8(picture, rec, intra):
+    kind = 'I8' if rec['pcm_bound'] <= pv_macroblock.PCM_BOUND_LIMIT else 'PCM'
+    rec.update(kind=kind, refs=[-1] * 4, mvs=[(0, 0)] * 16, sub_kinds=None, qp=picture.mb_qp,
+               chroma_mode=intra['chroma_mode'])
+    return rec
+
+
+def forced(plan, key, picture_index, mb, salt):
+    if plan is None or not plan.get(key):
+        return False
+    rng = np.random.default_rng([plan['seed'], picture_index, mb, salt])
+    return bool(rng.random() < plan[key])
+
+
+def intra_stage(picture, col, row, luma, chroma, intra, s2, trace):
+    """Final record of an Intra 4x4 or Intra 8x8 macroblock, or None when the macroblock
+    takes Intra16x16 or inter"""
+    mb = row * picture.cols + col
+    plan = picture.encoder.force_high
+    if forced(plan, 'intra8', picture.index, mb, 8) and transform_mode(picture.regs):
+        choose = pv_intra8.forced_chooser(plan['seed'], picture.index, mb)
+        rec = code_intra8(picture, col, row, luma, chroma, intra['chroma_pred'], choose)
+        trace['i8_forced'] = True
+        return finish_intra8(picture, rec, intra)
+    return pv_intra.intra4_stage(picture, col, row, luma, chroma, intra, s2, trace)
+
+
+def inter_residual(picture, luma, chroma, luma_pred, chroma_pred, rec, trace):
+    """Residual of an inter macroblock in a High picture, with the 8x8 transform where the
+    rule picks it"""
+    args = (luma, chroma, luma_pred, chroma_pred, picture.mb_qp, picture.mb_qpc,
+            picture.regs['DEADZONE_INTER'])
+    plan = picture.encoder.force_high
+    mb = trace['mb']
+    if transform_mode(picture.regs) and inter8_allowed(rec) and forced(
+            plan, 'transform8', picture.index, mb, 9):
+        trace['t8_forced'] = True
+        return code_inter8(*args)
+    return pv_macroblock.code_inter(*args)
+
+
+def trace_fields(trace, rec):
+    trace['transform_8x8'] = bool(rec.get('transform_8x8'))
+    if rec['kind'] == 'I8':
+        trace['i8_modes'] = list(rec['i8_modes'])
+
+
+def coefficient_entries(entries, rec):
+    """Luma entries of the coefficient buffer for an 8x8-transform macroblock: entry
+    4 b8 + k holds positions 16 k to 16 k + 15 of the zig-zag scan of 8x8 block b8"""
+    for b8 in range(4):
+        scan = rec['levels8'][b8].ravel()[list(ZIGZAG8)]
+        entries[4 * b8:4 * b8 + 4] = scan.reshape(4, 16)
