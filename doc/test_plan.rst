@@ -10,11 +10,11 @@ the RTL stream equals the reference model's stream byte for byte, ffmpeg decodes
 it, and ffmpeg's output, the model's reconstruction and the reconstruction that
 the RTL wrote to memory are equal. The same run checks that every macroblock
 spends exactly one slot in each stage and that each slice is committed within
-the row latency limit. With PROFILE 1 the final bins and coder cycles of every
+the row latency limit. With PROFILE 1 or 2 the final bins and coder cycles of every
 macroblock, as S3 reports them to the escape, must also equal those that the
 model's own coder counts. This comparison is skipped in runs with a cut,
 dropped or changed picture, so ``cabac_err_src_late`` and
-``cabac_err_src_slverr_row_wait`` are not compared. In every Main-profile case
+``cabac_err_src_slverr_row_wait`` are not compared. In every Main and High case
 the runner also recomputes the coder cost, virtual backlog and escape decision
 of each macroblock from the model trace, and any disagreement fails the case.
 
@@ -232,6 +232,33 @@ Top-level cases
      - Main profile, 3 frames of 16-sample tiles, about half redrawn in every
        picture, four-row slices, QP_I 28 and QP_P 30, with the targets of
        ``i4_tiles_slices``
+   * - ``high_i8_stripes_qp40``
+     - High profile with TRANSFORM_8X8, 176x144, 3 frames of 16-sample tiles
+       of long stripes, 40% redrawn in every picture, QP 40. The model must
+       code Intra 8x8 in I and P pictures with all nine 8x8 modes, and an
+       inter macroblock with transform_size_8x8_flag 1
+   * - ``high_inter8_pan_2ref``
+     - High profile with TRANSFORM_8X8, 176x144, 4 frames of a panning
+       texture, two references, QP_I 30 and QP_P 28. The model must code
+       transform_size_8x8_flag 1 on inter macroblocks, also on reference 1,
+       and a P_8x8 with sub-partitions below 8x8, which keeps the 4x4
+       transform
+   * - ``high_slices_mid_stripes``
+     - High profile with TRANSFORM_8X8, 3 frames of stripes, four-row slices
+       (a slice starts at row 4 and one at row 8), deblocking idc 2, two
+       references, QP_I 38 and QP_P 36, 3,000 cycles between ISP rows. The
+       model must code Intra 8x8 in I and P pictures and, with the 8x8
+       transform, intra and inter macroblocks in the top row of a slice
+       below the first
+   * - ``high_rate60_strip_1920x32``
+     - ``strip_1920x32_pan`` under the High profile with TRANSFORM_8X8, 3
+       frames at QP 39. The model stream must code 98 to 122.5 bits per
+       macroblock and an inter macroblock with the 8x8 transform. At QP 38
+       the model codes 125.3 bits per macroblock, above the target
+   * - ``high_escape_w900``
+     - ``shapes_2ref_qp24`` under the High profile with TRANSFORM_8X8, ESCAPE
+       900 and a 64 KB ring. The model must escape a macroblock inside a slice
+       and one in a P picture, and code the inter 8x8 transform
 
 Read errors and mode changes
 ----------------------------
@@ -412,6 +439,19 @@ control have no cover points of their own.
        top-level ``cabac_escape_mid_slice`` and ``cabac_escape_default_ramp``,
        and the backlog recomputation of every Main-profile case
      - none
+   * - High profile with CABAC, the 8x8 transform and quantizer, Intra 8x8
+       with reference filtering and the choice among the three intra
+       families, transform_size_8x8_flag on inter macroblocks, deblocking
+       with the 8x8 transform
+     - ``make model-check`` (the ``high_`` cases, Intra 8x8 forced on a share
+       of the macroblocks, decoded by ffmpeg, and the Intra 8x8 predictions
+       against a second implementation), the top-level ``high_`` cases with
+       their bin comparison and backlog recomputation
+     - ``c_mb_i8_in_idr``, ``c_mb_i8_in_p``, ``g_i8_mode[0]`` to
+       ``g_i8_mode[8]``, ``c_transform_8x8_p16x16``,
+       ``c_transform_8x8_partitioned``, ``c_transform_8x8_ref1``,
+       ``c_transform_4x4_in_high``, ``c_transform_8x8_no_luma``,
+       ``c_high_escape``, added after the last coverage run
    * - Constant bit rate with a QP per macroblock, forced P_Skip and QP_MAX
        near overflow, filler near underflow
      - ``make test-slot_rc`` (QP, forced skips, filler and picture sizes
@@ -533,5 +573,4 @@ that no top-level case reaches are checked by unit tests:
      - ``make test-slot`` (1,000-cycle slots). Every top-level case uses
        800-cycle slots
 
-No test runs the High profile, the 8x8 transform, intra 8x8 or rolling intra
-refresh, because those features are not built in this release.
+No test runs rolling intra refresh, because it is not built in this release.

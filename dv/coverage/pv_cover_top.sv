@@ -251,6 +251,43 @@ module pv_cover_top
     cover property (@(posedge i_clk) disable iff (!i_rst_n) recorded && quarter_seen[position]);
   end
 
+  // High profile, with the 8x8 mode of an Intra 8x8 record read from its i4_modes
+  logic high;
+  logic inter_kind;
+
+  assign high = cfg.profile == PROFILE_HIGH && cfg.transform_8x8;
+  assign inter_kind = mb_rec.kind inside {MB_P_16X16, MB_P_16X8, MB_P_8X16, MB_P_8X8};
+
+  c_mb_i8_in_idr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I8 && frame.idr);
+  c_mb_i8_in_p :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I8 && !frame.idr);
+  for (genvar mode = 0; mode < 9; mode++) begin : g_i8_mode
+    c_i8_mode :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      recorded && mb_rec.kind == MB_I8 && i4_mode_used[mode]);
+  end
+  c_transform_8x8_p16x16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_P_16X16 && mb_rec.transform_8x8);
+  c_transform_8x8_partitioned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && partitioned && mb_rec.transform_8x8);
+  c_transform_8x8_ref1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && inter_kind && mb_rec.transform_8x8 && mb_rec.ref_idx != 4'b0000);
+  c_transform_4x4_in_high :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && high && inter_kind && !mb_rec.transform_8x8 && mb_rec.cbp[3:0] != '0);
+  c_transform_8x8_no_luma :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && high && mb_rec.kind == MB_P_16X16 && mb_rec.cbp[3:0] == '0 && mb_rec.cbp != '0);
+  c_high_escape :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && cfg.profile == PROFILE_HIGH && mb_rec.kind == MB_PCM && !frame.idr);
+
   // Errors and resets
   c_read_slverr :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

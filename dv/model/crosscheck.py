@@ -141,6 +141,195 @@ def residual_levels(residual, qp, deadzone, dc_mode):
     return blocks, dc_levels
 
 
+# High profile 8x8 transform, written from the algorithm specification
+MULTIPLIER8 = ((13107, 11916, 10082, 9362, 8192, 7282),
+               (11428, 10826, 8943, 8228, 7346, 6428),
+               (20972, 19174, 15978, 14913, 13159, 11570),
+               (12222, 11058, 9675, 8931, 7740, 6830),
+               (16777, 14980, 12710, 11984, 10486, 9118),
+               (15481, 14290, 11985, 11259, 9777, 8640))
+
+
+def zigzag8():
+    order = []
+    for diagonal in range(15):
+        cells = [(r, diagonal - r) for r in range(8) if 0 <= diagonal - r < 8]
+        if diagonal % 2 == 0:
+            cells.reverse()
+        order += [8 * r + c for r, c in cells]
+    return order
+
+
+ZIGZAG8 = zigzag8()
+
+
+def position_class8(r, c):
+    if r % 4 == 0 and c % 4 == 0:
+        return 0
+    if r % 2 and c % 2:
+        return 1
+    if r % 4 == 2 and c % 4 == 2:
+        return 2
+    if (r % 4 == 0 and c % 2) or (c % 4 == 0 and r % 2):
+        return 3
+    if r % 4 == 0 or c % 4 == 0:
+        return 4
+    return 5
+
+
+def transform8_1d(x):
+    s = [x[0] + x[7], x[1] + x[6], x[2] + x[5], x[3] + x[4]]
+    d = [x[0] - x[7], x[1] - x[6], x[2] - x[5], x[3] - x[4]]
+    e = [s[0] + s[3], s[1] + s[2], s[0] - s[3], s[1] - s[2],
+         d[1] + d[2] + (d[0] >> 1) + d[0], d[0] - d[3] - (d[2] >> 1) - d[2],
+         d[0] + d[3] - (d[1] >> 1) - d[1], d[1] - d[2] + (d[3] >> 1) + d[3]]
+    return [e[0] + e[1], e[4] + (e[7] >> 2), e[2] + (e[3] >> 1), e[5] + (e[6] >> 2),
+            e[0] - e[1], e[6] - (e[5] >> 2), (e[2] >> 1) - e[3], (e[4] >> 2) - e[7]]
+
+
+def forward8(block):
+    rows = [transform8_1d([int(value) for value in line]) for line in block]
+    columns = [transform8_1d([rows[r][c] for r in range(8)]) for c in range(8)]
+    return [[columns[c][r] for c in range(8)] for r in range(8)]
+
+
+def residual_levels8(residual, qp, deadzone):
+    """Levels of a 16x16 luma residual with the 8x8 transform, in coefficient buffer order"""
+    qbits = 16 + qp // 6
+    offset = (deadzone << qbits) >> 10
+    entries = []
+    for b8 in range(4):
+        x0, y0 = 8 * (b8 % 2), 8 * (b8 // 2)
+        w = forward8([line[x0:x0 + 8] for line in residual[y0:y0 + 8]])
+        levels = []
+        for p in ZIGZAG8:
+            value = w[p // 8][p % 8]
+            multiplier = MULTIPLIER8[position_class8(p // 8, p % 8)][qp % 6]
+            magnitude = (abs(value) * multiplier + offset) >> qbits
+            levels.append(max(-LEVEL_LIMIT, min(LEVEL_LIMIT, magnitude if value >= 0
+                                                else -magnitude)))
+        entries += [levels[16 * k:16 * k + 16] for k in range(4)]
+    return entries
+
+
+def inter_transform8(regs, s2):
+    """Whether an inter macroblock takes the 8x8 transform"""
+    if regs['PROFILE'] != 2 or not regs['TRANSFORM_8X8']:
+        return False
+    if s2['kind'] == 'P_8X8':
+        return all(sub == '8X8' for sub in s2['sub_kinds'])
+    return s2['kind'] in ('P_16X16', 'P_16X8', 'P_8X16')
+
+
+def intra8_candidates(p, have_top, have_right, have_left, have_corner):
+    """Intra 8x8 predictions by clauses 8.3.2.2.1 to 8.3.2.2.10, p(x, y) giving the
+    unfiltered neighbour samples (p(x, -1) for x in 8..15 only when have_right)"""
+    def top(x):
+        if x > 7 and not have_right:
+            x = 7
+        return p(x, -1)
+
+    # Filter the reference samples
+    q = {}
+    if have_top:
+        q[(0, -1)] = ((p(-1, -1) + 2 * top(0) + top(1) + 2) >> 2 if have_corner
+                      else (3 * top(0) + top(1) + 2) >> 2)
+        for x in range(1, 15):
+            q[(x, -1)] = (top(x - 1) + 2 * top(x) + top(x + 1) + 2) >> 2
+        q[(15, -1)] = (top(14) + 3 * top(15) + 2) >> 2
+    if have_corner:
+        if have_top and have_left:
+            q[(-1, -1)] = (top(0) + 2 * p(-1, -1) + p(-1, 0) + 2) >> 2
+        elif have_top:
+            q[(-1, -1)] = (3 * p(-1, -1) + top(0) + 2) >> 2
+        elif have_left:
+            q[(-1, -1)] = (3 * p(-1, -1) + p(-1, 0) + 2) >> 2
+        else:
+            q[(-1, -1)] = p(-1, -1)
+    if have_left:
+        q[(-1, 0)] = ((p(-1, -1) + 2 * p(-1, 0) + p(-1, 1) + 2) >> 2 if have_corner
+                      else (3 * p(-1, 0) + p(-1, 1) + 2) >> 2)
+        for y in range(1, 7):
+            q[(-1, y)] = (p(-1, y - 1) + 2 * p(-1, y) + p(-1, y + 1) + 2) >> 2
+        q[(-1, 7)] = (p(-1, 6) + 3 * p(-1, 7) + 2) >> 2
+
+    def f(x, y):
+        return q[(x, y)]
+
+    def each(rule):
+        return [[rule(x, y) for x in range(8)] for y in range(8)]
+
+    preds = {}
+    if have_top:
+        preds[0] = each(lambda x, y: f(x, -1))
+    if have_left:
+        preds[1] = each(lambda x, y: f(-1, y))
+    top_sum = sum(f(x, -1) for x in range(8)) if have_top else None
+    left_sum = sum(f(-1, y) for y in range(8)) if have_left else None
+    if have_top and have_left:
+        dc = (top_sum + left_sum + 8) >> 4
+    elif have_left or have_top:
+        dc = ((left_sum if have_left else top_sum) + 4) >> 3
+    else:
+        dc = 128
+    preds[2] = each(lambda x, y: dc)
+    if have_top:
+        preds[3] = each(lambda x, y: (f(14, -1) + 3 * f(15, -1) + 2) >> 2 if x == 7 and y == 7
+                        else (f(x + y, -1) + 2 * f(x + y + 1, -1) + f(x + y + 2, -1) + 2) >> 2)
+        preds[7] = each(lambda x, y: (f(x + (y >> 1), -1) + f(x + (y >> 1) + 1, -1) + 1) >> 1
+                        if y % 2 == 0 else
+                        (f(x + (y >> 1), -1) + 2 * f(x + (y >> 1) + 1, -1)
+                         + f(x + (y >> 1) + 2, -1) + 2) >> 2)
+    if have_left:
+        def horizontal_up(x, y):
+            z = x + 2 * y
+            if z > 13:
+                return f(-1, 7)
+            if z == 13:
+                return (f(-1, 6) + 3 * f(-1, 7) + 2) >> 2
+            if z % 2 == 0:
+                return (f(-1, y + (x >> 1)) + f(-1, y + (x >> 1) + 1) + 1) >> 1
+            return (f(-1, y + (x >> 1)) + 2 * f(-1, y + (x >> 1) + 1) + f(-1, y + (x >> 1) + 2)
+                    + 2) >> 2
+        preds[8] = each(horizontal_up)
+    if have_top and have_left and have_corner:
+        def down_right(x, y):
+            if x > y:
+                return (f(x - y - 2, -1) + 2 * f(x - y - 1, -1) + f(x - y, -1) + 2) >> 2
+            if x < y:
+                return (f(-1, y - x - 2) + 2 * f(-1, y - x - 1) + f(-1, y - x) + 2) >> 2
+            return (f(0, -1) + 2 * f(-1, -1) + f(-1, 0) + 2) >> 2
+
+        def vertical_right(x, y):
+            z = 2 * x - y
+            if z >= 0 and z % 2 == 0:
+                return (f(x - (y >> 1) - 1, -1) + f(x - (y >> 1), -1) + 1) >> 1
+            if z >= 0:
+                return (f(x - (y >> 1) - 2, -1) + 2 * f(x - (y >> 1) - 1, -1) + f(x - (y >> 1), -1)
+                        + 2) >> 2
+            if z == -1:
+                return (f(-1, 0) + 2 * f(-1, -1) + f(0, -1) + 2) >> 2
+            return (f(-1, y - 2 * x - 1) + 2 * f(-1, y - 2 * x - 2) + f(-1, y - 2 * x - 3)
+                    + 2) >> 2
+
+        def horizontal_down(x, y):
+            z = 2 * y - x
+            if z >= 0 and z % 2 == 0:
+                return (f(-1, y - (x >> 1) - 1) + f(-1, y - (x >> 1)) + 1) >> 1
+            if z >= 0:
+                return (f(-1, y - (x >> 1) - 2) + 2 * f(-1, y - (x >> 1) - 1) + f(-1, y - (x >> 1))
+                        + 2) >> 2
+            if z == -1:
+                return (f(-1, 0) + 2 * f(-1, -1) + f(0, -1) + 2) >> 2
+            return (f(x - 2 * y - 1, -1) + 2 * f(x - 2 * y - 2, -1) + f(x - 2 * y - 3, -1)
+                    + 2) >> 2
+
+        preds[4] = each(down_right)
+        preds[5] = each(vertical_right)
+        preds[6] = each(horizontal_down)
+    return preds
+
+
 def intra4_candidates(p, have_top, have_left, have_corner):
     """Intra 4x4 predictions by the formulas of clauses 8.3.1.2.1 to 8.3.1.2.9, p(x, y) giving
     the neighbour samples with the upper-right substitution already applied"""
@@ -415,7 +604,7 @@ class Checker:
             self.by_frame.setdefault(entry['frame'], {})[(entry['col'], entry['row'])] = entry
         self.errors = []
         self.counts = {'searches': 0, 'refinements': 0, 'choices': 0, 'residuals': 0, 'intra': 0,
-                       'intra4': 0}
+                       'intra4': 0, 'residuals8': 0, 'intra8': 0, 'intra8_not_recomputed': 0}
 
     def neighbour(self, frame, col, row, cur_row):
         if col < 0 or col >= self.cols or row < 0:
@@ -674,7 +863,8 @@ class Checker:
         left = self.neighbour(frame, col - 1, row, row)
         exact = self.skip(left, up, up_right, up_left)
         s2 = entry['s2']
-        if s2['kind'] is None or entry['j_intra'] < s2['cost'] or entry.get('i4_forced'):
+        if (s2['kind'] is None or entry['j_intra'] < s2['cost'] or entry.get('i4_forced')
+                or entry.get('i8_forced')):
             kinds = (intra_kind(entry), 'PCM')
         elif s2['kind'] == 'P_SKIP':
             kinds = ('P_SKIP',) if exact == s2['skip_mv'] else ('P_16X16',)
@@ -757,6 +947,8 @@ class Checker:
             neighbour = left if nx < 0 else up
             if neighbour is None:
                 return None
+            if neighbour['kind'] == 'I8':
+                return neighbour['i8_modes'][2 * ((ny % 4) // 2) + (nx % 4) // 2]
             if neighbour['kind'] != 'I4':
                 return 2
             return neighbour['i4_modes'][4 * (ny % 4) + nx % 4]
@@ -803,6 +995,68 @@ class Checker:
             self.fail(frame, col, row, 'J_I4', entry['j_i4'], costs + 24 * lam)
         return prediction
 
+    def intra8_prediction(self, frame, col, row, entry, luma):
+        """Intra 8x8 prediction of a macroblock coded Intra 8x8, block by block from the
+        unfiltered picture, which holds the final reconstruction of the earlier blocks"""
+        picture = self.unfiltered[frame][0].astype(np.int64)
+        lam = motion_lambda(entry['qp'])
+        left = self.neighbour(frame, col - 1, row, row)
+        up = self.neighbour(frame, col, row - 1, row)
+        up_right = self.neighbour(frame, col + 1, row - 1, row)
+        up_left = self.neighbour(frame, col - 1, row - 1, row)
+
+        def outside_mode(neighbour, b8, sub):
+            """Mode of 4x4 block 4 * b8 + sub of a neighbour macroblock"""
+            if neighbour is None:
+                return None
+            if neighbour['kind'] == 'I8':
+                return neighbour['i8_modes'][b8]
+            if neighbour['kind'] == 'I4':
+                raster = (2 * (b8 // 2) + sub // 2) * 4 + 2 * (b8 % 2) + sub % 2
+                return neighbour['i4_modes'][raster]
+            return 2
+
+        modes = [None] * 4
+        prediction = [[0] * 16 for _ in range(16)]
+        costs = 0
+        for b8 in range(4):
+            bx, by = b8 % 2, b8 // 2
+            x0, y0 = 16 * col + 8 * bx, 16 * row + 8 * by
+            have_top = by == 1 or up is not None
+            have_right = (up is not None, up_right is not None, True, False)[b8]
+            have_left = bx == 1 or left is not None
+            have_corner = (up_left is not None, up is not None, left is not None, True)[b8]
+
+            def p(x, y):
+                return int(picture[y0 + y, x0 + x])
+
+            preds = intra8_candidates(p, have_top, have_right and have_top, have_left,
+                                      have_corner)
+            mode_a = modes[b8 - 1] if bx else outside_mode(left, b8 + 1, 1)
+            mode_b = modes[b8 - 2] if by else outside_mode(up, b8 + 2, 2)
+            predicted = 2 if mode_a is None or mode_b is None else min(mode_a, mode_b)
+            block = [list(line[8 * bx:8 * bx + 8]) for line in luma[8 * by:8 * by + 8]]
+            block_costs = {mode: sad(block, pred) + lam * (1 if mode == predicted else 4)
+                           for mode, pred in preds.items()}
+            best = min(block_costs, key=lambda mode: (block_costs[mode], mode))
+            modes[b8] = entry['i8_modes'][b8] if entry.get('i8_forced') else best
+            if modes[b8] not in preds:
+                self.fail(frame, col, row, 'Intra 8x8 mode %d available' % b8, modes[b8],
+                          sorted(preds))
+                return None
+            costs += block_costs[best]
+            if not entry.get('i8_forced') and entry['i8_costs'][b8] != [
+                    block_costs.get(mode) for mode in range(9)]:
+                self.fail(frame, col, row, 'Intra 8x8 costs of block %d' % b8,
+                          entry['i8_costs'][b8], block_costs)
+            for y in range(8):
+                prediction[8 * by + y][8 * bx:8 * bx + 8] = preds[modes[b8]][y]
+        if modes != entry['i8_modes']:
+            self.fail(frame, col, row, 'Intra 8x8 modes', entry['i8_modes'], modes)
+        if not entry.get('i8_forced') and entry['j_i8'] != costs + 6 * lam:
+            self.fail(frame, col, row, 'J_I8', entry['j_i8'], costs + 6 * lam)
+        return prediction
+
     def check_residual(self, frame, col, row, entry, source, references, samplers, intra_ok):
         kind = entry['kind']
         coefficients = entry.get('coefficients')
@@ -812,7 +1066,7 @@ class Checker:
         chroma = [plane[8 * row:8 * row + 8, 8 * col:8 * col + 8] for plane in source[1:]]
         s2 = entry.get('s2')
         intra = (entry['idr'] or s2['kind'] is None or entry['j_intra'] < s2['cost']
-                 or entry.get('i4_forced', False))
+                 or entry.get('i4_forced', False) or entry.get('i8_forced', False))
 
         # Find the prediction the residual was taken from
         if intra:
@@ -832,7 +1086,11 @@ class Checker:
             j_i16 = entry.get('j_i16', entry['j_intra'])
             if j_i16 != luma_sads[i16_mode] + 8 * motion_lambda(entry['qp']):
                 self.fail(frame, col, row, 'J_I16', j_i16, luma_sads[i16_mode])
-            if 'j_i4' in entry and entry['j_intra'] != min(entry['j_i4'], j_i16):
+            if 'j_i8' in entry:
+                if entry['j_intra'] != min(entry['j_i4'], j_i16, entry['j_i8']):
+                    self.fail(frame, col, row, 'J_intra', entry['j_intra'],
+                              (entry['j_i4'], j_i16, entry['j_i8']))
+            elif 'j_i4' in entry and entry['j_intra'] != min(entry['j_i4'], j_i16):
                 self.fail(frame, col, row, 'J_intra', entry['j_intra'], (entry['j_i4'], j_i16))
             if kind not in (intra_kind(entry), 'PCM'):
                 self.fail(frame, col, row, 'intra kind', kind, intra_kind(entry))
@@ -841,7 +1099,7 @@ class Checker:
                                                                               chroma_mode):
                 self.fail(frame, col, row, 'intra modes', (entry['i16_mode'], entry['chroma_mode']),
                           (i16_mode, chroma_mode))
-            if kind == 'I4' and entry['chroma_mode'] != chroma_mode:
+            if kind in ('I4', 'I8') and entry['chroma_mode'] != chroma_mode:
                 self.fail(frame, col, row, 'chroma mode', entry['chroma_mode'], chroma_mode)
             self.counts['intra'] += 1
             luma_pred = luma_preds[i16_mode]
@@ -853,6 +1111,15 @@ class Checker:
                 if luma_pred is None:
                     return
                 self.counts['intra4'] += 1
+            if intra_kind(entry) == 'I8':
+                # Only a macroblock coded Intra 8x8 leaves its block reconstruction behind
+                if kind != 'I8' or self.unfiltered is None:
+                    self.counts['intra8_not_recomputed'] += 1
+                    return
+                luma_pred = self.intra8_prediction(frame, col, row, entry, luma)
+                if luma_pred is None:
+                    return
+                self.counts['intra8'] += 1
             chroma_pred = [cb_preds[chroma_mode], cr_preds[chroma_mode]]
             deadzone = self.regs['DEADZONE_INTRA']
         elif s2['kind'] == 'P_SKIP':
@@ -877,7 +1144,11 @@ class Checker:
         qpc = chroma_qp(qp, self.regs['CHROMA_QP_OFFSET'])
         residual = (np.asarray(luma) - np.asarray(luma_pred)).tolist()
         intra16 = intra and intra_kind(entry) == 'I16'
-        luma_blocks, luma_dc = residual_levels(residual, qp, deadzone, intra16)
+        if (intra and kind == 'I8') or (not intra and inter_transform8(self.regs, s2)):
+            luma_blocks, luma_dc = residual_levels8(residual, qp, deadzone), None
+            self.counts['residuals8'] += 1
+        else:
+            luma_blocks, luma_dc = residual_levels(residual, qp, deadzone, intra16)
         expected = [[0] * 16 for _ in range(32)]
         expected[0:16] = luma_blocks
         if intra16:
@@ -936,6 +1207,13 @@ class Checker:
 
 def intra_kind(entry):
     """Luma prediction of an intra macroblock by the costs in its trace entry"""
+    if entry.get('i8_forced'):
+        return 'I8'
+    if 'j_i8' in entry and not entry.get('i4_forced'):
+        j_i16, j_i4, j_i8 = entry['j_i16'], entry['j_i4'], entry['j_i8']
+        if j_i16 <= min(j_i4, j_i8):
+            return 'I16'
+        return 'I4' if j_i4 <= j_i8 else 'I8'
     if entry.get('i4_forced') or ('j_i4' in entry and entry['j_i4'] < entry['j_i16']):
         return 'I4'
     return 'I16'
@@ -1003,6 +1281,52 @@ def intra4_predictions_check(count=500, seed=4):
                 return int(left[y])
 
             expected = intra4_candidates(p, have_top, have_left, have_corner)
+            if sorted(model) != sorted(expected):
+                errors.append('pattern %d: modes %s, expected %s' % (pattern, sorted(model),
+                                                                     sorted(expected)))
+                continue
+            for mode in expected:
+                if model[mode].tolist() != expected[mode]:
+                    errors.append('pattern %d mode %d: %s, expected %s' % (
+                        pattern, mode, model[mode].tolist(), expected[mode]))
+    return count, errors
+
+
+def intra8_predictions_check(count=300, seed=5):
+    """Compare the model's Intra 8x8 predictions with intra8_candidates on random edges under
+    all 16 availability patterns of the upper, upper-right, left and upper-left samples.
+    Returns (edge sets compared, mismatches)"""
+    import pv_intra8
+
+    rng = np.random.default_rng(seed)
+    errors = []
+    for trial in range(count):
+        # Mix random, flat and extreme edges
+        style = trial % 3
+        if style == 0:
+            samples = rng.integers(0, 256, 25)
+        elif style == 1:
+            samples = np.full(25, rng.integers(0, 256))
+        else:
+            samples = rng.choice([0, 255], 25)
+        top, top_right, left, corner = samples[0:8], samples[8:16], samples[16:24], int(samples[24])
+        for pattern in range(16):
+            have_top, have_right = bool(pattern & 1), bool(pattern & 2)
+            have_left, have_corner = bool(pattern & 4), bool(pattern & 8)
+            model = pv_intra8.i8_predictions(top if have_top else None,
+                                             top_right if have_right else None,
+                                             left if have_left else None,
+                                             corner if have_corner else None)
+
+            def p(x, y):
+                if y < 0 and x < 0:
+                    return corner
+                if y < 0:
+                    return int(top[x] if x < 8 else top_right[x - 8])
+                return int(left[y])
+
+            expected = intra8_candidates(p, have_top, have_right and have_top, have_left,
+                                         have_corner)
             if sorted(model) != sorted(expected):
                 errors.append('pattern %d: modes %s, expected %s' % (pattern, sorted(model),
                                                                      sorted(expected)))

@@ -493,8 +493,7 @@ class Picture:
 
         # Code the residual
         if pv_high.is_high(self.regs):
-            rec.update(pv_high.inter_residual(self, luma, chroma, luma_pred, chroma_pred, rec,
-                                              trace))
+            rec.update(pv_high.inter_residual(self, luma, chroma, luma_pred, chroma_pred, rec))
         else:
             rec.update(pv_macroblock.code_inter(luma, chroma, luma_pred, chroma_pred, self.mb_qp,
                                                 self.mb_qpc, self.regs['DEADZONE_INTER']))

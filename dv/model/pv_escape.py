@@ -15,8 +15,9 @@ WATERMARK_MAX = 5400
 
 
 def check_watermark(regs):
-    if regs['PROFILE'] == 1 and regs['ESCAPE'] > WATERMARK_MAX:
-        raise ValueError('ESCAPE = %d is above %d with PROFILE 1' % (regs['ESCAPE'], WATERMARK_MAX))
+    if regs['PROFILE'] in (1, 2) and regs['ESCAPE'] > WATERMARK_MAX:
+        raise ValueError('ESCAPE = %d is above %d with PROFILE %d' % (regs['ESCAPE'], WATERMARK_MAX,
+                                                                   regs['PROFILE']))
 
 
 def count_bins(tokens, i_slice):

@@ -72,6 +72,13 @@ def cbp_luma8(levels8):
     return sum(1 << b8 for b8 in range(4) if np.any(levels8[b8]))
 
 
+def luma_nz8(levels8):
+    """luma_nz of an 8x8-transformed macroblock: every 4x4 block holds the count of non-zero
+    levels of its 8x8 block, limited to 16"""
+    counts = [min(16, int(np.count_nonzero(levels8[b8]))) for b8 in range(4)]
+    return [counts[2 * (raster // 8) + (raster % 4) // 2] for raster in range(16)]
+
+
 def _finish(rec, levels8, c_dc, c_ac, cbp_chroma):
     all_levels = [levels8] + c_dc + c_ac
     luma_levels = interleave(levels8)
@@ -79,7 +86,7 @@ def _finish(rec, levels8, c_dc, c_ac, cbp_chroma):
     rec.update(cbp=cbp_luma | (cbp_chroma << 4), pcm_bound=pv_macroblock.pcm_bound(all_levels),
                nonzero_levels=pv_macroblock.count_nonzero(all_levels), levels8=levels8,
                luma_levels=luma_levels, chroma_dc=c_dc, chroma_ac=c_ac,
-               luma_nz=pv_macroblock.nonzero_counts(luma_levels),
+               luma_nz=luma_nz8(levels8),
                chroma_nz=(pv_macroblock.nonzero_counts(c_ac[0])
                           + pv_macroblock.nonzero_counts(c_ac[1])),
                transform_8x8=cbp_luma != 0)
@@ -108,8 +115,10 @@ def inter8_allowed(rec):
 
 
 def neighbour_records(picture, col, row):
-    left = picture.record(col - 1, row, row)
-    up, up_right, up_left = picture.upper_records(col, row)
+    """Availability (left, up, up_right, up_left) and the left and upper records"""
+    record = getattr(picture, 'intra_record', picture.record)
+    left = record(col - 1, row, row)
+    up, up_right, up_left = (record(col + dx, row - 1, row) for dx in (0, 1, -1))
     availability = (left is not None, up is not None, up_right is not None, up_left is not None)
     return availability, left, up
 
@@ -132,6 +141,29 @@ def code_intra8(picture, col, row, luma, chroma, chroma_pred, choose):
     return rec
 
 
+I8_LAMBDA_PREDICTED = 1
+I8_LAMBDA_OTHER = 4
+I8_LAMBDA_MACROBLOCK = 6
+
+
+def i8_block_costs(preds, source, predicted, lam):
+    """J8_b(m) = SAD8_b(m) + L * (1 for the predicted mode, else 4) of every tried mode"""
+    source = np.asarray(source, dtype=np.int64)
+    return {mode: int(np.abs(source - pred).sum())
+            + lam * (I8_LAMBDA_PREDICTED if mode == predicted else I8_LAMBDA_OTHER)
+            for mode, pred in preds.items()}
+
+
+def cost_chooser(lam, block_costs):
+    """Mode chooser of the Intra 8x8 cost rule, filling block_costs by luma8x8BlkIdx"""
+    def choose(b8, preds, source, predicted):
+        costs = i8_block_costs(preds, source, predicted, lam)
+        block_costs[b8] = costs
+        return min(costs, key=lambda mode: (costs[mode], mode))
+
+    return choose
+
+
 def finish_intra8(picture, rec, intra):
     kind = 'I8' if rec['pcm_bound'] <= pv_macroblock.PCM_BOUND_LIMIT else 'PCM'
     rec.update(kind=kind, refs=[-1] * 4, mvs=[(0, 0)] * 16, sub_kinds=None, qp=picture.mb_qp,
@@ -148,27 +180,47 @@ def forced(plan, key, picture_index, mb, salt):
 
 def intra_stage(picture, col, row, luma, chroma, intra, s2, trace):
     """Final record of an Intra 4x4 or Intra 8x8 macroblock, or None when the macroblock
-    takes Intra16x16 or inter"""
+    takes Intra16x16 or inter. Without TRANSFORM_8X8 this is the Intra 4x4 stage."""
+    if not transform_mode(picture.regs):
+        return pv_intra.intra4_stage(picture, col, row, luma, chroma, intra, s2, trace)
     mb = row * picture.cols + col
     plan = picture.encoder.force_high
-    if forced(plan, 'intra8', picture.index, mb, 8) and transform_mode(picture.regs):
+    if forced(plan, 'intra8', picture.index, mb, 8):
         choose = pv_intra8.forced_chooser(plan['seed'], picture.index, mb)
         rec = code_intra8(picture, col, row, luma, chroma, intra['chroma_pred'], choose)
         trace['i8_forced'] = True
         return finish_intra8(picture, rec, intra)
-    return pv_intra.intra4_stage(picture, col, row, luma, chroma, intra, s2, trace)
+
+    # Cost the three families, Intra16x16 first on a tie, then Intra 4x4
+    lam = LAMBDA[picture.mb_qp]
+    costs4 = [None] * 16
+    rec4 = pv_intra.code_intra4(picture, col, row, luma, chroma, intra['chroma_pred'],
+                                pv_intra.cost_chooser(lam, costs4))
+    j_i4 = sum(min(costs.values()) for costs in costs4) + pv_intra.I4_LAMBDA_MACROBLOCK * lam
+    costs8 = [None] * 4
+    rec8 = code_intra8(picture, col, row, luma, chroma, intra['chroma_pred'],
+                       cost_chooser(lam, costs8))
+    j_i8 = sum(min(costs.values()) for costs in costs8) + I8_LAMBDA_MACROBLOCK * lam
+    j_i16 = intra['j_intra']
+    j_intra = min(j_i16, j_i4, j_i8)
+    trace.update(j_i16=j_i16, j_i4=j_i4, j_i8=j_i8, j_intra=j_intra,
+                 i4_costs=[[costs.get(mode) for mode in range(pv_intra.I4_MODES)]
+                           for costs in costs4],
+                 i8_costs=[[costs.get(mode) for mode in range(pv_intra8.I8_MODES)]
+                           for costs in costs8])
+    if j_i16 <= min(j_i4, j_i8) or not pv_macroblock.intra_wins(j_intra, s2):
+        return None
+    if j_i4 <= j_i8:
+        return pv_intra.finish_intra4(picture, rec4, intra)
+    return finish_intra8(picture, rec8, intra)
 
 
-def inter_residual(picture, luma, chroma, luma_pred, chroma_pred, rec, trace):
-    """Residual of an inter macroblock in a High picture, with the 8x8 transform where the
-    rule picks it"""
+def inter_residual(picture, luma, chroma, luma_pred, chroma_pred, rec):
+    """Residual of an inter macroblock, with the 8x8 transform wherever the standard
+    allows it"""
     args = (luma, chroma, luma_pred, chroma_pred, picture.mb_qp, picture.mb_qpc,
             picture.regs['DEADZONE_INTER'])
-    plan = picture.encoder.force_high
-    mb = trace['mb']
-    if transform_mode(picture.regs) and inter8_allowed(rec) and forced(
-            plan, 'transform8', picture.index, mb, 9):
-        trace['t8_forced'] = True
+    if transform_mode(picture.regs) and inter8_allowed(rec):
         return code_inter8(*args)
     return pv_macroblock.code_inter(*args)
 

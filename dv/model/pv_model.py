@@ -86,10 +86,8 @@ def main(argv=None):
     enc.add_argument('--force-idr', default='')
     enc.add_argument('--force-intra4', help='JSON plan {"seed": S, "share": F} that codes a '
                      'random share of the macroblocks Intra_4x4 with random modes')
-    enc.add_argument('--force-high', help='JSON plan {"seed": S, "intra8": F, "transform8": G} '
-                     'that codes a random share F of the macroblocks Intra 8x8 with random modes '
-                     'and gives a random share G of the eligible inter macroblocks the 8x8 '
-                     'transform')
+    enc.add_argument('--force-high', help='JSON plan {"seed": S, "intra8": F} that codes a '
+                     'random share F of the macroblocks Intra 8x8 with random modes')
     enc.add_argument('--out', required=True)
     enc.add_argument('--recon')
     enc.add_argument('--recon-unfiltered', help='write the pictures before deblocking')

@@ -19,9 +19,11 @@ MODEL = os.path.join(HERE, 'pv_model.py')
 
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.dirname(GEN_CASES))
-from crosscheck import crosscheck, intra4_predictions_check
+from crosscheck import crosscheck, intra4_predictions_check, intra8_predictions_check
 from escape_cases import backlog_errors, missing_targets, model_cases
 from gen_cases import missing_features
+from high_cases import missing as high_missing
+from high_cases import model_cases as high_model_cases
 from intra4_cases import missing as intra4_missing
 from intra4_cases import model_cases as intra4_model_cases
 from pv_cabac_cases import main_cases
@@ -94,6 +96,8 @@ def run_case(case, casedir, workdir, stride):
         command += ['--qp-pattern', case['qp_pattern']]
     if case.get('force_intra4'):
         command += ['--force-intra4', json.dumps(case['force_intra4'])]
+    if case.get('force_high'):
+        command += ['--force-high', json.dumps(case['force_high'])]
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode:
         lines = result.stderr.strip().splitlines() or ['exit status %d' % result.returncode]
@@ -141,11 +145,15 @@ def run_case(case, casedir, workdir, stride):
                                regs['MB_COLS'] * regs['MB_ROWS'])
     missing += intra4_missing(name, entries, regs.get('SLICE_ROWS', 0),
                               case.get('intra4_targets', ()))
+    missing += high_missing(name, entries, regs, open(stream, 'rb').read(),
+                            case.get('high_targets', ()))
     if missing:
         return 'targets not reached: %s' % ', '.join(missing), None
     return None, ('bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
-                  '%(choices)d inter choices, %(residuals)d residuals, %(intra)d intra choices, '
-                  '%(intra4)d Intra 4x4 predictions'
+                  '%(choices)d inter choices, %(residuals)d residuals (%(residuals8)d with the 8x8 '
+                  'transform), %(intra)d intra choices, %(intra4)d Intra 4x4 and %(intra8)d Intra '
+                  '8x8 predictions, %(intra8_not_recomputed)d Intra 8x8 candidates that fell '
+                  'back to I_PCM not recomputed'
                   % counts)
 
 
@@ -190,6 +198,7 @@ def main():
     cases += main_cases(cases, casedir) + rate_cases(cases, casedir)
     cases += model_cases(cases, casedir)
     cases += intra4_model_cases(cases, casedir)
+    cases += high_model_cases(cases, casedir)
     if args.cases:
         unknown = set(args.cases) - {case['name'] for case in cases}
         if unknown:
@@ -220,6 +229,18 @@ def main():
     count, errors = intra4_predictions_check()
     print('selftest: %-28s %5.1f s  %s' % (
         'intra4_predictions', time.time() - started,
+        'pass (%d edge sets, 16 availability patterns each)' % count if not errors else
+        'FAIL %d mismatches, first %s' % (len(errors), errors[0])), flush=True)
+    if errors:
+        failed += 1
+    else:
+        passed += 1
+
+    # Compare the Intra 8x8 predictions with the second implementation
+    started = time.time()
+    count, errors = intra8_predictions_check()
+    print('selftest: %-28s %5.1f s  %s' % (
+        'intra8_predictions', time.time() - started,
         'pass (%d edge sets, 16 availability patterns each)' % count if not errors else
         'FAIL %d mismatches, first %s' % (len(errors), errors[0])), flush=True)
     if errors:

@@ -21,6 +21,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "tests", "cases"))
 
 import escape_cases  # noqa: E402
 import gen_cases  # noqa: E402
+import high_cases  # noqa: E402
 import intra4_cases  # noqa: E402
 import pv_bucket  # noqa: E402
 import rc_cases  # noqa: E402
@@ -252,6 +253,10 @@ INTRA4_TOP_CASES = [
 CASES += INTRA4_TOP_CASES
 GENERATOR.update({entry[0]: entry for entry in intra4_cases.CASES})
 
+# High profile cases, whose model traces must reach the feature each one is for
+CASES += high_cases.TOP_CASES
+GENERATOR.update({entry[0]: entry for entry in high_cases.CASES})
+
 
 def check_targets(case, work, width, height):
     """Reasons why the model run of a case misses the features the case targets"""
@@ -263,8 +268,9 @@ def check_targets(case, work, width, height):
                                             ((width + 15) // 16) * ((height + 15) // 16))
     slice_rows = GENERATOR[case["name"]][4].get("SLICE_ROWS", 0)
     missing += intra4_cases.missing(case["name"], trace, slice_rows)
-    reasons = [f"model trace does not reach {', '.join(missing)}"] if missing else []
     regs = json.load(open(os.path.join(work, "model_regs.json")))
+    missing += high_cases.missing(case.get("test", case["name"]), trace, regs, stream)
+    reasons = [f"model trace does not reach {', '.join(missing)}"] if missing else []
     errors = escape_cases.backlog_errors(trace, regs)
     if errors:
         reasons.append(f"model backlog: {errors[0]} ({len(errors)} mismatches)")
@@ -953,7 +959,7 @@ def run_case(case, args):
                                    "reconstruction")
 
     # Final bins of every macroblock against the model's own coder
-    if values["PROFILE"] == 1 and not failed and not cut and not change:
+    if values["PROFILE"] in (1, 2) and not failed and not cut and not change:
         check_bins(os.path.join(work, "timing.txt"), os.path.join(work, "model_trace.jsonl"),
                    reasons)
 

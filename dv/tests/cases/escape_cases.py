@@ -179,7 +179,7 @@ def backlog_errors(trace, regs):
 
     Returns one line per disagreement with the trace.
     """
-    if regs.get('PROFILE', 0) != 1:
+    if regs.get('PROFILE', 0) not in (1, 2):
         return []
     slot = regs.get('SLOT_CYCLES', 800)
     watermark = regs.get('ESCAPE', WATERMARK_RESET)
