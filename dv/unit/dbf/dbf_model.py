@@ -94,6 +94,23 @@ def row_hex(samples):
     return bytes(int(v) for v in samples)[::-1].hex()
 
 
+def high_record(rng, rec):
+    """Make an inter or Intra 8x8 record follow the High rules of the encoder: counts per 8x8
+    block in all four of its 4x4 entries, and the 8x8 transform on every inter macroblock
+    without a partition below 8x8 that codes a luma level"""
+    kind = rec["kind"]
+    if kind == P_8X8 and rng.random() < 0.5:
+        quadrant_mvs = [rec["mv"][first] for first in (0, 2, 8, 10)]
+        rec["mv"] = [quadrant_mvs[2 * (blk // 8) + (blk % 4) // 2] for blk in range(16)]
+        uniform = True
+    else:
+        uniform = kind in (P_16X16, P_16X8, P_8X16)
+    counts = [int(rng.integers(1, 17)) if rng.random() < 0.35 else 0 for _ in range(4)]
+    rec["nz"] = [counts[2 * (blk // 8) + (blk % 4) // 2] for blk in range(16)]
+    rec["t8"] = 1 if kind == I8 or (uniform and any(counts)) else 0
+    return rec
+
+
 def random_record(rng, qp_low, qp_high, allow_t8, allow_i8=True):
     kind = int(rng.choice([P_SKIP, P_16X16, P_16X8, P_8X16, P_8X8, I4, I8, I16, PCM],
                           p=[0.18, 0.16, 0.1, 0.1, 0.16, 0.1, 0.04, 0.1, 0.06]))
@@ -113,7 +130,7 @@ def random_record(rng, qp_low, qp_high, allow_t8, allow_i8=True):
     if kind >= I4:
         rec["t8"] = 1 if kind == I8 else 0
         rec["nz"] = [int(rng.integers(0, 17)) if rng.random() < 0.5 else 0 for _ in range(16)]
-        return rec
+        return high_record(rng, rec) if allow_t8 == HIGH_RULES and kind == I8 else rec
     if kind == P_SKIP:
         rec["mv"] = [near()] * 16
         return rec
@@ -135,7 +152,7 @@ def random_record(rng, qp_low, qp_high, allow_t8, allow_i8=True):
         rec["mv"] = [near() for _ in range(16)]
     rec["t8"] = 1 if allow_t8 and kind != P_8X8 and rng.random() < 0.3 else 0
     rec["nz"] = [int(rng.integers(1, 17)) if rng.random() < 0.25 else 0 for _ in range(16)]
-    return rec
+    return high_record(rng, rec) if allow_t8 == HIGH_RULES else rec
 
 
 def random_picture(rng, cols, rows, cfg):
@@ -162,6 +179,9 @@ def random_picture(rng, cols, rows, cfg):
     return pic
 
 
+# t8 value of a case whose records follow the High rules of the encoder
+HIGH_RULES = 2
+
 CASES = [
     # name, cols, rows, idc, alpha, beta, cqp, slice_rows, qp range, step, noise, t8, bubbles,
     # ready, macroblocks before an early frame end (0 for none), no intra 8x8
@@ -177,6 +197,7 @@ CASES = [
     ("early_end_row0", 5, 3, 0, 0, 0, 0, 0, (28, 51), 12, 2, 0, 0.0, 0.7, 3, 0),
     ("partitions_idc0", 8, 6, 0, 0, 0, 0, 0, (20, 40), 10, 2, 0, 0.05, 0.7, 0, 1),
     ("partitions_slices", 6, 5, 2, 3, -3, 3, 2, (24, 45), 8, 2, 0, 0.05, 0.5, 0, 1),
+    ("high_rules", 8, 5, 0, 1, 0, 2, 0, (20, 44), 10, 2, HIGH_RULES, 0.05, 0.6, 0, 0),
 ]
 
 

@@ -12,9 +12,11 @@ import pv_encoder  # noqa: E402
 import pv_inter  # noqa: E402
 import pv_macroblock  # noqa: E402
 import pv_tables  # noqa: E402
+import pv_high  # noqa: E402
 import pv_xform  # noqa: E402
 
-# The 8x8 luma of a case comes from the separate implementation of the 8x8 engine testbench
+# The 8x8 luma of the model is checked against the separate implementation of the 8x8 engine
+# testbench as the vectors are written
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "xfm8"))
 import xfm8_ref  # noqa: E402
 
@@ -42,18 +44,17 @@ LEVEL_LIMIT = pv_xform.LEVEL_LIMIT
 MODES = ("P_16X16", "P_16X8", "P_8X16", "P_8X8")
 
 
-def code_luma8(src_y, pred_y, qp, deadzone):
-    """Levels of the four 8x8 blocks in scan order and the luma reconstruction"""
-    scans = []
-    recon = np.zeros((16, 16), dtype=np.int64)
+def check_luma8(coded, src_y, pred_y, qp, deadzone):
+    """Stop when the model's 8x8 luma differs from the separate implementation"""
     for b8 in range(4):
         rows = slice(8 * (b8 // 2), 8 * (b8 // 2) + 8)
         cols = slice(8 * (b8 % 2), 8 * (b8 % 2) + 8)
         scan, block = xfm8_ref.code8(np.asarray(src_y)[rows, cols].tolist(),
                                      np.asarray(pred_y)[rows, cols].tolist(), qp, deadzone)
-        scans.append(np.array(scan, dtype=np.int64))
-        recon[rows, cols] = block
-    return scans, recon
+        model_scan = coded["levels8"][b8].ravel()[list(pv_high.ZIGZAG8)].tolist()
+        if scan != model_scan or not np.array_equal(np.array(block), coded["recon"][0][rows, cols]):
+            print(f"xfm model: 8x8 block {b8} at QP {qp} differs from the separate implementation")
+            sys.exit(1)
 
 
 def code_macroblock(src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, qpc, deadzone,
@@ -65,6 +66,11 @@ def code_macroblock(src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, q
         coded = pv_macroblock.code_intra16(src_y, chroma, pred_y, chroma_pred, qp, qpc, deadzone)
         levels = [coded["luma_dc"], coded["luma_ac"]]
         kind = "I16"
+    elif transform_8x8 and mode in (MODE_INTER, MODE_INTRA4):
+        coded = pv_high.code_inter8(src_y, chroma, pred_y, chroma_pred, qp, qpc, deadzone)
+        check_luma8(coded, src_y, pred_y, qp, deadzone)
+        levels = [coded["levels8"]]
+        kind = "P_16X16"
     elif mode in (MODE_INTER, MODE_INTRA4):
         # Intra 4x4 luma is coded block by block exactly as inter luma, with the intra dead zone
         coded = pv_macroblock.code_inter(src_y, chroma, pred_y, chroma_pred, qp, qpc, deadzone)
@@ -77,19 +83,10 @@ def code_macroblock(src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, q
         kind = "P_SKIP"
     levels += coded["chroma_dc"] + coded["chroma_ac"]
 
-    # Replace the 4x4 luma by the four 8x8 blocks
+    # Intra 8x8 always codes transform_size_8x8_flag, inter only with a luma level
     blk8 = transform_8x8 and mode in (MODE_INTER, MODE_INTRA4)
     if blk8:
-        scans, recon_y = code_luma8(src_y, pred_y, qp, deadzone)
-        chroma_levels = coded["chroma_dc"] + coded["chroma_ac"]
-        levels = scans + chroma_levels
-        coded["pcm_bound"] = pv_macroblock.pcm_bound(levels)
-        coded["nonzero_levels"] = pv_macroblock.count_nonzero(levels)
-        cbp_luma = sum(1 << b8 for b8 in range(4) if np.any(scans[b8]))
-        coded["cbp"] = (coded["cbp"] & 0x30) | cbp_luma
-        coded["luma_nz"] = [min(16, int(np.count_nonzero(scans[2 * (b // 8) + (b % 4) // 2])))
-                            for b in range(16)]
-        coded["recon"] = (recon_y,) + tuple(coded["recon"][1:])
+        coded["transform_8x8"] = mode == MODE_INTRA4 or coded["transform_8x8"]
 
     # Replace the residual by the source samples past the size bound
     pcm = coded["pcm_bound"] > pv_macroblock.PCM_BOUND_LIMIT
@@ -97,14 +94,12 @@ def code_macroblock(src_y, src_cb, src_cr, pred_y, pred_cb, pred_cr, mode, qp, q
         kind = "PCM"
         coded["recon"] = tuple(np.asarray(plane, dtype=np.int64) for plane in (src_y, src_cb, src_cr))
     entries = np.array(pv_encoder.coefficient_buffer(dict(coded, kind=kind)), dtype=np.int64)
-    if blk8 and not pcm:
-        entries[0:16] = np.concatenate(scans).reshape(16, 16)
     clipped = sum(int(np.count_nonzero(np.abs(values) == LEVEL_LIMIT)) for values in levels)
     summary = dict(pcm=int(pcm), nonzero_levels=coded["nonzero_levels"],
                    all_zero=int(coded["nonzero_levels"] == 0), cbp=coded["cbp"],
                    luma_nz=coded["luma_nz"], chroma_nz=coded["chroma_nz"], clipped=clipped,
                    bound=coded["pcm_bound"],
-                   transform_8x8=int(blk8 and (mode == MODE_INTRA4 or coded["cbp"] & 15 != 0)))
+                   transform_8x8=int(blk8 and coded["transform_8x8"]))
     recon_y, recon_cb, recon_cr = coded["recon"]
     return entries, recon_y, [recon_cb, recon_cr], summary
 

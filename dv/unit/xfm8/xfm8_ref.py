@@ -1,4 +1,4 @@
-"""8x8 transform, quantization and reconstruction written from the algorithm specification"""
+"""8x8 transform, quantization and reconstruction written from the algorithm specification, apart from the reference model"""
 
 LEVEL_LIMIT = 2063
 

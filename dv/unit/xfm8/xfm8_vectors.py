@@ -1,10 +1,16 @@
 #!/usr/bin/env python3
-"""Block vectors for the 8x8 engine testbench"""
+"""Block vectors for the 8x8 engine testbench, from the reference model"""
 import os
 import random
 import sys
 
+import numpy as np
+
 import xfm8_ref
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import pv_high  # noqa: E402
+import pv_xform  # noqa: E402
 
 NUM_CASES = 600
 SEED = 20261221
@@ -39,6 +45,15 @@ def patterns(rng):
     return src, pred
 
 
+def model_block(src, pred, qp, deadzone):
+    """Levels in zig-zag order and the reconstruction from the reference model"""
+    residual = np.array(src, dtype=np.int64) - np.array(pred, dtype=np.int64)
+    levels, decoded = pv_xform.code_block8(residual, qp, deadzone)
+    scan = levels.ravel()[list(pv_high.ZIGZAG8)].tolist()
+    recon = np.clip(np.array(pred, dtype=np.int64) + decoded, 0, 255).tolist()
+    return scan, recon
+
+
 def main():
     out_dir = sys.argv[1]
     rng = random.Random(SEED)
@@ -48,7 +63,11 @@ def main():
         src, pred = patterns(rng)
         qp = index % 52 if index < 104 else rng.randrange(52)
         deadzone = rng.choice([0, 171, 341, 511, 1023, rng.randrange(1024)])
-        scan, recon = xfm8_ref.code8(src, pred, qp, deadzone)
+        scan, recon = model_block(src, pred, qp, deadzone)
+        if (scan, recon) != xfm8_ref.code8(src, pred, qp, deadzone):
+            print(f"xfm8_vectors: block {index} at QP {qp} differs between the model and the "
+                  "separate implementation")
+            sys.exit(1)
         clipped += any(abs(v) == xfm8_ref.LEVEL_LIMIT for v in scan)
         words += [qp, deadzone]
         words += [v for row in src for v in row]
