@@ -536,7 +536,7 @@ module pv_xfm_blk8
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && !in_busy_r |-> i_beat == 2'd0);
 
-  // The reconstruction leaves with the prediction of its own beat
+  // Samples of a block leave four cycles after its levels
   a_recon_follows_levels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_level_valid && o_level_beat == 2'd0 |-> ##4 o_recon_valid && o_recon_beat == 2'd0);
