@@ -267,8 +267,9 @@ A mode is tried only when the samples it needs are available:
 ``predIntra4x4PredMode`` of a block follows clause 8.3.1.1 with
 constrained_intra_pred_flag 0. Its left and upper neighbour blocks A and B
 inside the macroblock give the mode already chosen for them. A neighbour block
-in another macroblock gives the mode that macroblock coded when it is I_NxN,
-and 2 when it is I_16x16, I_PCM, P_Skip or any other inter macroblock. When A
+in another macroblock gives the mode that macroblock coded when it is I_NxN
+(for an Intra 8x8 macroblock, the mode of the 8x8 block that holds it), and 2
+when it is I_16x16, I_PCM, P_Skip or any other inter macroblock. When A
 or B is unavailable the predicted mode is 2, otherwise it is the smaller of
 the two.
 
@@ -294,16 +295,125 @@ when one of the four blocks of its 8x8 block holds a non-zero level. The
 levels of a block inside an 8x8 block whose bit is clear are all zero, so
 this matches the reconstruction the 4x4 loop used.
 
+Intra 8x8 prediction
+~~~~~~~~~~~~~~~~~~~~
+
+Intra 8x8 is tried only when PROFILE is 2 and TRANSFORM_8X8 is set, and then
+for every intra candidate, next to Intra16x16 and Intra 4x4. The four luma 8x8
+blocks are visited in raster order (luma8x8BlkIdx 0 to 3). Each block is
+predicted by clause 8.3.2.2 from reconstructed samples. Inside the macroblock
+these are the reconstruction of the 8x8 blocks already visited, coded as
+described under "Intra 8x8 residual" below. Outside the macroblock they are
+the final reconstruction of the neighbour macroblocks, before deblocking,
+whatever their kind. The Intra 4x4 loop and the Intra 8x8 loop keep their own
+reconstruction, so neither sees the blocks of the other.
+
+Neighbour samples are available by the macroblock rules of Intra 4x4. Inside
+the macroblock a sample is available when its 8x8 block comes earlier in
+decoding order. For each block this gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - luma8x8BlkIdx
+     - ``p[-1, -1]``
+     - ``p[0..7, -1]``
+     - ``p[8..15, -1]``
+     - ``p[-1, 0..7]``
+   * - 0
+     - upper-left macroblock
+     - upper macroblock
+     - upper macroblock
+     - left macroblock
+   * - 1
+     - upper macroblock
+     - upper macroblock
+     - upper-right macroblock
+     - block 0
+   * - 2
+     - left macroblock
+     - block 0
+     - block 1
+     - left macroblock
+   * - 3
+     - block 0
+     - block 1
+     - never available
+     - block 2
+
+As the standard requires, unavailable samples ``p[8..15, -1]`` are replaced
+by ``p[7, -1]`` when the upper samples are available. The samples are then
+filtered by the reference sample filtering process of clause 8.3.2.2.1, which
+uses ``p[-1, -1]`` only when it is available, and every mode predicts from the
+filtered samples ``p'``.
+
+A mode is tried only when the samples it needs are available, by the same
+table as Intra 4x4 (0, 3 and 7 need the upper samples, 1 and 8 the left
+samples, 4, 5 and 6 the upper, left and upper-left samples, and 2 DC is always
+tried, 128 with neither side).
+
+``predIntra8x8PredMode`` of a block follows clause 8.3.2.1 with
+constrained_intra_pred_flag 0. Its neighbour blocks A (left) and B (upper)
+inside the macroblock give the mode already chosen for them. A neighbour in
+another macroblock gives:
+
+- for an Intra 8x8 macroblock, the mode of its 8x8 block next to the current
+  block,
+- for an Intra 4x4 macroblock, the mode of a 4x4 block of the neighbouring
+  8x8 block, luma4x4BlkIdx ``4 * luma8x8BlkIdxA + 1`` for A and
+  ``4 * luma8x8BlkIdxB + 2`` for B (the upper-right 4x4 block of the left
+  neighbour and the lower-left 4x4 block of the upper neighbour),
+- 2 for I_16x16, I_PCM, P_Skip and every other inter macroblock.
+
+In both cases this is the mode of the 4x4 block to the left of, or above, the
+upper-left 4x4 block of the current 8x8 block, reading an Intra 8x8
+macroblock as four 4x4 blocks per 8x8 block with the mode of their 8x8 block.
+When A or B is unavailable the predicted mode is 2, otherwise it is the
+smaller of the two.
+
+Each tried mode ``m`` of block ``b`` is given the cost
+
+``J8_b(m) = SAD8_b(m) + L * (m == predIntra8x8PredMode ? 1 : 4)``
+
+where ``SAD8_b(m)`` is the 8x8 SAD of the source against the prediction and
+``L`` is the same ``LAMBDA[QP(n)]`` as for Intra 4x4. The factor counts the
+bits of prev_intra8x8_pred_mode_flag and rem_intra8x8_pred_mode. The
+smallest cost wins, the lower mode number on a tie. The macroblock cost is
+
+``J_I8 = sum over the 4 blocks of J8_b(best mode) + 6 * L``
+
+Intra 8x8 residual
+~~~~~~~~~~~~~~~~~~
+
+The residual of each 8x8 block against its chosen prediction is transformed
+and quantized with the 8x8 transform as under "Transform and quantization",
+all 64 coefficients with ``f`` from DEADZONE.INTRA and the luma QP, and
+clipped in the same way. Its reconstruction (clauses 8.5.7 and 8.5.13, with
+the flat scaling list) is the neighbour of the blocks that follow. The luma
+bit of coded_block_pattern of an 8x8 block is set when the block holds a
+non-zero level. An Intra 8x8 macroblock is coded I_NxN with
+transform_size_8x8_flag 1, so it always codes its transform size.
+
 Choice between intra and inter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The luma prediction of an intra macroblock is Intra 4x4 (mb_type I_NxN)
 when ``J_I4 < J_I16`` and Intra16x16 otherwise, so Intra16x16 wins a tie. The
-intra cost is ``J_intra = min(J_I4, J_I16)``. I pictures code every macroblock
+intra cost is ``J_intra = min(J_I4, J_I16)``.
+
+When Intra 8x8 is tried, the family with the smallest of ``J_I16``, ``J_I4``
+and ``J_I8`` is taken, and a tie goes to the first in the order Intra16x16,
+Intra 4x4, Intra 8x8. That is, Intra16x16 is taken when
+``J_I16 <= min(J_I4, J_I8)``, otherwise Intra 4x4 when ``J_I4 <= J_I8``, and
+Intra 8x8 otherwise. The intra cost is then ``J_intra = min(J_I16, J_I4,
+J_I8)``. Every family is evaluated for every intra candidate in every
+configuration, so the choice never depends on timing.
+
+I pictures code every macroblock
 intra with this choice. In a P picture the macroblock is coded intra when
 ``J_intra`` is below the S2 inter cost, and inter otherwise.
 
-All costs are non-negative integers. ``J_I4`` is below 2^17 and every
+All costs are non-negative integers. ``J_I4`` and ``J_I8`` are below 2^17 and every
 comparison is exact. The I_PCM fallback below is applied after this choice,
 to the levels of the prediction chosen.
 
