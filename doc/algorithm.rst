@@ -385,14 +385,12 @@ smallest cost wins, the lower mode number on a tie. The macroblock cost is
 Intra 8x8 residual
 ~~~~~~~~~~~~~~~~~~
 
-The residual of each 8x8 block against its chosen prediction is transformed
-and quantized with the 8x8 transform as under "Transform and quantization",
-all 64 coefficients with ``f`` from DEADZONE.INTRA and the luma QP, and
-clipped in the same way. Its reconstruction (clauses 8.5.7 and 8.5.13, with
-the flat scaling list) is the neighbour of the blocks that follow. The luma
-bit of coded_block_pattern of an 8x8 block is set when the block holds a
-non-zero level. An Intra 8x8 macroblock is coded I_NxN with
-transform_size_8x8_flag 1, so it always codes its transform size.
+The residual of each 8x8 block against its chosen prediction is transformed,
+quantized with DEADZONE.INTRA and the luma QP, clipped and reconstructed as
+described under "8x8 transform". The reconstruction of the block is the
+neighbour of the blocks that follow, and it equals the reconstruction of the
+final coding of the macroblock. An Intra 8x8 macroblock is coded I_NxN with
+transform_size_8x8_flag 1.
 
 Choice between intra and inter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
