@@ -274,6 +274,10 @@ module pv_intra
       .i_i4        (i4_gen_valid),
       .i_edge      (i4_gen_edge),
       .i_i4_mode   (i4_gen_mode),
+      .i_i8        (1'b0),
+      .i_i8_edge   ('0),
+      .i_i8_mode   ('0),
+      .i_i8_quarter('0),
       .i_mode      (gen_mode),
       .i_row       (gen_row),
       .o_pred      (gen_pred)

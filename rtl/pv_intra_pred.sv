@@ -19,6 +19,14 @@ module pv_intra_pred
     input  logic                            i_i4,
     input  i4_edge_t                        i_edge,
     input  logic     [      3:0]            i_i4_mode,
+    // Intra 8x8 configuration
+    input  logic                            i_i8,
+    // The availability flags only matter to the loop, which drops the modes they rule out
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  i8_edge_t                        i_i8_edge,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [      3:0]            i_i8_mode,
+    input  logic     [      1:0]            i_i8_quarter,
     input  logic     [      1:0]            i_mode,
     input  logic     [      3:0]            i_row,
     output logic     [     15:0][PIX_W-1:0] o_pred
@@ -205,6 +213,99 @@ module pv_intra_pred
     return result;
   endfunction
 
+  // Intra 8x8 configuration
+
+  // Three-tap filter and two-tap average at each position of an 8x8 reference
+  typedef struct packed {
+    logic [24:0][PIX_W-1:0] pix;
+    logic [23:1][PIX_W-1:0] filt;
+    logic [23:0][PIX_W-1:0] avg;
+    logic [PIX_W-1:0] dc;
+  } i8_taps_t;
+
+  function automatic i8_taps_t i8_taps(input logic [24:0][PIX_W-1:0] reference,
+                                       input logic [PIX_W-1:0] dc);
+    i8_taps_t result;
+    result.pix = reference;
+    result.dc  = dc;
+    for (int c = 1; c < 24; c++) begin
+      result.filt[c] = PIX_W'(((PIX_W + 2)'(reference[c-1]) + {(PIX_W + 1)'(reference[c]), 1'b0}
+          + (PIX_W + 2)'(reference[c+1]) + (PIX_W + 2)'(2)) >> 2);
+    end
+    for (int c = 0; c < 24; c++) begin
+      result.avg[c] = PIX_W'(((PIX_W + 1)'(reference[c]) + (PIX_W + 1)'(reference[c+1]) + (PIX_W + 1)'(1)) >> 1);
+    end
+    return result;
+  endfunction
+
+  // Two rows of an 8x8 prediction, rows 2q and 2q + 1 in raster order. In the
+  // reference array p'[x, -1] sits at 9 + x and p'[-1, y] at 7 - y, so the
+  // corner is at 8 from both sides and every tap index is linear in x and y.
+  function automatic logic [15:0][PIX_W-1:0] predict_8x8(
+      input i8_taps_t taps, input logic [3:0] mode, input logic [1:0] quarter);
+    logic [15:0][PIX_W-1:0] result;
+    for (int r = 0; r < 2; r++) begin
+      for (int x = 0; x < 8; x++) begin
+        int y;
+        int z;
+        y = 2 * int'(quarter) + r;
+        case (mode)
+          4'd0: result[8*r+x] = taps.pix[9+x];
+          4'd1: result[8*r+x] = taps.pix[7-y];
+          4'd3: begin
+            if (x == 7 && y == 7)
+              result[8*r+x] = PIX_W'(((PIX_W + 2)'(taps.pix[23]) + 10'd3 * (PIX_W + 2)'(taps.pix[24])
+                  + 10'd2) >> 2);
+            else result[8*r+x] = taps.filt[10+x+y];
+          end
+          4'd4: result[8*r+x] = taps.filt[8+x-y];
+          4'd5: begin
+            z = 2 * x - y;
+            if (z >= 0 && z % 2 == 0) result[8*r+x] = taps.avg[8+x-y/2];
+            else if (z >= 0) result[8*r+x] = taps.filt[8+x-y/2];
+            else if (z == -1) result[8*r+x] = taps.filt[8];
+            else result[8*r+x] = taps.filt[9+2*x-y];
+          end
+          4'd6: begin
+            z = 2 * y - x;
+            if (z >= 0 && z % 2 == 0) result[8*r+x] = taps.avg[7-y+x/2];
+            else if (z >= 0) result[8*r+x] = taps.filt[8-y+x/2];
+            else if (z == -1) result[8*r+x] = taps.filt[8];
+            else result[8*r+x] = taps.filt[7+x-2*y];
+          end
+          4'd7: begin
+            if (y % 2 == 0) result[8*r+x] = taps.avg[9+x+y/2];
+            else result[8*r+x] = taps.filt[10+x+y/2];
+          end
+          4'd8: begin
+            z = x + 2 * y;
+            if (z > 13) result[8*r+x] = taps.pix[0];
+            else if (z == 13)
+              result[8*r+x] = PIX_W'(((PIX_W + 2)'(taps.pix[1]) + 10'd3 * (PIX_W + 2)'(taps.pix[0])
+                  + 10'd2) >> 2);
+            else if (z % 2 == 0) result[8*r+x] = taps.avg[6-y-x/2];
+            else result[8*r+x] = taps.filt[6-y-x/2];
+          end
+          default: result[8*r+x] = taps.dc;
+        endcase
+      end
+    end
+    return result;
+  endfunction
+
+  // Form the taps, then select the two rows
+  logic           i8_r;
+  logic     [3:0] i8_mode_r;
+  logic     [1:0] i8_quarter_r;
+  i8_taps_t       i8_taps_r;
+
+  always_ff @(posedge i_clk) begin
+    i8_r         <= i_i8;
+    i8_mode_r    <= i_i8_mode;
+    i8_quarter_r <= i_i8_quarter;
+    if (i_i8) i8_taps_r <= i8_taps(i_i8_edge.pix, i_i8_edge.dc);
+  end
+
   // The parameter stages run without a valid. The neighbours hold still from
   // slot cycle 2 until the record is written, and the walk first needs DC at
   // cycle 36, long after the four stages settle.
@@ -387,6 +488,7 @@ module pv_intra_pred
       else col_term = cr_plane_r.col[x-8];
       o_pred[x] <= plane_r ? clip_plane(row_term + col_term) : flat_r[x];
     end
+    if (i8_r) o_pred <= predict_8x8(i8_taps_r, i8_mode_r, i8_quarter_r);
   end
 
 endmodule

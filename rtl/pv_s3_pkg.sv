@@ -79,6 +79,33 @@ package pv_s3_pkg;
   localparam int unsigned I4_START_CYCLE = 110;
   localparam int unsigned I4_END_CYCLE = I4_START_CYCLE + I4_BLOCKS * I4_PERIOD;
 
+  // Intra 8x8 additions
+
+  // Filtered reference of one 8x8 block: p'[-1, 7] to p'[-1, 0], p'[-1, -1],
+  // then p'[0, -1] to p'[15, -1], with the DC of the block alongside
+  typedef struct packed {
+    logic top_avail;
+    logic left_avail;
+    logic corner_avail;
+    logic [PIX_W-1:0] dc;
+    logic [24:0][PIX_W-1:0] pix;
+  } i8_edge_t;
+
+  // Intra 8x8 loop, one block every four Intra 4x4 periods. Each mode takes
+  // the generator for I8_QUARTERS cycles, two 8-sample rows at a time.
+  localparam int unsigned I8_MODES = 9;
+  localparam int unsigned I8_QUARTERS = 4;
+  localparam int unsigned I8_BLOCKS = 4;
+  localparam int unsigned I8_PERIOD = 4 * I4_PERIOD;
+
+  // Generator windows in each Intra 4x4 period that the 4x4 loop leaves free
+  localparam int unsigned I8_WINDOWS = 3;
+  localparam int unsigned I8_WINDOW_STEP_0 = 10;
+  localparam int unsigned I8_WINDOW_STEP_1 = 17;
+  localparam int unsigned I8_WINDOW_STEP_2 = 21;
+
+  // End of Intra 8x8 additions
+
   // Slot cycles of the S3 schedule
   localparam int unsigned INTRA_MC_CYCLE = 2;
   localparam int unsigned INTRA_PRED_CYCLE = I4_END_CYCLE + 8;
