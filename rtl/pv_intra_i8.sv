@@ -25,10 +25,12 @@ module pv_intra_i8
     output logic     [       1:0]                       o_gen_quarter,
     input  logic     [      15:0][PIX_W-1:0]            i_gen_pred,
     output logic                                        o_code_valid,
-    output logic     [      63:0][PIX_W-1:0]            o_code_src,
-    output logic     [      63:0][PIX_W-1:0]            o_code_pred,
+    output logic     [       1:0]                       o_code_beat,
+    output logic     [      15:0][PIX_W-1:0]            o_code_src,
+    output logic     [      15:0][PIX_W-1:0]            o_code_pred,
     input  logic                                        i_recon_valid,
-    input  logic     [      63:0][PIX_W-1:0]            i_recon,
+    input  logic     [       1:0]                       i_recon_beat,
+    input  logic     [      15:0][PIX_W-1:0]            i_recon,
     output logic                                        o_done,
     output logic     [       3:0][      3:0]            o_modes,
     output logic     [       3:0]                       o_hits,
@@ -40,9 +42,8 @@ module pv_intra_i8
   localparam int unsigned GATHER_PHASE = I8_WINDOW_STEP_0 - 3;
   localparam int unsigned FILTER_PHASE = GATHER_PHASE + 1;
   localparam int unsigned DC_PHASE = GATHER_PHASE + 2;
-  localparam int unsigned CHOSEN_WINDOW = I8_MODES;
   localparam int unsigned PRED_LATENCY = 2;
-  localparam int unsigned SAD_STAGES = 4;
+  localparam int unsigned COST_STAGES = 6;
   localparam int unsigned BLOCK_COST_W = 15;
   localparam int unsigned SUM_W = PIX_W + 4;
 
@@ -57,16 +58,13 @@ module pv_intra_i8
     return (window / I8_WINDOWS) * I4_PERIOD + step;
   endfunction
 
-  localparam int unsigned LAST_SEARCH_END = window_start(I8_MODES - 1) + I8_QUARTERS;
-  localparam int unsigned CHOSEN_PHASE = window_start(CHOSEN_WINDOW);
-  localparam int unsigned CODE_PHASE = CHOSEN_PHASE + PRED_LATENCY + I8_QUARTERS - 1;
+  localparam int unsigned LAST_ISSUE = window_start(I8_MODES - 1) + I8_QUARTERS - 1;
+  localparam int unsigned BEST_PHASE = LAST_ISSUE + PRED_LATENCY + COST_STAGES;
+  localparam int unsigned CODE_LAST_PHASE = BEST_PHASE + I8_QUARTERS;
 
-  // Stop elaboration if the last mode is not chosen before the chosen window
-  if (LAST_SEARCH_END + PRED_LATENCY + SAD_STAGES + 2 > CHOSEN_PHASE) begin : g_choice_check
-    $error("intra 8x8 choice is not ready for its window");
-  end
-  if (CHOSEN_PHASE + I8_QUARTERS > I8_PERIOD) begin : g_period_check
-    $error("intra 8x8 windows do not fit the block period");
+  // Stop elaboration if the block outgrows its period
+  if (CODE_LAST_PHASE >= I8_PERIOD) begin : g_period_check
+    $error("intra 8x8 steps do not fit the block period");
   end
 
   // Block counter and phase
@@ -248,31 +246,26 @@ module pv_intra_i8
 
   // Find the generator window of the phase
   logic       search_issue;
-  logic       chosen_issue;
   logic [3:0] search_mode;
   logic [1:0] quarter;
 
   always_comb begin
     search_issue = 1'b0;
-    chosen_issue = 1'b0;
     search_mode  = '0;
     quarter      = '0;
-    for (int w = 0; w <= CHOSEN_WINDOW; w++) begin
+    for (int w = 0; w < I8_MODES; w++) begin
       for (int q = 0; q < I8_QUARTERS; q++) begin
         if (running_r && phase_r == PHASE_W'(window_start(w) + q)) begin
-          if (w == CHOSEN_WINDOW) chosen_issue = 1'b1;
-          else search_issue = 1'b1;
-          search_mode = 4'(w);
-          quarter     = 2'(q);
+          search_issue = 1'b1;
+          search_mode  = 4'(w);
+          quarter      = 2'(q);
         end
       end
     end
   end
 
-  // Drive the generator, the nine modes and then the chosen one
-  logic [3:0] best_mode_r;
-
-  assign o_gen_valid = search_issue || chosen_issue;
+  // Drive the generator with the nine modes
+  assign o_gen_valid = search_issue;
   assign o_gen_edge = '{
           top_avail: top_avail_r,
           left_avail: left_avail_r,
@@ -280,25 +273,33 @@ module pv_intra_i8
           dc: dc_r,
           pix: filt_r
       };
-  assign o_gen_mode = chosen_issue ? best_mode_r : search_mode;
+  assign o_gen_mode = search_mode;
   assign o_gen_quarter = quarter;
 
   // Track the mode and quarter of each returning prediction
   logic [PRED_LATENCY-1:0]      gen_search_r;
-  logic [PRED_LATENCY-1:0]      gen_chosen_r;
   logic [PRED_LATENCY-1:0][3:0] gen_mode_r;
   logic [PRED_LATENCY-1:0][1:0] gen_quarter_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gen_search_r <= '0;
-      gen_chosen_r <= '0;
-    end else begin
-      gen_search_r <= {gen_search_r[PRED_LATENCY-2:0], search_issue};
-      gen_chosen_r <= {gen_chosen_r[PRED_LATENCY-2:0], chosen_issue};
-    end
+    if (!i_rst_n) gen_search_r <= '0;
+    else gen_search_r <= {gen_search_r[PRED_LATENCY-2:0], search_issue};
     gen_mode_r    <= {gen_mode_r[PRED_LATENCY-2:0], search_mode};
     gen_quarter_r <= {gen_quarter_r[PRED_LATENCY-2:0], quarter};
+  end
+
+  // Hold each prediction until its cost is known. Two modes in a row can
+  // overlap there but never three, so odd and even modes take their own buffer.
+  logic [1:0][63:0][PIX_W-1:0] candidate_r;
+
+  always_ff @(posedge i_clk) begin
+    if (gen_search_r[PRED_LATENCY-1]) begin
+      for (int p = 0; p < 16; p++) begin
+        candidate_r[gen_mode_r[PRED_LATENCY-1][0]][{
+          gen_quarter_r[PRED_LATENCY-1], 4'(p)
+        }] <= i_gen_pred[p];
+      end
+    end
   end
 
   // Take absolute differences against the two source rows
@@ -391,6 +392,9 @@ module pv_intra_i8
   end
 
   // Modes arrive in rising order, so a strict compare keeps the lower mode on a tie
+  logic [ 3:0]            best_mode_r;
+  logic [63:0][PIX_W-1:0] best_pred_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       best_found_r <= 1'b0;
@@ -400,55 +404,60 @@ module pv_intra_i8
       best_found_r <= 1'b1;
       best_cost_r  <= cost_r;
       best_mode_r  <= cost_mode_r;
+      best_pred_r  <= candidate_r[cost_mode_r[0]];
     end
   end
 
   // Record the mode and add the block cost
   logic [COST_W-1:0] cost_sum_r;
+  logic              best_final;
+
+  assign best_final = running_r && phase_r == PHASE_W'(BEST_PHASE);
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       cost_sum_r <= COST_W'(i_lambda) * COST_W'(6);
-    end else if (running_r && phase_r == PHASE_W'(CHOSEN_PHASE)) begin
+    end else if (best_final) begin
       cost_sum_r <= cost_sum_r + COST_W'(best_cost_r);
       modes_r[blk_code_r] <= best_mode_r;
       hits_r[blk_code_r] <= best_mode_r == pred_mode_r;
     end
   end
 
-  // Keep the chosen prediction for the final coding and the reconstruction
-  logic [63:0][PIX_W-1:0] chosen_r;
-
+  // Keep the chosen prediction for the final coding
   always_ff @(posedge i_clk) begin
-    if (gen_chosen_r[PRED_LATENCY-1]) begin
-      for (int r = 0; r < 2; r++) begin
-        for (int x = 0; x < 8; x++) begin
-          chosen_r[{gen_quarter_r[PRED_LATENCY-1], 1'(r), 3'(x)}] <= i_gen_pred[8*r+x];
-          o_pred_rows[{
-            blk_code_r[1], gen_quarter_r[PRED_LATENCY-1], 1'(r)
-          }][{
-            blk_code_r[0], 3'(x)
-          }] <= i_gen_pred[8*r+x];
-        end
+    if (best_final) begin
+      for (int y = 0; y < 8; y++) begin
+        for (int x = 0; x < 8; x++)
+        o_pred_rows[{blk_code_r[1], 3'(y)}][{blk_code_r[0], 3'(x)}] <= best_pred_r[8*y+x];
       end
     end
   end
 
-  // Send the block to the reconstruction engine once its last rows are in
+  // Send the block to the reconstruction engine, two rows a beat
+  logic       code_issue;
+  logic [1:0] code_step;
+
+  assign code_step = 2'(phase_r - PHASE_W'(BEST_PHASE));
+  assign code_issue = running_r && phase_r >= PHASE_W'(BEST_PHASE)
+      && phase_r < PHASE_W'(CODE_LAST_PHASE);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_code_valid <= 1'b0;
-    else o_code_valid <= running_r && phase_r == PHASE_W'(CODE_PHASE);
+    else o_code_valid <= code_issue;
+    o_code_beat <= code_step;
+    for (int p = 0; p < 16; p++) begin
+      o_code_src[p]  <= src_r[{code_step, 4'(p)}];
+      o_code_pred[p] <= best_pred_r[{code_step, 4'(p)}];
+    end
   end
-
-  assign o_code_src  = src_r;
-  assign o_code_pred = chosen_r;
 
   // Keep the edges of the reconstruction for the blocks that follow
   always_ff @(posedge i_clk) begin
     if (i_recon_valid) begin
-      for (int k = 0; k < 8; k++) begin
-        right_col_r[blk_code_r][k]  <= i_recon[8*k+7];
-        bottom_row_r[blk_code_r][k] <= i_recon[56+k];
+      for (int r = 0; r < 2; r++) right_col_r[blk_code_r][{i_recon_beat, 1'(r)}] <= i_recon[8*r+7];
+      if (i_recon_beat == 2'd3) begin
+        for (int k = 0; k < 8; k++) bottom_row_r[blk_code_r][k] <= i_recon[8+k];
       end
     end
   end
@@ -467,11 +476,11 @@ module pv_intra_i8
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) recon_pending_r <= 1'b0;
-    else if (o_code_valid) recon_pending_r <= 1'b1;
-    else if (i_recon_valid) recon_pending_r <= 1'b0;
+    else if (o_code_valid && o_code_beat == 2'd0) recon_pending_r <= 1'b1;
+    else if (i_recon_valid && i_recon_beat == 2'd3) recon_pending_r <= 1'b0;
   end
 
-  // Each code request gets one reconstruction, back before the next block gathers
+  // Each block comes back once, in beat order, before the next block gathers
   a_recon_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_recon_valid |-> recon_pending_r);
 
@@ -481,7 +490,7 @@ module pv_intra_i8
 
   // DC is always allowed, so every block finds a mode
   a_mode_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) chosen_issue |-> best_found_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) best_final |-> best_found_r);
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !running_r);

@@ -18,7 +18,7 @@ module tb_intra8;
   localparam int QP_WORD = 841;
 
   // The longest reconstruction latency the block period allows
-  localparam int ENGINE_LATENCY = 17;
+  localparam int ENGINE_LATENCY = 24;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -54,10 +54,12 @@ module tb_intra8;
   logic     [       1:0]                       gen_quarter;
   logic     [      15:0][PIX_W-1:0]            gen_pred;
   logic                                        code_valid;
-  logic     [      63:0][PIX_W-1:0]            code_src;
-  logic     [      63:0][PIX_W-1:0]            code_pred;
+  logic     [       1:0]                       code_beat;
+  logic     [      15:0][PIX_W-1:0]            code_src;
+  logic     [      15:0][PIX_W-1:0]            code_pred;
   logic                                        recon_valid;
-  logic     [      63:0][PIX_W-1:0]            recon;
+  logic     [       1:0]                       recon_beat;
+  logic     [      15:0][PIX_W-1:0]            recon;
   logic                                        done;
   logic     [       3:0][      3:0]            modes;
   logic     [       3:0]                       hits;
@@ -113,9 +115,11 @@ module tb_intra8;
       .o_gen_quarter(gen_quarter),
       .i_gen_pred   (gen_pred),
       .o_code_valid (code_valid),
+      .o_code_beat  (code_beat),
       .o_code_src   (code_src),
       .o_code_pred  (code_pred),
       .i_recon_valid(recon_valid),
+      .i_recon_beat (recon_beat),
       .i_recon      (recon),
       .o_done       (done),
       .o_modes      (modes),
@@ -132,51 +136,78 @@ module tb_intra8;
     if (errors < 12) $display("  case %0d: %s", current, text);
   endtask
 
-  // Stand in for the reconstruction engine with the model's blocks
+  // Stand in for the reconstruction engine with the model's blocks, each beat
+  // returned ENGINE_LATENCY cycles after it went in
   int code_count;
-  int recon_countdown;
+  int cycle;
+  int due_cycle[$];
+  int due_block[$];
+  int due_beat[$];
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      code_count      <= 0;
-      recon_countdown <= 0;
-      recon_valid     <= 1'b0;
+      code_count  <= 0;
+      recon_valid <= 1'b0;
+      due_cycle.delete();
+      due_block.delete();
+      due_beat.delete();
     end else begin
       recon_valid <= 1'b0;
       if (code_valid) begin
-        if (code_count > 3) report("more than four code requests");
+        int block;
+        block = code_count / 4;
+        if (block > 3) report("more than four blocks sent to the engine");
+        else if (int'(code_beat) != code_count % 4)
+          report($sformatf("beat %0d out of order", code_beat));
         else begin
-          for (int p = 0; p < 64; p++) begin
+          for (int p = 0; p < 16; p++) begin
+            int position;
             int expected_pred;
             int expected_src;
-            expected_pred = word(current, BLOCK_BASE + 128 * code_count + p);
-            expected_src = word(current, SRC_BASE + 16 * (8 * (code_count / 2) + p / 8) +
-                                8 * (code_count % 2) + p % 8);
+            position = 16 * int'(code_beat) + p;
+            expected_pred = word(current, BLOCK_BASE + 128 * block + position);
+            expected_src = word(
+              current,
+              SRC_BASE + 16 * (8 * (block / 2) + position / 8) + 8 * (block % 2) + position % 8
+            );
             if (int'(code_pred[p]) != expected_pred)
               report($sformatf(
                      "block %0d pred %0d is %0d, expected %0d",
-                     code_count,
-                     p,
+                     block,
+                     position,
                      code_pred[p],
                      expected_pred
                      ));
             if (int'(code_src[p]) != expected_src)
-              report(
-                  $sformatf(
-                  "block %0d src %0d is %0d, expected %0d", code_count, p, code_src[p], expected_src
-                  ));
+              report($sformatf(
+                     "block %0d src %0d is %0d, expected %0d",
+                     block,
+                     position,
+                     code_src[p],
+                     expected_src
+                     ));
           end
-          for (int p = 0; p < 64; p++)
-          recon[p] <= PIX_W'(word(current, BLOCK_BASE + 128 * code_count + 64 + p));
+          due_cycle.push_back(cycle + ENGINE_LATENCY);
+          due_block.push_back(block);
+          due_beat.push_back(int'(code_beat));
         end
-        code_count      <= code_count + 1;
-        recon_countdown <= ENGINE_LATENCY - 1;
-      end else if (recon_countdown > 0) begin
-        recon_countdown <= recon_countdown - 1;
-        if (recon_countdown == 1) recon_valid <= 1'b1;
+        code_count <= code_count + 1;
+      end
+      if (due_cycle.size() > 0 && due_cycle[0] == cycle + 1) begin
+        int block;
+        int beat;
+        block = due_block.pop_front();
+        beat  = due_beat.pop_front();
+        void'(due_cycle.pop_front());
+        recon_valid <= 1'b1;
+        recon_beat  <= 2'(beat);
+        for (int p = 0; p < 16; p++)
+        recon[p] <= PIX_W'(word(current, BLOCK_BASE + 128 * block + 64 + 16 * beat + p));
       end
     end
   end
+
+  always_ff @(posedge clk) cycle <= rst_n ? cycle + 1 : 0;
 
   // Count generator cycles to check the windows
   int gen_cycles;
@@ -233,8 +264,9 @@ module tb_intra8;
                  ));
       end
     end
-    if (code_count != 4) report($sformatf("%0d code requests, expected 4", code_count));
-    if (gen_cycles != I8_BLOCKS * (I8_MODES + 1) * I8_QUARTERS)
+    if (code_count != 16)
+      report($sformatf("%0d beats sent to the engine, expected 16", code_count));
+    if (gen_cycles != I8_BLOCKS * I8_MODES * I8_QUARTERS)
       report($sformatf("%0d generator cycles", gen_cycles));
   endtask
 
