@@ -148,7 +148,10 @@ no bank is ever owned by two stages. Buffers carried as a struct with a
 Blocks in the record are in raster order inside the macroblock (block
 ``4*y + x`` for luma 4x4, Cb 0 to 3 then Cr 0 to 3 for chroma). Motion vectors
 are in quarter samples. ``i4_modes`` holds the Intra 4x4 mode of every block
-in the same raster order. ``luma_nz`` and ``chroma_nz`` are the CAVLC
+in the same raster order. An Intra 8x8 macroblock has the kind ``MB_I8`` and
+``transform_8x8`` set, and each entry of ``i4_modes`` holds the mode of the
+8x8 block that contains the 4x4 block, so the Intra 4x4 neighbour rules read
+it unchanged. ``luma_nz`` and ``chroma_nz`` are the CAVLC
 ``TotalCoeff`` of each coded 4x4 block (AC only for Intra16x16 and chroma).
 In a macroblock coded with the 8x8 transform, the four ``luma_nz`` entries
 of an 8x8 block all hold the number of non-zero levels of the 8x8 block,
@@ -542,11 +545,12 @@ S3 schedule
 S3 works on a fixed schedule, so its cycle count depends on nothing but the
 configuration. pv_intra owns the mode choice and the final record, and pv_xfm
 owns the coding of the chosen prediction. One prediction generator
-(pv_intra_pred) serves the Intra16x16 and chroma walk, the Intra 4x4 loop and
-the prediction rows in turn, and it produces 16 samples per cycle in every
-configuration: a 16-sample row for Intra16x16, a pair of 8-sample Cb and Cr
-rows for chroma, and a whole 4x4 block for Intra 4x4. Its two-cycle latency
-is the same in every configuration.
+(pv_intra_pred) serves the Intra16x16 and chroma walk, the Intra 4x4 loop, the
+Intra 8x8 loop and the prediction rows in turn, and it produces 16 samples per
+cycle in every configuration: a 16-sample row for Intra16x16, a pair of
+8-sample Cb and Cr rows for chroma, a whole 4x4 block for Intra 4x4, and two
+8-sample rows of an 8x8 block for Intra 8x8. Its two-cycle latency is the same
+in every configuration.
 
 .. list-table::
    :header-rows: 1
@@ -562,8 +566,12 @@ is the same in every configuration.
        Intra16x16 and chroma modes chosen at cycle 106
    * - 110 to 541
      - Intra 4x4 loop, 16 blocks of 27 cycles
+   * - 110 to 541
+     - Intra 8x8 loop, 4 blocks of 108 cycles, in the generator cycles that
+       the Intra 4x4 loop leaves free (PROFILE 2 with TRANSFORM_8X8 only)
    * - 542, 543
-     - Intra 4x4 against Intra16x16, then intra against the S2 inter cost
+     - Intra 4x4 against Intra16x16 (and Intra 8x8 against both), then intra
+       against the S2 inter cost
    * - 550 to 573
      - prediction rows to pv_xfm: 16 luma rows (Intra16x16 rows from the
        generator or the kept Intra 4x4 prediction) and 8 chroma rows
@@ -597,6 +605,45 @@ of its 27-cycle period:
    * - 26
      - reconstruction of the block written to the edge store, ready for the
        next block at its step 0
+
+The Intra 8x8 loop (pv_intra_i8) starts with the Intra 4x4 loop and gives
+each 8x8 block four of its 27-cycle periods. In each period the 4x4 loop
+leaves the generator free at steps 10 to 13, 17 to 20 and 21 to 24, and the
+nine modes of a block take these windows in mode order over the first three
+periods, one mode per window and two rows per cycle. The steps of each block,
+counted from the first cycle of its 108-cycle period, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Work
+   * - 7
+     - unfiltered reference gathered from the macroblock neighbours and the
+       blocks already reconstructed, predIntra8x8PredMode derived
+   * - 8, 9
+     - reference filtered, then its DC formed
+   * - 10 to 78
+     - the nine modes issued to the generator, mode ``m`` in window ``m``
+   * - 12 to 86
+     - SAD, cost and running minimum of each mode. Each prediction is held
+       until its cost is known, in one of two buffers chosen by the mode's
+       parity, and the best one is copied out with its cost
+   * - 86
+     - block cost added to ``J_I8``, mode recorded, chosen prediction kept
+       for the prediction rows
+   * - 87 to 90
+     - chosen prediction and source enter pv_xfm_blk8, two rows a beat
+   * - 108 to 111
+     - reconstruction back (21 cycles a beat), its right column and bottom
+       row kept for the blocks that follow
+
+The engine may take up to 24 cycles a beat before the next block gathers its
+reference at step 7, and pv_intra_i8 asserts that the reconstruction of every
+block is back by then. Because the three windows of a period lie in the steps
+the 4x4 loop never uses, the generator never has two clients, which pv_intra
+also asserts. The loop ends at cycle 542 like the 4x4 loop, and ``J_I8`` is
+complete from cycle 521.
 
 pv_xfm_blk repeats the arithmetic of the pv_xfm coding pass, so the levels
 pv_xfm writes for an Intra 4x4 macroblock at cycle 580 equal the ones the

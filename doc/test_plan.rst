@@ -398,6 +398,14 @@ control have no cover points of their own.
        ``i4_tiles_qp30``, ``i4_tiles_slices`` and ``cabac_i4_tiles_slices``
      - ``c_mb_i4_in_idr``, ``c_mb_i4_in_p``, ``c_i4_vertical`` to
        ``c_i4_horizontal_up``, added after the last coverage run
+   * - Intra 8x8 with reference filtering, all nine modes, every
+       neighbour availability, its reconstruction loop
+     - ``make test-intra8``: pv_intra_i8 with the 8x8 configuration of
+       pv_intra_pred against an independent Python model of clauses 8.3.2.1
+       and 8.3.2.2, checked against the reference model's own Intra 8x8
+       functions. The testbench stands in for pv_xfm_blk8 and returns each
+       beat 24 cycles late, the longest the schedule allows
+     - none yet
    * - Main profile with CABAC, the coder at one bin per cycle, the banked
        token FIFO, cabac_zero_words
      - ``make test-cabac`` (token streams against the model's coder, the coder

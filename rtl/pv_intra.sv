@@ -125,7 +125,7 @@ module pv_intra
   logic    [          7:0][PIX_W-1:0] top_cb;
   logic    [          7:0][PIX_W-1:0] top_cr;
   logic    [LINE_BITS-1:0]            top_line_r;
-  logic    [          3:0][PIX_W-1:0] top_right_r;
+  logic    [          7:0][PIX_W-1:0] top_right_r;
   logic                               neighbour_rd_en;
   mb_col_t                            neighbour_rd_col;
 
@@ -147,7 +147,7 @@ module pv_intra
   // Hold the upper row, then read the upper-right column over it
   always_ff @(posedge i_clk) begin
     if (cycle_active && i_slot_cycle == 1) top_line_r <= line_rd;
-    if (cycle_active && i_slot_cycle == 2) top_right_r <= line_rd[4*PIX_W-1:0];
+    if (cycle_active && i_slot_cycle == 2) top_right_r <= line_rd[8*PIX_W-1:0];
   end
 
   assign top_luma = top_line_r[16*PIX_W-1:0];
@@ -256,6 +256,10 @@ module pv_intra
   logic     [1:0] gen_mode;
   logic     [3:0] gen_row;
   row_t           gen_pred;
+  logic           i8_gen_valid;
+  i8_edge_t       i8_gen_edge;
+  logic     [3:0] i8_gen_mode;
+  logic     [1:0] i8_gen_quarter;
 
   pv_intra_pred u_pred (
       .i_clk       (i_clk),
@@ -274,10 +278,10 @@ module pv_intra
       .i_i4        (i4_gen_valid),
       .i_edge      (i4_gen_edge),
       .i_i4_mode   (i4_gen_mode),
-      .i_i8        (1'b0),
-      .i_i8_edge   ('0),
-      .i_i8_mode   ('0),
-      .i_i8_quarter('0),
+      .i_i8        (i8_gen_valid),
+      .i_i8_edge   (i8_gen_edge),
+      .i_i8_mode   (i8_gen_mode),
+      .i_i8_quarter(i8_gen_quarter),
       .i_mode      (gen_mode),
       .i_row       (gen_row),
       .o_pred      (gen_pred)
@@ -442,7 +446,7 @@ module pv_intra
   logic  [ 3:0][3:0] left_modes;
 
   assign i4_start = cycle_active && i_slot_cycle == slot_cycle_t'(I4_START_CYCLE - 1);
-  assign left_i4  = left_rec_r.kind == MB_I4;
+  assign left_i4  = left_rec_r.kind == MB_I4 || left_rec_r.kind == MB_I8;
 
   always_comb begin
     for (int y = 0; y < 4; y++) left_modes[y] = left_rec_r.i4_modes[4*y+3];
@@ -456,7 +460,7 @@ module pv_intra
       .i_left_avail (left_avail_r),
       .i_right_avail(right_avail_r),
       .i_top        (top_luma),
-      .i_top_right  (top_right_r),
+      .i_top_right  (top_right_r[3:0]),
       .i_left       (left_luma_r),
       .i_corner     (corner_r),
       .i_src        (src_luma_r),
@@ -479,6 +483,85 @@ module pv_intra
       .o_pred_rows  (i4_pred_rows)
   );
 
+  // Intra 8x8 loop and its reconstruction engine
+  logic                    i8_on;
+  logic                    i8_start;
+  logic                    i8_done;
+  logic  [ 3:0][      3:0] i8_modes;
+  logic  [ 3:0]            i8_hits;
+  cost_t                   i8_cost;
+  row_t  [15:0]            i8_pred_rows;
+  logic                    i8_code_valid;
+  logic  [ 1:0]            i8_code_beat;
+  logic  [15:0][PIX_W-1:0] i8_code_src;
+  logic  [15:0][PIX_W-1:0] i8_code_pred;
+  logic                    i8_recon_valid;
+  logic  [ 1:0]            i8_recon_beat;
+  logic  [15:0][PIX_W-1:0] i8_recon;
+
+  assign i8_on    = i_cfg.profile == PROFILE_HIGH && i_cfg.transform_8x8;
+  assign i8_start = i4_start && i8_on;
+
+  pv_intra_i8 u_i8 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i8_start),
+      .i_top_avail  (top_avail_r),
+      .i_left_avail (left_avail_r),
+      .i_right_avail(right_avail_r),
+      .i_top        (top_luma),
+      .i_top_right  (top_right_r),
+      .i_left       (left_luma_r),
+      .i_corner     (corner_r),
+      .i_src        (src_luma_r),
+      .i_left_i4    (left_i4),
+      .i_left_modes (left_modes),
+      .i_top_i4     (above_r.i4),
+      .i_top_modes  (above_r.modes_low),
+      .i_lambda     (lambda_of(qp_r)),
+      .o_gen_valid  (i8_gen_valid),
+      .o_gen_edge   (i8_gen_edge),
+      .o_gen_mode   (i8_gen_mode),
+      .o_gen_quarter(i8_gen_quarter),
+      .i_gen_pred   (gen_pred),
+      .o_code_valid (i8_code_valid),
+      .o_code_beat  (i8_code_beat),
+      .o_code_src   (i8_code_src),
+      .o_code_pred  (i8_code_pred),
+      .i_recon_valid(i8_recon_valid),
+      .i_recon_beat (i8_recon_beat),
+      .i_recon      (i8_recon),
+      .o_done       (i8_done),
+      .o_modes      (i8_modes),
+      .o_hits       (i8_hits),
+      .o_cost       (i8_cost),
+      .o_pred_rows  (i8_pred_rows)
+  );
+
+  // The loop needs only the reconstruction, so the levels and tags are left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  pv_xfm_blk8 u_blk8 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i8_code_valid),
+      .i_beat       (i8_code_beat),
+      .i_tag        ('0),
+      .i_src        (i8_code_src),
+      .i_pred       (i8_code_pred),
+      .i_rem        (qp_mod6(qp_r)),
+      .i_div        (qp_div6(qp_r)),
+      .i_deadzone   (i_cfg.deadzone_intra),
+      .o_level_valid(),
+      .o_level_beat (),
+      .o_level_tag  (),
+      .o_level      (),
+      .o_recon_valid(i8_recon_valid),
+      .o_recon_beat (i8_recon_beat),
+      .o_recon_tag  (),
+      .o_recon      (i8_recon)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // Intra 4x4 against Intra16x16, Intra16x16 on a tie
   logic [SAD_W-1:0] best_sad_r;
   logic             i4_r;
@@ -493,6 +576,20 @@ module pv_intra
       intra_cost_r <= (COST_W + 1)'(i4_cost) < i16_cost ? (COST_W + 1)'(i4_cost) : i16_cost;
     end
   end
+
+  // Intra 8x8 wins only below both, because the other two take its ties
+  logic            i8_r;
+  logic [COST_W:0] i8_cost_r;
+  logic [COST_W:0] intra_cost;
+
+  always_ff @(posedge i_clk) begin
+    if (cycle_active && i_slot_cycle == slot_cycle_t'(I4_CHOOSE_CYCLE)) begin
+      i8_r <= i8_on && (COST_W + 1)'(i8_cost) < i16_cost && i8_cost < i4_cost;
+      i8_cost_r <= (COST_W + 1)'(i8_cost);
+    end
+  end
+
+  assign intra_cost = i8_r ? i8_cost_r : intra_cost_r;
 
   // Intra or inter, skip repair, and the residual mode for pv_xfm
   logic intra_r;
@@ -510,7 +607,7 @@ module pv_intra
       promotable_r  <= inter_r.kind == MB_P_16X16 && inter_r.ref_idx == '0 && inter_r.mv[0] == skip_mv;
     end
     if (cycle_active && i_slot_cycle == slot_cycle_t'(DECIDE_CYCLE)) begin
-      intra_r <= idr_r || !inter_r.valid || intra_cost_r < (COST_W + 1)'(inter_r.cost);
+      intra_r <= idr_r || !inter_r.valid || intra_cost < (COST_W + 1)'(inter_r.cost);
     end
   end
 
@@ -548,7 +645,7 @@ module pv_intra
       code_mode_r <= RES_NONE;
       if (active_r && i_slot_cycle == slot_cycle_t'(INTRA_CODE_CYCLE - 1)) begin
         code_valid_r <= 1'b1;
-        if (intra_r) code_mode_r <= i4_r ? RES_INTRA4 : RES_INTRA16;
+        if (intra_r) code_mode_r <= i4_r || i8_r ? RES_INTRA4 : RES_INTRA16;
         else code_mode_r <= no_residual_r ? RES_NONE : RES_INTER;
       end
     end
@@ -564,6 +661,7 @@ module pv_intra
     o_s3_req.pred       = '0;
     if (pred_valid_r) begin
       o_s3_req.pred = i4_r && !pred_row_r[4] ? i4_pred_rows[pred_row_r[3:0]] : gen_pred;
+      if (i8_r && !pred_row_r[4]) o_s3_req.pred = i8_pred_rows[pred_row_r[3:0]];
     end
     o_s3_req.code_valid = code_valid_r;
     o_s3_req.mode       = code_mode_r;
@@ -579,6 +677,17 @@ module pv_intra
     if (i_s3_rsp.sum_valid) summary_r <= i_s3_rsp;
   end
 
+  // Spread the Intra 8x8 modes and hits over the four 4x4 blocks of each 8x8 block
+  logic [15:0][3:0] i8_modes_wide;
+  logic [15:0]      i8_hits_wide;
+
+  always_comb begin
+    for (int b = 0; b < 16; b++) begin
+      i8_modes_wide[b] = i8_modes[{b[3], b[1]}];
+      i8_hits_wide[b]  = i8_hits[{b[3], b[1]}];
+    end
+  end
+
   // Count the bins of the macroblock as chosen and apply the escape
   logic          escaped_r;
   logic          coded_pcm;
@@ -590,7 +699,8 @@ module pv_intra
   mb_kind_e      chosen_kind;
 
   always_comb begin
-    if (intra_r) chosen_kind = i4_r ? MB_I4 : MB_I16;
+    if (intra_r && i8_r) chosen_kind = MB_I8;
+    else if (intra_r) chosen_kind = i4_r ? MB_I4 : MB_I16;
     else if (no_residual_r) chosen_kind = skip_kept_r ? MB_P_SKIP : MB_P_16X16;
     else chosen_kind = inter_r.kind;
   end
@@ -608,7 +718,7 @@ module pv_intra
       .i_mv         (no_residual_r ? {16{inter_r.skip_mv}} : inter_r.mv),
       .i_chroma_mode(chroma_mode_r),
       .i_promotable (promotable_r && !intra_r && !no_residual_r),
-      .i_i4_hits    (i4_hits),
+      .i_i4_hits    (i8_r ? i8_hits_wide : i4_hits),
       .i_coef_wr    (i_coef_wr),
       .i_rec        (o_rec),
       .o_cost       (o_coder_cost),
@@ -658,6 +768,13 @@ module pv_intra
       record.qp        = '0;
       record.luma_nz   = {16{5'd16}};
       record.chroma_nz = {8{5'd16}};
+    end else if (intra_r && i8_r) begin
+      record.kind          = MB_I8;
+      record.transform_8x8 = 1'b1;
+      record.i4_modes      = i8_modes_wide;
+      record.cbp           = summary_r.cbp;
+      record.luma_nz       = summary_r.luma_nz;
+      record.chroma_nz     = summary_r.chroma_nz;
     end else if (intra_r && i4_r) begin
       record.kind      = MB_I4;
       record.i4_modes  = i4_modes;
@@ -688,7 +805,7 @@ module pv_intra
 
   always_comb begin
     neighbour_wr               = '0;
-    neighbour_wr.i4            = record.kind == MB_I4;
+    neighbour_wr.i4            = record.kind == MB_I4 || record.kind == MB_I8;
     neighbour_wr.modes_low     = record.i4_modes[15:12];
     neighbour_wr.inter         = record.kind <= MB_P_8X8;
     neighbour_wr.ref_low_left  = record.ref_idx[2];
@@ -734,6 +851,15 @@ module pv_intra
   a_generator_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(pred_gen_r && sad_issue_r) && !(i4_gen_valid && (pred_gen_r || sad_issue_r)));
+
+  // The 8x8 loop takes the generator only in cycles the other clients leave free
+  a_generator_free_i8 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i8_gen_valid |-> !i4_gen_valid && !pred_gen_r && !sad_issue_r);
+
+  a_i8_done_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i8_done |-> i_slot_cycle == slot_cycle_t'(I4_END_CYCLE));
 
   // The 4x4 loop ends at its fixed cycle, before the choice reads its cost
   a_i4_done_cycle :

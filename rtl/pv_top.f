@@ -33,6 +33,7 @@ rtl/pv_fme_skip.sv
 rtl/pv_fme.sv
 rtl/pv_intra_pred.sv
 rtl/pv_intra_i4.sv
+rtl/pv_intra_i8.sv
 rtl/pv_intra_skip.sv
 rtl/pv_intra_sad.sv
 rtl/pv_xfm_fdct.sv
