@@ -6,6 +6,7 @@ rtl/sim/fakeregfile_32x46.sv
 rtl/pv_ram_1r1w.sv
 rtl/pv_intra_pred.sv
 rtl/pv_intra_i4.sv
+rtl/pv_intra_i8.sv
 rtl/pv_intra_skip.sv
 rtl/pv_intra_sad.sv
 rtl/pv_syn_pkg.sv
@@ -17,6 +18,7 @@ rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv
 rtl/pv_xfm_inv.sv
 rtl/pv_xfm_blk.sv
+rtl/pv_xfm_blk8.sv
 rtl/pv_xfm_mc.sv
 rtl/pv_xfm_dc.sv
 rtl/pv_xfm_sum.sv
