@@ -7,6 +7,8 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import pv_intra8  # noqa: E402
+import pv_xform  # noqa: E402
 from pv_tables import LAMBDA  # noqa: E402
 
 SEED = 20261221
@@ -219,6 +221,26 @@ def predict(q, mode, avail_top, avail_left):
     return pred
 
 
+class ModelMismatch(Exception):
+    pass
+
+
+def cross_check(p, q, avail, avail_right, blk):
+    """Compare the predictions of every allowed mode with the reference model's own functions"""
+    avail_top, avail_left, avail_corner = avail
+    top = [p[(x, -1)] for x in range(8)] if avail_top else None
+    top_right = [p[(x, -1)] for x in range(8, 16)] if avail_top and avail_right else None
+    left = [p[(-1, y)] for y in range(8)] if avail_left else None
+    corner = p[(-1, -1)] if avail_corner else None
+    theirs = pv_intra8.i8_predictions(top, top_right, left, corner)
+    for mode in range(9):
+        allowed = mode_allowed(mode, avail_top, avail_left, avail_corner)
+        if allowed != (mode in theirs):
+            raise ModelMismatch("block %d mode %d: availability differs from the reference model" % (blk, mode))
+        if allowed and predict(q, mode, avail_top, avail_left) != theirs[mode].tolist():
+            raise ModelMismatch("block %d mode %d: prediction differs from the reference model" % (blk, mode))
+
+
 def mode_allowed(mode, avail_top, avail_left, avail_corner):
     if mode in (0, 3, 7):
         return avail_top
@@ -272,6 +294,7 @@ def macroblock(case):
             for x in range(8, 16):
                 p[(x, -1)] = p[(7, -1)]
         q = filter_reference(p, avail_top, avail_left, avail_corner)
+        cross_check(p, q, (avail_top, avail_left, avail_corner), avail_right, blk)
 
         # Predicted mode from the neighbours
         if bx == 1:
@@ -307,6 +330,9 @@ def macroblock(case):
         pr = best[2]
         block_src = [[int(src[y0 + y][x0 + x]) for x in range(8)] for y in range(8)]
         rec = reconstruct(block_src, pr, case["qp"], case["deadzone"])
+        _, decoded = pv_xform.code_block8(np.array(block_src) - np.array(pr), case["qp"], case["deadzone"])
+        if np.clip(np.array(pr) + decoded, 0, 255).tolist() != rec:
+            raise ModelMismatch("block %d: reconstruction differs from the reference model" % blk)
         for y in range(8):
             for x in range(8):
                 recon[y0 + y][x0 + x] = rec[y][x]
