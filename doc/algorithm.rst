@@ -382,6 +382,21 @@ smallest cost wins, the lower mode number on a tie. The macroblock cost is
 
 ``J_I8 = sum over the 4 blocks of J8_b(best mode) + 6 * L``
 
+With REFRESH_EN set, Intra 8x8 follows clause 8.3.2 with
+constrained_intra_pred_flag 1 and the macroblock availability of
+"Constrained intra prediction". The upper-left sample of luma8x8BlkIdx 0
+comes from the upper-left macroblock D, so its modes 4, 5 and 6 need D, and
+its reference filter uses ``p[-1, -1]`` only when D is available. The
+upper-right samples of luma8x8BlkIdx 1 come from the upper-right macroblock C
+and are replaced by ``p[7, -1]`` when C is unavailable. When the macroblock
+holding neighbour block A or B is inter, the predicted mode is 2.
+
+In a macroblock of the column-edge rule of that section, when C is available,
+the reference filter carries a sample of C into ``p'[7, -1]``, which modes 0,
+2, 3, 4, 5 and 7 of luma8x8BlkIdx 1 read. That block then tries only modes 1,
+6 and 8, and DC is not tried. When C is unavailable the substitution applies
+and every mode is tried as usual. No other block reads C.
+
 Intra 8x8 residual
 ~~~~~~~~~~~~~~~~~~
 
