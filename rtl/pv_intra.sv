@@ -509,6 +509,8 @@ module pv_intra
       .i_top_avail  (top_avail_r),
       .i_left_avail (left_avail_r),
       .i_right_avail(right_avail_r),
+      .i_corner_ok  (top_avail_r && left_avail_r),
+      .i_column_edge(1'b0),
       .i_top        (top_luma),
       .i_top_right  (top_right_r),
       .i_left       (left_luma_r),

@@ -9,6 +9,8 @@ module pv_intra_i8
     input  logic                                        i_top_avail,
     input  logic                                        i_left_avail,
     input  logic                                        i_right_avail,
+    input  logic                                        i_corner_ok,
+    input  logic                                        i_column_edge,
     input  logic     [      15:0][PIX_W-1:0]            i_top,
     input  logic     [       7:0][PIX_W-1:0]            i_top_right,
     input  logic     [      15:0][PIX_W-1:0]            i_left,
@@ -145,7 +147,7 @@ module pv_intra_i8
     top_avail_now  = by || i_top_avail;
     left_avail_now = bx || i_left_avail;
     case (blk_r)
-      2'd0: corner_avail_now = i_top_avail && i_left_avail;
+      2'd0: corner_avail_now = i_corner_ok;
       2'd1: corner_avail_now = i_top_avail;
       2'd2: corner_avail_now = i_left_avail;
       default: corner_avail_now = 1'b1;
@@ -181,15 +183,17 @@ module pv_intra_i8
   logic [ 3:0]            pred_mode_r;
   logic [63:0][PIX_W-1:0] src_r;
   logic [ 1:0]            blk_code_r;
+  logic                   right_refused_r;
 
   always_ff @(posedge i_clk) begin
     if (running_r && phase_r == PHASE_W'(GATHER_PHASE)) begin
-      raw_r          <= raw_now;
-      top_avail_r    <= top_avail_now;
-      left_avail_r   <= left_avail_now;
-      corner_avail_r <= corner_avail_now;
-      pred_mode_r    <= pred_mode;
-      blk_code_r     <= blk_r;
+      raw_r           <= raw_now;
+      top_avail_r     <= top_avail_now;
+      left_avail_r    <= left_avail_now;
+      corner_avail_r  <= corner_avail_now;
+      pred_mode_r     <= pred_mode;
+      blk_code_r      <= blk_r;
+      right_refused_r <= blk_r == 2'd1 && i_right_avail && i_column_edge;
       for (int y = 0; y < 8; y++) begin
         for (int x = 0; x < 8; x++) src_r[8*y+x] <= i_src[{by, 3'(y)}][{bx, 3'(x)}];
       end
@@ -381,6 +385,9 @@ module pv_intra_i8
       4'd2: mode_allowed = 1'b1;
       default: mode_allowed = top_avail_r && left_avail_r && corner_avail_r;
     endcase
+
+    // Keep the samples of an unrefreshed upper-right macroblock out of the prediction
+    if (right_refused_r && !(sad_mode_r inside {4'd1, 4'd6, 4'd8})) mode_allowed = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin

@@ -241,7 +241,9 @@ def cross_check(p, q, avail, avail_right, blk):
             raise ModelMismatch("block %d mode %d: prediction differs from the reference model" % (blk, mode))
 
 
-def mode_allowed(mode, avail_top, avail_left, avail_corner):
+def mode_allowed(mode, avail_top, avail_left, avail_corner, refused=False):
+    if refused and mode not in (1, 6, 8):
+        return False
     if mode in (0, 3, 7):
         return avail_top
     if mode in (1, 8):
@@ -283,7 +285,8 @@ def macroblock(case):
 
         avail_top = by == 1 or top_avail
         avail_left = bx == 1 or left_avail
-        avail_corner = {0: top_avail and left_avail, 1: top_avail, 2: left_avail, 3: True}[blk]
+        avail_corner = {0: case["corner_ok"], 1: top_avail, 2: left_avail, 3: True}[blk]
+        refused = blk == 1 and right_avail and case["column_edge"]
         avail_right = {0: top_avail, 1: right_avail, 2: True, 3: False}[blk]
         p = {}
         for x in range(-1, 16):
@@ -309,7 +312,7 @@ def macroblock(case):
 
         # Optionally rewrite the source to favour a mode, as the case asks
         target = case["targets"][blk]
-        if target is not None and mode_allowed(target, avail_top, avail_left, avail_corner):
+        if target is not None and mode_allowed(target, avail_top, avail_left, avail_corner, refused):
             pr = predict(q, target, avail_top, avail_left)
             noise = case["rng"].integers(-case["noise"], case["noise"] + 1, size=(8, 8))
             src[y0:y0 + 8, x0:x0 + 8] = np.clip(np.array(pr) + noise, 0, 255)
@@ -317,7 +320,7 @@ def macroblock(case):
         # Cost every allowed mode, the lower mode on a tie
         best = None
         for mode in range(9):
-            if not mode_allowed(mode, avail_top, avail_left, avail_corner):
+            if not mode_allowed(mode, avail_top, avail_left, avail_corner, refused):
                 continue
             pr = predict(q, mode, avail_top, avail_left)
             sad = sum(abs(int(src[y0 + y][x0 + x]) - pr[y][x]) for y in range(8) for x in range(8))
@@ -346,6 +349,10 @@ def make_case(rng, index):
     case = dict(top_avail=bool(flags & 1), left_avail=bool(flags & 2), right_avail=bool(flags & 4))
     if not case["top_avail"]:
         case["right_avail"] = False
+    # Under constrained intra prediction the corner can be missing with both sides there,
+    # and the refresh column edge refuses an available upper-right macroblock
+    case["corner_ok"] = case["top_avail"] and case["left_avail"] and rng.random() < 0.75
+    case["column_edge"] = case["right_avail"] and rng.random() < 0.3
     case["qp"] = int(rng.integers(0, 52))
     case["deadzone"] = int(rng.choice([171, 341, 512]))
     case["left_i4"] = bool(rng.integers(0, 2))
@@ -384,7 +391,8 @@ def make_case(rng, index):
 def write_case(out, case, result):
     words = [0] * CASE_WORDS
     words[0] = (int(case["top_avail"]) | int(case["left_avail"]) << 1 | int(case["right_avail"]) << 2
-                | int(case["left_i4"]) << 3 | int(case["top_i4"]) << 4)
+                | int(case["left_i4"]) << 3 | int(case["top_i4"]) << 4 | int(case["corner_ok"]) << 5
+                | int(case["column_edge"]) << 6)
     words[1] = LAMBDA[case["qp"]]
     words[2:6] = case["left_modes"]
     words[6:10] = case["top_modes"]

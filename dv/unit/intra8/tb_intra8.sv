@@ -36,6 +36,8 @@ module tb_intra8;
   logic                                        top_avail;
   logic                                        left_avail;
   logic                                        right_avail;
+  logic                                        corner_ok;
+  logic                                        column_edge;
   logic     [      15:0][PIX_W-1:0]            top;
   logic     [       7:0][PIX_W-1:0]            top_right;
   logic     [      15:0][PIX_W-1:0]            left;
@@ -99,6 +101,8 @@ module tb_intra8;
       .i_top_avail  (top_avail),
       .i_left_avail (left_avail),
       .i_right_avail(right_avail),
+      .i_corner_ok  (corner_ok),
+      .i_column_edge(column_edge),
       .i_top        (top),
       .i_top_right  (top_right),
       .i_left       (left),
@@ -223,6 +227,8 @@ module tb_intra8;
     top_avail   = flags[0];
     left_avail  = flags[1];
     right_avail = flags[2];
+    corner_ok   = flags[5];
+    column_edge = flags[6];
     left_i4     = flags[3];
     top_i4      = flags[4];
     lambda      = 7'(word(index, 1));
