@@ -114,6 +114,12 @@ def inter8_allowed(rec):
     return rec['kind'] in ('P_16X16', 'P_16X8', 'P_8X16')
 
 
+# Modes of luma8x8BlkIdx 1 that read p'[7, -1], which the filter takes partly from the
+# upper-right macroblock
+COLUMN_EDGE_BLOCK = 1
+COLUMN_EDGE_MODES = (0, 2, 3, 4, 5, 7)
+
+
 def neighbour_records(picture, col, row):
     """Availability (left, up, up_right, up_left) and the left and upper records"""
     record = getattr(picture, 'intra_record', picture.record)
@@ -127,8 +133,14 @@ def code_intra8(picture, col, row, luma, chroma, chroma_pred, choose):
     """Coding result of an Intra 8x8 macroblock, chroma as chosen for Intra16x16"""
     availability, left, up = neighbour_records(picture, col, row)
     work = pv_intra8.work_area(picture.recon[0], 16 * col, 16 * row, *availability)
+
+    # Keep the filtered upper-right sample out of block 1 at the refresh column edge
+    excluded = None
+    refresh = getattr(picture, 'refresh', None)
+    if refresh is not None and refresh.column_edge(col) and availability[2]:
+        excluded = {COLUMN_EDGE_BLOCK: COLUMN_EDGE_MODES}
     result = pv_intra8.i8_macroblock(luma, work, availability, left, up, picture.mb_qp,
-                                     picture.regs['DEADZONE_INTRA'], choose)
+                                     picture.regs['DEADZONE_INTRA'], choose, excluded)
     c_dc, c_ac, c_recon, cbp_chroma = pv_macroblock.code_chroma(chroma, chroma_pred,
                                                                 picture.mb_qpc,
                                                                 picture.regs['DEADZONE_INTRA'])

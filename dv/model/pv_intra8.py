@@ -240,12 +240,14 @@ def block_edges(work, b8, available):
             int(work[y0 - 1, x0 - 1]) if corner_ok else None)
 
 
-def i8_macroblock(luma, work, neighbours, left_rec, up_rec, qp, deadzone, choose):
+def i8_macroblock(luma, work, neighbours, left_rec, up_rec, qp, deadzone, choose,
+                  excluded=None):
     """Code the four 8x8 blocks of an Intra 8x8 macroblock in order
 
     Every block is predicted from the reconstruction of the blocks before it.
-    choose(b8, preds, source_block, predicted) gives the mode of a block. Returns the modes,
-    predicted modes, levels (4, 8, 8) and the 16x16 reconstruction.
+    choose(b8, preds, source_block, predicted) gives the mode of a block, and excluded maps
+    a block to modes it must not try. Returns the modes, predicted modes, levels (4, 8, 8)
+    and the 16x16 reconstruction.
     """
     luma = np.asarray(luma, dtype=np.int64)
     modes = [None] * 4
@@ -254,6 +256,8 @@ def i8_macroblock(luma, work, neighbours, left_rec, up_rec, qp, deadzone, choose
     for b8 in range(4):
         bx, by = b8 % 2, b8 // 2
         preds = i8_predictions(*block_edges(work, b8, i8_availability(b8, *neighbours)))
+        for mode in (excluded or {}).get(b8, ()):
+            preds.pop(mode, None)
         predicted[b8] = predicted_modes(b8, modes, left_rec, up_rec)
         source = luma[8 * by:8 * by + 8, 8 * bx:8 * bx + 8]
         mode = choose(b8, preds, source, predicted[b8])
