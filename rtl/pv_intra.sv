@@ -667,6 +667,11 @@ module pv_intra
     end
     o_s3_req.code_valid = code_valid_r;
     o_s3_req.mode       = code_mode_r;
+    if (code_mode_r == RES_INTRA4) o_s3_req.transform_8x8 = i8_r;
+    if (code_mode_r == RES_INTER) begin
+      o_s3_req.transform_8x8 =
+          inter_transform_8x8(i_cfg.transform_8x8, inter_r.kind, inter_r.sub_kind);
+    end
   end
 
   // Residual summary
@@ -795,13 +800,14 @@ module pv_intra
       record.kind = MB_P_SKIP;
       for (int b = 0; b < 16; b++) record.mv[b] = skip_mv;
     end else begin
-      record.kind      = inter_r.kind;
-      record.sub_kind  = inter_r.kind == MB_P_8X8 ? inter_r.sub_kind : '0;
-      record.ref_idx   = inter_r.ref_idx;
-      record.mv        = inter_r.mv;
-      record.cbp       = summary_r.cbp;
-      record.luma_nz   = summary_r.luma_nz;
-      record.chroma_nz = summary_r.chroma_nz;
+      record.kind          = inter_r.kind;
+      record.sub_kind      = inter_r.kind == MB_P_8X8 ? inter_r.sub_kind : '0;
+      record.ref_idx       = inter_r.ref_idx;
+      record.mv            = inter_r.mv;
+      record.transform_8x8 = summary_r.transform_8x8;
+      record.cbp           = summary_r.cbp;
+      record.luma_nz       = summary_r.luma_nz;
+      record.chroma_nz     = summary_r.chroma_nz;
     end
   end
 
