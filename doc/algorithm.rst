@@ -694,10 +694,115 @@ as the bytes 00 00 03, of which 03 is the emulation prevention byte, so the
 NAL unit grows by ``3k`` bytes. A picture that is abandoned gets no words. With
 PROFILE 0 ``B`` is 0, so ``k`` is 0.
 
+High profile
+~~~~~~~~~~~~
+
+With PROFILE 2 the stream is High profile and entropy coded with CABAC. It
+follows every rule that this page gives for PROFILE 1 (CABAC, cabac_zero_words,
+the I_PCM escape and the macroblock count of the rate control), with the
+changes below. The fields not listed keep the values of the tables above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value with PROFILE 2
+   * - profile_idc
+     - 100
+   * - constraint_set4_flag, constraint_set5_flag
+     - 1, 1 (frame_mbs_only_flag is 1 and no B slice is coded);
+       constraint_set0 to 3 flags and the reserved bits are 0
+   * - level_idc
+     - CODING.LEVEL_IDC, as for Baseline
+   * - chroma_format_idc
+     - 1
+   * - bit_depth_luma_minus8, bit_depth_chroma_minus8
+     - 0, 0
+   * - qpprime_y_zero_transform_bypass_flag, seq_scaling_matrix_present_flag
+     - 0, 0
+   * - entropy_coding_mode_flag
+     - 1
+   * - transform_8x8_mode_flag
+     - CODING.TRANSFORM_8X8
+   * - pic_scaling_matrix_present_flag
+     - 0
+   * - second_chroma_qp_index_offset
+     - CODING.CHROMA_QP_OFFSET, equal to chroma_qp_index_offset
+
+The five SPS fields from chroma_format_idc to seq_scaling_matrix_present_flag
+follow seq_parameter_set_id in the order of the table (clause 7.3.2.1.1). The
+last three PPS fields follow redundant_pic_cnt_present_flag and are written in
+every PPS with PROFILE 2, TRANSFORM_8X8 set or not (clause 7.3.2.2).
+
+Transform size flag. A macroblock is 8x8-transformed when its
+transform_size_8x8_flag is 1. transform_size_8x8_flag is coded only when
+TRANSFORM_8X8 is set, in two places (clause 7.3.5):
+
+- in an I_NxN macroblock, right after mb_type, as 1 for Intra 8x8 and 0 for
+  Intra 4x4;
+- in an inter macroblock, right after coded_block_pattern, when the luma part
+  of coded_block_pattern is not 0 and the macroblock is P_L0_16x16,
+  P_L0_L0_16x8, P_L0_L0_8x16, or P_8x8 with sub_mb_type 8x8 in all four
+  quadrants.
+
+Its value in an inter macroblock is the transform choice of the macroblock.
+Where the flag is not coded the decoder infers 0, so the macroblock is
+4x4-transformed for every later rule, deblocking included. Intra16x16, I_PCM
+and P_Skip macroblocks are never 8x8-transformed. The flag takes ctxIdx 399
+plus the increment of clause 9.3.3.1.1.10, which counts each of the left and
+upper neighbours that is available and 8x8-transformed.
+
+Intra 8x8 syntax. An Intra 8x8 macroblock codes mb_type I_NxN exactly as an
+Intra 4x4 macroblock does (the I-slice increment of mb_type treats both as
+I_NxN), then transform_size_8x8_flag 1, then for luma8x8BlkIdx 0 to 3 in turn
+prev_intra8x8_pred_mode_flag and, when the flag is 0, rem_intra8x8_pred_mode.
+The two elements are formed from ``predIntra8x8PredMode`` as the Intra 4x4
+elements are formed from ``predIntra4x4PredMode``, and they take the same
+contexts and binarization (ctxIdx 68 and 69, three rem bits least
+significant first). intra_chroma_pred_mode, coded_block_pattern and
+mb_qp_delta follow as for Intra 4x4.
+
+``predIntra8x8PredMode`` follows clause 8.3.2.1 with constrained_intra_pred_flag
+0. The neighbour 8x8 blocks A (left) and B (upper) give:
+
+- inside the current macroblock, the mode already chosen for that 8x8 block;
+- in an Intra 8x8 macroblock, the mode of that 8x8 block;
+- in an Intra 4x4 macroblock, the mode of one 4x4 block: for A the 4x4 block
+  luma8x8BlkIdxA * 4 + 1, which is the upper of the two 4x4 blocks of A that
+  touch the current 8x8 block, and for B the 4x4 block luma8x8BlkIdxB * 4 + 2,
+  which is the left of the two 4x4 blocks of B that touch it;
+- 2 in an Intra16x16, I_PCM, P_Skip or other inter macroblock.
+
+When A or B is unavailable the predicted mode is 2, otherwise it is the
+smaller of the two. In the other direction, when the neighbour 4x4 block of
+``predIntra4x4PredMode`` lies in an Intra 8x8 macroblock, it gives the mode of
+the 8x8 block that contains it (clause 8.3.1.1).
+
+8x8 residual. In an 8x8-transformed macroblock, each 8x8 block whose
+coded_block_pattern bit is set codes one residual block of ctxBlockCat 5 with
+64 levels, in luma8x8BlkIdx order, in place of its four LUMA_4X4 blocks. The
+levels are taken in the 8x8 frame zig-zag scan (clause 8.5.7). Chroma follows
+as before. With 4:2:0 chroma a block of ctxBlockCat 5 codes no
+coded_block_flag (clause 7.3.5.3.3), so its significance map starts at once.
+significant_coeff_flag and last_significant_coeff_flag of scanning position
+``i`` (0 to 62) take ctxIdx 402 and 417 plus the increments of the frame-coded
+column of Table 9-43 (clause 9.3.3.1.3). coeff_abs_level_minus1 takes ctxIdx
+426 with the increments of clause 9.3.3.1.3, computed as for the other
+categories, and coeff_sign_flag is a bypass bin.
+
+Coded block flag of a neighbour. The coded_block_flag of a LUMA_4X4 block,
+and of a LUMA_AC block of an Intra16x16 macroblock, takes its increment from
+the 4x4 blocks to the left and above as under "CABAC" above. When such a
+neighbour block lies in an 8x8-transformed macroblock, it counts 1 when the
+coded_block_pattern bit of its 8x8 block is set and 0 otherwise, because the
+coded_block_flag of a block of ctxBlockCat 5 is inferred to be 1 (clause
+9.3.3.1.1.9). The rules for unavailable, I_PCM and P_Skip neighbours do not
+change.
+
 I_PCM escape on coder backlog
 -----------------------------
 
-With PROFILE 1 the coder codes about one bin per cycle while every stage
+With PROFILE 1 or 2 the coder codes about one bin per cycle while every stage
 takes one slot per macroblock, so a run of dense macroblocks builds up a
 backlog in front of the coder. S3 bounds it by coding a macroblock I_PCM
 whenever a virtual backlog, counted from the macroblocks' bins, would pass the
@@ -708,11 +813,13 @@ Macroblocks are numbered ``n = 0, 1, ...`` in coding order within the picture.
 bypass and terminate bin counts:
 
 - mb_skip_flag in P slices;
-- every bin of mb_type, sub_mb_type, ref_idx_l0, mvd_l0,
-  prev_intra4x4_pred_mode_flag, rem_intra4x4_pred_mode,
+- every bin of mb_type, transform_size_8x8_flag, sub_mb_type, ref_idx_l0,
+  mvd_l0, prev_intra4x4_pred_mode_flag, rem_intra4x4_pred_mode,
+  prev_intra8x8_pred_mode_flag, rem_intra8x8_pred_mode,
   intra_chroma_pred_mode, coded_block_pattern and mb_qp_delta;
 - coded_block_flag, significant_coeff_flag, last_significant_coeff_flag,
-  coeff_abs_level_minus1 and coeff_sign_flag of every residual block;
+  coeff_abs_level_minus1 and coeff_sign_flag of every residual block, where a
+  block of ctxBlockCat 5 has no coded_block_flag;
 - the macroblock's own end_of_slice_flag.
 
 An I_PCM macroblock counts its mb_skip_flag in P slices, the bins of its

@@ -164,7 +164,8 @@ IDR picture with a new SPS and PPS.
    * - 0x028
      - CODING
      - RW, shadowed, IDR
-     - [1:0] PROFILE, 0 Baseline with CAVLC, 1 Main with CABAC (0);
+     - [1:0] PROFILE, 0 Baseline with CAVLC, 1 Main with CABAC, 2 High with
+       CABAC (0);
        [15:8] LEVEL_IDC (40);
        [16] TRANSFORM_8X8 (0); [28:24] CHROMA_QP_OFFSET, signed, -12 to 12 (0)
    * - 0x02C
@@ -205,7 +206,7 @@ IDR picture with a new SPS and PPS.
      - ESCAPE
      - RW, shadowed
      - [15:0] WATERMARK, escape watermark in coder cycles, 0 to 5,400
-       (5,400). Read with PROFILE 1 only
+       (5,400). Read with PROFILE 1 and 2 only
    * - 0x050
      - DEBLOCK
      - RW, shadowed
@@ -329,8 +330,8 @@ point the shadowed registers are copied and checked. A frame whose
 configuration is invalid is not coded: its descriptor is removed, its rows are
 subtracted from the credit, and CONFIG_ERROR and FRAME_DONE are set. The
 configuration is invalid when a field lies outside the range in the register
-table, when PROFILE is 2 or 3 (the High profile is not built in this release),
-when PROFILE is 1 and ESCAPE.WATERMARK exceeds 5,400,
+table, when PROFILE is 3,
+when PROFILE is 1 or 2 and ESCAPE.WATERMARK exceeds 5,400,
 when SRC_STRIDE is below the visible width or not a multiple of 128,
 when a descriptor address is not a multiple of 128, when QP_MIN exceeds QP_MAX,
 when a buffer address or the ring size breaks its alignment, or when RC_CBR is
@@ -378,7 +379,7 @@ stated load.
 Coder backlog
 -------------
 
-With PROFILE 1 the coder can fall behind the slots, and the I_PCM escape of
+With PROFILE 1 or 2 the coder can fall behind the slots, and the I_PCM escape of
 the algorithm specification keeps its virtual backlog ``V`` below the
 watermark W (ESCAPE.WATERMARK). The largest legal watermark W_MAX is 5,400
 cycles, derived from the row latency at SLOT_CYCLES 800 as follows.
@@ -394,7 +395,8 @@ that carry no bin and are not in ``F(n)``, the coder flush, the packer, the
 last bursts into the ring at the stated bus load, the write responses and the
 commit. ``W - 800 + 1,000 <= 5,600`` gives W_MAX = 5,400.
 
-A watermark above 5,400 makes the configuration invalid when PROFILE is 1.
+A watermark above 5,400 makes the configuration invalid when PROFILE is 1
+or 2.
 With PROFILE 0 the field is ignored and never makes a configuration invalid.
 A smaller watermark escapes more macroblocks and shortens the backlog.
 
