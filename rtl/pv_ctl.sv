@@ -420,6 +420,15 @@ module pv_ctl
   assign issue_start = issue_state_r == ISSUE_IDLE && i_frame_req && regs_r[W_CTRL][0] &&
                        !desc_empty && credit_r != '0;
   assign cand_cfg = cfg_from_words(cand_words_r);
+
+  // High profile validity
+  // PROFILE 2 codes with CABAC, so it takes the watermark limit of PROFILE 1
+  logic profile_bad;
+
+  assign profile_bad = (cand_cfg.profile > PROFILE_HIGH) ||
+      (cand_cfg.profile != PROFILE_BASELINE &&
+       cand_cfg.escape_watermark > 16'(ESCAPE_WATERMARK_MAX)) ||
+      (cand_cfg.transform_8x8 && cand_cfg.profile != PROFILE_HIGH);
   assign desc_pop = issue_state_r == ISSUE_DECIDE;
   assign cfg_error = issue_state_r == ISSUE_DECIDE && cfg_bad_r;
 
@@ -444,9 +453,7 @@ module pv_ctl
         ISSUE_CHECK: begin
           cfg_bad_r <= cand_cfg.mb_cols < 7'(MIN_MB_COLS) || cand_cfg.mb_cols > 7'(MAX_MB_COLS) ||
                        cand_cfg.mb_rows < 7'd1 || cand_cfg.mb_rows > 7'(MAX_MB_ROWS) ||
-                       cand_cfg.profile > PROFILE_MAIN ||
-                       (cand_cfg.profile == PROFILE_MAIN &&
-                        cand_cfg.escape_watermark > 16'(ESCAPE_WATERMARK_MAX)) ||
+                       profile_bad ||
                        cand_cfg.search_x < 7'd4 || cand_cfg.search_x > 7'(MAX_SEARCH_X) ||
                        cand_cfg.search_y < 6'd4 || cand_cfg.search_y > 6'(MAX_SEARCH_Y) ||
                        cand_cfg.slot_cycles < SLOT_CYCLE_W'(MIN_SLOT_CYCLES) ||
