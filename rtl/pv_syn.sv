@@ -108,7 +108,8 @@ module pv_syn
   assign avail_up = !s4_r.slice_top;
   assign avail_up_right = !s4_r.slice_top && (32'(s4_r.mb_col) + 1 < 32'(i_cfg.mb_cols));
   assign avail_up_left = !s4_r.slice_top && (s4_r.mb_col != '0);
-  assign intra_mb = (rec_r.kind == MB_I16) || (rec_r.kind == MB_I4) || (rec_r.kind == MB_PCM);
+  assign intra_mb = (rec_r.kind == MB_I16) || (rec_r.kind == MB_I4) || (rec_r.kind == MB_I8)
+      || (rec_r.kind == MB_PCM);
   assign pcm_mb = (rec_r.kind == MB_PCM);
   assign skip_mb = (rec_r.kind == MB_P_SKIP);
 
@@ -116,7 +117,23 @@ module pv_syn
   assign no_residual = skip_mb || ((rec_r.kind != MB_I16) && (rec_r.cbp == '0));
   assign p_slice = !i_frame.idr;
   assign two_refs = (i_frame.num_refs_active == 2'd2);
-  assign main = (i_cfg.profile == PROFILE_MAIN);
+  // Code Main and High with CABAC
+  assign main = (i_cfg.profile != PROFILE_BASELINE);
+
+  // Intra 8x8 modes
+  // Spread the mode of each 8x8 block over its four 4x4 blocks, taking it from the upper-left one,
+  // so a neighbour reads the mode of the 8x8 block that holds its 4x4 block
+  logic             nxn_mb;
+  logic [15:0][3:0] luma_modes;
+
+  assign nxn_mb = (rec_r.kind == MB_I4) || (rec_r.kind == MB_I8);
+
+  always_comb begin
+    for (int raster = 0; raster < 16; raster++) begin
+      luma_modes[raster] = rec_r.i4_modes[raster];
+      if (rec_r.kind == MB_I8) luma_modes[raster] = rec_r.i4_modes[(raster&10)];
+    end
+  end
 
   // Neighbour row
   logic                                 nb_ready;
@@ -147,8 +164,8 @@ module pv_syn
       .i_mv         (rec_r.mv),
       .i_tc_luma    (tc_luma),
       .i_tc_chroma  (tc_chroma),
-      .i_i4         (rec_r.kind == MB_I4),
-      .i_i4_modes   (rec_r.i4_modes),
+      .i_i4         (nxn_mb),
+      .i_i4_modes   (luma_modes),
       .o_ready      (nb_ready),
       .o_last_read  (nb_last_read),
       .o_up         (up),
@@ -186,6 +203,34 @@ module pv_syn
       if (mode == predicted) i4_code[blk] = 4'b1000;
       else if (mode < predicted) i4_code[blk] = {1'b0, mode[2:0]};
       else i4_code[blk] = {1'b0, 3'(mode - 4'd1)};
+    end
+  end
+
+  // Intra 8x8 mode syntax of each 8x8 block: the flag, then rem
+  // A left neighbour gives its 4x4 block 8x8*4+1 and an upper one its 4x4 block 8x8*4+2,
+  // which are the right column at row 2*y8 and the bottom row at column 2*x8
+  logic [3:0][3:0] i8_code;
+
+  always_comb begin
+    for (int b8 = 0; b8 < 4; b8++) begin
+      logic [3:0] mode;
+      logic [3:0] mode_a;
+      logic [3:0] mode_b;
+      logic [3:0] predicted;
+      logic avail_a;
+      logic avail_b;
+      mode = luma_modes[(b8/2)*8+(b8%2)*2];
+      avail_a = (b8 % 2 != 0) || avail_left;
+      avail_b = (b8 / 2 != 0) || avail_up;
+      if (b8 % 2 != 0) mode_a = luma_modes[(b8/2)*8];
+      else mode_a = left_i4 ? left_modes[(b8/2)*2] : 4'd2;
+      if (b8 / 2 != 0) mode_b = luma_modes[(b8%2)*2];
+      else mode_b = up_i4 ? up_modes[(b8%2)*2] : 4'd2;
+      if (!avail_a || !avail_b) predicted = 4'd2;
+      else predicted = mode_a < mode_b ? mode_a : mode_b;
+      if (mode == predicted) i8_code[b8] = 4'b1000;
+      else if (mode < predicted) i8_code[b8] = {1'b0, mode[2:0]};
+      else i8_code[b8] = {1'b0, 3'(mode - 4'd1)};
     end
   end
 
@@ -348,30 +393,32 @@ module pv_syn
   pv_token_t pack_tok;
 
   pv_syn_cabac u_cabac (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_start      (mb_start && main),
-      .i_rec        (rec_r),
-      .i_p_slice    (p_slice),
-      .i_two_refs   (two_refs),
-      .i_left_i4    (left_i4),
-      .i_up_i4      (up_i4),
-      .i_i4_code    (i4_code),
-      .i_mb_col     (s4_r.mb_col),
-      .i_avail_left (avail_left),
-      .i_avail_up   (avail_up),
-      .i_pack_idle  (pack_idle),
-      .i_mvp_done   (mvp_done),
-      .i_part_count (part_count),
-      .i_mvd_code   (mvd_code),
-      .i_slice_open (slice_opened),
-      .i_slice_qp   (s4_r.qp),
-      .i_slice_close(slice_closed),
-      .o_rd_en      (cabac_rd_en),
-      .o_rd_entry   (cabac_rd_entry),
-      .i_rd_data    (coef_rd_data),
-      .o_tok        (cabac_tok),
-      .o_done       (cabac_mb_done)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (mb_start && main),
+      .i_rec           (rec_r),
+      .i_p_slice       (p_slice),
+      .i_two_refs      (two_refs),
+      .i_left_i4       (left_i4),
+      .i_up_i4         (up_i4),
+      .i_i4_code       (i4_code),
+      .i_transform_mode(i_cfg.transform_8x8),
+      .i_i8_code       (i8_code),
+      .i_mb_col        (s4_r.mb_col),
+      .i_avail_left    (avail_left),
+      .i_avail_up      (avail_up),
+      .i_pack_idle     (pack_idle),
+      .i_mvp_done      (mvp_done),
+      .i_part_count    (part_count),
+      .i_mvd_code      (mvd_code),
+      .i_slice_open    (slice_opened),
+      .i_slice_qp      (s4_r.qp),
+      .i_slice_close   (slice_closed),
+      .o_rd_en         (cabac_rd_en),
+      .o_rd_entry      (cabac_rd_entry),
+      .i_rd_data       (coef_rd_data),
+      .o_tok           (cabac_tok),
+      .o_done          (cabac_mb_done)
   );
 
   assign mb_done = main ? cabac_mb_done : cavlc_mb_done;

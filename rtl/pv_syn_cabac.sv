@@ -19,6 +19,8 @@ module pv_syn_cabac
     input  logic                                              i_left_i4,
     input  logic                                              i_up_i4,
     input  logic       [            15:0][ 3:0]               i_i4_code,
+    input  logic                                              i_transform_mode,
+    input  logic       [             3:0][ 3:0]               i_i8_code,
     input  logic                                              i_pack_idle,
     input  logic                                              i_mvp_done,
     input  logic       [PART_COUNT_W-1:0]                     i_part_count,
@@ -49,12 +51,15 @@ module pv_syn_cabac
     ST_TYPE,
     ST_SUB_TYPE,
     ST_I4_MODE,
+    ST_XFM,
     ST_REF,
     ST_MVD_X,
     ST_MVD_Y,
     ST_CHROMA,
     ST_CBP,
     ST_QP,
+    ST_SCAN,
+    ST_SCAN_END,
     ST_BLK_READ,
     ST_BLK_WAIT,
     ST_BLK,
@@ -76,6 +81,11 @@ module pv_syn_cabac
   logic            [ 3:0]                     index_r;
   logic            [ 3:0]                     step_r;
   logic            [ 4:0]                     block_r;
+  logic            [ 2:0]                     scan_r;
+  logic            [ 1:0]                     part_r;
+  logic            [ 3:0]                     part_nz_r;
+  logic            [ 6:0]                     block_count_r;
+  logic                                       part_next_r;
   logic            [ 4:0]                     pcm_entry_r;
   logic            [ 1:0]                     pcm_part_r;
   syn_cabac_edge_t                            up_r;
@@ -94,13 +104,17 @@ module pv_syn_cabac
   logic                                       skip_mb;
   logic                                       i16_mb;
   logic                                       i4_mb;
+  logic                                       i8_mb;
+  logic                                       nxn_mb;
   logic                                       sub_mb;
   logic            [ 1:0]                     cbp_chroma;
 
   assign i16_mb = (i_rec.kind == MB_I16);
   assign pcm_mb = (i_rec.kind == MB_PCM);
   assign i4_mb = (i_rec.kind == MB_I4);
-  assign intra_mb = i16_mb || i4_mb || pcm_mb;
+  assign i8_mb = (i_rec.kind == MB_I8);
+  assign nxn_mb = i4_mb || i8_mb;
+  assign intra_mb = i16_mb || nxn_mb || pcm_mb;
   assign skip_mb = (i_rec.kind == MB_P_SKIP);
   assign sub_mb = (i_rec.kind == MB_P_8X8);
   assign cbp_chroma = i_rec.cbp[5:4];
@@ -111,6 +125,19 @@ module pv_syn_cabac
 
   assign left = i_avail_left ? left_r : '0;
   assign up   = i_avail_up ? up_r : '0;
+
+  // Transform size of the macroblock
+  // The inter flag is coded only with luma residual and no partition below 8x8
+  logic xfm_inter_coded;
+  logic xfm_8x8;
+  logic xfm_bit;
+  logic [1:0] xfm_inc;
+
+  assign xfm_inter_coded = i_transform_mode && !intra_mb && !skip_mb && (i_rec.cbp[3:0] != '0)
+      && (!sub_mb || (i_rec.sub_kind == {4{SUB_8X8}}));
+  assign xfm_bit = intra_mb ? i8_mb : i_rec.transform_8x8;
+  assign xfm_8x8 = i8_mb || (xfm_inter_coded && i_rec.transform_8x8);
+  assign xfm_inc = 2'(left.transform_8x8) + 2'(up.transform_8x8);
 
   // Derive mb_type and mb_qp_delta
   logic        [ 4:0] mb_type;
@@ -123,7 +150,7 @@ module pv_syn_cabac
     else if (diff < -8'sd26) diff = diff + 8'sd52;
     qp_delta = 16'(diff);
     if (pcm_mb) mb_type = 5'd25;
-    else if (i4_mb) mb_type = 5'd0;
+    else if (nxn_mb) mb_type = 5'd0;
     else if (i16_mb) begin
       mb_type = 5'd1 + 5'(i_rec.i16_mode) + 5'(4 * cbp_chroma)
           + ((i_rec.cbp[3:0] != '0) ? 5'd12 : 5'd0);
@@ -276,7 +303,7 @@ module pv_syn_cabac
   always_comb begin
     coded_blocks = '0;
     coded_blocks[0] = i16_mb;
-    for (int i = 0; i < 16; i++) coded_blocks[1+i] = i_rec.cbp[i/4];
+    for (int i = 0; i < 16; i++) coded_blocks[1+i] = i_rec.cbp[i/4] && (!xfm_8x8 || i % 4 == 0);
     coded_blocks[18:17] = {2{cbp_chroma != '0}};
     coded_blocks[26:19] = {8{cbp_chroma == 2'd2}};
     later_blocks = coded_blocks & ~((BLOCKS'(2) << block_r) - BLOCKS'(1));
@@ -318,6 +345,14 @@ module pv_syn_cabac
       block_cat = CAT_LUMA_DC;
       cbf_a = i_avail_left ? left.luma_dc_cbf : intra_mb;
       cbf_b = i_avail_up ? up.luma_dc_cbf : intra_mb;
+    end else if (block_r <= 5'd16 && xfm_8x8) begin
+      // Read an 8x8 block in four parts, which carry no coded_block_flag
+      block_entry = {
+        1'b0, luma8x8_entry(coding_index[3:2], (state_r == ST_SCAN) ? scan_r[1:0] : part_r)
+      };
+      block_cat = CAT_LUMA_8X8;
+      cbf_a = 1'b0;
+      cbf_b = 1'b0;
     end else if (block_r <= 5'd16) begin
       block_entry = {1'b0, luma_block};
       block_cat = i16_mb ? CAT_LUMA_AC : CAT_LUMA_4X4;
@@ -366,6 +401,23 @@ module pv_syn_cabac
     level_rest = level_mask_r & ~(16'd1 << level_pos);
   end
 
+  // Parts of an 8x8 block after the current one that hold levels
+  logic [3:0] part_later;
+  logic [1:0] part_first;
+  logic [1:0] part_after;
+  logic       block_last;
+
+  always_comb begin
+    part_later = part_nz_r & ~((4'd2 << part_r) - 4'd1);
+    part_first = '0;
+    part_after = '0;
+    for (int k = 3; k >= 0; k--) begin
+      if (part_nz_r[k]) part_first = 2'(k);
+      if (part_later[k]) part_after = 2'(k);
+    end
+    block_last = (level_rest == '0) && !(block_cat == CAT_LUMA_8X8 && part_later != '0);
+  end
+
   // Token of the current state
   pv_token_t tok_nxt;
   logic      emit;
@@ -407,6 +459,13 @@ module pv_syn_cabac
       ST_I4_MODE: begin
         tok_nxt.aux   = 8'(SE_INTRA_MODE);
         tok_nxt.value = i_i4_code[index_r][3] ? 32'd1 : {28'd0, i_i4_code[index_r][2:0], 1'b0};
+        if (i8_mb) begin
+          tok_nxt.value = i_i8_code[index_r[1:0]][3] ? 32'd1 : {28'd0, i_i8_code[index_r[1:0]][2:0], 1'b0};
+        end
+      end
+      ST_XFM: begin
+        tok_nxt.aux   = 8'(SE_TRANSFORM_8X8);
+        tok_nxt.value = {14'd0, xfm_inc, 15'd0, xfm_bit};
       end
       ST_CHROMA: begin
         tok_nxt.aux   = 8'(SE_CHROMA_MODE);
@@ -426,13 +485,18 @@ module pv_syn_cabac
         tok_nxt.value[BLOCK_CBF] = (level_count != '0);
         tok_nxt.value[BLOCK_INC_LSB+:2] = cbf_inc;
         tok_nxt.value[BLOCK_CBF_CODED] = 1'b1;
-        tok_nxt.value[13:8] = 6'(level_count);
+        tok_nxt.value[14:8] = 7'(level_count);
+        if (block_cat == CAT_LUMA_8X8) begin
+          tok_nxt.value[BLOCK_CBF_CODED] = 1'b0;
+          tok_nxt.value[14:8] = block_count_r;
+        end
       end
       ST_COEF: begin
         tok_nxt.kind = TOK_CABAC_COEF;
         tok_nxt.value[15:0] = levels_r[level_pos];
         tok_nxt.value[COEF_POS_LSB+:6] = 6'(level_pos) - 6'(block_ac);
-        tok_nxt.aux[COEF_LAST] = (level_rest == '0);
+        if (block_cat == CAT_LUMA_8X8) tok_nxt.value[COEF_POS_LSB+:6] = {part_r, level_pos};
+        tok_nxt.aux[COEF_LAST] = block_last;
       end
       ST_PCM_ALIGN: begin
         tok_nxt.kind = TOK_PCM_ALIGN;
@@ -465,7 +529,13 @@ module pv_syn_cabac
   end
 
   // Sequencer
-  logic pcm_entry_last;
+  logic   pcm_entry_last;
+  state_e first_read;
+  state_e next_read;
+
+  // Scan the four parts of an 8x8 block for levels before its block token
+  assign first_read = (xfm_8x8 && first_block != '0 && first_block <= 5'd16) ? ST_SCAN : ST_BLK_READ;
+  assign next_read = (xfm_8x8 && next_block != '0 && next_block <= 5'd16) ? ST_SCAN : ST_BLK_READ;
 
   assign pcm_entry_last = (pcm_entry_r < 5'd16) ? (pcm_part_r == 2'd3) : (pcm_part_r == 2'd1);
 
@@ -490,7 +560,7 @@ module pv_syn_cabac
         ST_SKIP: state_r <= skip_mb ? ST_DONE : ST_TYPE;
         ST_TYPE: begin
           if (pcm_mb) state_r <= ST_PCM_ALIGN;
-          else if (i4_mb) state_r <= ST_I4_MODE;
+          else if (nxn_mb) state_r <= i_transform_mode ? ST_XFM : ST_I4_MODE;
           else if (intra_mb) state_r <= ST_CHROMA;
           else if (sub_mb) state_r <= ST_SUB_TYPE;
           else state_r <= i_two_refs ? ST_REF : ST_MVD_X;
@@ -518,27 +588,34 @@ module pv_syn_cabac
         end
         ST_I4_MODE: begin
           index_r <= index_r + 4'd1;
-          if (index_r == 4'd15) state_r <= ST_CHROMA;
+          if (index_r == (i8_mb ? 4'd3 : 4'd15)) state_r <= ST_CHROMA;
         end
-        ST_CHROMA: state_r <= i4_mb ? ST_CBP : ST_QP;
-        ST_CBP: state_r <= (i_rec.cbp != '0) ? ST_QP : ST_DONE;
+        ST_XFM: state_r <= intra_mb ? ST_I4_MODE : ST_QP;
+        ST_CHROMA: state_r <= nxn_mb ? ST_CBP : ST_QP;
+        ST_CBP: begin
+          if (i_rec.cbp == '0) state_r <= ST_DONE;
+          else state_r <= xfm_inter_coded ? ST_XFM : ST_QP;
+        end
         ST_QP: begin
           block_r <= first_block;
-          state_r <= ST_BLK_READ;
+          state_r <= first_read;
         end
+        ST_SCAN: if (scan_r == 3'd4) state_r <= ST_SCAN_END;
+        ST_SCAN_END: state_r <= ST_BLK_READ;
         ST_BLK_READ: state_r <= ST_BLK_WAIT;
-        ST_BLK_WAIT: state_r <= ST_BLK;
+        ST_BLK_WAIT: state_r <= part_next_r ? ST_COEF : ST_BLK;
         ST_BLK: begin
           state_r <= ST_COEF;
           if (level_count == '0) begin
             block_r <= next_block;
-            state_r <= more_blocks ? ST_BLK_READ : ST_DONE;
+            state_r <= more_blocks ? next_read : ST_DONE;
           end
         end
         ST_COEF: begin
-          if (level_rest == '0) begin
+          if (level_rest == '0 && !block_last) state_r <= ST_BLK_READ;
+          else if (level_rest == '0) begin
             block_r <= next_block;
-            state_r <= more_blocks ? ST_BLK_READ : ST_DONE;
+            state_r <= more_blocks ? next_read : ST_DONE;
           end
         end
         ST_PCM_ALIGN: state_r <= ST_PCM_READ;
@@ -556,7 +633,8 @@ module pv_syn_cabac
   assign o_done = (state_r == ST_DONE);
 
   // Coefficient and sample reads
-  assign o_rd_en = (state_r == ST_BLK_READ) || (state_r == ST_PCM_READ);
+  assign o_rd_en = (state_r == ST_BLK_READ) || (state_r == ST_PCM_READ)
+      || (state_r == ST_SCAN && scan_r < 3'd4);
   assign o_rd_entry = (state_r == ST_PCM_READ) ? pcm_entry_r : block_entry;
 
   always_ff @(posedge i_clk) begin
@@ -571,6 +649,32 @@ module pv_syn_cabac
     if (state_r == ST_PCM_DATA) begin
       pcm_part_r <= pcm_part_r + 2'd1;
       if (pcm_entry_last) pcm_entry_r <= pcm_entry_r + 5'd1;
+    end
+  end
+
+  // Track the parts of an 8x8 block
+  always_ff @(posedge i_clk) begin
+    logic [4:0] part_count;
+    part_count = '0;
+    for (int k = 0; k < 16; k++) part_count += 5'(level_mask[k]);
+    if (state_r == ST_QP || (state_r == ST_BLK && level_count == '0) || (state_r == ST_COEF && block_last)) begin
+      scan_r <= '0;
+      part_r <= '0;
+      part_nz_r <= '0;
+      block_count_r <= '0;
+      part_next_r <= 1'b0;
+    end
+    if (state_r == ST_SCAN) begin
+      scan_r <= scan_r + 3'd1;
+      if (scan_r != '0) begin
+        part_nz_r[scan_r[1:0]-2'd1] <= (part_count != '0);
+        block_count_r <= block_count_r + 7'(part_count);
+      end
+    end
+    if (state_r == ST_SCAN_END) part_r <= part_first;
+    if (state_r == ST_COEF && level_rest == '0 && !block_last) begin
+      part_r <= part_after;
+      part_next_r <= 1'b1;
     end
   end
 
@@ -637,7 +741,7 @@ module pv_syn_cabac
     bottom = '0;
     bottom.skip = skip_mb;
     bottom.pcm = pcm_mb;
-    bottom.chroma_pred = (i16_mb || i4_mb) && (i_rec.chroma_mode != '0);
+    bottom.chroma_pred = (i16_mb || nxn_mb) && (i_rec.chroma_mode != '0);
     bottom.cbp = (skip_mb || pcm_mb) ? '0 : i_rec.cbp;
     bottom.luma_dc_cbf = pcm_mb || cur_luma_dc_cbf_r;
     bottom.chroma_dc_cbf = {2{pcm_mb}} | cur_chroma_dc_cbf_r;
@@ -650,6 +754,17 @@ module pv_syn_cabac
         right.abs_mvd[i]  = cur_abs_mvd_r[4*i+3];
       end
     end
+
+    // Give each 4x4 block of an 8x8-transformed macroblock the coded_block_pattern bit of its 8x8 block
+    bottom.transform_8x8 = xfm_8x8;
+    if (xfm_8x8) begin
+      for (int i = 0; i < 4; i++) begin
+        bottom.luma_cbf[i] = i_rec.cbp[2+i/2];
+        right.luma_cbf[i]  = i_rec.cbp[2*(i/2)+1];
+      end
+    end
+    right.transform_8x8 = xfm_8x8;
+
     for (int c = 0; c < 2; c++) begin
       for (int i = 0; i < 2; i++) begin
         bottom.chroma_ac_cbf[c][i] = pcm_mb || cur_chroma_ac_cbf_r[c][2+i];
@@ -705,6 +820,20 @@ module pv_syn_cabac
     @(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_TYPE && !intra_mb) |-> i_p_slice;
   endproperty
   assert property (p_inter_in_p_slice);
+
+  // High profile checks
+  property p_8x8_block_has_levels;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_BLK && block_cat == CAT_LUMA_8X8) |-> (block_count_r != '0);
+  endproperty
+  assert property (p_8x8_block_has_levels);
+
+  property p_8x8_only_where_coded;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_TYPE) |-> (!i8_mb || i_transform_mode)
+                            && (!i_rec.transform_8x8 || i8_mb || xfm_inter_coded);
+  endproperty
+  assert property (p_8x8_only_where_coded);
 
   property p_no_tokens_while_packing;
     @(posedge i_clk) disable iff (!i_rst_n) emit |-> i_pack_idle;

@@ -39,6 +39,8 @@ module pv_syn_hdr
     ST_PPS_FIXED,
     ST_PPS_CHROMA_QP,
     ST_PPS_TAIL,
+    ST_PPS_HIGH,
+    ST_PPS_CHROMA_QP2,
     ST_PPS_END,
     ST_CLOSE_RUN,
     ST_CLOSE_TERM,
@@ -63,9 +65,12 @@ module pv_syn_hdr
   logic   cropped;
   logic   two_refs;
   logic   main;
+  logic   high;
   logic   advance;
 
-  assign main = (i_cfg.profile == PROFILE_MAIN);
+  // Main and High both code with CABAC
+  assign main = (i_cfg.profile == PROFILE_MAIN) || high;
+  assign high = (i_cfg.profile == PROFILE_HIGH);
   assign cropped = (i_cfg.crop_right != '0) || (i_cfg.crop_bottom != '0);
   assign two_refs = (i_frame.num_refs_active == 2'd2);
 
@@ -81,11 +86,19 @@ module pv_syn_hdr
       end
       ST_SPS_FIXED: begin
         o_code.len = 6'd24;
-        o_code.value = main ? {9'd0, 8'd77, 8'h4C, i_cfg.level_idc} : {9'd0, 8'd66, 8'hC0, i_cfg.level_idc};
+        if (high) o_code.value = {9'd0, 8'd100, 8'h0C, i_cfg.level_idc};
+        else if (main) o_code.value = {9'd0, 8'd77, 8'h4C, i_cfg.level_idc};
+        else o_code.value = {9'd0, 8'd66, 8'hC0, i_cfg.level_idc};
       end
       ST_SPS_IDS: begin
         o_code.len   = 6'd9;
         o_code.value = 33'b1_1_011_011_0;
+
+        // Insert chroma format, bit depths and the two High flags after the SPS id
+        if (high) begin
+          o_code.len   = 6'd16;
+          o_code.value = 33'b1_010_1_1_0_0_1_011_011_0;
+        end
       end
       ST_SPS_WIDTH: begin
         o_code.exp_golomb = 1'b1;
@@ -135,6 +148,16 @@ module pv_syn_hdr
       ST_PPS_TAIL: begin
         o_code.len   = 6'd3;
         o_code.value = 33'b100;
+      end
+
+      // High PPS extension
+      ST_PPS_HIGH: begin
+        o_code.len   = 6'd2;
+        o_code.value = {31'd0, i_cfg.transform_8x8, 1'b0};
+      end
+      ST_PPS_CHROMA_QP2: begin
+        o_code.exp_golomb = 1'b1;
+        o_code.value = 33'(se_map(16'(i_cfg.chroma_qp_offset)));
       end
       ST_CLOSE_RUN: begin
         o_code.exp_golomb = 1'b1;
@@ -242,7 +265,9 @@ module pv_syn_hdr
         ST_PPS_NAL: state_nxt = ST_PPS_FIXED;
         ST_PPS_FIXED: state_nxt = ST_PPS_CHROMA_QP;
         ST_PPS_CHROMA_QP: state_nxt = ST_PPS_TAIL;
-        ST_PPS_TAIL: state_nxt = ST_PPS_END;
+        ST_PPS_TAIL: state_nxt = high ? ST_PPS_HIGH : ST_PPS_END;
+        ST_PPS_HIGH: state_nxt = ST_PPS_CHROMA_QP2;
+        ST_PPS_CHROMA_QP2: state_nxt = ST_PPS_END;
         ST_CLOSE_RUN, ST_CLOSE_TERM: state_nxt = ST_CLOSE_END;
         ST_SH_NAL: state_nxt = ST_SH_FIRST_MB;
         ST_SH_FIRST_MB: state_nxt = ST_SH_TYPE;

@@ -44,6 +44,7 @@ package pv_syn_pkg;
   // CABAC state of a coded macroblock along its bottom row or right column. The coded block
   // flags are stored as seen by a neighbour, so an I_PCM macroblock stores ones.
   typedef struct packed {
+    logic                           transform_8x8;
     logic                           skip;
     logic                           pcm;
     logic                           chroma_pred;
@@ -178,6 +179,14 @@ package pv_syn_pkg;
   // Position of a 4x4 block in decoding order
   function automatic logic [3:0] decode_order(input logic [1:0] x, input logic [1:0] y);
     return {y[1], x[1], y[0], x[0]};
+  endfunction
+
+  // High profile
+
+  // Coefficient entry of part k (positions 16k to 16k+15) of the 8x8 block luma8x8BlkIdx b8,
+  // which is the entry of its 4x4 block luma4x4BlkIdx 4*b8+k
+  function automatic logic [3:0] luma8x8_entry(input logic [1:0] b8, input logic [1:0] k);
+    return {b8[1], k[1], b8[0], k[0]};
   endfunction
 
 endpackage
