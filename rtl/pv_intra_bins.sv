@@ -225,6 +225,27 @@ module pv_intra_bins
     end
   end
 
+  // Transform size of the macroblock as chosen
+  // An inter macroblock takes the 8x8 transform wherever its partitions allow the flag
+  logic xfm_inter;
+  logic xfm_inter_r;
+  logic xfm_8x8_r;
+
+  always_comb begin
+    case (i_kind)
+      MB_P_16X16, MB_P_16X8, MB_P_8X16: xfm_inter = i_cfg.transform_8x8;
+      MB_P_8X8: xfm_inter = i_cfg.transform_8x8 && (i_sub_kind == {4{SUB_8X8}});
+      default: xfm_inter = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (active_r && i_slot_cycle == slot_cycle_t'(INTRA_CODE_CYCLE - 1)) begin
+      xfm_inter_r <= xfm_inter;
+      xfm_8x8_r   <= xfm_inter || (i_kind == MB_I8);
+    end
+  end
+
   // Vector differences against the exact predictors
   logic                                       mvp_done;
   logic [PART_COUNT_W-1:0]                    part_count;
@@ -372,6 +393,8 @@ module pv_intra_bins
   logic                    bins_any_r;
   logic [BLOCK_BITS_W-1:0] bins_block_r;
   logic [BLOCK_BITS_W-1:0] bins_bound_r;
+  logic [             4:0] bins_count_r;
+  logic [             3:0] bins_last_r;
 
   always_ff @(posedge i_clk) begin
     logic [3:0] first;
@@ -395,6 +418,14 @@ module pv_intra_bins
     end
     bins_bound_r <= block_bound_part_r[0] + block_bound_part_r[1] + block_bound_part_r[2]
         + block_bound_part_r[3];
+
+    // Keep the flags of an 8x8 part for its whole block, which has no coded_block_flag
+    bins_count_r <= block_count_r;
+    bins_last_r <= block_last_r;
+    if (xfm_8x8_r && block_tag_r < 5'd16) begin
+      bins_block_r <= block_level_part_r[0] + block_level_part_r[1] + block_level_part_r[2]
+          + block_level_part_r[3];
+    end
   end
 
   // Add the blocks into their coded_block_pattern groups
@@ -406,11 +437,15 @@ module pv_intra_bins
   logic                            chroma_dc_nz_r;
   logic                            chroma_ac_nz_r;
   logic [GROUP_W-1:0]              bound_r;
+  logic [        3:0][        6:0] quadrant_count_r;
+  logic [        3:0][        5:0] quadrant_last_r;
 
   always_ff @(posedge i_clk) begin
     if (i_s3.start) begin
       quadrant_bins_r  <= '0;
       quadrant_nz_r    <= '0;
+      quadrant_count_r <= '0;
+      quadrant_last_r  <= '0;
       luma_dc_bins_r   <= '0;
       chroma_dc_bins_r <= '0;
       chroma_ac_bins_r <= '0;
@@ -421,9 +456,18 @@ module pv_intra_bins
       bound_r <= bound_r + GROUP_W'(bins_bound_r);
       if (bins_tag_r < 5'd16) begin
         logic [1:0] quadrant;
+        logic [5:0] last;
         quadrant = {bins_tag_r[3], bins_tag_r[1]};
+        last = {bins_tag_r[1:0], bins_last_r};
+
+        // Take the 8x8 block and part of an 8x8 entry, which luma8x8_entry places
+        if (xfm_8x8_r) quadrant = bins_tag_r[3:2];
         quadrant_bins_r[quadrant] <= quadrant_bins_r[quadrant] + GROUP_W'(bins_block_r);
         if (bins_any_r) quadrant_nz_r[quadrant] <= 1'b1;
+
+        // Place the last level of an 8x8 part at its position in the 64-level scan
+        quadrant_count_r[quadrant] <= quadrant_count_r[quadrant] + 7'(bins_count_r);
+        if (bins_any_r && last > quadrant_last_r[quadrant]) quadrant_last_r[quadrant] <= last;
       end else if (bins_tag_r == 5'd16) begin
         luma_dc_bins_r <= GROUP_W'(bins_block_r);
       end else if (bins_tag_r < 5'd19) begin
@@ -432,6 +476,16 @@ module pv_intra_bins
       end else begin
         chroma_ac_bins_r <= chroma_ac_bins_r + GROUP_W'(bins_block_r);
         if (bins_any_r) chroma_ac_nz_r <= 1'b1;
+      end
+    end else if (active_r && i_slot_cycle == slot_cycle_t'(GROUP_CYCLE) && xfm_8x8_r) begin
+      // Add the significance map of each 8x8 block, with no flags after position 63
+      for (int q = 0; q < 4; q++) begin
+        if (quadrant_last_r[q] == 6'd63) begin
+          quadrant_bins_r[q] <= quadrant_bins_r[q] + GROUP_W'(quadrant_count_r[q]) + GROUP_W'(62);
+        end else begin
+          quadrant_bins_r[q] <= quadrant_bins_r[q] + GROUP_W'(quadrant_count_r[q])
+              + GROUP_W'(quadrant_last_r[q]) + GROUP_W'(1);
+        end
       end
     end
   end
@@ -452,6 +506,12 @@ module pv_intra_bins
       skip_r <= kind_r == MB_P_SKIP || (promotable_r && all_zero);
       pcm_r <= bound_r > GROUP_W'(PCM_BOUND_LIMIT);
       i4_misses_r <= 5'd16 - 5'($countones(i4_hits_r));
+
+      // Read the hit of each 8x8 block at its upper-left 4x4 block
+      if (kind_r == MB_I8) begin
+        i4_misses_r <= 5'd4 - 5'(i4_hits_r[0]) - 5'(i4_hits_r[2]) - 5'(i4_hits_r[8])
+            - 5'(i4_hits_r[10]);
+      end
     end
   end
 
@@ -499,9 +559,11 @@ module pv_intra_bins
         tail_bins_r <= 7'(qp_bins_r)
             + ((chroma_mode_r == 2'd0) ? 7'd1 : ((chroma_mode_r == 2'd1) ? 7'd2 : 7'd3));
         residual_bins_r <= luma_bins_r + chroma_bins_r;
-      end else if (!skip_r && kind_r == MB_I4) begin
-        type_bins_r <= 4'd1 + 4'(p_slice_r);
+      end else if (!skip_r && (kind_r == MB_I4 || kind_r == MB_I8)) begin
+        type_bins_r <= 4'd1 + 4'(p_slice_r) + 4'(i_cfg.transform_8x8);
         prediction_bins_r <= 10'd16 + 10'({i4_misses_r, 1'b0}) + 10'(i4_misses_r);
+        if (kind_r == MB_I8)
+          prediction_bins_r <= 10'd4 + 10'({i4_misses_r, 1'b0}) + 10'(i4_misses_r);
         tail_bins_r <= ((chroma_mode_r == 2'd0) ? 7'd6 : ((chroma_mode_r == 2'd1) ? 7'd7 : 7'd8))
             + 7'(cbp_chroma_r != '0)
             + ((cbp_luma_r != '0 || cbp_chroma_r != '0) ? 7'(qp_bins_r) : '0);
@@ -528,7 +590,8 @@ module pv_intra_bins
         ref_bins_r <= two_refs_r ? ref_bins : '0;
         prediction_bins_r <= mvd_total_r;
         tail_bins_r <= 7'd5 + 7'(cbp_chroma_r != '0)
-            + ((cbp_luma_r != '0 || cbp_chroma_r != '0) ? 7'(qp_bins_r) : '0);
+            + ((cbp_luma_r != '0 || cbp_chroma_r != '0) ? 7'(qp_bins_r) : '0)
+            + 7'(xfm_inter_r && cbp_luma_r != '0);
         residual_bins_r <= luma_bins_r + chroma_bins_r;
       end
     end

@@ -183,10 +183,9 @@ package pv_syn_pkg;
 
   // High profile
 
-  // Coefficient entry of part k (positions 16k to 16k+15) of the 8x8 block luma8x8BlkIdx b8,
-  // which is the entry of its 4x4 block luma4x4BlkIdx 4*b8+k
+  // Coefficient entry 4*b8+k holds positions 16k to 16k+15 of the 8x8 block luma8x8BlkIdx b8
   function automatic logic [3:0] luma8x8_entry(input logic [1:0] b8, input logic [1:0] k);
-    return {b8[1], k[1], b8[0], k[0]};
+    return {b8, k};
   endfunction
 
 endpackage
