@@ -6,3 +6,4 @@ echo "gen: writing stimulus and expected bits to $1"
 mkdir -p "$1"
 python3 "$here/syn_model.py" --seed 5 --out "$1"
 python3 "$here/syn_model.py" --seed 5 --out "$1/main" --main
+python3 "$here/syn_model.py" --seed 9 --out "$1/high" --high

@@ -17,10 +17,10 @@ from pv_encoder import coefficient_buffer, nonzero_counts  # noqa: E402
 from pv_tables import ZIGZAG  # noqa: E402
 
 # Record kinds as pv_mb_kind_e numbers them, and the model's names
-KIND_CODE = {"P_SKIP": 0, "P_16X16": 1, "P_16X8": 2, "P_8X16": 3, "P_8X8": 4, "I4": 5, "I16": 7,
-             "PCM": 8}
+KIND_CODE = {"P_SKIP": 0, "P_16X16": 1, "P_16X8": 2, "P_8X16": 3, "P_8X8": 4, "I4": 5, "I8": 6,
+             "I16": 7, "PCM": 8}
 SUB_KINDS = pv_inter.SUB_KINDS
-INTRA = ("I16", "I4", "PCM")
+INTRA = ("I16", "I4", "I8", "PCM")
 MV_LIMIT = 2047
 
 
@@ -107,9 +107,12 @@ def model_record(mb):
 
     rec = {"kind": kind, "cbp": mb["cbp"], "qp": mb["qp"], "i16_mode": mb["i16"],
            "chroma_mode": mb["cmode"], "refs": list(mb["refs"]), "mvs": list(mb["mvs"]),
-           "sub_kinds": list(mb["sub_kinds"]) if kind == "P_8X8" else None}
-    if kind == "I4":
+           "sub_kinds": list(mb["sub_kinds"]) if kind == "P_8X8" else None,
+           "transform_8x8": False}
+    if kind in ("I4", "I8"):
         rec["i4_modes"] = list(mb["i4_modes"])
+    if kind == "I8":
+        rec["i8_modes"] = list(mb["i8_modes"])
     if kind == "PCM":
         rec["recon"] = (np.array(coef[0:16], dtype=np.int64),
                         np.array([entry[:8] for entry in coef[16:24]], dtype=np.int64),
@@ -123,6 +126,19 @@ def model_record(mb):
         rec["luma_dc"] = block(16)
         rec["luma_ac"] = np.array([block(e, 1) for e in range(16)])
         luma = rec["luma_ac"]
+    elif mb.get("transform"):
+        import pv_high
+
+        # Rebuild the 8x8 blocks from entries 4*b8 to 4*b8+3, which hold their zig-zag scan
+        levels8 = np.zeros((4, 8, 8), dtype=np.int64)
+        for b8 in range(4):
+            scan = [coef[4 * b8 + k // 16][k % 16] for k in range(64)]
+            flat = levels8[b8].reshape(64)
+            flat[list(pv_high.ZIGZAG8)] = scan
+        rec["levels8"] = levels8
+        rec["luma_levels"] = pv_high.interleave(levels8)
+        rec["transform_8x8"] = kind == "I8" or mb["cbp"] & 15 != 0
+        luma = rec["luma_levels"]
     else:
         rec["luma_levels"] = np.array([block(e) for e in range(16)])
         luma = rec["luma_levels"]
@@ -164,6 +180,27 @@ def predict_i4_modes(picture, rec, col, row):
         raster, rec["i4_modes"], left_modes, up_modes)) for raster in range(16)]
 
 
+def predict_i8_modes(picture, rec, col, row):
+    """predIntra8x8PredMode of every 8x8 block from the neighbours already in the picture"""
+    if rec["kind"] != "I8":
+        return
+    import pv_intra8
+
+    left = picture.record(col - 1, row, row)
+    up = picture.upper_records(col, row)[0]
+    rec["i8_predicted"] = [pv_intra8.predicted_modes(b8, rec["i8_modes"], left, up)
+                           for b8 in range(4)]
+
+
+def i8_allowed(b8, has_left, has_up, has_up_right):
+    """Intra 8x8 modes whose samples are available"""
+    import pv_intra8
+
+    top, _, left, corner = pv_intra8.i8_availability(b8, has_left, has_up, has_up_right,
+                                                     has_left and has_up)
+    return [2] + [0, 3, 7] * top + [1, 8] * left + [4, 5, 6] * (top and left and corner)
+
+
 def rbsp_units(stream):
     """(nal header byte, RBSP bits) of every NAL unit of an Annex B stream"""
     units = []
@@ -186,7 +223,8 @@ def model_registers(cfg):
             "CROP_RIGHT": cfg["crop_right"], "CROP_BOTTOM": cfg["crop_bottom"],
             "CHROMA_QP_OFFSET": cfg["chroma_qp_offset"], "SLICE_ROWS": cfg["slice_rows"],
             "DEBLOCK_IDC": cfg["deblock_idc"], "ALPHA_OFFSET_DIV2": cfg["alpha"],
-            "BETA_OFFSET_DIV2": cfg["beta"], "NUM_REFS_MINUS1": 1}
+            "BETA_OFFSET_DIV2": cfg["beta"], "NUM_REFS_MINUS1": 1,
+            "TRANSFORM_8X8": cfg["transform_8x8"]}
 
 
 def code_picture(pic_cfg, mbs, cfg, patterns):
@@ -195,7 +233,7 @@ def code_picture(pic_cfg, mbs, cfg, patterns):
     The model writes every parameter set, slice and macroblock. Only the first pic_cfg["coded"]
     macroblocks reach the coder. With close mode 2 the slice is closed before the picture ends,
     so the picture ends with a frame-end marker instead of the frame flag."""
-    if cfg["profile"] == pv_cabac_syntax.PROFILE_MAIN:
+    if cfg["profile"] != 0:
         return code_picture_main(pic_cfg, mbs, cfg, patterns)
     encoder = pv_encoder.Encoder(model_registers(cfg))
     encoder.frame_num = pic_cfg["frame_num"]
@@ -270,6 +308,7 @@ def code_picture_main(pic_cfg, mbs, cfg, patterns):
         rec = model_record(mb)
         take_decoded_qp(picture, rec, mb)
         predict_i4_modes(picture, rec, col, row)
+        predict_i8_modes(picture, rec, col, row)
         picture.records[row][col] = rec
         if rec["kind"] in pv_inter.INTER_KINDS and rec["kind"] != "P_SKIP":
             note_patterns(patterns, rec, picture.record(col - 1, row, row),
@@ -346,8 +385,10 @@ def set_motion(rng, mb, kind, num_refs, spread):
             refs[half] = refs[half + 2] = ref
             fill(2 * half, 0, 2, 4, draw())
     else:
+        whole = kind == "P_8X8_8X8"
+        mb["kind"] = "P_8X8"
         for quadrant in range(4):
-            sub_kind = rng.randrange(4)
+            sub_kind = 0 if whole else rng.randrange(4)
             mb["sub_kinds"][quadrant] = SUB_KINDS[sub_kind]
             refs[quadrant] = draw_ref()
             qx, qy = 2 * (quadrant % 2), 2 * (quadrant // 2)
@@ -400,11 +441,16 @@ def worst_mb(rng, kind, col, row, qp, runs, num_refs):
     return mb
 
 
-def random_mb(rng, kind, col, row, qp, num_refs, dense=False):
+def random_mb(rng, kind, col, row, qp, num_refs, dense=False, transform=False):
     coef = [[0] * 16 for _ in range(32)]
     mb = {"col": col, "row": row, "i16": rng.randrange(4), "cmode": rng.randrange(4), "cbp": 0,
           "qp": qp, "coef": coef}
     set_motion(rng, mb, kind, num_refs, rng.choice([8, 40, 400]))
+    kind = mb["kind"]
+
+    # Take the 8x8 transform for Intra 8x8 and for inter partitions that allow it
+    mb["transform"] = transform and (kind == "I8" or kind in ("P_16X16", "P_16X8", "P_8X16") or (
+        kind == "P_8X8" and all(sub == SUB_KINDS[0] for sub in mb["sub_kinds"])))
     if kind == "PCM":
         for e in range(32):
             for k in range(16 if e < 16 else 8):
@@ -432,8 +478,12 @@ def random_mb(rng, kind, col, row, qp, num_refs, dense=False):
             if chroma_ac and rng.random() < density:
                 coef[e][k] = random_level(rng)
     luma = 0
+    if mb["transform"]:
+        eight_by_eight_levels(rng, coef, density)
     for b8 in range(4):
         blocks = [(b8 // 2) * 8 + (b8 % 2) * 2 + d for d in (0, 1, 4, 5)]
+        if mb["transform"]:
+            blocks = [4 * b8 + k for k in range(4)]
         if any(coef[r][k] for r in blocks for k in range(16)):
             luma |= 1 << b8
     if kind == "I16":
@@ -446,6 +496,33 @@ def random_mb(rng, kind, col, row, qp, num_refs, dense=False):
         chroma = 0
     mb["cbp"] = luma | (chroma << 4)
     return mb
+
+
+def eight_by_eight_levels(rng, coef, density):
+    """Luma levels of four 8x8 blocks, entry 4*b8+k holding scan positions 16k to 16k+15.
+
+    Each block takes one of a few shapes: empty, a short run from position 0, a sparse spread,
+    levels up to one of the last positions, or all 64 levels."""
+    for entry in range(16):
+        coef[entry] = [0] * 16
+    for b8 in range(4):
+        shape = rng.choice(["empty", "short", "spread", "spread", "tail", "full"])
+        if density == 0.0 and shape != "full":
+            shape = "empty"
+        if density >= 0.95:
+            shape = "full"
+        if shape == "empty":
+            continue
+        if shape == "short":
+            positions = range(rng.randint(1, 6))
+        elif shape == "spread":
+            positions = [k for k in range(64) if rng.random() < 0.15] or [rng.randrange(64)]
+        elif shape == "tail":
+            positions = [k for k in range(64) if rng.random() < 0.3] + [rng.choice([62, 63])]
+        else:
+            positions = range(64)
+        for k in positions:
+            coef[4 * b8 + k // 16][k % 16] = random_level(rng)
 
 
 def single_quadrant(mbs):
@@ -498,6 +575,12 @@ KINDS_ALL = ["P_SKIP", "P_16X16", "P_16X8", "P_16X8", "P_8X16", "P_8X16", "P_8X8
 # Kinds of the Intra 4x4 pictures at the end of the plan, IDR then P
 KINDS_I4_IDR = ["I4", "I4", "I16"]
 KINDS_I4 = ["P_SKIP", "P_16X16", "P_8X8", "I4", "I4", "I16", "PCM"]
+# Kinds of the High-profile pictures, IDR then P
+KINDS_HIGH_IDR = ["I8", "I8", "I4", "I16", "I16"]
+KINDS_HIGH = ["P_SKIP", "P_16X16", "P_16X8", "P_8X16", "P_8X8", "P_8X8_8X8", "P_8X8_8X8", "I8",
+              "I8", "I4", "I16", "PCM"]
+# Context increments that only the High-profile stimulus reaches
+INCREMENTS_HIGH = [("SE 11", inc) for inc in range(3)] + [("block cat 5", 0)]
 
 
 def write_expected(out, pictures):
@@ -545,6 +628,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     parser.add_argument("--main", action="store_true", help="Main profile, CABAC tokens")
+    parser.add_argument("--high", action="store_true",
+                        help="High profile with the 8x8 transform, CABAC tokens")
     args = parser.parse_args()
     rng = random.Random(args.seed)
 
@@ -552,7 +637,7 @@ def main():
     qp_rng = random.Random(args.seed + 1000)
     cfg = {"cols": 5, "rows": 3, "level": 40, "crop_right": 0, "crop_bottom": 4,
            "chroma_qp_offset": -2, "slice_rows": 2, "deblock_idc": 0, "alpha": -1, "beta": 2,
-           "profile": int(args.main)}
+           "profile": 2 if args.high else int(args.main), "transform_8x8": int(args.high)}
     pictures = []
     patterns = set()
     total = cfg["cols"] * cfg["rows"]
@@ -582,6 +667,15 @@ def main():
             (True, 0, 2, 1, 27, total, 0, KINDS_I4_IDR, {}),
             (False, 1, 0, 1, 30, total, 0, KINDS_I4, {}),
             (False, 2, 0, 2, 24, total, 0, KINDS_I4, {})]
+    if args.high:
+        plan = [(True, 0, 0, 1, 28, total, 0, KINDS_HIGH_IDR, {}),
+                (False, 1, 0, 1, 30, total, 0, KINDS_HIGH, {}),
+                (False, 2, 0, 2, 26, total, 0, KINDS_HIGH, {}),
+                (False, 3, 0, 1, 24, total, 0, KINDS_HIGH, {}),
+                (False, 4, 0, 2, 32, total, 0, KINDS_HIGH, {}),
+                (True, 0, 1, 1, 22, total, 0, KINDS_HIGH_IDR, {}),
+                (False, 1, 0, 1, 29, total, 0, KINDS_HIGH, {}),
+                (False, 2, 0, 2, 27, 9, 1, KINDS_HIGH, {})]
     for idr, frame_num, idr_pic_id, refs, qp, coded, close, kinds, worst in plan:
         mbs = []
         for row in range(cfg["rows"]):
@@ -609,7 +703,7 @@ def main():
                         kind = "P_16X16" if kinds is KINDS_16X16 else "P_8X8"
                     mb = worst_mb(rng, kind, col, row, qp, worst[(row, col)], refs)
                 else:
-                    mb = random_mb(rng, kind, col, row, qp, refs, dense)
+                    mb = random_mb(rng, kind, col, row, qp, refs, dense, args.high)
                 has_up = row % cfg["slice_rows"] != 0
                 has_left = col > 0
                 luma_modes = [2] + [0] * has_up + [1] * has_left + [3] * (has_up and has_left)
@@ -620,6 +714,12 @@ def main():
                 mb["qp"] = macroblock_qp(qp_rng, qp, col == 0 and row % cfg["slice_rows"] == 0)
 
                 mb["i4_modes"] = [0] * 16
+                if kind == "I8":
+                    mb["i8_modes"] = [rng.choice(i8_allowed(b8, has_left, has_up,
+                                                            has_up and col + 1 < cfg["cols"]))
+                                      for b8 in range(4)]
+                    mb["i4_modes"] = [mb["i8_modes"][2 * (raster // 8) + (raster % 4) // 2]
+                                      for raster in range(16)]
                 if kind == "I4":
                     mb["i4_modes"] = [rng.choice(i4_allowed(raster, has_left, has_up,
                                                             has_up and col + 1 < cfg["cols"]))
@@ -635,7 +735,7 @@ def main():
     kinds_seen = set()
     with open(out / "stim.txt", "w") as f:
         f.write("G {cols} {rows} {level} {crop_right} {crop_bottom} {chroma_qp_offset} {slice_rows} "
-                "{deblock_idc} {alpha} {beta} {profile}\n".format(**cfg))
+                "{deblock_idc} {alpha} {beta} {profile} {transform_8x8}\n".format(**cfg))
         for pic, mbs, _ in pictures:
             f.write(f"F {int(pic['idr'])} {pic['frame_num']} {pic['idr_pic_id']} {pic['num_refs']} "
                     f"{pic['coded']} {pic['close']}\n")
@@ -645,12 +745,13 @@ def main():
                 coef = coefficient_buffer(model_record(mb))
                 refs = sum(ref << quadrant for quadrant, ref in enumerate(mb["refs"]))
                 subs = " ".join(str(SUB_KINDS.index(sub_kind)) for sub_kind in mb["sub_kinds"])
+                transform = int(model_record(mb)["transform_8x8"])
                 f.write(f"M {mb['col']} {mb['row']} {KIND_CODE[mb['kind']]} {mb['i16']} "
-                        f"{mb['cmode']} {mb['cbp']} {mb['qp']} {refs} {subs}\n")
+                        f"{mb['cmode']} {mb['cbp']} {mb['qp']} {refs} {subs} {transform}\n")
                 f.write("V " + " ".join(f"{x} {y}" for x, y in mb["mvs"]) + "\n")
                 f.write("I " + " ".join(str(mode) for mode in mb["i4_modes"]) + "\n")
                 f.write("C " + " ".join(f"{v & 0xFFFF:04x}" for e in coef for v in e) + "\n")
-    if args.main:
+    if args.main or args.high:
         write_main_expected(out, pictures)
         count = sum(token.kind == pv_cabac.TOK_NAL_END for _, _, tokens in pictures for token in tokens)
     else:
@@ -661,14 +762,16 @@ def main():
     print(f"gen: kinds {' '.join(kinds)}, sub-types {' '.join(sub_kinds)}")
     print(f"gen: {len(patterns)} of {len(PATTERNS)} neighbour patterns reached")
 
-    # Refuse stimulus that misses a kind, a sub-type or a neighbour pattern
-    missing = [name for name in PATTERNS if name not in patterns]
-    missing += [kind for kind in KIND_CODE if kind not in kinds]
+    # Refuse stimulus that misses a kind, a sub-type or a neighbour pattern. The High set is
+    # about the 8x8 transform and leaves the vector predictor patterns to the other sets.
+    missing = [name for name in PATTERNS if name not in patterns and not args.high]
+    missing += [kind for kind in KIND_CODE if kind not in kinds and (args.high or kind != "I8")]
     missing += [sub_kind for sub_kind in SUB_KINDS if sub_kind not in sub_kinds]
-    if args.main:
+    if args.main or args.high:
+        wanted = INCREMENTS + INCREMENTS_HIGH if args.high else INCREMENTS
         seen = reached_increments(pictures)
-        print(f"gen: {len(seen & set(INCREMENTS))} of {len(INCREMENTS)} context increments reached")
-        missing += [f"{name} increment {inc}" for name, inc in INCREMENTS if (name, inc) not in seen]
+        print(f"gen: {len(seen & set(wanted))} of {len(wanted)} context increments reached")
+        missing += [f"{name} increment {inc}" for name, inc in wanted if (name, inc) not in seen]
     for name in missing:
         print(f"gen: not reached: {name}")
     if missing:

@@ -67,6 +67,7 @@ module tb_syn;
   int           mb_mvy           [MAX_PICS] [MAX_MBS] [16];
   int           mb_cbp           [MAX_PICS] [MAX_MBS];
   int           mb_qp            [MAX_PICS] [MAX_MBS];
+  int           mb_xfm           [MAX_PICS] [MAX_MBS];
   logic  [15:0] mb_coef          [MAX_PICS] [MAX_MBS] [32] [16];
   string        exp_kind         [MAX_NALS];
   string        exp_bits         [MAX_NALS];
@@ -108,7 +109,7 @@ module tb_syn;
     int fd;
     int code;
     string tag;
-    int a[11];
+    int a[12];
     int pic;
     int mb;
     int value;
@@ -127,7 +128,7 @@ module tb_syn;
       if (tag == "G") begin
         code = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %d %d %d\n",
+            "%d %d %d %d %d %d %d %d %d %d %d %d\n",
             a[0],
             a[1],
             a[2],
@@ -138,9 +139,10 @@ module tb_syn;
             a[7],
             a[8],
             a[9],
-            a[10]
+            a[10],
+            a[11]
         );
-        if (code != 11) begin
+        if (code != 12) begin
           $display("TEST FAILED: unparsed configuration line in stim.txt");
           $finish;
         end
@@ -160,6 +162,7 @@ module tb_syn;
         cfg.beta_offset_div2 = 4'(a[9]);
         cfg.slot_cycles = slot_cycle_t'(SLOT);
         cfg.profile = profile_e'(a[10]);
+        cfg.transform_8x8 = a[11][0];
       end else if (tag == "F") begin
         pic++;
         mb = 0;
@@ -176,7 +179,7 @@ module tb_syn;
       end else if (tag == "M") begin
         code = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %d %d %d %d\n",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d\n",
             a[0],
             a[1],
             mb_kind[pic][mb],
@@ -188,9 +191,10 @@ module tb_syn;
             mb_sub[pic][mb][0],
             mb_sub[pic][mb][1],
             mb_sub[pic][mb][2],
-            mb_sub[pic][mb][3]
+            mb_sub[pic][mb][3],
+            mb_xfm[pic][mb]
         );
-        if (code != 12) begin
+        if (code != 13) begin
           $display("TEST FAILED: unparsed macroblock line in stim.txt");
           $finish;
         end
@@ -225,8 +229,8 @@ module tb_syn;
     num_exp = 0;
     if (main_pass) begin
       $display(
-          "tb_syn: %0dx%0d macroblocks, %0d Main-profile pictures, tokens checked by the model",
-          cols, rows, num_pics);
+          "tb_syn: %0dx%0d macroblocks, %0d CABAC pictures of profile %0d, tokens checked by the model",
+          cols, rows, num_pics, cfg.profile);
       return;
     end
     fd = $fopen({stimdir, "/expected.txt"}, "r");
@@ -409,6 +413,7 @@ module tb_syn;
           end
           rec.qp  <= qp_t'(mb_qp[pic][s3_mb]);
           rec.cbp <= 6'(mb_cbp[pic][s3_mb]);
+          rec.transform_8x8 <= mb_xfm[pic][s3_mb][0];
         end
         @(posedge clk);
       end
@@ -559,10 +564,21 @@ module tb_syn;
         ) != 0)
       failure = "Main-profile tokens differ from the model or ffmpeg could not decode them";
 
+    // Run the High set with the 8x8 transform in the same way
+    tok_fd = $fopen({builddir, "/high/rtl_tokens.txt"}, "w");
+    $display("tb_syn: High profile, CABAC tokens with the 8x8 transform");
+    run_set({builddir, "/high"}, 1'b1);
+    $fclose(tok_fd);
+    $fflush();
+    if (failure == "" && $system(
+            {"python3 ", srcdir, "/dv/unit/syn/syn_tokens.py --dir ", builddir, "/high"}
+        ) != 0)
+      failure = "High-profile tokens differ from the model or ffmpeg could not decode them";
+
     if (failure != "") $display("TEST FAILED: %s", failure);
     else
       $display(
-          "TEST PASSED: Baseline NAL units and Main-profile tokens match the model, ffmpeg decodes the complete pictures"
+          "TEST PASSED: Baseline NAL units and Main- and High-profile tokens match the model, ffmpeg decodes the complete pictures"
       );
     $finish;
   end
