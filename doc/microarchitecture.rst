@@ -437,12 +437,16 @@ checks it.
        them before the first mvd_l0. ``o_done`` is high in cycle 777 for every
        macroblock. The latest end of the syntax in the unit testbench is cycle
        703, for P_8x8 with 4x4 sub-partitions and a full residual after a slice
-       end and a slice header (``make test-syn``). With PROFILE 1 the CABAC
+       end and a slice header (``make test-syn``). With PROFILE 1 or 2 the CABAC
        layer writes at most one token per cycle and reads each residual block in
-       three cycles before its block token. The end_of_slice_flag of a
+       three cycles before its block token. A block of ``CAT_LUMA_8X8`` is
+       scanned first, its four entries in six cycles, for the level count of
+       its block token, and each entry that holds levels is then read in two
+       cycles before its coefficients. The end_of_slice_flag of a
        macroblock is written at the start of the next macroblock of the slice,
        or by the slice close. The latest end of the CABAC syntax in the unit
-       testbench is cycle 521 (``make test-syn``). Filler data NAL units follow
+       testbench is cycle 521 with PROFILE 1 and cycle 503 with PROFILE 2
+       (``make test-syn``). Filler data NAL units follow
        the close of a picture's last slice at 32 bits a cycle, so 4,096 bytes
        take about 1,040 cycles, which ends well before the next picture's
        first macroblock reaches S4

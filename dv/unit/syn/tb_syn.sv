@@ -411,7 +411,7 @@ module tb_syn;
             rec.mv[b].x <= MV_W'(mb_mvx[pic][s3_mb][b]);
             rec.mv[b].y <= MV_W'(mb_mvy[pic][s3_mb][b]);
           end
-          rec.qp  <= qp_t'(mb_qp[pic][s3_mb]);
+          rec.qp <= qp_t'(mb_qp[pic][s3_mb]);
           rec.cbp <= 6'(mb_cbp[pic][s3_mb]);
           rec.transform_8x8 <= mb_xfm[pic][s3_mb][0];
         end
