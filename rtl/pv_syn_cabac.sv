@@ -459,9 +459,8 @@ module pv_syn_cabac
       ST_I4_MODE: begin
         tok_nxt.aux   = 8'(SE_INTRA_MODE);
         tok_nxt.value = i_i4_code[index_r][3] ? 32'd1 : {28'd0, i_i4_code[index_r][2:0], 1'b0};
-        if (i8_mb) begin
-          tok_nxt.value = i_i8_code[index_r[1:0]][3] ? 32'd1 : {28'd0, i_i8_code[index_r[1:0]][2:0], 1'b0};
-        end
+        if (i8_mb && i_i8_code[index_r[1:0]][3]) tok_nxt.value = 32'd1;
+        else if (i8_mb) tok_nxt.value = {28'd0, i_i8_code[index_r[1:0]][2:0], 1'b0};
       end
       ST_XFM: begin
         tok_nxt.aux   = 8'(SE_TRANSFORM_8X8);
@@ -653,28 +652,33 @@ module pv_syn_cabac
   end
 
   // Track the parts of an 8x8 block
+  logic [4:0] part_count;
+  logic       block_end;
+
+  assign part_count = 5'($countones(level_mask));
+  assign block_end = (state_r == ST_QP) || (state_r == ST_BLK && level_count == '0)
+      || (state_r == ST_COEF && block_last);
+
   always_ff @(posedge i_clk) begin
-    logic [4:0] part_count;
-    part_count = '0;
-    for (int k = 0; k < 16; k++) part_count += 5'(level_mask[k]);
-    if (state_r == ST_QP || (state_r == ST_BLK && level_count == '0) || (state_r == ST_COEF && block_last)) begin
-      scan_r <= '0;
-      part_r <= '0;
-      part_nz_r <= '0;
+    if (!i_rst_n || block_end) begin
+      scan_r        <= '0;
+      part_r        <= '0;
+      part_nz_r     <= '0;
       block_count_r <= '0;
-      part_next_r <= 1'b0;
-    end
-    if (state_r == ST_SCAN) begin
-      scan_r <= scan_r + 3'd1;
-      if (scan_r != '0) begin
-        part_nz_r[scan_r[1:0]-2'd1] <= (part_count != '0);
-        block_count_r <= block_count_r + 7'(part_count);
+      part_next_r   <= 1'b0;
+    end else begin
+      if (state_r == ST_SCAN) begin
+        scan_r <= scan_r + 3'd1;
+        if (scan_r != '0) begin
+          part_nz_r[scan_r[1:0]-2'd1] <= (part_count != '0);
+          block_count_r <= block_count_r + 7'(part_count);
+        end
       end
-    end
-    if (state_r == ST_SCAN_END) part_r <= part_first;
-    if (state_r == ST_COEF && level_rest == '0 && !block_last) begin
-      part_r <= part_after;
-      part_next_r <= 1'b1;
+      if (state_r == ST_SCAN_END) part_r <= part_first;
+      if (state_r == ST_COEF && level_rest == '0) begin
+        part_r <= part_after;
+        part_next_r <= 1'b1;
+      end
     end
   end
 
