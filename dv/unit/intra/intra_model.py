@@ -10,16 +10,18 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 import pv_inter  # noqa: E402
 import pv_intra  # noqa: E402
+import pv_intra8  # noqa: E402
 import pv_encoder  # noqa: E402
+import pv_high  # noqa: E402
 import pv_macroblock  # noqa: E402
 from pv_tables import LAMBDA, LUMA_CODING_ORDER, chroma_qp  # noqa: E402
-from xfm_model import MODE_INTER, MODE_INTRA16, MODE_NONE, code_macroblock, random_motion  # noqa: E402
+from xfm_model import MODE_INTER, MODE_INTRA4, MODE_INTRA16, MODE_NONE, code_macroblock, random_motion  # noqa: E402
 
 SEED = 20240917
 
 # Record kinds as coded in mb_kind_e, and the names the reference model uses
-KIND_CODES = {"P_SKIP": 0, "P_16X16": 1, "P_16X8": 2, "P_8X16": 3, "P_8X8": 4, "I4": 5, "I16": 7,
-              "PCM": 8}
+KIND_CODES = {"P_SKIP": 0, "P_16X16": 1, "P_16X8": 2, "P_8X16": 3, "P_8X8": 4, "I4": 5, "I8": 6,
+              "I16": 7, "PCM": 8}
 PARTITIONED = ("P_16X8", "P_8X16", "P_8X8")
 COST_LIMIT = pv_inter.COST_LIMIT
 
@@ -39,7 +41,8 @@ MB_WORDS = PARAM_WORDS + SRC_WORDS + FME_WORDS + COEF_WORDS + RECON_WORDS + RECO
 # Word layout of one picture in frames.hex
 FRAME_WORDS = 16
 
-# Pictures of the run: columns, rows, slice rows, IDR, QP, QP spread, references
+# Pictures of the run: columns, rows, slice rows, IDR, QP, QP spread, references, and High
+# profile with TRANSFORM_8X8 for the last ones
 PICTURES = [
     (4, 3, 0, True, 26, 0, 1),
     (4, 3, 1, False, 30, 0, 1),
@@ -60,6 +63,11 @@ PICTURES = [
     (11, 9, 0, True, 30, 0, 1),
     (11, 9, 0, False, 30, 0, 2),
     (11, 9, 0, False, 26, 2, 2),
+    (4, 3, 0, True, 26, 0, 1, True),
+    (11, 9, 1, False, 30, 4, 2, True),
+    (4, 3, 2, False, 20, 2, 2, True),
+    (11, 9, 0, True, 36, 3, 1, True),
+    (4, 3, 0, False, 24, 0, 1, True),
 ]
 
 
@@ -81,10 +89,32 @@ def intra_record():
 
 
 def i4_modes_of(rec):
-    """Neighbour modes as the model takes them: None unavailable, -1 not Intra 4x4"""
+    """Neighbour modes as the model takes them: None unavailable, -1 not I_NxN. An Intra 8x8
+    neighbour gives every 4x4 block the mode of its 8x8 block."""
     if rec is None:
         return None
+    if rec["kind"] == "I8":
+        return [rec["i8_modes"][2 * (raster // 8) + (raster % 4) // 2] for raster in range(16)]
     return list(rec["i4_modes"]) if rec["kind"] == "I4" else -1
+
+
+def inter8_allowed(kind, sub_kinds):
+    """No partition below 8x8, so the macroblock takes the 8x8 transform"""
+    return kind in ("P_16X16", "P_16X8", "P_8X16") or (kind == "P_8X8" and not any(sub_kinds))
+
+
+def code_intra8(luma, work, neighbours, rec_left, rec_above, qp, deadzone, lam):
+    """Intra 8x8 modes, cost and 16x16 prediction of a macroblock by the cost rule"""
+    block_costs = [None] * 4
+    i8 = pv_intra8.i8_macroblock(luma, work, neighbours, rec_left, rec_above, qp, deadzone,
+                                 pv_high.cost_chooser(lam, block_costs))
+    j_i8 = sum(min(costs.values()) for costs in block_costs) + pv_high.I8_LAMBDA_MACROBLOCK * lam
+    pred = np.zeros((16, 16), dtype=np.int64)
+    for b8 in range(4):
+        available = pv_intra8.i8_availability(b8, *neighbours)
+        preds = pv_intra8.i8_predictions(*pv_intra8.block_edges(work, b8, available))
+        pred[8 * (b8 // 2):8 * (b8 // 2) + 8, 8 * (b8 % 2):8 * (b8 % 2) + 8] = preds[i8["i8_modes"][b8]]
+    return i8, j_i8, pred
 
 
 def code_intra4(source, i4, chroma, chroma_pred, qpc, deadzone):
@@ -139,11 +169,14 @@ def main():
     schedule = []
     stats = dict(escaped=0, mbs=0, intra=0, skip=0, repaired=0, promoted=0, inter=0, pcm=0, pictures=0,
                  upper_left_used=0, cost_ties=0, i4=0, i4_ties=0, luma_ties=0, chroma_ties=0, inter_pcm=0, no_candidate=0,
-                 repaired_left_parts=0, skip_left_parts=0, kept_unpromoted=0, kinds={}, sub_kinds=[0] * 4)
+                 repaired_left_parts=0, skip_left_parts=0, kept_unpromoted=0, kinds={}, sub_kinds=[0] * 4,
+                 i8=0, i8_ties=0, i8_vs_i4_ties=0, i8_modes=[0] * 9, inter8=0, i8_left_i4=0, i4_left_i8=0)
     luma_modes = [0, 0, 0, 0]
     chroma_modes = [0, 0, 0, 0]
 
-    for pic_index, (cols, rows, slice_rows, idr, qp_pic, qp_spread, num_refs) in enumerate(PICTURES):
+    for pic_index, picture in enumerate(PICTURES):
+        cols, rows, slice_rows, idr, qp_pic, qp_spread, num_refs = picture[:7]
+        high = len(picture) > 7 and picture[7]
         width, height = 16 * cols, 16 * rows
         offset = int(rng.integers(-12, 13))
         dz_intra = int(rng.choice([341, 171, 0, 682]))
@@ -167,7 +200,7 @@ def main():
 
         first_mb = len(mb_words) // MB_WORDS
         frame_words += [cols, rows, slice_rows, int(idr), offset & 0x1F, dz_intra, dz_inter, first_mb,
-                        cols * rows, num_refs] + [0] * (FRAME_WORDS - 10)
+                        cols * rows, num_refs, int(high)] + [0] * (FRAME_WORDS - 11)
         stats["pictures"] += 1
 
         recon_y = np.zeros((height, width), dtype=np.int64)
@@ -223,7 +256,21 @@ def main():
                     + pv_intra.I4_LAMBDA_MACROBLOCK * lam)
             i4_wins = j_i4 < j_intra
             stats["i4_ties"] += int(j_i4 == j_intra)
+            j_i16 = j_intra
             j_intra = min(j_i4, j_intra)
+
+            # Intra 8x8 with High, which wins only below both other families
+            i8_wins = False
+            if high:
+                work8 = pv_intra8.work_area(recon_y, 16 * col, 16 * row, *i4_neighbours)
+                i8, j_i8, pred8_y = code_intra8(sy, work8, i4_neighbours, rec_left, rec_above, qp,
+                                                dz_intra, lam)
+                i8_wins = j_i8 < j_intra
+                stats["i8_ties"] += int(j_i8 == j_intra)
+                stats["i8_vs_i4_ties"] += int(j_i8 == j_i4 and j_i4 < j_i16)
+                if i8_wins:
+                    i4_wins = False
+                j_intra = min(j_i8, j_intra)
             exact_skip = pv_inter.skip_vector(rec_left, rec_above, rec_above_right, rec_above_left)
             upper_left = rec_above_right is None and exact_skip != pv_inter.skip_vector(
                 rec_left, rec_above, None, None)
@@ -299,12 +346,21 @@ def main():
                 pred_cb, pred_cr = pv_inter.predict_chroma(refs_c, col, row, inter["refs"], inter["mvs"])
                 mode = MODE_NONE if inter["kind"] == "P_SKIP" else MODE_INTER
                 deadzone = dz_inter
+            transform_8x8 = False
+            if intra and i8_wins:
+                pred_y, mode, transform_8x8 = pred8_y, MODE_INTRA4, True
+            elif not intra and high and inter["kind"] != "P_SKIP":
+                transform_8x8 = inter8_allowed(inter["kind"], inter["sub_kinds"])
             if intra and i4_wins:
                 entries, mb_recon_y, mb_recon_c, summary = code_intra4(
                     sy, i4, (scb, scr), (pred_cb, pred_cr), qpc, dz_intra)
+                summary["transform_8x8"] = 0
             else:
                 entries, mb_recon_y, mb_recon_c, summary = code_macroblock(
-                    sy, scb, scr, pred_y, pred_cb, pred_cr, mode, qp, qpc, deadzone)
+                    sy, scb, scr, pred_y, pred_cb, pred_cr, mode, qp, qpc, deadzone, transform_8x8)
+            if intra and i8_wins and not summary["pcm"] and not np.array_equal(mb_recon_y, i8["luma_recon"]):
+                print(f"intra model: Intra 8x8 loop and coding pass differ in macroblock {mb}")
+                sys.exit(1)
 
             # Escape some macroblocks to I_PCM as pv_slot would, whatever they cost
             escape = bool(escape_rng.random() < 0.1)
@@ -320,7 +376,7 @@ def main():
 
             # Final record
             rec = dict(intra_record(), qp=qp, cbp=summary["cbp"], luma_nz=summary["luma_nz"],
-                       chroma_nz=summary["chroma_nz"], i16=best_luma, chroma=best_chroma)
+                       chroma_nz=summary["chroma_nz"], i16=best_luma, chroma=best_chroma, transform_8x8=0)
             empty = dict(cbp=0, luma_nz=[0] * 16, chroma_nz=[0] * 8)
             if escaped:
                 rec.update(pv_macroblock.pcm_fields(), kind="PCM")
@@ -328,9 +384,18 @@ def main():
                 rec.update(pv_macroblock.pcm_fields(), kind="PCM")
                 stats["pcm"] += 1
                 stats["inter_pcm"] += int(not intra)
+            elif intra and i8_wins:
+                rec.update(kind="I8", i8_modes=list(i8["i8_modes"]), transform_8x8=1)
+                rec["i4_modes"] = i4_modes_of(rec)
+                stats["i8"] += 1
+                stats["i8_left_i4"] += int(rec_left is not None and rec_left["kind"] == "I4")
+                for mode_8 in i8["i8_modes"]:
+                    stats["i8_modes"][mode_8] += 1
+                chroma_modes[best_chroma] += 1
             elif intra and i4_wins:
                 rec.update(kind="I4", i4_modes=list(i4["i4_modes"]))
                 stats["i4"] += 1
+                stats["i4_left_i8"] += int(rec_left is not None and rec_left["kind"] == "I8")
                 chroma_modes[best_chroma] += 1
             elif intra:
                 stats["intra"] += 1
@@ -349,7 +414,9 @@ def main():
                 stats["promoted"] += 1
             else:
                 rec.update(kind=inter["kind"], refs=list(inter["refs"]), mvs=list(inter["mvs"]),
-                           sub_kinds=list(inter["sub_kinds"]) if inter["kind"] == "P_8X8" else [0] * 4)
+                           sub_kinds=list(inter["sub_kinds"]) if inter["kind"] == "P_8X8" else [0] * 4,
+                           transform_8x8=summary["transform_8x8"])
+                stats["inter8"] += summary["transform_8x8"]
                 stats["inter"] += 1
                 stats["kinds"][inter["kind"]] = stats["kinds"].get(inter["kind"], 0) + 1
                 if inter["kind"] == "P_8X8":
@@ -389,9 +456,10 @@ def main():
             for r in range(8):
                 words += [int(mb_recon_c[k][r, x]) for x in range(8) for k in range(2)]
             record = [KIND_CODES[rec["kind"]], rec["i16"], rec["chroma"], bits_of(rec["refs"]), rec["qp"],
-                      rec["cbp"], sub_bits_of(rec["sub_kinds"]), 0] + rec["luma_nz"] + rec["chroma_nz"]
+                      rec["cbp"], sub_bits_of(rec["sub_kinds"]), rec["transform_8x8"]]
+            record += rec["luma_nz"] + rec["chroma_nz"]
             record += [v & 0xFFF for mv in rec["mvs"] for v in mv]
-            modes = rec.get("i4_modes", [0] * 16) if rec["kind"] == "I4" else [0] * 16
+            modes = rec.get("i4_modes", [0] * 16) if rec["kind"] in ("I4", "I8") else [0] * 16
             record += [sum(modes[8 * w + k] << (4 * k) for k in range(8)) for w in range(2)]
             words += record + [0] * (RECORD_WORDS - len(record))
             assert len(words) == MB_WORDS
@@ -428,6 +496,10 @@ def main():
           f"{stats['repaired_left_parts']} repaired, {stats['kept_unpromoted']} empty inter macroblocks "
           f"on the skip vector left unpromoted")
     print(f"intra model: luma modes {luma_modes}, chroma modes {chroma_modes}")
+    print(f"intra model: Intra 8x8 {stats['i8']} with modes {stats['i8_modes']} ({stats['i8_ties']} ties with "
+          f"the other families, {stats['i8_vs_i4_ties']} with Intra 4x4 alone), beside an Intra 4x4 left "
+          f"{stats['i8_left_i4']}, Intra 4x4 beside an Intra 8x8 left {stats['i4_left_i8']}, inter with "
+          f"the 8x8 transform {stats['inter8']}")
     print(f"intra model: ties luma {stats['luma_ties']}, chroma {stats['chroma_ties']}, intra or inter "
           f"{stats['cost_ties']}, skip vectors from the upper-left {stats['upper_left_used']}, "
           f"inter I_PCM {stats['inter_pcm']}")
@@ -438,6 +510,9 @@ def main():
                   no_candidate=stats["no_candidate"], kept_unpromoted=stats["kept_unpromoted"])
     needed.update({kind: stats["kinds"].get(kind, 0) for kind in ("P_16X16",) + PARTITIONED})
     needed.update({f"sub-type {k}": count for k, count in enumerate(stats["sub_kinds"])})
+    needed.update(i8=stats["i8"], inter8=stats["inter8"], i8_left_i4=stats["i8_left_i4"],
+                  i4_left_i8=stats["i4_left_i8"])
+    needed.update({f"Intra 8x8 mode {k}": count for k, count in enumerate(stats["i8_modes"])})
     missing = [name for name, count in needed.items() if count == 0]
     if missing:
         print(f"intra model: vectors miss {', '.join(missing)}")

@@ -6,7 +6,7 @@ module tb_intra;
 
   localparam int SLOT = 800;
   localparam int MAX_PICS = 32;
-  localparam int MAX_MBS = 1024;
+  localparam int MAX_MBS = 2048;
   localparam int MAX_SLOTS = 2048;
   localparam int MB_WORDS = 1666;
   localparam int PARAM_BASE = 0;
@@ -107,6 +107,8 @@ module tb_intra;
     cfg.deadzone_intra    = 10'(frame_word(pic, 5));
     cfg.deadzone_inter    = 10'(frame_word(pic, 6));
     cfg.num_refs_minus1   = frame_word(pic, 9) == 2;
+    cfg.profile           = frame_word(pic, 10) != 0 ? PROFILE_HIGH : PROFILE_BASELINE;
+    cfg.transform_8x8     = frame_word(pic, 10) != 0;
     cfg.slot_cycles       = slot_cycle_t'(SLOT);
     frame.idr             = frame_word(pic, 3) != 0;
     frame.num_refs_active = 2'(frame_word(pic, 9));
@@ -424,7 +426,9 @@ module tb_intra;
     if (int'(got_rec.qp) != mb_word(index, base + 4))
       report(index, errors, $sformatf("qp %0d, expected %0d", got_rec.qp, mb_word(index, base + 4)
              ));
-    if (got_rec.transform_8x8 !== 1'b0) report(index, errors, "transform_8x8 set");
+    if (int'(got_rec.transform_8x8) != mb_word(index, base + 7))
+      report(index, errors, $sformatf(
+             "transform_8x8 %0d, expected %0d", got_rec.transform_8x8, mb_word(index, base + 7)));
     if (kind != int'(MB_PCM) && int'(got_rec.cbp) != mb_word(index, base + 5))
       report(index, errors, $sformatf("cbp %0d, expected %0d", got_rec.cbp, mb_word(index, base + 5)
              ));
@@ -447,7 +451,7 @@ module tb_intra;
                  index, base + 2
              )
              ));
-    if (kind == int'(MB_I4)) begin
+    if (kind == int'(MB_I4) || kind == int'(MB_I8)) begin
       if (int'(got_rec.chroma_mode) != mb_word(index, base + 2))
         report(index, errors, $sformatf(
                "chroma mode %0d, expected %0d", got_rec.chroma_mode, mb_word(index, base + 2)));
@@ -686,9 +690,10 @@ module tb_intra;
              num_mbs, num_slots);
     wait (slot_r == num_slots + 2);
     @(posedge clk);
-    $display("tb_intra: %0d checked: P_Skip %0d, P_L0_16x16 %0d, I16 %0d, I4 %0d, I_PCM %0d",
-             checked, kind_seen[MB_P_SKIP], kind_seen[MB_P_16X16], kind_seen[MB_I16],
-             kind_seen[MB_I4], kind_seen[MB_PCM]);
+    $display(
+        "tb_intra: %0d checked: P_Skip %0d, P_L0_16x16 %0d, I16 %0d, I4 %0d, I8 %0d, I_PCM %0d",
+        checked, kind_seen[MB_P_SKIP], kind_seen[MB_P_16X16], kind_seen[MB_I16], kind_seen[MB_I4],
+        kind_seen[MB_I8], kind_seen[MB_PCM]);
     $display("tb_intra: P_L0_L0_16x8 %0d, P_L0_L0_8x16 %0d, P_8x8 %0d", kind_seen[MB_P_16X8],
              kind_seen[MB_P_8X16], kind_seen[MB_P_8X8]);
     $display("tb_intra: %0d skip repairs, %0d skip promotions, %0d escapes", repaired, promoted,
@@ -702,7 +707,8 @@ module tb_intra;
     else if (stray_writes != 0) $display("TEST FAILED: %0d outputs in bubble slots", stray_writes);
     else if (kind_seen[MB_P_SKIP] == 0 || kind_seen[MB_P_16X16] == 0 || kind_seen[MB_P_16X8] == 0
              || kind_seen[MB_P_8X16] == 0 || kind_seen[MB_P_8X8] == 0 || kind_seen[MB_I16] == 0
-             || kind_seen[MB_I4] == 0 || kind_seen[MB_PCM] == 0 || repaired == 0 || promoted == 0
+             || kind_seen[MB_I4] == 0 || kind_seen[MB_I8] == 0 || kind_seen[MB_PCM] == 0
+             || repaired == 0 || promoted == 0
              || escaped == 0)
       $display(
           "TEST FAILED: vectors miss a macroblock kind, a skip repair, a promotion or an escape"
