@@ -642,6 +642,12 @@ counted from the first cycle of its 108-cycle period, are:
      - reconstruction back (21 cycles a beat), its right column and bottom
        row kept for the blocks that follow
 
+The loop takes the availability of the upper-left macroblock (``i_corner_ok``)
+apart from that of the upper and left ones, and the refresh column-edge flag
+(``i_column_edge``), which makes block 1 try only modes 1, 6 and 8 when the
+upper-right macroblock is available. Under constrained intra prediction the
+availability inputs must be the constrained ones, as for the Intra 4x4 loop.
+
 The engine may take up to 24 cycles a beat before the next block gathers its
 reference at step 7, and pv_intra_i8 asserts that the reconstruction of every
 block is back by then. Because the three windows of a period lie in the steps
