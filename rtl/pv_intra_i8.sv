@@ -201,7 +201,7 @@ module pv_intra_i8
   end
 
   // Filter the reference. A neighbour tap that is unavailable repeats the
-  // centre sample, which gives every end case of the reference filter.
+  // center sample, which gives every end case of the reference filter.
   logic [24:0][PIX_W-1:0] filt_r;
 
   function automatic logic sample_avail(input int k, input logic left_avail,
@@ -487,7 +487,7 @@ module pv_intra_i8
     else if (i_recon_valid && i_recon_beat == 2'd3) recon_pending_r <= 1'b0;
   end
 
-  // Each block comes back once, in beat order, before the next block gathers
+  // Each block comes back once, before the next block gathers its reference
   a_recon_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_recon_valid |-> recon_pending_r);
 
@@ -495,7 +495,7 @@ module pv_intra_i8
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     running_r && phase_r == PHASE_W'(GATHER_PHASE) |-> !recon_pending_r);
 
-  // DC is always allowed, so every block finds a mode
+  // DC, or horizontal at the refresh column edge, is always allowed, so every block finds a mode
   a_mode_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) best_final |-> best_found_r);
 
