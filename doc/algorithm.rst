@@ -267,8 +267,9 @@ A mode is tried only when the samples it needs are available:
 ``predIntra4x4PredMode`` of a block follows clause 8.3.1.1 with
 constrained_intra_pred_flag 0. Its left and upper neighbour blocks A and B
 inside the macroblock give the mode already chosen for them. A neighbour block
-in another macroblock gives the mode that macroblock coded when it is I_NxN,
-and 2 when it is I_16x16, I_PCM, P_Skip or any other inter macroblock. When A
+in another macroblock gives the mode that macroblock coded when it is I_NxN
+(for an Intra 8x8 macroblock, the mode of the 8x8 block that holds it), and 2
+when it is I_16x16, I_PCM, P_Skip or any other inter macroblock. When A
 or B is unavailable the predicted mode is 2, otherwise it is the smaller of
 the two.
 
@@ -294,16 +295,138 @@ when one of the four blocks of its 8x8 block holds a non-zero level. The
 levels of a block inside an 8x8 block whose bit is clear are all zero, so
 this matches the reconstruction the 4x4 loop used.
 
+Intra 8x8 prediction
+~~~~~~~~~~~~~~~~~~~~
+
+Intra 8x8 is tried only when PROFILE is 2 and TRANSFORM_8X8 is set, and then
+for every intra candidate, next to Intra16x16 and Intra 4x4. The four luma 8x8
+blocks are visited in raster order (luma8x8BlkIdx 0 to 3). Each block is
+predicted by clause 8.3.2.2 from reconstructed samples. Inside the macroblock
+these are the reconstruction of the 8x8 blocks already visited, coded as
+described under "Intra 8x8 residual" below. Outside the macroblock they are
+the final reconstruction of the neighbour macroblocks, before deblocking,
+whatever their kind. The Intra 4x4 loop and the Intra 8x8 loop keep their own
+reconstruction, so neither sees the blocks of the other.
+
+Neighbour samples are available by the macroblock rules of Intra 4x4. Inside
+the macroblock a sample is available when its 8x8 block comes earlier in
+decoding order. For each block this gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - luma8x8BlkIdx
+     - ``p[-1, -1]``
+     - ``p[0..7, -1]``
+     - ``p[8..15, -1]``
+     - ``p[-1, 0..7]``
+   * - 0
+     - upper-left macroblock
+     - upper macroblock
+     - upper macroblock
+     - left macroblock
+   * - 1
+     - upper macroblock
+     - upper macroblock
+     - upper-right macroblock
+     - block 0
+   * - 2
+     - left macroblock
+     - block 0
+     - block 1
+     - left macroblock
+   * - 3
+     - block 0
+     - block 1
+     - never available
+     - block 2
+
+As the standard requires, unavailable samples ``p[8..15, -1]`` are replaced
+by ``p[7, -1]`` when the upper samples are available. The samples are then
+filtered by the reference sample filtering process of clause 8.3.2.2.1, which
+uses ``p[-1, -1]`` only when it is available, and every mode predicts from the
+filtered samples ``p'``.
+
+A mode is tried only when the samples it needs are available, by the same
+table as Intra 4x4 (0, 3 and 7 need the upper samples, 1 and 8 the left
+samples, 4, 5 and 6 the upper, left and upper-left samples, and 2 DC is always
+tried, 128 with neither side).
+
+``predIntra8x8PredMode`` of a block follows clause 8.3.2.1 with
+constrained_intra_pred_flag 0. Its neighbour blocks A (left) and B (upper)
+inside the macroblock give the mode already chosen for them. A neighbour in
+another macroblock gives:
+
+- for an Intra 8x8 macroblock, the mode of its 8x8 block next to the current
+  block,
+- for an Intra 4x4 macroblock, the mode of a 4x4 block of the neighbouring
+  8x8 block, luma4x4BlkIdx ``4 * luma8x8BlkIdxA + 1`` for A and
+  ``4 * luma8x8BlkIdxB + 2`` for B (the upper-right 4x4 block of the left
+  neighbour and the lower-left 4x4 block of the upper neighbour),
+- 2 for I_16x16, I_PCM, P_Skip and every other inter macroblock.
+
+In both cases this is the mode of the 4x4 block to the left of, or above, the
+upper-left 4x4 block of the current 8x8 block, reading an Intra 8x8
+macroblock as four 4x4 blocks per 8x8 block with the mode of their 8x8 block.
+When A or B is unavailable the predicted mode is 2, otherwise it is the
+smaller of the two.
+
+Each tried mode ``m`` of block ``b`` is given the cost
+
+``J8_b(m) = SAD8_b(m) + L * (m == predIntra8x8PredMode ? 1 : 4)``
+
+where ``SAD8_b(m)`` is the 8x8 SAD of the source against the prediction and
+``L`` is the same ``LAMBDA[QP(n)]`` as for Intra 4x4. The factor counts the
+bits of prev_intra8x8_pred_mode_flag and rem_intra8x8_pred_mode. The
+smallest cost wins, the lower mode number on a tie. The macroblock cost is
+
+``J_I8 = sum over the 4 blocks of J8_b(best mode) + 6 * L``
+
+With REFRESH_EN set, Intra 8x8 follows clause 8.3.2 with
+constrained_intra_pred_flag 1 and the macroblock availability of
+"Constrained intra prediction". The upper-left sample of luma8x8BlkIdx 0
+comes from the upper-left macroblock D, so its modes 4, 5 and 6 need D, and
+its reference filter uses ``p[-1, -1]`` only when D is available. The
+upper-right samples of luma8x8BlkIdx 1 come from the upper-right macroblock C
+and are replaced by ``p[7, -1]`` when C is unavailable. When the macroblock
+holding neighbour block A or B is inter, the predicted mode is 2.
+
+In a macroblock of the column-edge rule of that section, when C is available,
+the reference filter carries a sample of C into ``p'[7, -1]``, which modes 0,
+2, 3, 4, 5 and 7 of luma8x8BlkIdx 1 read. That block then tries only modes 1,
+6 and 8, and DC is not tried. When C is unavailable the substitution applies
+and every mode is tried as usual. No other block reads C.
+
+Intra 8x8 residual
+~~~~~~~~~~~~~~~~~~
+
+The residual of each 8x8 block against its chosen prediction is transformed,
+quantized with DEADZONE.INTRA and the luma QP, clipped and reconstructed as
+described under "8x8 transform". The reconstruction of the block is the
+neighbour of the blocks that follow, and it equals the reconstruction of the
+final coding of the macroblock. An Intra 8x8 macroblock is coded I_NxN with
+transform_size_8x8_flag 1.
+
 Choice between intra and inter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The luma prediction of an intra macroblock is Intra 4x4 (mb_type I_NxN)
 when ``J_I4 < J_I16`` and Intra16x16 otherwise, so Intra16x16 wins a tie. The
-intra cost is ``J_intra = min(J_I4, J_I16)``. I pictures code every macroblock
+intra cost is ``J_intra = min(J_I4, J_I16)``.
+
+When Intra 8x8 is tried, the family with the smallest of ``J_I16``, ``J_I4``
+and ``J_I8`` is taken, and a tie goes to the first in the order Intra16x16,
+Intra 4x4, Intra 8x8. That is, Intra16x16 is taken when
+``J_I16 <= min(J_I4, J_I8)``, otherwise Intra 4x4 when ``J_I4 <= J_I8``, and
+Intra 8x8 otherwise. The intra cost is then ``J_intra = min(J_I16, J_I4,
+J_I8)``. Every family is evaluated for every intra candidate in every
+configuration, so the choice never depends on timing.
+
+I pictures code every macroblock
 intra with this choice. In a P picture the macroblock is coded intra when
 ``J_intra`` is below the S2 inter cost, and inter otherwise.
 
-All costs are non-negative integers. ``J_I4`` is below 2^17 and every
+All costs are non-negative integers. ``J_I4`` and ``J_I8`` are below 2^17 and every
 comparison is exact. The I_PCM fallback below is applied after this choice,
 to the levels of the prediction chosen.
 
@@ -834,10 +957,115 @@ as the bytes 00 00 03, of which 03 is the emulation prevention byte, so the
 NAL unit grows by ``3k`` bytes. A picture that is abandoned gets no words. With
 PROFILE 0 ``B`` is 0, so ``k`` is 0.
 
+High profile
+~~~~~~~~~~~~
+
+With PROFILE 2 the stream is High profile and entropy coded with CABAC. It
+follows every rule that this page gives for PROFILE 1 (CABAC, cabac_zero_words,
+the I_PCM escape and the macroblock count of the rate control), with the
+changes below. The fields not listed keep the values of the tables above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value with PROFILE 2
+   * - profile_idc
+     - 100
+   * - constraint_set4_flag, constraint_set5_flag
+     - 1, 1 (frame_mbs_only_flag is 1 and no B slice is coded);
+       constraint_set0 to 3 flags and the reserved bits are 0
+   * - level_idc
+     - CODING.LEVEL_IDC, as for Baseline
+   * - chroma_format_idc
+     - 1
+   * - bit_depth_luma_minus8, bit_depth_chroma_minus8
+     - 0, 0
+   * - qpprime_y_zero_transform_bypass_flag, seq_scaling_matrix_present_flag
+     - 0, 0
+   * - entropy_coding_mode_flag
+     - 1
+   * - transform_8x8_mode_flag
+     - CODING.TRANSFORM_8X8
+   * - pic_scaling_matrix_present_flag
+     - 0
+   * - second_chroma_qp_index_offset
+     - CODING.CHROMA_QP_OFFSET, equal to chroma_qp_index_offset
+
+The five SPS fields from chroma_format_idc to seq_scaling_matrix_present_flag
+follow seq_parameter_set_id in the order of the table (clause 7.3.2.1.1). The
+last three PPS fields follow redundant_pic_cnt_present_flag and are written in
+every PPS with PROFILE 2, TRANSFORM_8X8 set or not (clause 7.3.2.2).
+
+Transform size flag. A macroblock is 8x8-transformed when its
+transform_size_8x8_flag is 1. transform_size_8x8_flag is coded only when
+TRANSFORM_8X8 is set, in two places (clause 7.3.5):
+
+- in an I_NxN macroblock, right after mb_type, as 1 for Intra 8x8 and 0 for
+  Intra 4x4;
+- in an inter macroblock, right after coded_block_pattern, when the luma part
+  of coded_block_pattern is not 0 and the macroblock is P_L0_16x16,
+  P_L0_L0_16x8, P_L0_L0_8x16, or P_8x8 with sub_mb_type 8x8 in all four
+  quadrants.
+
+Its value in an inter macroblock is the transform choice of the macroblock.
+Where the flag is not coded the decoder infers 0, so the macroblock is
+4x4-transformed for every later rule, deblocking included. Intra16x16, I_PCM
+and P_Skip macroblocks are never 8x8-transformed. The flag takes ctxIdx 399
+plus the increment of clause 9.3.3.1.1.10, which counts each of the left and
+upper neighbours that is available and 8x8-transformed.
+
+Intra 8x8 syntax. An Intra 8x8 macroblock codes mb_type I_NxN exactly as an
+Intra 4x4 macroblock does (the I-slice increment of mb_type treats both as
+I_NxN), then transform_size_8x8_flag 1, then for luma8x8BlkIdx 0 to 3 in turn
+prev_intra8x8_pred_mode_flag and, when the flag is 0, rem_intra8x8_pred_mode.
+The two elements are formed from ``predIntra8x8PredMode`` as the Intra 4x4
+elements are formed from ``predIntra4x4PredMode``, and they take the same
+contexts and binarization (ctxIdx 68 and 69, three rem bits least
+significant first). intra_chroma_pred_mode, coded_block_pattern and
+mb_qp_delta follow as for Intra 4x4.
+
+``predIntra8x8PredMode`` follows clause 8.3.2.1 with constrained_intra_pred_flag
+0. The neighbour 8x8 blocks A (left) and B (upper) give:
+
+- inside the current macroblock, the mode already chosen for that 8x8 block;
+- in an Intra 8x8 macroblock, the mode of that 8x8 block;
+- in an Intra 4x4 macroblock, the mode of one 4x4 block: for A the 4x4 block
+  luma8x8BlkIdxA * 4 + 1, which is the upper of the two 4x4 blocks of A that
+  touch the current 8x8 block, and for B the 4x4 block luma8x8BlkIdxB * 4 + 2,
+  which is the left of the two 4x4 blocks of B that touch it;
+- 2 in an Intra16x16, I_PCM, P_Skip or other inter macroblock.
+
+When A or B is unavailable the predicted mode is 2, otherwise it is the
+smaller of the two. In the other direction, when the neighbour 4x4 block of
+``predIntra4x4PredMode`` lies in an Intra 8x8 macroblock, it gives the mode of
+the 8x8 block that contains it (clause 8.3.1.1).
+
+8x8 residual. In an 8x8-transformed macroblock, each 8x8 block whose
+coded_block_pattern bit is set codes one residual block of ctxBlockCat 5 with
+64 levels, in luma8x8BlkIdx order, in place of its four LUMA_4X4 blocks. The
+levels are taken in the 8x8 frame zig-zag scan (clause 8.5.7). Chroma follows
+as before. With 4:2:0 chroma a block of ctxBlockCat 5 codes no
+coded_block_flag (clause 7.3.5.3.3), so its significance map starts at once.
+significant_coeff_flag and last_significant_coeff_flag of scanning position
+``i`` (0 to 62) take ctxIdx 402 and 417 plus the increments of the frame-coded
+column of Table 9-43 (clause 9.3.3.1.3). coeff_abs_level_minus1 takes ctxIdx
+426 with the increments of clause 9.3.3.1.3, computed as for the other
+categories, and coeff_sign_flag is a bypass bin.
+
+Coded block flag of a neighbour. The coded_block_flag of a LUMA_4X4 block,
+and of a LUMA_AC block of an Intra16x16 macroblock, takes its increment from
+the 4x4 blocks to the left and above as under "CABAC" above. When such a
+neighbour block lies in an 8x8-transformed macroblock, it counts 1 when the
+coded_block_pattern bit of its 8x8 block is set and 0 otherwise, because the
+coded_block_flag of a block of ctxBlockCat 5 is inferred to be 1 (clause
+9.3.3.1.1.9). The rules for unavailable, I_PCM and P_Skip neighbours do not
+change.
+
 I_PCM escape on coder backlog
 -----------------------------
 
-With PROFILE 1 the coder codes about one bin per cycle while every stage
+With PROFILE 1 or 2 the coder codes about one bin per cycle while every stage
 takes one slot per macroblock, so a run of dense macroblocks builds up a
 backlog in front of the coder. S3 bounds it by coding a macroblock I_PCM
 whenever a virtual backlog, counted from the macroblocks' bins, would pass the
@@ -848,11 +1076,13 @@ Macroblocks are numbered ``n = 0, 1, ...`` in coding order within the picture.
 bypass and terminate bin counts:
 
 - mb_skip_flag in P slices;
-- every bin of mb_type, sub_mb_type, ref_idx_l0, mvd_l0,
-  prev_intra4x4_pred_mode_flag, rem_intra4x4_pred_mode,
+- every bin of mb_type, transform_size_8x8_flag, sub_mb_type, ref_idx_l0,
+  mvd_l0, prev_intra4x4_pred_mode_flag, rem_intra4x4_pred_mode,
+  prev_intra8x8_pred_mode_flag, rem_intra8x8_pred_mode,
   intra_chroma_pred_mode, coded_block_pattern and mb_qp_delta;
 - coded_block_flag, significant_coeff_flag, last_significant_coeff_flag,
-  coeff_abs_level_minus1 and coeff_sign_flag of every residual block;
+  coeff_abs_level_minus1 and coeff_sign_flag of every residual block, where a
+  block of ctxBlockCat 5 has no coded_block_flag;
 - the macroblock's own end_of_slice_flag.
 
 An I_PCM macroblock counts its mb_skip_flag in P slices, the bins of its

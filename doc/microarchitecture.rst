@@ -148,7 +148,10 @@ no bank is ever owned by two stages. Buffers carried as a struct with a
 Blocks in the record are in raster order inside the macroblock (block
 ``4*y + x`` for luma 4x4, Cb 0 to 3 then Cr 0 to 3 for chroma). Motion vectors
 are in quarter samples. ``i4_modes`` holds the Intra 4x4 mode of every block
-in the same raster order. ``luma_nz`` and ``chroma_nz`` are the CAVLC
+in the same raster order. An Intra 8x8 macroblock has the kind ``MB_I8`` and
+``transform_8x8`` set, and each entry of ``i4_modes`` holds the mode of the
+8x8 block that contains the 4x4 block, so the Intra 4x4 neighbour rules read
+it unchanged. ``luma_nz`` and ``chroma_nz`` are the CAVLC
 ``TotalCoeff`` of each coded 4x4 block (AC only for Intra16x16 and chroma).
 In a macroblock coded with the 8x8 transform, the four ``luma_nz`` entries
 of an 8x8 block all hold the number of non-zero levels of the 8x8 block,
@@ -450,12 +453,16 @@ checks it.
        them before the first mvd_l0. ``o_done`` is high in cycle 777 for every
        macroblock. The latest end of the syntax in the unit testbench is cycle
        703, for P_8x8 with 4x4 sub-partitions and a full residual after a slice
-       end and a slice header (``make test-syn``). With PROFILE 1 the CABAC
+       end and a slice header (``make test-syn``). With PROFILE 1 or 2 the CABAC
        layer writes at most one token per cycle and reads each residual block in
-       three cycles before its block token. The end_of_slice_flag of a
+       three cycles before its block token. A block of ``CAT_LUMA_8X8`` is
+       scanned first, its four entries in six cycles, for the level count of
+       its block token, and each entry that holds levels is then read in two
+       cycles before its coefficients. The end_of_slice_flag of a
        macroblock is written at the start of the next macroblock of the slice,
        or by the slice close. The latest end of the CABAC syntax in the unit
-       testbench is cycle 521 (``make test-syn``). Filler data NAL units follow
+       testbench is cycle 521 with PROFILE 1 and cycle 503 with PROFILE 2
+       (``make test-syn``). Filler data NAL units follow
        the close of a picture's last slice at 32 bits a cycle, so 4,096 bytes
        take about 1,040 cycles, which ends well before the next picture's
        first macroblock reaches S4
@@ -542,11 +549,12 @@ S3 schedule
 S3 works on a fixed schedule, so its cycle count depends on nothing but the
 configuration. pv_intra owns the mode choice and the final record, and pv_xfm
 owns the coding of the chosen prediction. One prediction generator
-(pv_intra_pred) serves the Intra16x16 and chroma walk, the Intra 4x4 loop and
-the prediction rows in turn, and it produces 16 samples per cycle in every
-configuration: a 16-sample row for Intra16x16, a pair of 8-sample Cb and Cr
-rows for chroma, and a whole 4x4 block for Intra 4x4. Its two-cycle latency
-is the same in every configuration.
+(pv_intra_pred) serves the Intra16x16 and chroma walk, the Intra 4x4 loop, the
+Intra 8x8 loop and the prediction rows in turn, and it produces 16 samples per
+cycle in every configuration: a 16-sample row for Intra16x16, a pair of
+8-sample Cb and Cr rows for chroma, a whole 4x4 block for Intra 4x4, and two
+8-sample rows of an 8x8 block for Intra 8x8. Its two-cycle latency is the same
+in every configuration.
 
 .. list-table::
    :header-rows: 1
@@ -562,8 +570,12 @@ is the same in every configuration.
        Intra16x16 and chroma modes chosen at cycle 106
    * - 110 to 541
      - Intra 4x4 loop, 16 blocks of 27 cycles
+   * - 110 to 541
+     - Intra 8x8 loop, 4 blocks of 108 cycles, in the generator cycles that
+       the Intra 4x4 loop leaves free (PROFILE 2 with TRANSFORM_8X8 only)
    * - 542, 543
-     - Intra 4x4 against Intra16x16, then intra against the S2 inter cost
+     - Intra 4x4 against Intra16x16 (and Intra 8x8 against both), then intra
+       against the S2 inter cost
    * - 550 to 573
      - prediction rows to pv_xfm: 16 luma rows (Intra16x16 rows from the
        generator or the kept Intra 4x4 prediction) and 8 chroma rows
@@ -597,6 +609,51 @@ of its 27-cycle period:
    * - 26
      - reconstruction of the block written to the edge store, ready for the
        next block at its step 0
+
+The Intra 8x8 loop (pv_intra_i8) starts with the Intra 4x4 loop and gives
+each 8x8 block four of its 27-cycle periods. In each period the 4x4 loop
+leaves the generator free at steps 10 to 13, 17 to 20 and 21 to 24, and the
+nine modes of a block take these windows in mode order over the first three
+periods, one mode per window and two rows per cycle. The steps of each block,
+counted from the first cycle of its 108-cycle period, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Work
+   * - 7
+     - unfiltered reference gathered from the macroblock neighbours and the
+       blocks already reconstructed, predIntra8x8PredMode derived
+   * - 8, 9
+     - reference filtered, then its DC formed
+   * - 10 to 78
+     - the nine modes issued to the generator, mode ``m`` in window ``m``
+   * - 12 to 86
+     - SAD, cost and running minimum of each mode. Each prediction is held
+       until its cost is known, in one of two buffers chosen by the mode's
+       parity, and the best one is copied out with its cost
+   * - 86
+     - block cost added to ``J_I8``, mode recorded, chosen prediction kept
+       for the prediction rows
+   * - 87 to 90
+     - chosen prediction and source enter pv_xfm_blk8, two rows a beat
+   * - 108 to 111
+     - reconstruction back (21 cycles a beat), its right column and bottom
+       row kept for the blocks that follow
+
+The loop takes the availability of the upper-left macroblock (``i_corner_ok``)
+apart from that of the upper and left ones, and the refresh column-edge flag
+(``i_column_edge``), which makes block 1 try only modes 1, 6 and 8 when the
+upper-right macroblock is available. Under constrained intra prediction the
+availability inputs must be the constrained ones, as for the Intra 4x4 loop.
+
+The engine may take up to 24 cycles a beat before the next block gathers its
+reference at step 7, and pv_intra_i8 asserts that the reconstruction of every
+block is back by then. Because the three windows of a period lie in the steps
+the 4x4 loop never uses, the generator never has two clients, which pv_intra
+also asserts. The loop ends at cycle 542 like the 4x4 loop, and ``J_I8`` is
+complete from cycle 521.
 
 pv_xfm_blk repeats the arithmetic of the pv_xfm coding pass, so the levels
 pv_xfm writes for an Intra 4x4 macroblock at cycle 580 equal the ones the
