@@ -447,8 +447,9 @@ control have no cover points of their own.
        transform_size_8x8_flag and 8x8 residual tokens against the model,
        decoded by ffmpeg), ``make test-bins`` (the bins and I_PCM fallback of
        pv_intra_bins for every macroblock kind against the model), ``make
-       test-ctl`` (PROFILE 2 and TRANSFORM_8X8 validity), ``make model-check`` (the ``high_`` cases, Intra 8x8 forced on a share
-       of the macroblocks, decoded by ffmpeg, and the Intra 8x8 predictions
+       test-ctl`` (PROFILE 2 and TRANSFORM_8X8 validity), ``make
+       model-check`` (the ``high_`` cases, Intra 8x8 forced on a share of the
+       macroblocks, decoded by ffmpeg, and the Intra 8x8 predictions
        against a second implementation), the top-level ``high_`` cases with
        their bin comparison and backlog recomputation
      - ``c_mb_i8_in_idr``, ``c_mb_i8_in_p``, ``g_i8_mode[0]`` to
