@@ -87,6 +87,13 @@ FORCED_CASES = (
      {'seed': 22, 'intra8': 1.0}, ('I8_I', 'I8_P', 'I8_slice_edge') + MODE_TARGETS),
     ('high_no_transform8_shapes', 'shapes_2ref_qp24', {'PROFILE': 2, 'SLICE_ROWS': 4},
      None, ('no_transform8',)),
+    ('high_i8_forced_cropped_cqp', 'shapes_cropped_176x136',
+     dict(HIGH, CHROMA_QP_OFFSET=-3, SLICE_ROWS=2), {'seed': 23, 'intra8': 0.3},
+     ('I8_I', 'I8_P', 'I8_slice_edge', 'T8_inter')),
+    ('high_flat_qp0_level_clip', 'flat_qp0_level_clip', dict(HIGH),
+     {'seed': 24, 'intra8': 0.5}, ('I8_I', 'I8_P', 'level_clip_8x8')),
+    ('high_testsrc_qp51_all_idr', 'testsrc_qp51_all_idr', dict(HIGH),
+     {'seed': 25, 'intra8': 0.5}, ('I8_I',)),
 )
 
 
@@ -98,6 +105,9 @@ def reached(trace, slice_rows):
     for entry in trace:
         kind = entry['kind']
         slice_edge = bool(slice_rows) and entry['row'] > 0 and entry['row'] % slice_rows == 0
+        if entry.get('transform_8x8') and 2063 in map(abs, sum(entry.get('coefficients',
+                                                                          [[]])[:16], [])):
+            features.add('level_clip_8x8')
         if kind == 'I8':
             features.add('I8_I' if entry['idr'] else 'I8_P')
             features.update('i8_mode_%d' % mode for mode in entry['i8_modes'])
