@@ -9,7 +9,8 @@ named and the standard's text applies unchanged. It covers the features of the
 current release: Baseline with CAVLC, Intra16x16, Intra 4x4 and chroma
 intra, P_Skip and every P partition down to 4x4 with quarter-sample vectors on
 one or two references, I_PCM fallback, deblocking, constant QP, constant bit
-rate and, with CABAC, the I_PCM escape on coder backlog.
+rate, rolling intra refresh and, with CABAC, the I_PCM escape on coder
+backlog.
 
 Notation
 --------
@@ -46,10 +47,10 @@ Pictures, slices and references
 
 A picture is coded IDR, with I slices only, when any of these holds: it is the
 first picture after ENABLE is set; the count of pictures since the last IDR
-equals a non-zero IDR_PERIOD; its descriptor has FORCE_IDR set; a field carried
-in the SPS or PPS differs from the previous picture (picture size, cropping,
-profile, level, 8x8 transform, chroma QP offset); or the previous picture ended
-with an error. Every other picture is a P picture with P slices.
+equals a non-zero IDR_PERIOD and REFRESH_EN is clear; its descriptor has
+FORCE_IDR set; a field carried in the SPS or PPS differs from the previous
+picture (picture size, cropping, profile, level, 8x8 transform, chroma QP
+offset, REFRESH_EN); or the previous picture ended with an error. Every other picture is a P picture with P slices.
 
 ``frame_num`` is 0 at an IDR and increases by one per picture modulo 16.
 ``idr_pic_id`` increases by one per IDR picture modulo 65,536, from 0. Every
@@ -212,7 +213,8 @@ Intra choice (S3)
 -----------------
 
 Intra16x16 prediction follows the standard (clause 8.3.3) on unfiltered
-reconstructed neighbours, with constrained_intra_pred_flag 0. Each available
+reconstructed neighbours, with constrained_intra_pred_flag 0 when REFRESH_EN
+is clear (see "Constrained intra prediction" otherwise). Each available
 mode (0 vertical needs the upper neighbour, 1 horizontal the left, 2 DC always,
 3 plane the upper, left and upper-left) is given the 16x16 SAD against the
 source. The smallest wins, the lower mode number on a tie. ``SAD_I16`` is the
@@ -265,7 +267,7 @@ A mode is tried only when the samples it needs are available:
      - upper, left and upper-left samples
 
 ``predIntra4x4PredMode`` of a block follows clause 8.3.1.1 with
-constrained_intra_pred_flag 0. Its left and upper neighbour blocks A and B
+constrained_intra_pred_flag 0 when REFRESH_EN is clear. Its left and upper neighbour blocks A and B
 inside the macroblock give the mode already chosen for them. A neighbour block
 in another macroblock gives the mode that macroblock coded when it is I_NxN,
 and 2 when it is I_16x16, I_PCM, P_Skip or any other inter macroblock. When A
@@ -568,7 +570,7 @@ and a PPS. QP_MIN and QP_MAX do not limit QP_I and QP_P in constant-QP mode.
    * - deblocking_filter_control_present_flag
      - 1
    * - constrained_intra_pred_flag, redundant_pic_cnt_present_flag
-     - 0, 0
+     - GOP.REFRESH_EN, 0
 
 Slice header: first_mb_in_slice; slice_type 7 in IDR pictures and 5 in P
 pictures; pic_parameter_set_id 0; frame_num; idr_pic_id in IDR pictures; in P
@@ -755,12 +757,154 @@ nothing, so it is not counted as escaped. The skip repair of macroblock
 neighbour, and every later prediction, context increment and deblocking
 decision sees an I_PCM macroblock.
 
-Rules for features not built yet
---------------------------------
+Rolling intra refresh
+---------------------
 
-These rules are fixed now because they decide how later features may behave.
+With REFRESH_EN set, a column of intra macroblocks moves across the picture
+from left to right, one step per P picture, in place of periodic IDR
+pictures. A decoder that starts at the first picture of a sweep, or that has
+lost data before it, has every macroblock exact once the sweep has reached
+the right edge, because no refreshed macroblock predicts from anything that
+was not refreshed in the same sweep.
 
-With rolling intra refresh, constrained_intra_pred_flag is 1, and during a
-sweep every prediction of a macroblock in a refreshed column, P_Skip and the
-interpolation support included, stays inside the refreshed area less the
-deblocking margin.
+Column position
+~~~~~~~~~~~~~~~
+
+``C`` is MB_COLS and ``w`` is REFRESH_COLS of the picture being coded. Every
+P picture ``p`` has a refresh column made of the macroblock columns
+``[s(p), e(p))``:
+
+- ``s(p) = 0`` when the previous coded picture is an IDR picture,
+- otherwise ``s(p) = e(p-1)`` when ``e(p-1) < C``, and ``s(p) = 0`` when
+  ``e(p-1) = C``, where ``p-1`` is the previous coded picture,
+- ``e(p) = min(s(p) + w, C)``.
+
+A picture that is not coded because its configuration is invalid does not
+count as a coded picture. A sweep begins at every P picture with ``s(p) = 0``.
+With a constant ``w``, picture ``k = 0, 1, ...`` of a sweep refreshes the
+columns ``[k w, min((k + 1) w, C))`` and a sweep takes ``ceil(C / w)``
+pictures. IDR pictures have no refresh column, and any IDR picture ends the
+sweep in progress.
+
+In a P picture ``p`` the macroblock at column ``c`` is
+
+- a column macroblock when ``s(p) <= c < e(p)``,
+- a refreshed macroblock when ``c < s(p)``,
+- an ordinary macroblock otherwise.
+
+Refreshed area of the references
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a picture with ``s(p) > 0`` the refreshed area of reference 0 is the
+columns ``[0, E_0)`` and that of reference 1 the columns ``[0, E_1)``, with
+
+- ``E_0 = s(p)``,
+- ``E_1 = s(p-1)``, the column start of the previous coded picture.
+
+These are the columns that were refreshed in the current sweep when the
+reference was coded, its own refresh column included. ``E_1`` is 0 when the
+previous picture began the sweep, because reference 1 was then coded before
+the sweep. ``E_1 < E_0`` always holds.
+
+Column macroblocks
+~~~~~~~~~~~~~~~~~~
+
+S2 gives a column macroblock no inter candidate, as if its vector budget were
+0. It reports an inter cost of 262,143, counts 0 vectors, and the P_Skip test
+of the next macroblock takes it as an intra neighbour. The forced skip of the
+rate control never applies to it. S3 therefore codes it intra with the intra
+choice above, since ``J_intra`` is always below 262,143, and the I_PCM
+fallback and escape apply as usual.
+
+Vector limit of refreshed macroblocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A refreshed macroblock predicts from reference ``r`` only inside its
+refreshed area less a margin. The margin covers the 3 luma samples (1 chroma
+sample) left of column ``E_r`` that the deblocking of that boundary may
+change, and the interpolation support right of a sample (3 luma samples for
+the 6-tap filter, 1 chroma sample). The left side is the picture edge, so
+only the horizontal component is limited, and only from above.
+
+For the refreshed macroblock at column ``c`` let ``d_r = E_r - c``. Reference
+``r`` is usable when it is active and ``d_r >= 2``, or ``d_r = 1`` and
+``SX >= 13``. A usable reference has two limits:
+
+- ``VMAX_r = 16 d_r - 23`` whole samples for the integer search,
+- ``XMAX_r = 64 d_r - 88`` quarter samples for every vector the macroblock
+  codes on reference ``r``.
+
+A vector whose horizontal component is at most ``XMAX_r`` reads no luma
+sample right of ``x = 16 E_r - 4`` and no chroma sample right of
+``x = 8 E_r - 2``. Reference 0 is usable whenever reference 1 is, because
+``d_1 < d_0``.
+
+Integer search (S1). For a refreshed macroblock and a usable reference ``r``,
+the fine search clamps the horizontal component of each of its three centers
+to ``[-SX+3, min(SX-3, VMAX_r - 3)]`` instead of ``[-SX+3, SX-3]``. The
+vertical clamp, the coarse search, the other references and all other
+macroblocks are unchanged. Every fine candidate then has ``v.x <= VMAX_r``.
+
+Fractional refinement (S2). Every candidate of the refinement lies at most 3
+quarter samples right of ``4 v.x``, so its horizontal component is at most
+``4 VMAX_r + 3 = XMAX_r - 1`` and no candidate is left out.
+
+Mode choice (S2). For a refreshed macroblock:
+
+- with no usable reference, S2 gives no inter candidate, as for a column
+  macroblock;
+- when reference 1 is active but not usable, every choice of a reference in
+  "Inter mode choice" takes reference 0 and the costs of reference 1 are not
+  compared. ``R2`` keeps its value, since ref_idx_l0 is still coded;
+- P_Skip is chosen only when, besides the conditions of "Inter mode choice",
+  reference 0 is usable and ``mv_skip.x <= XMAX_0``. The forced skip of the
+  rate control applies only when P_Skip meets this limit, and otherwise S2
+  decides as it would without the forced skip.
+
+Skip repair and skip promotion (S3) never change a vector. The repair codes
+the vector S2 used, and the promotion applies only when the exact ``mv_skip``
+equals the coded vector, so neither can create a P_Skip or any other vector
+beyond ``XMAX_0``.
+
+Constrained intra prediction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With REFRESH_EN set, the PPS has constrained_intra_pred_flag 1. Every intra
+macroblock of a P picture, not only those of the column, then follows
+clauses 8.3.1.2, 8.3.3 and 8.3.4 with that flag: a neighbour macroblock coded
+inter (P_Skip included) is not available for intra prediction. I_NxN,
+I_16x16 and I_PCM neighbours are. The neighbour availability of "Intra
+choice" and "Intra 4x4 prediction" becomes:
+
+- the left (A) and upper (B) macroblocks are available when the slice rules
+  allow them and they are intra;
+- the upper-left macroblock (D) is available when A and B are available by
+  the slice rules and D is intra, which no longer follows from A and B;
+- the upper-right macroblock (C) is available when B is available by the
+  slice rules, the current macroblock is not in the last column, and C is
+  intra.
+
+Intra16x16 mode 3 and chroma mode 3 need A, B and D. In Intra 4x4 the
+upper-left sample of luma4x4BlkIdx 0 comes from D, so modes 4, 5 and 6 of
+that block need A, B and D. The other blocks take their outside samples from
+A or B only, except the upper-right samples of luma4x4BlkIdx 5, which come
+from C and are replaced by ``p[3, -1]`` when C is unavailable.
+
+``predIntra4x4PredMode`` follows clause 8.3.1.1 with the flag set: when the
+macroblock holding neighbour block A or B is inter, dcPredModePredictedFlag
+is 1 and the predicted mode is 2, whatever the other neighbour gives. The
+syntax of rem_intra4x4_pred_mode and prev_intra4x4_pred_mode_flag uses the
+same predicted mode.
+
+In IDR pictures every macroblock is intra, so the flag changes nothing there.
+The CAVLC nC and the CABAC context increments do not change, because their
+rules for constrained_intra_pred_flag apply only with data partitioning.
+
+Upper-right samples at the column edge. When ``e(p) < C``, the upper-right
+macroblock of a macroblock in column ``e(p) - 1`` lies outside the refreshed
+area. In those macroblocks luma4x4BlkIdx 5 does not try modes 3 (diagonal
+down left) and 7 (vertical left) when C is available. When C is unavailable
+the substitution by ``p[3, -1]`` applies and both modes are tried as usual.
+No other mode of Intra16x16, chroma or Intra 4x4 reads the upper-right
+macroblock, so no intra prediction of the column uses a sample of an
+unrefreshed macroblock.

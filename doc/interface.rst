@@ -175,8 +175,9 @@ IDR picture with a new SPS and PPS.
    * - 0x030
      - GOP
      - RW, shadowed
-     - [15:0] IDR_PERIOD, 0 for none after the first (30); [16] REFRESH_EN (0);
-       [23:20] REFRESH_COLS (0)
+     - [15:0] IDR_PERIOD, 0 for none after the first, ignored while
+       REFRESH_EN is set (30); [16] REFRESH_EN, IDR (0); [23:20]
+       REFRESH_COLS, 1 to 15 when REFRESH_EN is set (0)
    * - 0x034
      - SLICE
      - RW, shadowed
@@ -330,7 +331,8 @@ configuration is invalid is not coded: its descriptor is removed, its rows are
 subtracted from the credit, and CONFIG_ERROR and FRAME_DONE are set. The
 configuration is invalid when a field lies outside the range in the register
 table, when PROFILE is 2 or 3 (the High profile is not built in this release),
-when PROFILE is 1 and ESCAPE.WATERMARK exceeds 5,400,
+when PROFILE is 1 and ESCAPE.WATERMARK exceeds 5,400, when REFRESH_EN is set
+and REFRESH_COLS is 0,
 when SRC_STRIDE is below the visible width or not a multiple of 128,
 when a descriptor address is not a multiple of 128, when QP_MIN exceeds QP_MAX,
 when a buffer address or the ring size breaks its alignment, or when RC_CBR is
@@ -346,6 +348,24 @@ filler data NAL units of up to 4,096 bytes in NAL units of at most 1,030
 bytes. When a picture was coded with RC_CBR set, the next picture does not
 start until every picture before it except the last has been committed to the
 ring, because the bucket takes their exact sizes.
+
+With REFRESH_EN set, every P picture codes a column of REFRESH_COLS
+macroblock columns intra, and the column moves right by that width from one
+picture to the next. The first P picture after an IDR picture starts a sweep
+at column 0, and the sweep starts again at column 0 after the column has
+reached the right edge. IDR_PERIOD is then ignored, so IDR pictures come only
+from the other causes: the first frame after ENABLE, FORCE_IDR, a change of a
+field marked IDR (REFRESH_EN among them, because it sets
+constrained_intra_pred_flag in the PPS) and an error in the previous frame.
+Each of them ends the sweep, and the next P picture starts a new one. A change
+of REFRESH_COLS alone does not force an IDR picture. The new width applies from
+the next picture, whose column starts where the previous one ended. During a
+sweep, the macroblocks left of the column predict only from the area refreshed
+in the same sweep, so a decoder that starts at the first picture of a sweep
+has exact pictures once the column has reached the right edge. The rules are
+given under "Rolling intra refresh" in the algorithm specification. The
+block writes no recovery point SEI, so you have to signal the sweep to a
+decoder yourself if it needs to know.
 
 The row credit counts source rows that the ISP has announced. Every change of
 level on ``i_isp_row_toggle`` adds one, including the last, partial row of a
