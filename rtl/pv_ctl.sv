@@ -463,17 +463,20 @@ module pv_ctl
                        cand_cfg.chroma_qp_offset < -5'sd12 || cand_cfg.chroma_qp_offset > 5'sd12 ||
                        cand_cfg.ring_base[11:0] != '0 || cand_cfg.ring_size[11:0] != '0 ||
                        cand_cfg.ring_size == '0 ||
+                       (cand_cfg.refresh_en && cand_cfg.refresh_cols == '0) ||
                        (cand_cfg.rc_cbr && (cand_cfg.rc_target_bits == '0 ||
                         cand_cfg.rc_cpb_bits == '0 || cand_cfg.rc_mb_target == '0 ||
                         cand_cfg.rc_init_bits > cand_cfg.rc_cpb_bits));
           idr_r <= cand_desc_r.force_idr ||
-                   (cand_cfg.idr_period != '0 && pics_since_idr_r == cand_cfg.idr_period) ||
+                   (cand_cfg.idr_period != '0 && !cand_cfg.refresh_en &&
+                    pics_since_idr_r == cand_cfg.idr_period) ||
                    cand_cfg.mb_cols != o_cfg.mb_cols || cand_cfg.mb_rows != o_cfg.mb_rows ||
                    cand_cfg.crop_right != o_cfg.crop_right ||
                    cand_cfg.crop_bottom != o_cfg.crop_bottom ||
                    cand_cfg.profile != o_cfg.profile || cand_cfg.level_idc != o_cfg.level_idc ||
                    cand_cfg.transform_8x8 != o_cfg.transform_8x8 ||
-                   cand_cfg.chroma_qp_offset != o_cfg.chroma_qp_offset;
+                   cand_cfg.chroma_qp_offset != o_cfg.chroma_qp_offset ||
+                   cand_cfg.refresh_en != o_cfg.refresh_en;
           issue_state_r <= ISSUE_DECIDE;
         end
         default: issue_state_r <= ISSUE_IDLE;
@@ -497,6 +500,23 @@ module pv_ctl
     end
   end
 
+  // Move the refresh column on from where the previous picture's column ended
+  pv_refresh_t refresh_next;
+
+  always_comb begin
+    logic [MB_COL_W:0] stop;
+    refresh_next = '0;
+    if (frame_r.refresh.stop < cand_cfg.mb_cols) refresh_next.start = frame_r.refresh.stop;
+    stop = {1'b0, refresh_next.start} + (MB_COL_W + 1)'(cand_cfg.refresh_cols);
+    if (frame_idr || !cand_cfg.refresh_en) begin
+      refresh_next = '0;
+    end else begin
+      refresh_next.stop = stop > {1'b0, cand_cfg.mb_cols} ? cand_cfg.mb_cols : mb_col_t'(stop);
+      refresh_next.ref_end[0] = refresh_next.start;
+      refresh_next.ref_end[1] = frame_r.refresh.start;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow_words_r   <= reset_words();
@@ -513,6 +533,7 @@ module pv_ctl
         busy_r <= 1'b1;
         frame_r.idr <= frame_idr;
         frame_r.rc_restart <= restart_pending_r;
+        frame_r.refresh <= refresh_next;
         frame_r.src_luma <= cand_desc_r.luma;
         frame_r.src_chroma <= cand_desc_r.chroma;
         frame_r.rec_buf <= next_rec_buf_r;
@@ -688,6 +709,16 @@ module pv_ctl
     @(posedge i_clk) disable iff (!i_rst_n) desc_pop |-> !desc_empty;
   endproperty
   assert property (p_pop_not_empty);
+
+  // Keep the refresh column inside the picture and behind the refreshed areas
+  property p_refresh_column;
+    @(posedge i_clk) disable iff (!i_rst_n) o_frame_go |=>
+      (o_frame.refresh == '0) || (o_cfg.refresh_en && !o_frame.idr &&
+      o_frame.refresh.start < o_frame.refresh.stop && o_frame.refresh.stop <= o_cfg.mb_cols &&
+      o_frame.refresh.ref_end[0] == o_frame.refresh.start &&
+      (o_frame.refresh.start == 0 || o_frame.refresh.ref_end[1] < o_frame.refresh.start));
+  endproperty
+  assert property (p_refresh_column);
 `endif
 
 endmodule

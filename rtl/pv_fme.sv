@@ -141,6 +141,29 @@ module pv_fme
     end
   end
 
+  // Refresh state of the macroblock
+  logic          refresh_done_r;
+  logic          refresh_no_inter_r;
+  logic          refresh_ref1_r;
+  refresh_xmax_t refresh_xmax_r     [NUM_REFS];
+
+  always_ff @(posedge i_clk) begin
+    if (i_s2.start) begin
+      logic done;
+      logic column;
+      logic [NUM_REFS-1:0] usable;
+      done   = refresh_done(i_frame.refresh, i_s2.mb_col);
+      column = refresh_column(i_frame.refresh, i_s2.mb_col);
+      for (int r = 0; r < NUM_REFS; r++)
+      usable[r] = refresh_usable(i_frame.refresh, i_s2.mb_col, r[0], i_cfg.search_x);
+      refresh_done_r <= done;
+      refresh_no_inter_r <= column || (done && !usable[0]);
+      refresh_ref1_r <= !done || usable[1];
+      for (int r = 0; r < NUM_REFS; r++)
+      refresh_xmax_r[r] <= refresh_xmax(i_frame.refresh, i_s2.mb_col, r[0]);
+    end
+  end
+
   logic at_cycle[INTER_CYCLE+1];
 
   always_comb begin
@@ -467,6 +490,8 @@ module pv_fme
   // Choose the mode under the vector limit
   logic limit;
   logic [5:0] budget;
+  logic skip_in_refresh;
+  jcost_t choice_skip_satd;
   logic choice_valid;
   mb_kind_e choice_kind;
   sub_kind_e [3:0] choice_sub_kind;
@@ -476,8 +501,12 @@ module pv_fme
   logic [4:0] choice_count;
   logic choice_candidate;
 
-  assign limit  = (i_cfg.level_idc >= 8'd30);
+  assign limit = (i_cfg.level_idc >= 8'd30);
   assign budget = ((i_cfg.level_idc == 8'd30) ? 6'd32 : 6'd16) - 6'(own_count_r);
+
+  // Leave out a P_Skip beyond the refresh limit, and every inter mode of a column macroblock
+  assign skip_in_refresh = !refresh_done_r || refresh_xmax_t'(skip_mv_r.x) <= refresh_xmax_r[0];
+  assign choice_skip_satd = skip_in_refresh ? skip_satd_r : '1;
 
   pv_fme_choice u_choice (
       .i_clk      (i_clk),
@@ -486,9 +515,10 @@ module pv_fme
       .i_cost     (part_cost_r),
       .i_lambda   (lambda_r),
       .i_two_refs (two_refs_r),
-      .i_limit    (limit),
-      .i_budget   (budget),
-      .i_skip_satd(skip_satd_r),
+      .i_ref1_ok  (refresh_ref1_r),
+      .i_limit    (limit || refresh_no_inter_r),
+      .i_budget   (refresh_no_inter_r ? '0 : budget),
+      .i_skip_satd(choice_skip_satd),
       .o_valid    (choice_valid),
       .o_kind     (choice_kind),
       .o_sub_kind (choice_sub_kind),
@@ -510,7 +540,7 @@ module pv_fme
       dec_candidate_r <= choice_candidate;
 
       // Force P_Skip at zero cost for the rate control, so S3 keeps it inter
-      if (force_skip_r && (!limit || budget != '0)) begin
+      if (force_skip_r && (!limit || budget != '0) && !refresh_no_inter_r && skip_in_refresh) begin
         kind_r <= MB_P_SKIP;
         sub_kind_r <= {4{SUB_8X8}};
         dec_ref_r <= '0;
@@ -665,6 +695,30 @@ module pv_fme
     @(posedge i_clk) disable iff (!i_rst_n) o_done |-> !pipeline_busy;
   endproperty
   assert property (p_pipeline_empty);
+
+  // Keep refreshed macroblocks inside the limit and column macroblocks intra
+  logic refresh_mv_ok;
+
+  always_comb begin
+    refresh_mv_ok = 1'b1;
+    for (int b = 0; b < 16; b++) begin
+      if (refresh_xmax_t'(dec_mv_r[b].x) > refresh_xmax_r[dec_ref_r[quadrant_of(4'(b))]])
+        refresh_mv_ok = 1'b0;
+    end
+  end
+
+  property p_refresh_limit;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      at_cycle[INTER_CYCLE] && !idr_r && refresh_done_r && dec_candidate_r |-> refresh_mv_ok
+      && (kind_r == MB_P_SKIP || refresh_ref1_r || dec_ref_r == '0);
+  endproperty
+  assert property (p_refresh_limit);
+
+  property p_refresh_column_intra;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      at_cycle[INTER_CYCLE] && !idr_r && refresh_no_inter_r |-> !dec_candidate_r;
+  endproperty
+  assert property (p_refresh_column_intra);
 
   initial begin
     if (COMP_RD_CYCLE + 16 > PHASE_B_CYCLE) $error("compensation reads run into phase B");

@@ -9,6 +9,7 @@ module pv_fme_choice
     input  jcost_t    [NUM_REFS-1:0][NUM_PARTS-1:0] i_cost,
     input  logic      [         6:0]                i_lambda,
     input  logic                                    i_two_refs,
+    input  logic                                    i_ref1_ok,
     input  logic                                    i_limit,
     input  logic      [         5:0]                i_budget,
     input  jcost_t                                  i_skip_satd,
@@ -70,7 +71,7 @@ module pv_fme_choice
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       sum_t refs_bits;
-      two_refs_r  <= i_two_refs;
+      two_refs_r  <= i_two_refs && i_ref1_ok;
       limit_r     <= i_limit;
       budget_r    <= i_budget;
       skip_satd_r <= i_skip_satd;

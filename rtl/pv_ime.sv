@@ -41,6 +41,12 @@ module pv_ime
     return IMV_W'(value);
   endfunction
 
+  // Lower a clamped component to the refresh limit
+  function automatic logic signed [IMV_W-1:0] limit_center(input logic signed [IMV_W-1:0] value,
+                                                           input logic signed [WIDE_W-1:0] high);
+    return (WIDE_W'(value) > high) ? IMV_W'(high) : value;
+  endfunction
+
   // Capture the strobe and the frame settings
   logic active_r;
   logic idr_r;
@@ -74,6 +80,25 @@ module pv_ime
       search_x_r <= i_cfg.search_x;
       search_y_r <= i_cfg.search_y;
       lambda_r <= lambda_of(i_s1.qp);
+    end
+  end
+
+  // Refresh limit on the horizontal centers, 16 room - 26 for a usable reference
+  logic signed [WIDE_W-1:0] center_x_high_r[NUM_REFS];
+
+  always_ff @(posedge i_clk) begin
+    if (i_s1.start) begin
+      for (int r = 0; r < NUM_REFS; r++) begin
+        logic signed [WIDE_W-1:0] range_high;
+        logic signed [WIDE_W-1:0] refresh_high;
+        logic                     limited;
+        range_high = WIDE_W'(i_cfg.search_x) - WIDE_W'(3);
+        refresh_high = WIDE_W'(refresh_room(i_frame.refresh, i_s1.mb_col, r[0])) <<< 4;
+        refresh_high = refresh_high - WIDE_W'(26);
+        limited = refresh_done(i_frame.refresh, i_s1.mb_col);
+        limited = limited && refresh_usable(i_frame.refresh, i_s1.mb_col, r[0], i_cfg.search_x);
+        center_x_high_r[r] <= (limited && refresh_high < range_high) ? refresh_high : range_high;
+      end
     end
   end
 
@@ -179,15 +204,24 @@ module pv_ime
 
   // Clamp the fine centers to the integer range
   imv_t [NUM_REFS-1:0][2:0] center_r;
+  logic signed [NUM_REFS-1:0][2:0][IMV_W-1:0] coarse_x;
+
+  always_comb begin
+    for (int r = 0; r < NUM_REFS; r++) begin
+      for (int k = 0; k < 2; k++)
+      coarse_x[r][k] = clamp_center(WIDE_W'(coarse_center[r][k].x), search_x_r);
+      coarse_x[r][2] = clamp_center((WIDE_W'(mvp[r].x) + WIDE_W'(2)) >>> 2, search_x_r);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (fine_start) begin
       for (int r = 0; r < NUM_REFS; r++) begin
         for (int k = 0; k < 2; k++) begin
-          center_r[r][k].x <= clamp_center(WIDE_W'(coarse_center[r][k].x), search_x_r);
+          center_r[r][k].x <= limit_center(coarse_x[r][k], center_x_high_r[r]);
           center_r[r][k].y <= clamp_center(WIDE_W'(coarse_center[r][k].y), 7'(search_y_r));
         end
-        center_r[r][2].x <= clamp_center((WIDE_W'(mvp[r].x) + WIDE_W'(2)) >>> 2, search_x_r);
+        center_r[r][2].x <= limit_center(coarse_x[r][2], center_x_high_r[r]);
         center_r[r][2].y <= clamp_center((WIDE_W'(mvp[r].y) + WIDE_W'(2)) >>> 2, 7'(search_y_r));
       end
     end
@@ -346,6 +380,24 @@ module pv_ime
     && o_lwin_req.x <= coord_t'({mb_col_r, 4'b0000}) + coord_t'(80)
     && o_lwin_req.y >= coord_t'({mb_row_r, 4'b0000}) - coord_t'(48)
     && o_lwin_req.y <= coord_t'({mb_row_r, 4'b0000}) + coord_t'(48));
+
+  // Keep every published vector within three samples of its highest center
+  logic result_within_high;
+
+  always_comb begin
+    result_within_high = 1'b1;
+    for (int r = 0; r < NUM_REFS; r++) begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        if (WIDE_W'(result_r.part[r][p].mv.x) > center_x_high_r[r] + WIDE_W'(3) &&
+            (r == 0 || two_refs_r))
+          result_within_high = 1'b0;
+      end
+    end
+  end
+
+  a_refresh_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    result_r.valid && !idr_r |-> result_within_high);
 `endif
 
 endmodule

@@ -248,6 +248,26 @@ module pv_intra
     end
   end
 
+  // Rolling intra refresh: inter neighbours are unavailable for intra prediction, and the
+  // right macroblock of the column takes no upper-right samples from the unrefreshed area
+  logic top_intra_avail;
+  logic left_intra_avail;
+  logic corner_intra_avail;
+  logic right_intra_avail;
+  logic refresh_edge_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_s3.start)
+      refresh_edge_r <= i_frame.refresh.stop != '0 && i_frame.refresh.stop < i_cfg.mb_cols &&
+                        i_s3.mb_col == i_frame.refresh.stop - 1'b1;
+  end
+
+  assign top_intra_avail = top_avail_r && !(i_cfg.refresh_en && above_r.inter);
+  assign left_intra_avail = left_avail_r && !(i_cfg.refresh_en && left_rec_r.kind <= MB_P_8X8);
+  assign corner_intra_avail = top_intra_avail && left_intra_avail &&
+                              !(i_cfg.refresh_en && above_left_r.inter);
+  assign right_intra_avail = right_avail_r && !(i_cfg.refresh_en && above_right_r.inter);
+
   // Prediction generator
   logic           i4_gen_valid;
   i4_edge_t       i4_gen_edge;
@@ -259,8 +279,8 @@ module pv_intra
 
   pv_intra_pred u_pred (
       .i_clk       (i_clk),
-      .i_top_avail (top_avail_r),
-      .i_left_avail(left_avail_r),
+      .i_top_avail (top_intra_avail),
+      .i_left_avail(left_intra_avail),
       .i_top       (top_luma),
       .i_left      (left_luma_r),
       .i_corner    (corner_r),
@@ -405,8 +425,8 @@ module pv_intra
   logic [1:0] luma_best;
   logic [1:0] chroma_best;
 
-  assign luma_allowed   = {top_avail_r && left_avail_r, 1'b1, left_avail_r, top_avail_r};
-  assign chroma_allowed = {top_avail_r && left_avail_r, top_avail_r, left_avail_r, 1'b1};
+  assign luma_allowed   = {corner_intra_avail, 1'b1, left_intra_avail, top_intra_avail};
+  assign chroma_allowed = {corner_intra_avail, top_intra_avail, left_intra_avail, 1'b1};
   assign luma_best      = pick_mode(luma_allowed, luma_no_worse_r, 2'd2);
   assign chroma_best    = pick_mode(chroma_allowed, chroma_no_worse_r, 2'd0);
 
@@ -448,9 +468,11 @@ module pv_intra
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_start      (i4_start),
-      .i_top_avail  (top_avail_r),
-      .i_left_avail (left_avail_r),
-      .i_right_avail(right_avail_r),
+      .i_top_avail  (top_intra_avail),
+      .i_left_avail (left_intra_avail),
+      .i_right_avail(right_intra_avail),
+      .i_corner_ok  (corner_intra_avail),
+      .i_column_edge(refresh_edge_r),
       .i_top        (top_luma),
       .i_top_right  (top_right_r),
       .i_left       (left_luma_r),
@@ -771,6 +793,28 @@ module pv_intra
   a_inter_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_inter.valid && !i_s3.start |-> !inter_next_r.valid);
+
+  // Column macroblocks are intra, and refreshed ones keep their vectors inside the limit
+  logic refresh_record_ok;
+
+  always_comb begin
+    refresh_record_ok = 1'b1;
+    if (record.kind <= MB_P_8X8) begin
+      if (refresh_column(i_frame.refresh, mb_col_r)) refresh_record_ok = 1'b0;
+      for (int b = 0; b < 16; b++) begin
+        if (refresh_done(
+                i_frame.refresh, mb_col_r
+            ) && refresh_xmax_t'(record.mv[b].x) > refresh_xmax(
+                i_frame.refresh, mb_col_r, record.ref_idx[{b[3], b[1]}]
+            ))
+          refresh_record_ok = 1'b0;
+      end
+    end
+  end
+
+  a_refresh_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    record_write && !idr_r |-> refresh_record_ok);
 `endif
 
 endmodule

@@ -9,6 +9,8 @@ module pv_intra_i4
     input  logic                                        i_top_avail,
     input  logic                                        i_left_avail,
     input  logic                                        i_right_avail,
+    input  logic                                        i_corner_ok,
+    input  logic                                        i_column_edge,
     input  logic     [      15:0][PIX_W-1:0]            i_top,
     input  logic     [       3:0][PIX_W-1:0]            i_top_right,
     input  logic     [      15:0][PIX_W-1:0]            i_left,
@@ -234,6 +236,18 @@ module pv_intra_i4
         + BLOCK_COST_W'(row_sad_r[2]) + BLOCK_COST_W'(row_sad_r[3]);
   end
 
+  // Rolling intra refresh: the corner of block 0 and the upper right of block 5 can be
+  // unavailable or refused even where the upper and left samples are available
+  logic corner_avail_r;
+  logic right_refused_r;
+
+  always_ff @(posedge i_clk) begin
+    if (running_r && phase_r == '0) begin
+      corner_avail_r  <= raster != '0 || i_corner_ok;
+      right_refused_r <= raster == 4'd3 && i_right_avail && i_column_edge;
+    end
+  end
+
   // Add the mode bits and keep the best allowed mode
   logic                    mode_allowed;
   logic [BLOCK_COST_W-1:0] cost_r;
@@ -249,6 +263,10 @@ module pv_intra_i4
       4'd2: mode_allowed = 1'b1;
       default: mode_allowed = edge_r.top_avail && edge_r.left_avail;
     endcase
+
+    // Apply the refresh limits
+    if (sad_mode_r inside {4'd4, 4'd5, 4'd6} && !corner_avail_r) mode_allowed = 1'b0;
+    if (sad_mode_r inside {4'd3, 4'd7} && right_refused_r) mode_allowed = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin

@@ -189,6 +189,51 @@ package pv_pkg;
     logic [RC_SHIFT_W-1:0] rc_gain_shift;
   } pv_cfg_t;
 
+  // Rolling intra refresh column and refreshed areas, in macroblock columns
+  localparam int unsigned REFRESH_ROOM_W = MB_COL_W + 2;
+  localparam int unsigned REFRESH_XMAX_W = 16;
+  localparam int unsigned REFRESH_MIN_SEARCH_X = 13;
+
+  typedef logic signed [REFRESH_ROOM_W-1:0] refresh_room_t;
+  typedef logic signed [REFRESH_XMAX_W-1:0] refresh_xmax_t;
+
+  typedef struct packed {
+    mb_col_t start;
+    mb_col_t stop;
+    mb_col_t [NUM_REFS-1:0] ref_end;
+  } pv_refresh_t;
+
+  // Each helper reads only some of the fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic refresh_column(input pv_refresh_t refresh, input mb_col_t col);
+    return col >= refresh.start && col < refresh.stop;
+  endfunction
+
+  function automatic logic refresh_done(input pv_refresh_t refresh, input mb_col_t col);
+    return col < refresh.start;
+  endfunction
+
+  // Columns from the macroblock to the end of the refreshed area of a reference
+  function automatic refresh_room_t refresh_room(input pv_refresh_t refresh, input mb_col_t col,
+                                                 input logic ref_sel);
+    return refresh_room_t'({2'b00, refresh.ref_end[ref_sel]}) - refresh_room_t'({2'b00, col});
+  endfunction
+
+  function automatic logic refresh_usable(input pv_refresh_t refresh, input mb_col_t col,
+                                          input logic ref_sel, input logic [6:0] search_x);
+    refresh_room_t room;
+    room = refresh_room(refresh, col, ref_sel);
+    return room >= refresh_room_t'(2) ||
+           (room == refresh_room_t'(1) && search_x >= 7'(REFRESH_MIN_SEARCH_X));
+  endfunction
+
+  // Largest horizontal vector in quarter samples, 64 room - 88
+  function automatic refresh_xmax_t refresh_xmax(input pv_refresh_t refresh, input mb_col_t col,
+                                                 input logic ref_sel);
+    return (refresh_xmax_t'(refresh_room(refresh, col, ref_sel)) <<< 6) - refresh_xmax_t'(88);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Per-frame information fixed at frame start
   typedef struct packed {
     logic idr;
@@ -201,6 +246,7 @@ package pv_pkg;
     logic [31:0] src_luma;
     logic [31:0] src_chroma;
     logic rc_restart;
+    pv_refresh_t refresh;
   } pv_frame_t;
 
   // Stage start strobe; fields are valid in the cycle start is high

@@ -177,6 +177,11 @@ module pv_syn
       mode = rec_r.i4_modes[raster];
       avail_a = raster[1:0] != 0 || avail_left;
       avail_b = raster[3:2] != 0 || avail_up;
+
+      // Take an inter neighbour as unavailable under constrained intra prediction
+      if (i_cfg.refresh_en && raster[1:0] == 0 && !left.intra) avail_a = 1'b0;
+      if (i_cfg.refresh_en && raster[3:2] == 0 && !up.intra) avail_b = 1'b0;
+
       if (raster[1:0] != 0) mode_a = rec_r.i4_modes[raster-4'd1];
       else mode_a = left_i4 ? left_modes[raster[3:2]] : 4'd2;
       if (raster[3:2] != 0) mode_b = rec_r.i4_modes[raster-4'd4];

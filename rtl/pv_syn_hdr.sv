@@ -134,7 +134,7 @@ module pv_syn_hdr
       end
       ST_PPS_TAIL: begin
         o_code.len   = 6'd3;
-        o_code.value = 33'b100;
+        o_code.value = {30'd0, 1'b1, i_cfg.refresh_en, 1'b0};
       end
       ST_CLOSE_RUN: begin
         o_code.exp_golomb = 1'b1;

@@ -1059,6 +1059,89 @@ module tb_ctl;
     last_frame_bits = '0;
   endtask
 
+  // Refresh column of the previous coded picture, as the algorithm specification moves it
+  int ref_refresh_start;
+  int ref_refresh_stop;
+
+  task automatic check_refresh(input logic enabled, input int width, input int cols,
+                               input string what);
+    int start;
+    int stop;
+    int ref1_end;
+    if (go_frame.idr || !enabled) begin
+      start = 0;
+      stop = 0;
+      ref1_end = 0;
+    end else begin
+      start = ref_refresh_stop < cols ? ref_refresh_stop : 0;
+      stop = start + width < cols ? start + width : cols;
+      ref1_end = ref_refresh_start;
+    end
+    check(int'(go_frame.refresh.start) == start && int'(go_frame.refresh.stop) == stop,
+          $sformatf("%s: refresh column [%0d, %0d), expected [%0d, %0d)", what,
+                    go_frame.refresh.start, go_frame.refresh.stop, start, stop));
+    check(int'(go_frame.refresh.ref_end[0]) == start && int'(go_frame.refresh.ref_end[1]) ==
+          ref1_end, $sformatf("%s: refreshed areas %0d and %0d, expected %0d and %0d", what,
+                              go_frame.refresh.ref_end[0], go_frame.refresh.ref_end[1], start,
+                              ref1_end));
+    $display("[%0d] %s: refresh column [%0d, %0d)", cycle, what, start, stop);
+    ref_refresh_start = start;
+    ref_refresh_stop = stop;
+  endtask
+
+  task automatic test_refresh();
+    logic [31:0] gop;
+    $display("[%0d] rolling intra refresh", cycle);
+    do_reset();
+    ref_reset();
+    setup_good();
+    apb_write(REG_SEARCH, 32'h002D_5D01);
+    ref_refresh_start = 0;
+    ref_refresh_stop = 0;
+
+    // Reject REFRESH_COLS 0 with REFRESH_EN
+    apb_write(REG_GOP, 32'h0001_0002);
+    expect_config_error("REFRESH_COLS 0", 9);
+
+    // Sweep 11 columns three at a time, with IDR_PERIOD 2 ignored
+    gop = 32'h0031_0002;
+    apb_write(REG_GOP, gop);
+    for (int i = 0; i < 9; i++) begin
+      run_frame(1'b0, 0, 2, 32'h0009_000B, 32'h0, 32'h2800, $sformatf("refresh frame %0d", i));
+      check_refresh(1'b1, 3, 11, $sformatf("refresh frame %0d", i));
+    end
+
+    // Change the width mid-sweep without an IDR
+    apb_write(REG_GOP, 32'h0051_0002);
+    for (int i = 0; i < 4; i++) begin
+      run_frame(1'b0, 0, 2, 32'h0009_000B, 32'h0, 32'h2800, $sformatf("width 5 frame %0d", i));
+      check_refresh(1'b1, 5, 11, $sformatf("width 5 frame %0d", i));
+    end
+
+    // Restart the sweep after a forced IDR and after a full-width column
+    run_frame(1'b1, 0, 2, 32'h0009_000B, 32'h0, 32'h2800, "refresh forced IDR");
+    check_refresh(1'b1, 5, 11, "refresh forced IDR");
+    apb_write(REG_GOP, 32'h00F1_0000);
+    for (int i = 0; i < 3; i++) begin
+      run_frame(1'b0, 0, 2, 32'h0009_000B, 32'h0, 32'h2800, $sformatf("width 15 frame %0d", i));
+      check_refresh(1'b1, 15, 11, $sformatf("width 15 frame %0d", i));
+    end
+
+    // Turn refresh off and on, each an IDR because the PPS changes
+    apb_write(REG_GOP, 32'h0030_0000);
+    ref_idr_pending = 1'b1;
+    run_frame(1'b0, 0, 2, 32'h0009_000B, 32'h0, 32'h2800, "refresh off");
+    check_refresh(1'b0, 3, 11, "refresh off");
+    run_frame(1'b0, 0, 2, 32'h0009_000B, 32'h0, 32'h2800, "refresh off P");
+    check_refresh(1'b0, 3, 11, "refresh off P");
+    apb_write(REG_GOP, 32'h0031_0000);
+    ref_idr_pending = 1'b1;
+    run_frame(1'b0, 0, 2, 32'h0009_000B, 32'h0, 32'h2800, "refresh on");
+    check_refresh(1'b1, 3, 11, "refresh on");
+    run_frame(1'b0, 0, 2, 32'h0009_000B, 32'h0, 32'h2800, "refresh on P");
+    check_refresh(1'b1, 3, 11, "refresh on P");
+  endtask
+
   initial begin
     $display("[%0d] tb_ctl starting", cycle);
     load_table();
@@ -1070,6 +1153,7 @@ module tb_ctl;
     test_queue();
     test_frames();
     test_config_errors();
+    test_refresh();
     test_credit();
     test_reset_toggle_high();
     test_reset_mid_traffic();
