@@ -401,9 +401,11 @@ def satd(source, prediction):
 
 
 class Checker:
-    def __init__(self, regs, frames, recon, trace, unfiltered=None):
+    def __init__(self, regs, frames, recon, trace, unfiltered=None, constrained_intra=None):
         self.regs = dict(REGISTER_RESET)
         self.regs.update(regs)
+        self.constrained = (bool(self.regs['REFRESH_EN']) if constrained_intra is None
+                            else constrained_intra)
         self.cols = self.regs['MB_COLS']
         self.rows = self.regs['MB_ROWS']
         self.slice_rows = self.regs['SLICE_ROWS'] or self.rows
@@ -427,6 +429,13 @@ class Checker:
     @staticmethod
     def inter(entry):
         return entry is not None and entry['kind'] in INTER_KINDS
+
+    def intra_neighbour(self, frame, col, row, cur_row):
+        """Neighbour for intra prediction, None when constrained intra hides an inter one"""
+        entry = self.neighbour(frame, col, row, cur_row)
+        if self.constrained and self.inter(entry):
+            return None
+        return entry
 
     def motion(self, entry, block):
         """(ref, mv) of a 4x4 block of a final record or an S2 choice, ref -1 when intra"""
@@ -710,15 +719,16 @@ class Checker:
     def intra_prediction(self, frame, col, row):
         pictures = self.unfiltered if self.unfiltered is not None else self.recon
         unfiltered = [plane.astype(np.int64) for plane in pictures[frame]]
-        top_ok = row > 0 and (row - 1) // self.slice_rows == row // self.slice_rows
-        left_ok = col > 0
+        top_ok = self.intra_neighbour(frame, col, row - 1, row) is not None
+        left_ok = self.intra_neighbour(frame, col - 1, row, row) is not None
+        corner_ok = self.intra_neighbour(frame, col - 1, row - 1, row) is not None
         preds = []
         for index, plane in enumerate(unfiltered):
             size = 16 if index == 0 else 8
             x0, y0 = size * col, size * row
             top = plane[y0 - 1, x0:x0 + size] if top_ok else None
             left = plane[y0:y0 + size, x0 - 1] if left_ok else None
-            corner = plane[y0 - 1, x0 - 1] if top_ok and left_ok else None
+            corner = plane[y0 - 1, x0 - 1] if corner_ok else None
             preds.append(intra16_candidates(top, left, corner) if index == 0
                          else chroma_candidates(top, left, corner))
         return preds
@@ -728,10 +738,10 @@ class Checker:
         unfiltered picture, which holds the final reconstruction of the earlier blocks"""
         picture = self.unfiltered[frame][0].astype(np.int64)
         lam = motion_lambda(entry['qp'])
-        left = self.neighbour(frame, col - 1, row, row)
-        up = self.neighbour(frame, col, row - 1, row)
-        up_right = self.neighbour(frame, col + 1, row - 1, row)
-        up_left = self.neighbour(frame, col - 1, row - 1, row)
+        left = self.intra_neighbour(frame, col - 1, row, row)
+        up = self.intra_neighbour(frame, col, row - 1, row)
+        up_right = self.intra_neighbour(frame, col + 1, row - 1, row)
+        up_left = self.intra_neighbour(frame, col - 1, row - 1, row)
         decoded_before = {}
         for index in range(16):
             bx = 2 * ((index // 4) % 2) + index % 2
@@ -942,7 +952,7 @@ def intra_kind(entry):
 
 
 def crosscheck(regs_path, input_path, recon_path, trace_path, width, height, frames, stride=7,
-               unfiltered_path=None):
+               unfiltered_path=None, constrained_intra=None):
     with open(regs_path) as handle:
         regs = json.load(handle)
     source = read_yuv(input_path, width, height, frames)
@@ -951,7 +961,7 @@ def crosscheck(regs_path, input_path, recon_path, trace_path, width, height, fra
     unfiltered = read_yuv(unfiltered_path, *coded, frames) if unfiltered_path else None
     with open(trace_path) as handle:
         trace = [json.loads(line) for line in handle]
-    checker = Checker(regs, source, recon, trace, unfiltered)
+    checker = Checker(regs, source, recon, trace, unfiltered, constrained_intra)
     counts = checker.run(stride)
     return counts, checker.errors
 

@@ -8,6 +8,7 @@ import pv_inter
 import pv_intra
 import pv_macroblock
 import pv_rate
+import pv_refresh
 import pv_search
 import pv_zero_words
 from pv_bits import BitWriter, nal_unit
@@ -57,7 +58,7 @@ def resolve_registers(regs):
             raise ValueError('%s = %d is outside [%d, %d]' % (name, values[name], low, high))
 
     # Refuse modes the model does not cover rather than code something else
-    for name in ('PROFILE', 'TRANSFORM_8X8', 'REFRESH_EN'):
+    for name in ('PROFILE', 'TRANSFORM_8X8'):
         if values[name] and not (name == 'PROFILE' and pv_cabac_syntax.is_main(values)):
             raise NotImplementedError('%s = %d is not modelled' % (name, values[name]))
     if values['RC_CBR'] and (not values['RC_TARGET'] or not values['RC_CPB']
@@ -65,6 +66,8 @@ def resolve_registers(regs):
         raise ValueError('invalid rate control configuration: RC_TARGET, RC_CPB and MB_TARGET '
                          'must be non-zero and RC_INIT at most RC_CPB')
     check_watermark(values)
+    if values['REFRESH_EN'] and not values['REFRESH_COLS']:
+        raise ValueError('invalid intra refresh configuration: REFRESH_COLS must be non-zero')
     return values
 
 
@@ -133,10 +136,15 @@ class Encoder:
         self.rate = pv_rate.RateControl() if self.regs['RC_CBR'] else None
         self.force_intra4 = None
 
+        # Rolling intra refresh
+        self.constrained_intra = bool(self.regs['REFRESH_EN'])
+        self.refresh_previous = None
+
     def encode_picture(self, planes, force_idr=False, coefficients=False):
         regs = self.regs
         period = regs['IDR_PERIOD']
-        idr = self.picture_count == 0 or force_idr or (period and self.since_idr == period)
+        idr = self.picture_count == 0 or force_idr or (period and self.since_idr == period
+                                                        and not regs['REFRESH_EN'])
         idr_pic_id = None
         if idr:
             self.since_idr = 0
@@ -152,6 +160,7 @@ class Encoder:
         stream = picture.encode()
         if self.rate is not None:
             stream += self.rate.end_picture(picture, stream)
+        pv_refresh.end_picture(self, picture)
 
         # Shift the reference list
         self.refs = [picture.output] + self.refs[:1]
@@ -220,7 +229,7 @@ class Encoder:
 
         # Write deblocking control, constrained intra and redundant_pic_cnt flags
         pps.flag(1)
-        pps.flag(0)
+        pps.flag(self.constrained_intra)
         pps.flag(0)
         pps.trailing()
         return sps.payload(), pps.payload()
@@ -262,6 +271,10 @@ class Picture:
         if self.rate is not None:
             self.rate.start_picture(self)
 
+        # Rolling intra refresh
+        self.constrained_intra = encoder.constrained_intra
+        self.refresh = pv_refresh.PictureRefresh(encoder, idr, len(refs))
+
     def record(self, col, row, cur_row):
         if col < 0 or col >= self.cols or row < 0:
             return None
@@ -272,6 +285,9 @@ class Picture:
     def upper_records(self, col, row):
         return (self.record(col, row - 1, row), self.record(col + 1, row - 1, row),
                 self.record(col - 1, row - 1, row))
+
+    def intra_record(self, col, row, cur_row):
+        return pv_refresh.intra_neighbour(self.record(col, row, cur_row), self.constrained_intra)
 
     def encode(self):
         if pv_cabac_syntax.is_main(self.regs):
@@ -380,6 +396,7 @@ class Picture:
         luma_decimated = pv_search.decimate(luma)
 
         # Search every active reference
+        refresh = self.refresh.macroblock(col)
         searches = []
         for ref_idx, reference in enumerate(self.search_refs):
             mvp = modified_predictor(up, up_right, up_left, ref_idx)
@@ -389,7 +406,8 @@ class Picture:
             centers.append(((mvp[0] + 2) >> 2, (mvp[1] + 2) >> 2))
             parts, clamped = pv_search.fine_search(reference, luma, col, row, centers, mvp,
                                                    self.search_qp, regs['SEARCH_X'],
-                                                   regs['SEARCH_Y'])
+                                                   regs['SEARCH_Y'],
+                                                   refresh['search_limits'][ref_idx])
             searches.append({'ref': ref_idx, 'mvp': list(mvp), 'coarse': coarse,
                              'centers': [list(center) for center in clamped],
                              'parts': [list(part) for part in parts]})
@@ -402,17 +420,21 @@ class Picture:
         skip_mv = pv_inter.skip_vector(left, up, up_right, up_left)
         choice = pv_inter.inter_decision(self.luma_refs, luma, col, row, searches,
                                          LAMBDA[self.search_qp],
-                                         self.previous_count, self.vector_limit, skip_mv)
+                                         self.previous_count, self.vector_limit, skip_mv,
+                                         refresh)
 
-        # Force P_Skip when the bucket is near full and the vector budget allows one
+        # Force P_Skip when the bucket is near full and the vector budget and refresh allow one
         mb = row * self.cols + col
         if (self.rate is not None and self.rate.forced_skip(self, mb)
-                and (choice['budget'] is None or choice['budget'] >= 1)):
+                and (choice['budget'] is None or choice['budget'] >= 1)
+                and self.refresh.skip_allowed(refresh, skip_mv)):
             choice.update(kind='P_SKIP', cost=0, count=1, sub_kinds=None, refs=[0] * 4,
                           mvs=[tuple(skip_mv)] * 16)
             trace['forced_skip'] = True
         self.previous_count = choice['count']
         self.s2_choice[row][col] = choice
+        if self.refresh.column is not None:
+            trace['refresh'] = self.refresh.trace(col)
         trace['refined'] = choice['refined']
         trace['skip_satd'] = choice['skip_satd']
         trace['s2'] = {'kind': choice['kind'], 'sub_kinds': choice['sub_kinds'],
@@ -424,9 +446,9 @@ class Picture:
 
     def intra_modes(self, col, row, luma, chroma, trace):
         x0, y0 = 16 * col, 16 * row
-        top_ok = row > 0 and self.slice_of_row[row - 1] == self.slice_of_row[row]
-        left_ok = col > 0
-        corner_ok = top_ok and left_ok
+        top_ok = self.intra_record(col, row - 1, row) is not None
+        left_ok = self.intra_record(col - 1, row, row) is not None
+        corner_ok = self.intra_record(col - 1, row - 1, row) is not None
 
         # Predict from unfiltered neighbours
         plane = self.recon[0]
@@ -649,19 +671,22 @@ class Picture:
 
 
 def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None, tokens=None,
-           rate=None, force_intra4=None):
+           rate=None, force_intra4=None, constrained_intra=None):
     """Encode visible-size (Y, Cb, Cr) frames, return (stream, reconstruction, trace)
 
     A list passed as unfiltered receives every picture before deblocking, and a list passed
     as tokens receives the entropy token list of every Main-profile picture. rate replaces the
     QP of every macroblock (pv_rate). force_intra4 is a model-only plan ({'seed': S,
     'share': F}) that codes a random share of the macroblocks Intra_4x4 with random modes, for
-    decoder checks.
+    decoder checks. constrained_intra set to True or False overrides the
+    constrained_intra_pred_flag that the registers give.
     """
     encoder = Encoder(regs)
     if rate is not None:
         encoder.rate = rate
     encoder.force_intra4 = force_intra4
+    if constrained_intra is not None:
+        encoder.constrained_intra = bool(constrained_intra)
     width, height = visible_size(encoder.regs)
     force = set(force_idr)
     stream = b''

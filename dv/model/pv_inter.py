@@ -374,17 +374,22 @@ def partition_blocks(part):
             for x in range(px, px + width, 4)]
 
 
-def choose_mode(refined, lam, previous_count, limit, skip_mv, skip_satd):
+def choose_mode(refined, lam, previous_count, limit, skip_mv, skip_satd, refresh=None):
     """Inter mode choice of S2
 
     refined is the result of refine_macroblock (one or two references), previous_count
     the vector count S2 chose for the previous macroblock of the picture, limit the
     MaxMvsPer2Mb value or None, and skip_satd the 16x16 SATD at skip_mv on reference 0.
-    kind is None when no inter candidate is left.
+    refresh holds the intra refresh limits of the macroblock (pv_refresh). kind is None when
+    no inter candidate is left.
     """
-    num_refs = len(refined)
-    ref_cost = lam * (num_refs == 2)
+    ref_cost = lam * (len(refined) == 2)
     budget = None if limit is None else limit - previous_count
+
+    # Leave out the references that intra refresh does not allow
+    num_refs = len(refined) if refresh is None else refresh['usable'] or len(refined)
+    blocked = refresh is not None and refresh['blocked']
+    skip_limit = None if refresh is None else refresh['skip_limit']
 
     def fits(count):
         return budget is None or count <= budget
@@ -451,11 +456,14 @@ def choose_mode(refined, lam, previous_count, limit, skip_mv, skip_satd):
     # Choose among the modes within the budget
     allowed = [candidate for candidate in candidates if fits(candidate['count'])]
     limited = limited or len(allowed) < len(candidates)
+    if blocked:
+        allowed = []
     best = min(allowed, key=lambda candidate: candidate['cost']) if allowed else None
     j_best = best['cost'] if best else COST_LIMIT
 
     # Test P_Skip
-    if (fits(1) and skip_satd <= j_best
+    skip_fits = not blocked and (skip_limit is None or skip_mv[0] <= skip_limit)
+    if (fits(1) and skip_fits and skip_satd <= j_best
             and skip_satd <= SKIP_SATD_BASE + SKIP_SATD_LAMBDA * lam):
         best = {'kind': 'P_SKIP', 'cost': skip_satd, 'count': 1, 'sub_kinds': None,
                 'refs': [0] * 4, 'mvs': [tuple(skip_mv)] * 16}
@@ -477,11 +485,12 @@ def skip_satd(reference, source, col, row, skip_mv):
     return int(partition_satd(source, prediction))
 
 
-def inter_decision(references, source, col, row, searches, lam, previous_count, limit, skip_mv):
+def inter_decision(references, source, col, row, searches, lam, previous_count, limit, skip_mv,
+                   refresh=None):
     """Everything S2 decides for one macroblock from the integer search result"""
     refined = refine_macroblock(references, source, col, row, searches, lam)
     satd = skip_satd(references[0], source, col, row, skip_mv)
-    choice = choose_mode(refined, lam, previous_count, limit, skip_mv, satd)
+    choice = choose_mode(refined, lam, previous_count, limit, skip_mv, satd, refresh)
     choice['refined'] = refined
     choice['skip_satd'] = satd
     return choice

@@ -3,6 +3,7 @@
 import numpy as np
 
 import pv_macroblock
+import pv_refresh
 from pv_tables import LAMBDA, LUMA_CODING_ORDER
 from pv_xform import forward, inverse, quantize, scale
 
@@ -346,14 +347,15 @@ def i4_work_area(plane, x0, y0, left_mb, up_mb, up_right_mb, up_left_mb):
     return work
 
 
-def i4_macroblock(luma, work, neighbours, left_modes, up_modes, qp, deadzone, choose):
+def i4_macroblock(luma, work, neighbours, left_modes, up_modes, qp, deadzone, choose,
+                  excluded=None):
     """Code the 16 blocks of an Intra_4x4 macroblock in the standard's block order
 
     Every block is predicted from the reconstruction of the blocks before it. work is the
     area of i4_work_area, neighbours the availability (left, up, up_right, up_left) of the
     macroblocks around, and choose(raster, preds, source_block, predicted) gives the mode of
-    a block. Returns the modes, predicted modes, levels (16, 4, 4) in raster order and the
-    16x16 reconstruction.
+    a block. excluded maps a raster index to modes that block must not try. Returns the
+    modes, predicted modes, levels (16, 4, 4) in raster order and the 16x16 reconstruction.
     """
     luma = np.asarray(luma, dtype=np.int64)
     modes = [None] * 16
@@ -363,6 +365,8 @@ def i4_macroblock(luma, work, neighbours, left_modes, up_modes, qp, deadzone, ch
         bx, by = i4_block_position(raster)
         available = i4_availability(raster, *neighbours)
         preds = i4_predictions(*i4_edges(work, raster, available))
+        for mode in (excluded or {}).get(raster, ()):
+            preds.pop(mode, None)
         predicted[raster] = i4_predicted_mode(*i4_neighbour_modes(raster, modes, left_modes,
                                                                   up_modes))
         source = luma[4 * by:4 * by + 4, 4 * bx:4 * bx + 4]
@@ -391,8 +395,8 @@ I4_CODE_BY_CBP = {cbp: code for code, cbp in enumerate(I4_CBP_BY_CODE)}
 
 def i4_neighbour_state(picture, col, row):
     """Macroblock availability (left, up, up_right, up_left) and the neighbour modes"""
-    left = picture.record(col - 1, row, row)
-    up, up_right, up_left = picture.upper_records(col, row)
+    left = picture.intra_record(col - 1, row, row)
+    up, up_right, up_left = (picture.intra_record(col + dx, row - 1, row) for dx in (0, 1, -1))
 
     def modes(rec):
         if rec is None:
@@ -408,8 +412,13 @@ def code_intra4(picture, col, row, luma, chroma, chroma_pred, choose):
     Intra16x16"""
     neighbours, left_modes, up_modes = i4_neighbour_state(picture, col, row)
     work = i4_work_area(picture.recon[0], 16 * col, 16 * row, *neighbours)
+
+    # Keep the upper-right samples outside the refreshed area out of the column edge
+    excluded = None
+    if picture.refresh.column_edge(col) and neighbours[2]:
+        excluded = {pv_refresh.I4_UPPER_RIGHT_BLOCK: pv_refresh.I4_UPPER_RIGHT_MODES}
     result = i4_macroblock(luma, work, neighbours, left_modes, up_modes, picture.mb_qp,
-                           picture.regs['DEADZONE_INTRA'], choose)
+                           picture.regs['DEADZONE_INTRA'], choose, excluded)
     levels = result['luma_levels']
     c_dc, c_ac, c_recon, cbp_chroma = pv_macroblock.code_chroma(chroma, chroma_pred,
                                                                 picture.mb_qpc,

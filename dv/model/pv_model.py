@@ -58,7 +58,8 @@ def _command_encode(args):
     rate = pv_rate.QpPattern.parse(args.qp_pattern) if args.qp_pattern else None
     force_intra4 = json.loads(args.force_intra4) if args.force_intra4 else None
     stream, recon, trace = encode(regs, frames, force_idr, args.trace_coefficients, unfiltered,
-                                  rate=rate, force_intra4=force_intra4)
+                                  rate=rate, force_intra4=force_intra4,
+                                  constrained_intra=True if args.constrained_intra else None)
     with open(args.out, 'wb') as handle:
         handle.write(stream)
     if args.recon:
@@ -85,6 +86,8 @@ def main(argv=None):
     enc.add_argument('--force-idr', default='')
     enc.add_argument('--force-intra4', help='JSON plan {"seed": S, "share": F} that codes a '
                      'random share of the macroblocks Intra_4x4 with random modes')
+    enc.add_argument('--constrained-intra', action='store_true',
+                     help='test hook: constrained_intra_pred_flag 1 without intra refresh')
     enc.add_argument('--out', required=True)
     enc.add_argument('--recon')
     enc.add_argument('--recon-unfiltered', help='write the pictures before deblocking')

@@ -78,17 +78,22 @@ def coarse_search(reference, source_decimated, col, row, search_x, search_y):
     return points
 
 
-def fine_search(reference, source, col, row, centers, mvp, qp, search_x, search_y):
-    """Search +/-3 around each center for all 41 partitions, return per-partition results"""
+def fine_search(reference, source, col, row, centers, mvp, qp, search_x, search_y,
+                refresh_limit=None):
+    """Search +/-3 around each center for all 41 partitions, return per-partition results
+
+    refresh_limit is the largest horizontal vector of a refreshed macroblock (VMAX), or None.
+    """
     lam = LAMBDA[qp]
     limit_x = search_x - FINE_RANGE
     limit_y = search_y - FINE_RANGE
+    right_x = limit_x if refresh_limit is None else min(limit_x, refresh_limit - FINE_RANGE)
     span = 2 * FINE_RANGE + 1
     costs = []
     vectors = []
     clamped = []
     for center_x, center_y in centers:
-        center_x = min(max(center_x, -limit_x), limit_x)
+        center_x = min(max(center_x, -limit_x), right_x)
         center_y = min(max(center_y, -limit_y), limit_y)
         clamped.append((center_x, center_y))
         x0 = 16 * col + center_x - FINE_RANGE

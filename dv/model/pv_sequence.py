@@ -11,14 +11,16 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import pv_cabac_syntax
+import pv_refresh
 from pv_encoder import Encoder, Picture, pad_planes, visible_size
 
 # Fields carried in the SPS or PPS; a change in any of them makes the frame IDR
 IDR_FIELDS = ('MB_COLS', 'MB_ROWS', 'CROP_RIGHT', 'CROP_BOTTOM', 'PROFILE', 'LEVEL_IDC',
-              'TRANSFORM_8X8', 'CHROMA_QP_OFFSET')
+              'TRANSFORM_8X8', 'CHROMA_QP_OFFSET', 'REFRESH_EN')
 
 # Encoder state that lives on across a change of registers
-SEQUENCE_STATE = ('refs', 'since_idr', 'idr_count', 'frame_num', 'picture_count')
+SEQUENCE_STATE = ('refs', 'since_idr', 'idr_count', 'frame_num', 'picture_count',
+                  'refresh_previous')
 
 
 class CutPicture(Picture):
@@ -61,7 +63,8 @@ def encode_cut_picture(encoder, planes, stop_mb, force_idr=False):
     if encoder.rate is not None:
         raise NotImplementedError('a cut picture under rate control is not modelled')
     period = regs['IDR_PERIOD']
-    idr = encoder.picture_count == 0 or force_idr or (period and encoder.since_idr == period)
+    idr = encoder.picture_count == 0 or force_idr or (period and encoder.since_idr == period
+                                                      and not regs['REFRESH_EN'])
     idr_pic_id = None
     if idr:
         encoder.since_idr = 0
@@ -74,6 +77,7 @@ def encode_cut_picture(encoder, planes, stop_mb, force_idr=False):
     picture = CutPicture(stop_mb, encoder, pad_planes(planes, encoder.width, encoder.height), idr,
                          idr_pic_id, qp, encoder.refs[:active_refs], False)
     stream = picture.encode()
+    pv_refresh.end_picture(encoder, picture)
 
     # Advance the counters; the cut picture holds no whole reconstruction
     encoder.refs = []

@@ -26,6 +26,8 @@ from intra4_cases import missing as intra4_missing
 from intra4_cases import model_cases as intra4_model_cases
 from pv_cabac_cases import main_cases
 from pv_rate_cases import missing_qp_features, rate_cases
+from refresh_cases import missing as refresh_missing
+from refresh_cases import model_cases as refresh_model_cases
 
 
 def wait_for_ffmpeg(seconds):
@@ -94,6 +96,8 @@ def run_case(case, casedir, workdir, stride):
         command += ['--qp-pattern', case['qp_pattern']]
     if case.get('force_intra4'):
         command += ['--force-intra4', json.dumps(case['force_intra4'])]
+    if case.get('constrained_intra'):
+        command += ['--constrained-intra']
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode:
         lines = result.stderr.strip().splitlines() or ['exit status %d' % result.returncode]
@@ -123,7 +127,7 @@ def run_case(case, casedir, workdir, stride):
     # Repeat the searches and inter decisions with the scalar cross-check
     counts, errors = crosscheck(os.path.join(casedir, case['regs']),
                                 os.path.join(casedir, case['input']), recon, trace, width, height,
-                                frames, stride, unfiltered)
+                                frames, stride, unfiltered, case.get('constrained_intra'))
     if errors:
         first = errors[0] if len(errors[0]) <= 240 else errors[0][:240] + ' ...'
         return 'cross-check: %s (%d mismatches)' % (first, len(errors)), None
@@ -141,6 +145,7 @@ def run_case(case, casedir, workdir, stride):
                                regs['MB_COLS'] * regs['MB_ROWS'])
     missing += intra4_missing(name, entries, regs.get('SLICE_ROWS', 0),
                               case.get('intra4_targets', ()))
+    missing += refresh_missing(case, entries, regs)
     if missing:
         return 'targets not reached: %s' % ', '.join(missing), None
     return None, ('bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
@@ -190,6 +195,7 @@ def main():
     cases += main_cases(cases, casedir) + rate_cases(cases, casedir)
     cases += model_cases(cases, casedir)
     cases += intra4_model_cases(cases, casedir)
+    cases += refresh_model_cases(cases, casedir)
     if args.cases:
         unknown = set(args.cases) - {case['name'] for case in cases}
         if unknown:
