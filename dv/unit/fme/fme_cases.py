@@ -4,11 +4,14 @@
 import os
 import sys
 
+from types import SimpleNamespace
+
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
 
 import pv_inter  # noqa: E402
+import pv_refresh  # noqa: E402
 from pv_tables import LAMBDA  # noqa: E402
 
 KIND_CODE = {'P_SKIP': 0, 'P_16X16': 1, 'P_16X8': 2, 'P_8X16': 3, 'P_8X8': 4, 'I16': 7}
@@ -143,12 +146,23 @@ def run_case(rng, out, index, case):
 
     refs = case['refs']
     limit = pv_inter.vector_limit(case['level'])
+
+    # Place the refresh column after the one given for the previous picture
+    refresh = None
+    search_x = case.get('search_x', SEARCH_X)
+    if 'refresh' in case:
+        width_cols, previous = case['refresh']
+        encoder = SimpleNamespace(regs={'REFRESH_EN': 1, 'MB_COLS': case['cols'],
+                                        'SEARCH_X': search_x, 'REFRESH_COLS': width_cols},
+                                  refresh_previous=previous)
+        refresh = pv_refresh.PictureRefresh(encoder, refs == 0, refs)
     records = {}
     choices = {}
     previous_count = 0
     lines = []
     seen = {'skip': 0, 'none': 0, 'fallback': 0, 'modes': set(), 'ref1': 0, 'fallback_at_4': 0,
             'pair_at_2': 0, 'skip_at_bound': 0, 'skip_at_tie': 0}
+    seen.update(column=0, refreshed=0, ref1_excluded=0, skip_excluded=0)
     for mb in range(case['cols'] * case['rows']):
         col, row = mb % case['cols'], mb // case['cols']
         slice_top = row == 0 or (case['slice_rows'] and row % case['slice_rows'] == 0)
@@ -172,9 +186,14 @@ def run_case(rng, out, index, case):
         mvps = []
         searches = []
         vectors = []
+        limits = refresh.macroblock(col) if refresh is not None else None
         for ref in range(2):
             mvp = pv_inter.modified_predictor(up, up_right, up_left, ref)
             vec = integer_vectors(rng, scenario, shift if ref == 0 else (-shift[0], shift[1]))
+
+            # Hold the vectors of a refreshed macroblock to VMAX, as the integer search does
+            if limits is not None and ref < refs and limits['search_limits'][ref] is not None:
+                vec = [(min(v[0], limits['search_limits'][ref]), v[1]) for v in vec]
 
             # Identical references with the same vectors and predictor tie on every cost
             if ref == 1 and case.get('same_refs'):
@@ -199,7 +218,13 @@ def run_case(rng, out, index, case):
         source = src[16 * row:16 * row + 16, 16 * col:16 * col + 16].astype(np.int64)
         skip_mv = pv_inter.skip_vector(left, up, up_right, up_left)
         choice = pv_inter.inter_decision(refs_pics[:refs], source, col, row, searches[:refs], lam,
-                                         previous_count, limit, skip_mv)
+                                         previous_count, limit, skip_mv, limits)
+        if limits is not None:
+            seen['column'] += limits['role'] == pv_refresh.COLUMN
+            seen['refreshed'] += limits['role'] == pv_refresh.REFRESHED
+            seen['ref1_excluded'] += limits['role'] == pv_refresh.REFRESHED and limits['usable'] < refs
+            seen['skip_excluded'] += (limits['skip_limit'] is not None
+                                      and skip_mv[0] > limits['skip_limit'])
         choices[mb] = choice
         rec = final_record(rng, choice, refs)
         records[mb] = rec
@@ -240,7 +265,17 @@ def run_case(rng, out, index, case):
         previous_count = choice['count']
 
     header = (f"{case['cols']} {case['rows']} {refs} {case['level']} {case['slice_rows']} "
-              f"{len(lines)}")
+              f"{len(lines)} ")
+    if refresh is not None and refresh.column is not None:
+        areas = list(refresh.areas) + [0, 0]
+        header += f"1 {search_x} {refresh.column[0]} {refresh.column[1]} {areas[0]} {areas[1]}"
+    else:
+        header += f"{int(refresh is not None)} {search_x} 0 0 0 0"
+    if refresh is not None:
+        print(f"fme cases: case {index} refresh column {refresh.column}, areas {refresh.areas}: "
+              f"{seen['column']} column and {seen['refreshed']} refreshed macroblocks, "
+              f"{seen['ref1_excluded']} without reference 1, {seen['skip_excluded']} with P_Skip "
+              f"beyond the limit", flush=True)
     print(f"fme cases: case {index} {case['name']}: {len(lines)} macroblocks, {seen['skip']} P_Skip, "
           f"{seen['none']} without inter candidate, {seen['fallback']} held to 8x8, modes {sorted(seen['modes'])}, "
           f"{seen['ref1']} using reference 1, {seen['fallback_at_4']} held to 8x8 at a budget of 4, "
@@ -279,6 +314,15 @@ CASES = [
      'style': 'flat', 'scenario': 'mixed', 'qps': [28, 51, 0]},
     {'name': '1920x32 strip, two references', 'cols': 120, 'rows': 2, 'refs': 2, 'level': 40,
      'slice_rows': 1, 'style': 'texture', 'scenario': 'mixed', 'qps': [28, 51, 0, 33]},
+    {'name': 'refresh column 5 to 7, two references', 'cols': 9, 'rows': 3, 'refs': 2, 'level': 40,
+     'slice_rows': 0, 'style': 'texture', 'scenario': 'mixed', 'qps': [28, 0, 40],
+     'refresh': (2, (3, 5))},
+    {'name': 'refresh column 2 to 5 after a sweep start, narrow search', 'cols': 7, 'rows': 3,
+     'refs': 2, 'level': 31, 'slice_rows': 1, 'style': 'texture', 'scenario': 'mixed',
+     'qps': [20, 0], 'refresh': (3, (0, 2)), 'search_x': 8},
+    {'name': 'refresh column 3 to 4, one reference, search range 12', 'cols': 5, 'rows': 3,
+     'refs': 1, 'level': 40, 'slice_rows': 0, 'style': 'texture', 'scenario': 'motion',
+     'qps': [28], 'refresh': (1, (2, 3)), 'search_x': 12},
 ]
 
 
@@ -288,13 +332,15 @@ def main():
     rng = np.random.default_rng(20261220)
     blocks = []
     totals = {'skip': 0, 'none': 0, 'fallback': 0, 'modes': set(), 'fallback_at_4': 0, 'pair_at_2': 0,
-              'skip_at_bound': 0, 'skip_at_tie': 0}
+              'skip_at_bound': 0, 'skip_at_tie': 0, 'column': 0, 'refreshed': 0, 'ref1_excluded': 0,
+              'skip_excluded': 0}
     for index, case in enumerate(CASES):
         header, lines, seen = run_case(rng, out, index, case)
         blocks.append(header + '\n' + '\n'.join(lines))
         totals['skip'] += seen['skip']
         totals['none'] += seen['none']
-        for key in ('fallback', 'fallback_at_4', 'pair_at_2', 'skip_at_bound', 'skip_at_tie'):
+        for key in ('fallback', 'fallback_at_4', 'pair_at_2', 'skip_at_bound', 'skip_at_tie',
+                    'column', 'refreshed', 'ref1_excluded', 'skip_excluded'):
             totals[key] += seen[key]
         totals['modes'] |= seen['modes']
     with open(os.path.join(out, 'cases.txt'), 'w') as f:
@@ -303,7 +349,8 @@ def main():
     # The cases must reach every mode, P_Skip and an empty budget
     missing = {'P_SKIP', 'P_16X16', 'P_16X8', 'P_8X16', 'P_8X8'} - totals['modes']
     unreached = [key for key in ('none', 'fallback', 'fallback_at_4', 'pair_at_2', 'skip_at_bound',
-                                 'skip_at_tie') if totals[key] == 0]
+                                 'skip_at_tie', 'column', 'refreshed', 'ref1_excluded',
+                                 'skip_excluded') if totals[key] == 0]
     if missing or unreached:
         print(f'fme cases: not reached: {sorted(missing) + unreached}')
         sys.exit(1)

@@ -93,6 +93,12 @@ module tb_fme;
   int errors = 0;
   int checked = 0;
   int kinds_seen[8];
+  int refresh_en;
+  int search_x;
+  int refresh_start;
+  int refresh_stop;
+  int refresh_end0;
+  int refresh_end1;
   int no_candidate = 0;
   longint cyc = 0;
 
@@ -115,7 +121,9 @@ module tb_fme;
     int got;
     string base;
     got = $fscanf(case_fd, "%d %d %d %d %d %d", cols, rows, refs, level, slice_rows, num_mbs);
-    if (got != 6 || num_mbs > MAX_MBS) begin
+    got += $fscanf(case_fd, "%d %d %d %d %d %d", refresh_en, search_x, refresh_start, refresh_stop,
+                   refresh_end0, refresh_end1);
+    if (got != 12 || num_mbs > MAX_MBS) begin
       $display("TEST FAILED: bad header of case %0d", k);
       $finish;
     end
@@ -468,6 +476,12 @@ module tb_fme;
             cfg.level_idc <= 8'(level);
             frame.idr <= (refs == 0);
             frame.num_refs_active <= 2'(refs);
+            cfg.refresh_en <= refresh_en != 0;
+            cfg.search_x <= 7'(search_x);
+            frame.refresh.start <= mb_col_t'(refresh_start);
+            frame.refresh.stop <= mb_col_t'(refresh_stop);
+            frame.refresh.ref_end[0] <= mb_col_t'(refresh_end0);
+            frame.refresh.ref_end[1] <= mb_col_t'(refresh_end1);
           end
         end
         pred_rows_seen = 0;
