@@ -12,6 +12,7 @@ import pv_inter  # noqa: E402
 import pv_intra  # noqa: E402
 import pv_encoder  # noqa: E402
 import pv_macroblock  # noqa: E402
+import pv_refresh  # noqa: E402
 from pv_tables import LAMBDA, LUMA_CODING_ORDER, chroma_qp  # noqa: E402
 from xfm_model import MODE_INTER, MODE_INTRA16, MODE_NONE, code_macroblock, random_motion  # noqa: E402
 
@@ -61,6 +62,19 @@ PICTURES = [
     (11, 9, 0, False, 30, 0, 2),
     (11, 9, 0, False, 26, 2, 2),
 ]
+
+# Pictures with rolling intra refresh, whose refresh column [start, stop) begins a sweep
+REFRESH_PICTURES = {
+    19: (0, 3),
+    20: (0, 2),
+    21: (0, 6),
+}
+PICTURES += [
+    (11, 9, 2, False, 28, 4, 2),
+    (4, 3, 0, False, 30, 0, 1),
+    (11, 9, 0, False, 24, 0, 2),
+]
+INTRA_KINDS = ("I16", "I4", "PCM")
 
 
 def clamp(v, lo, hi):
@@ -139,7 +153,8 @@ def main():
     schedule = []
     stats = dict(escaped=0, mbs=0, intra=0, skip=0, repaired=0, promoted=0, inter=0, pcm=0, pictures=0,
                  upper_left_used=0, cost_ties=0, i4=0, i4_ties=0, luma_ties=0, chroma_ties=0, inter_pcm=0, no_candidate=0,
-                 repaired_left_parts=0, skip_left_parts=0, kept_unpromoted=0, kinds={}, sub_kinds=[0] * 4)
+                 repaired_left_parts=0, skip_left_parts=0, kept_unpromoted=0, kinds={}, sub_kinds=[0] * 4,
+                 constrained_hidden=0, column=0, column_edge=0)
     luma_modes = [0, 0, 0, 0]
     chroma_modes = [0, 0, 0, 0]
 
@@ -166,8 +181,10 @@ def main():
                 ref_bytes += [int(v) for v in plane.flatten()]
 
         first_mb = len(mb_words) // MB_WORDS
+        refresh = REFRESH_PICTURES.get(pic_index)
+        refresh_words = [refresh[0], refresh[1], 0, 0, 1] if refresh else [0] * 5
         frame_words += [cols, rows, slice_rows, int(idr), offset & 0x1F, dz_intra, dz_inter, first_mb,
-                        cols * rows, num_refs] + [0] * (FRAME_WORDS - 10)
+                        cols * rows, num_refs] + refresh_words + [0] * (FRAME_WORDS - 15)
         stats["pictures"] += 1
 
         recon_y = np.zeros((height, width), dtype=np.int64)
@@ -186,16 +203,36 @@ def main():
             left_ok = col > 0
             right_ok = top_ok and col + 1 < cols
 
+            # Final records of the neighbours
+            rec_left = records.get(mb - 1) if left_ok else None
+            rec_above = records.get(mb - cols) if top_ok else None
+            rec_above_right = records.get(mb - cols + 1) if right_ok else None
+            rec_above_left = records.get(mb - cols - 1) if top_ok and left_ok else None
+
+            # Hide inter neighbours from intra prediction under constrained intra prediction
+            def intra_ok(ok, rec):
+                return ok and (refresh is None or rec["kind"] in INTRA_KINDS)
+
+            top_i = intra_ok(top_ok, rec_above)
+            left_i = intra_ok(left_ok, rec_left)
+            right_i = intra_ok(right_ok, rec_above_right)
+            corner_i = intra_ok(top_ok and left_ok, rec_above_left) and top_i and left_i
+            column = refresh is not None and refresh[0] <= col < refresh[1]
+            column_edge = refresh is not None and col == refresh[1] - 1 and refresh[1] < cols
+            if refresh is not None:
+                stats["constrained_hidden"] += int(top_ok and not top_i) + int(left_ok and not left_i)
+                stats["column"] += int(column)
+
             # Source and neighbours
             sy = src_y[16 * row:16 * row + 16, 16 * col:16 * col + 16]
             scb = src_c[0][8 * row:8 * row + 8, 8 * col:8 * col + 8]
             scr = src_c[1][8 * row:8 * row + 8, 8 * col:8 * col + 8]
-            top = recon_y[16 * row - 1, 16 * col:16 * col + 16] if top_ok else None
-            left = recon_y[16 * row:16 * row + 16, 16 * col - 1] if left_ok else None
-            corner = int(recon_y[16 * row - 1, 16 * col - 1]) if top_ok and left_ok else None
-            ctop = [p[8 * row - 1, 8 * col:8 * col + 8] if top_ok else None for p in recon_c]
-            cleft = [p[8 * row:8 * row + 8, 8 * col - 1] if left_ok else None for p in recon_c]
-            ccorner = [int(p[8 * row - 1, 8 * col - 1]) if top_ok and left_ok else None for p in recon_c]
+            top = recon_y[16 * row - 1, 16 * col:16 * col + 16] if top_i else None
+            left = recon_y[16 * row:16 * row + 16, 16 * col - 1] if left_i else None
+            corner = int(recon_y[16 * row - 1, 16 * col - 1]) if corner_i else None
+            ctop = [p[8 * row - 1, 8 * col:8 * col + 8] if top_i else None for p in recon_c]
+            cleft = [p[8 * row:8 * row + 8, 8 * col - 1] if left_i else None for p in recon_c]
+            ccorner = [int(p[8 * row - 1, 8 * col - 1]) if corner_i else None for p in recon_c]
 
             # Intra 16x16 and chroma mode choice
             choice = pv_intra.choose_modes(sy, (scb, scr), (top, left, corner),
@@ -206,19 +243,18 @@ def main():
             stats["luma_ties"] += int(luma_sads.count(min(luma_sads)) > 1)
             stats["chroma_ties"] += int(chroma_sads.count(min(chroma_sads)) > 1)
 
-            # Final records of the neighbours
-            rec_left = records.get(mb - 1) if left_ok else None
-            rec_above = records.get(mb - cols) if top_ok else None
-            rec_above_right = records.get(mb - cols + 1) if right_ok else None
-            rec_above_left = records.get(mb - cols - 1) if top_ok and left_ok else None
-
             # Intra 4x4 on the final reconstruction around the macroblock, Intra16x16 on a tie
-            i4_neighbours = (left_ok, top_ok, right_ok, top_ok and left_ok)
+            i4_neighbours = (left_i, top_i, right_i, corner_i)
             work = pv_intra.i4_work_area(recon_y, 16 * col, 16 * row, *i4_neighbours)
             block_costs = [None] * 16
-            i4 = pv_intra.i4_macroblock(sy, work, i4_neighbours, i4_modes_of(rec_left),
-                                        i4_modes_of(rec_above), qp, dz_intra,
-                                        pv_intra.cost_chooser(lam, block_costs))
+            excluded = None
+            if column_edge and right_i:
+                excluded = {pv_refresh.I4_UPPER_RIGHT_BLOCK: pv_refresh.I4_UPPER_RIGHT_MODES}
+                stats["column_edge"] += 1
+            i4 = pv_intra.i4_macroblock(sy, work, i4_neighbours,
+                                        i4_modes_of(rec_left if left_i else None),
+                                        i4_modes_of(rec_above if top_i else None), qp, dz_intra,
+                                        pv_intra.cost_chooser(lam, block_costs), excluded)
             j_i4 = (sum(min(costs.values()) for costs in block_costs)
                     + pv_intra.I4_LAMBDA_MACROBLOCK * lam)
             i4_wins = j_i4 < j_intra
@@ -259,6 +295,10 @@ def main():
                 elif draw < 0.97:
                     kind = ["P_16X16", "P_16X8", "P_8X16", "P_8X8", "P_8X8"][int(rng.integers(0, 5))]
                     sub_kinds, refs, mvs = random_motion(rng, kind, num_refs, small_vector)
+
+                # S2 gives a column macroblock no inter candidate
+                if column:
+                    kind = None
                 draw = rng.random()
                 if kind is None:
                     cost = COST_LIMIT
@@ -433,7 +473,12 @@ def main():
           f"inter I_PCM {stats['inter_pcm']}")
 
     # Stop when the vectors miss a case the testbench must see
+    print(f"intra model: rolling intra refresh: {stats['column']} column macroblocks, "
+          f"{stats['constrained_hidden']} inter neighbours hidden, {stats['column_edge']} column "
+          f"edges with an intra upper-right neighbour")
     needed = dict(skip=stats["skip"], repaired=stats["repaired"], promoted=stats["promoted"],
+                  column=stats["column"], constrained_hidden=stats["constrained_hidden"],
+                  column_edge=stats["column_edge"],
                   repaired_left_parts=stats["repaired_left_parts"], skip_left_parts=stats["skip_left_parts"],
                   no_candidate=stats["no_candidate"], kept_unpromoted=stats["kept_unpromoted"])
     needed.update({kind: stats["kinds"].get(kind, 0) for kind in ("P_16X16",) + PARTITIONED})

@@ -6,7 +6,7 @@ module tb_intra;
 
   localparam int SLOT = 800;
   localparam int MAX_PICS = 32;
-  localparam int MAX_MBS = 1024;
+  localparam int MAX_MBS = 2048;
   localparam int MAX_SLOTS = 2048;
   localparam int MB_WORDS = 1666;
   localparam int PARAM_BASE = 0;
@@ -110,6 +110,9 @@ module tb_intra;
     cfg.slot_cycles       = slot_cycle_t'(SLOT);
     frame.idr             = frame_word(pic, 3) != 0;
     frame.num_refs_active = 2'(frame_word(pic, 9));
+    frame.refresh.start   = mb_col_t'(frame_word(pic, 10));
+    frame.refresh.stop    = mb_col_t'(frame_word(pic, 11));
+    cfg.refresh_en        = frame_word(pic, 14) != 0;
     frame_start           = running && cyc_r == 0 && slot_r < num_slots && slots[slot_r][20];
     s3.start              = running && cyc_r == 0;
     s3.bubble             = s3_mb < 0;

@@ -148,10 +148,12 @@ def take_decoded_qp(picture, rec, mb):
     if rec["kind"] != "PCM":
         mb["qp"] = rec["qp"]
 
-def i4_allowed(raster, has_left, has_up, has_up_right):
+def i4_allowed(raster, has_left, has_up, has_up_right, has_corner=None):
     """Intra 4x4 modes whose samples are available, so that a decoder accepts the stream"""
+    if has_corner is None:
+        has_corner = has_left and has_up
     top, _, left, corner = pv_intra.i4_availability(raster, has_left, has_up, has_up_right,
-                                                    has_left and has_up)
+                                                    has_corner)
     return ([2] + [0, 3, 7] * top + [1, 8] * left + [4, 5, 6] * (top and left and corner))
 
 
@@ -180,8 +182,8 @@ def rbsp_units(stream):
     return units
 
 
-def model_registers(cfg):
-    return {"MB_COLS": cfg["cols"], "MB_ROWS": cfg["rows"], "LEVEL_IDC": cfg["level"],
+def model_registers(cfg, refresh=0):
+    return {"REFRESH_EN": refresh, "REFRESH_COLS": 1, "MB_COLS": cfg["cols"], "MB_ROWS": cfg["rows"], "LEVEL_IDC": cfg["level"],
             "PROFILE": cfg["profile"],
             "CROP_RIGHT": cfg["crop_right"], "CROP_BOTTOM": cfg["crop_bottom"],
             "CHROMA_QP_OFFSET": cfg["chroma_qp_offset"], "SLICE_ROWS": cfg["slice_rows"],
@@ -197,7 +199,7 @@ def code_picture(pic_cfg, mbs, cfg, patterns):
     so the picture ends with a frame-end marker instead of the frame flag."""
     if cfg["profile"] == pv_cabac_syntax.PROFILE_MAIN:
         return code_picture_main(pic_cfg, mbs, cfg, patterns)
-    encoder = pv_encoder.Encoder(model_registers(cfg))
+    encoder = pv_encoder.Encoder(model_registers(cfg, pic_cfg["refresh"]))
     encoder.frame_num = pic_cfg["frame_num"]
     idr = pic_cfg["idr"]
     nals = [(header, bits, 1) for header, bits in rbsp_units(encoder.parameter_sets())] if idr else []
@@ -242,7 +244,7 @@ def code_picture_main(pic_cfg, mbs, cfg, patterns):
 
     Every slice, including the one an error cuts short, ends with end_of_slice_flag 1 on its
     last coded macroblock, because the block closes it before the next slice or at frame end."""
-    encoder = pv_encoder.Encoder(model_registers(cfg))
+    encoder = pv_encoder.Encoder(model_registers(cfg, pic_cfg["refresh"]))
     encoder.frame_num = pic_cfg["frame_num"]
     idr = pic_cfg["idr"]
     tokens = []
@@ -582,7 +584,16 @@ def main():
             (True, 0, 2, 1, 27, total, 0, KINDS_I4_IDR, {}),
             (False, 1, 0, 1, 30, total, 0, KINDS_I4, {}),
             (False, 2, 0, 2, 24, total, 0, KINDS_I4, {})]
-    for idr, frame_num, idr_pic_id, refs, qp, coded, close, kinds, worst in plan:
+
+    # Intra 4x4 with constrained intra prediction, as rolling intra refresh codes it
+    refresh_from = len(plan)
+    if not args.main:
+        plan += [(True, 0, 3, 1, 28, total, 0, KINDS_I4_IDR, {}),
+                 (False, 1, 0, 1, 30, total, 0, KINDS_I4, {}),
+                 (False, 2, 0, 2, 26, total, 0, KINDS_I4, {})]
+    constrained_neighbours = 0
+    for number, (idr, frame_num, idr_pic_id, refs, qp, coded, close, kinds, worst) in enumerate(plan):
+        refresh = int(number >= refresh_from)
         mbs = []
         for row in range(cfg["rows"]):
             for col in range(cfg["cols"]):
@@ -612,8 +623,21 @@ def main():
                     mb = random_mb(rng, kind, col, row, qp, refs, dense)
                 has_up = row % cfg["slice_rows"] != 0
                 has_left = col > 0
-                luma_modes = [2] + [0] * has_up + [1] * has_left + [3] * (has_up and has_left)
-                chroma_modes = [0] + [1] * has_left + [2] * has_up + [3] * (has_up and has_left)
+                has_up_right = has_up and col + 1 < cfg["cols"]
+                has_corner = has_up and has_left
+
+                # Leave out the inter neighbours under constrained intra prediction
+                if refresh:
+                    def intra_at(dx, dy):
+                        return mbs[(row + dy) * cfg["cols"] + col + dx]["kind"] in INTRA
+
+                    has_corner = has_corner and intra_at(-1, -1)
+                    has_up_right = has_up_right and intra_at(1, -1)
+                    has_up = has_up and intra_at(0, -1)
+                    has_left = has_left and intra_at(-1, 0)
+                    has_corner = has_corner and has_up and has_left
+                luma_modes = [2] + [0] * has_up + [1] * has_left + [3] * has_corner
+                chroma_modes = [0] + [1] * has_left + [2] * has_up + [3] * has_corner
                 if (row, col) not in worst:
                     mb["i16"] = rng.choice(luma_modes)
                     mb["cmode"] = rng.choice(chroma_modes)
@@ -621,14 +645,22 @@ def main():
 
                 mb["i4_modes"] = [0] * 16
                 if kind == "I4":
-                    mb["i4_modes"] = [rng.choice(i4_allowed(raster, has_left, has_up,
-                                                            has_up and col + 1 < cfg["cols"]))
+                    mb["i4_modes"] = [rng.choice(i4_allowed(raster, has_left, has_up, has_up_right,
+                                                            has_corner))
                                       for raster in range(16)]
                 mbs.append(mb)
         if not idr and frame_num == 8:
             single_quadrant(mbs)
         pic = {"idr": idr, "frame_num": frame_num, "idr_pic_id": idr_pic_id, "num_refs": refs,
-               "coded": coded, "close": close}
+               "coded": coded, "close": close, "refresh": refresh}
+        for mb in mbs if refresh else ():
+            if mb["kind"] != "I4":
+                continue
+            left = mbs[mb["row"] * cfg["cols"] + mb["col"] - 1] if mb["col"] > 0 else None
+            up = (mbs[(mb["row"] - 1) * cfg["cols"] + mb["col"]]
+                  if mb["row"] % cfg["slice_rows"] != 0 else None)
+            constrained_neighbours += any(n is not None and n["kind"] not in INTRA
+                                          for n in (left, up))
         pictures.append((pic, mbs, code_picture(pic, mbs, cfg, patterns)))
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -638,7 +670,7 @@ def main():
                 "{deblock_idc} {alpha} {beta} {profile}\n".format(**cfg))
         for pic, mbs, _ in pictures:
             f.write(f"F {int(pic['idr'])} {pic['frame_num']} {pic['idr_pic_id']} {pic['num_refs']} "
-                    f"{pic['coded']} {pic['close']}\n")
+                    f"{pic['coded']} {pic['close']} {pic['refresh']}\n")
             for mb in mbs[:pic["coded"]]:
                 kinds_seen.add(mb["kind"] if mb["kind"] != "P_8X8" else tuple(mb["sub_kinds"]))
             for mb in mbs:
@@ -660,11 +692,16 @@ def main():
     print(f"gen: {len(pictures)} pictures, {count} NAL units")
     print(f"gen: kinds {' '.join(kinds)}, sub-types {' '.join(sub_kinds)}")
     print(f"gen: {len(patterns)} of {len(PATTERNS)} neighbour patterns reached")
+    if not args.main:
+        print(f"gen: {constrained_neighbours} Intra 4x4 macroblocks next to inter ones under "
+              f"constrained intra prediction")
 
     # Refuse stimulus that misses a kind, a sub-type or a neighbour pattern
     missing = [name for name in PATTERNS if name not in patterns]
     missing += [kind for kind in KIND_CODE if kind not in kinds]
     missing += [sub_kind for sub_kind in SUB_KINDS if sub_kind not in sub_kinds]
+    if not args.main and constrained_neighbours == 0:
+        missing.append("Intra 4x4 next to an inter macroblock under constrained intra prediction")
     if args.main:
         seen = reached_increments(pictures)
         print(f"gen: {len(seen & set(INCREMENTS))} of {len(INCREMENTS)} context increments reached")

@@ -57,6 +57,7 @@ module tb_syn;
   int           pic_refs         [MAX_PICS];
   int           pic_coded        [MAX_PICS];
   int           pic_close        [MAX_PICS];
+  int           pic_refresh      [MAX_PICS];
   int           mb_kind          [MAX_PICS] [MAX_MBS];
   int           mb_i16           [MAX_PICS] [MAX_MBS];
   int           mb_cmode         [MAX_PICS] [MAX_MBS];
@@ -165,14 +166,19 @@ module tb_syn;
         mb = 0;
         code = $fscanf(
             fd,
-            "%d %d %d %d %d %d\n",
+            "%d %d %d %d %d %d %d\n",
             pic_idr[pic],
             pic_frame_num[pic],
             pic_idr_id[pic],
             pic_refs[pic],
             pic_coded[pic],
-            pic_close[pic]
+            pic_close[pic],
+            pic_refresh[pic]
         );
+        if (code != 7) begin
+          $display("TEST FAILED: unparsed picture line in stim.txt");
+          $finish;
+        end
       end else if (tag == "M") begin
         code = $fscanf(
             fd,
@@ -350,6 +356,7 @@ module tb_syn;
     end_slot = coded + ((pic_close[pic] == 2) ? 1 : 0);
     frame = '0;
     frame.idr = pic_idr[pic][0];
+    cfg.refresh_en = pic_refresh[pic] != 0;
     frame.frame_num = 4'(pic_frame_num[pic]);
     frame.idr_pic_id = 16'(pic_idr_id[pic]);
     frame.num_refs_active = 2'(pic_refs[pic]);
