@@ -419,6 +419,19 @@ class Checker:
         self.counts = {'searches': 0, 'refinements': 0, 'choices': 0, 'residuals': 0, 'intra': 0,
                        'intra4': 0}
 
+        # Follow the refresh column from picture to picture
+        self.columns = {}
+        previous = None
+        for frame in sorted(self.by_frame):
+            if self.by_frame[frame][(0, 0)]['idr'] or not self.regs['REFRESH_EN']:
+                previous = None
+                continue
+            start = previous[1] if previous is not None and previous[1] < self.cols else 0
+            end = min(self.cols, start + self.regs['REFRESH_COLS'])
+            areas = [start, previous[0]] if start > 0 else []
+            self.columns[frame] = (start, end, areas)
+            previous = (start, end)
+
     def neighbour(self, frame, col, row, cur_row):
         if col < 0 or col >= self.cols or row < 0:
             return None
@@ -442,6 +455,24 @@ class Checker:
         if not self.inter(entry):
             return (-1, [0, 0])
         return (entry['refs'][quadrant_of(block)], list(entry['mvs'][block]))
+
+    def refresh_of(self, frame, col):
+        """None for a macroblock outside any refresh rule, else its role and, for a refreshed
+        one, (VMAX, XMAX) of each reference it may use, from reference 0 on"""
+        if frame not in self.columns:
+            return None
+        start, end, areas = self.columns[frame]
+        if start <= col < end:
+            return {'role': 'column', 'limits': []}
+        if col >= start:
+            return None
+        limits = []
+        for ref, area_end in enumerate(areas[:len(self.by_frame[frame][(0, 0)]['search'])]):
+            distance = area_end - col
+            if distance < 1 or (distance == 1 and self.regs['SEARCH_X'] < 13):
+                break
+            limits.append((16 * distance - 23, 64 * distance - 88))
+        return {'role': 'refreshed', 'limits': limits}
 
     def source_planes(self, frame):
         planes = []
@@ -498,7 +529,11 @@ class Checker:
             # Search around the clamped centers
             centers = [(2 * point['dx'], 2 * point['dy']) for point in coarse]
             centers.append(((mvp[0] + 2) >> 2, (mvp[1] + 2) >> 2))
-            centers = [[min(max(cx, -sx + 3), sx - 3), min(max(cy, -sy + 3), sy - 3)]
+            right = sx - 3
+            refresh = self.refresh_of(frame, col)
+            if refresh and refresh['role'] == 'refreshed' and ref_idx < len(refresh['limits']):
+                right = min(right, refresh['limits'][ref_idx][0] - 3)
+            centers = [[min(max(cx, -sx + 3), right), min(max(cy, -sy + 3), sy - 3)]
                        for cx, cy in centers]
             best = [None] * 41
             for k, (cx, cy) in enumerate(centers):
@@ -549,10 +584,21 @@ class Checker:
                               entry['refined'][ref_idx][part], expected)
         self.counts['refinements'] += 1
 
-    def expected_choice(self, entry, lam, previous_count, skip_mv, skip_satd):
+    def expected_choice(self, entry, lam, previous_count, skip_mv, skip_satd, refresh=None):
         refined = entry['refined']
         refs = range(len(refined))
         two = 1 if len(refined) == 2 else 0
+
+        # Intra refresh: no candidate in the column, usable references and the skip limit
+        closed = False
+        skip_ok = True
+        if refresh is not None and refresh['role'] == 'column':
+            closed = True
+        elif refresh is not None:
+            closed = not refresh['limits']
+            if refresh['limits']:
+                refs = range(len(refresh['limits']))
+                skip_ok = skip_mv[0] <= refresh['limits'][0][1]
         level = self.regs['LEVEL_IDC']
         limit = 16 if level >= 31 else 32 if level == 30 else None
         budget = None if limit is None else limit - previous_count
@@ -640,10 +686,11 @@ class Checker:
 
         best = None
         for mode in modes:
-            if allowed(mode[2]) and (best is None or mode[1] < best[1]):
+            if allowed(mode[2]) and not closed and (best is None or mode[1] < best[1]):
                 best = mode
         j_best = best[1] if best else 262143
-        if allowed(1) and skip_satd <= j_best and skip_satd <= 256 + 64 * lam:
+        if (allowed(1) and not closed and skip_ok and skip_satd <= j_best
+                and skip_satd <= 256 + 64 * lam):
             best = ('P_SKIP', skip_satd, 1, None, [0] * 4, [list(skip_mv)] * 16)
         if best is None:
             best = (None, 262143, 0, None, [-1] * 4, [[0, 0]] * 16)
@@ -674,7 +721,8 @@ class Checker:
         skip_satd = satd(block, prediction)
         if skip_satd != entry['skip_satd']:
             self.fail(frame, col, row, 'skip SATD', entry['skip_satd'], skip_satd)
-        expected = self.expected_choice(entry, lam, previous, skip_mv, skip_satd)
+        refresh = self.refresh_of(frame, col)
+        expected = self.expected_choice(entry, lam, previous, skip_mv, skip_satd, refresh)
         if expected != entry['s2']:
             self.fail(frame, col, row, 'S2 choice', entry['s2'], expected)
         self.counts['choices'] += 1
@@ -696,6 +744,17 @@ class Checker:
             kinds = ('PCM',)
         if entry['kind'] not in kinds:
             self.fail(frame, col, row, 'final kind', entry['kind'], kinds)
+
+        # Hold the coded vectors of a refreshed macroblock to the limit of their reference
+        if refresh is not None and refresh['role'] == 'column' and self.inter(entry):
+            self.fail(frame, col, row, 'column macroblock kind', entry['kind'], 'intra')
+        if refresh is not None and refresh['role'] == 'refreshed' and self.inter(entry):
+            for block in range(16):
+                ref, mv = self.motion(entry, block)
+                if ref >= len(refresh['limits']) or mv[0] > refresh['limits'][ref][1]:
+                    self.fail(frame, col, row, 'refresh limit of block %d' % block, (ref, mv),
+                              refresh['limits'])
+                    break
         if self.inter(entry) and (entry['mvs'] != s2['mvs'] or entry['refs'] != s2['refs']):
             self.fail(frame, col, row, 'final vectors', (entry['refs'], entry['mvs']),
                       (s2['refs'], s2['mvs']))
@@ -788,6 +847,12 @@ class Checker:
 
             preds = intra4_candidates(p, have_top, available(bx, by, -1, 0, index),
                                       available(bx, by, -1, -1, index))
+
+            # Drop the modes that would read past the refresh column
+            start, end, _ = self.columns.get(frame, (0, self.cols, []))
+            if (bx, by) == (3, 0) and have_right and end < self.cols and col == end - 1:
+                preds.pop(3, None)
+                preds.pop(7, None)
             mode_a, mode_b = mode_of(bx, by, -1, 0), mode_of(bx, by, 0, -1)
             predicted = 2 if mode_a is None or mode_b is None else min(mode_a, mode_b)
             block = [list(line[4 * bx:4 * bx + 4]) for line in luma[4 * by:4 * by + 4]]

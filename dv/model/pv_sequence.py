@@ -100,10 +100,11 @@ def reconfigure(encoder, regs):
     return fresh, changed
 
 
-def encode_sequence(plan):
+def encode_sequence(plan, trace=None):
     """Code a list of frames, each a dict with regs, planes and optional force_idr and stop_mb
 
-    Returns one entry per frame: (stream bytes, reconstruction or None for a cut frame).
+    Returns one entry per frame: (stream bytes, reconstruction or None for a cut frame). A list
+    passed as trace receives the trace entries of every frame that is not cut.
     """
     encoder = None
     after_cut = False
@@ -123,7 +124,9 @@ def encode_sequence(plan):
         # Code the frame whole or cut
         stop_mb = frame.get('stop_mb')
         if stop_mb is None:
-            stream, recon, _ = encoder.encode_picture(frame['planes'], force)
+            stream, recon, entries = encoder.encode_picture(frame['planes'], force)
+            if trace is not None:
+                trace.extend(dict(entry, frame=index) for entry in entries)
         else:
             stream, recon = encode_cut_picture(encoder, frame['planes'], stop_mb, force), None
         out.append((stream, recon))
@@ -152,6 +155,7 @@ def main(argv=None):
                         help='JSON list of each frame\'s byte range in the stream')
     parser.add_argument('--recon-prefix', required=True,
                         help='each coded frame\'s reconstruction goes to PREFIX_N.yuv')
+    parser.add_argument('--trace', help='trace of every frame that is not cut')
     args = parser.parse_args(argv)
 
     # Read the plan and its frames
@@ -165,7 +169,12 @@ def main(argv=None):
         plan.append(frame)
 
     # Code and write the outputs
-    coded = encode_sequence(plan)
+    trace = [] if args.trace else None
+    coded = encode_sequence(plan, trace)
+    if args.trace:
+        with open(args.trace, 'w') as handle:
+            for entry in trace:
+                handle.write(json.dumps(entry, separators=(',', ':')) + '\n')
     ranges = []
     position = 0
     with open(args.out, 'wb') as handle:

@@ -19,6 +19,8 @@ MODEL = os.path.join(HERE, 'pv_model.py')
 
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.dirname(GEN_CASES))
+sys.path.insert(0, os.path.join(ROOT, 'dv', 'top'))
+import pv_slice_loss
 from crosscheck import crosscheck, intra4_predictions_check
 from escape_cases import backlog_errors, missing_targets, model_cases
 from gen_cases import missing_features
@@ -148,10 +150,22 @@ def run_case(case, casedir, workdir, stride):
     missing += refresh_missing(case, entries, regs)
     if missing:
         return 'targets not reached: %s' % ', '.join(missing), None
+
+    # Remove a slice and expect the refresh to repair every picture after the next sweep
+    recovery = ''
+    if case.get('slice_loss'):
+        loss = case['slice_loss']
+        columns = pv_slice_loss.columns_from_trace(entries, frames)
+        problems, summary = pv_slice_loss.check(stream, os.path.join(workdir, name), width,
+                                                height, coded_width // 16, columns,
+                                                loss['picture'], loss['slice'])
+        if problems:
+            return 'slice loss: %s' % '; '.join(problems), None
+        recovery = ', ' + summary
     return None, ('bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
                   '%(choices)d inter choices, %(residuals)d residuals, %(intra)d intra choices, '
                   '%(intra4)d Intra 4x4 predictions'
-                  % counts)
+                  % counts + recovery)
 
 
 def largest_first(case):

@@ -23,7 +23,9 @@ import escape_cases  # noqa: E402
 import gen_cases  # noqa: E402
 import intra4_cases  # noqa: E402
 import pv_bucket  # noqa: E402
+import pv_slice_loss  # noqa: E402
 import rc_cases  # noqa: E402
+import refresh_cases  # noqa: E402
 
 SRC_BASE = 0x0010_0000
 REC_BASES = (0x0080_0000, 0x0090_0000, 0x00A0_0000)
@@ -252,10 +254,29 @@ INTRA4_TOP_CASES = [
 CASES += INTRA4_TOP_CASES
 GENERATOR.update({entry[0]: entry for entry in intra4_cases.CASES})
 
+# Rolling intra refresh. The 176x144 cases also lose a slice after the sweep has started, and
+# every picture from the end of the next whole sweep on must decode exactly. The mode changes
+# switch REFRESH_EN while the rows of the frame before still arrive, so the expected stream
+# comes from the sequence model with the registers of each frame.
+REFRESH_TOP_CASES = [
+    {"name": "refresh_pan_176", "frames": 8,
+     "slice_loss": refresh_cases.SLICE_LOSS["refresh_pan_176"]},
+    {"name": "cabac_refresh_pan_176", "frames": 8,
+     "slice_loss": refresh_cases.SLICE_LOSS["cabac_refresh_pan_176"]},
+    {"name": "refresh_strip_1920x32", "frames": 10},
+    {"name": "refresh_idr_period_176", "test": "refresh_mode_change_on", "frames": 7,
+     "row_gap": 9000, "sequence": True,
+     "change": {"at": 3, "regs": {"REFRESH_EN": 1, "REFRESH_COLS": 4}}},
+    {"name": "refresh_pan_176", "test": "refresh_mode_change_off", "frames": 7, "row_gap": 9000,
+     "sequence": True, "change": {"at": 4, "regs": {"REFRESH_EN": 0, "IDR_PERIOD": 2}}},
+]
+CASES += REFRESH_TOP_CASES
+GENERATOR.update({entry[0]: entry for entry in refresh_cases.CASES})
 
-def check_targets(case, work, width, height):
+
+def check_targets(case, work, width, height, trace_name="model_trace.jsonl"):
     """Reasons why the model run of a case misses the features the case targets"""
-    with open(os.path.join(work, "model_trace.jsonl")) as f:
+    with open(os.path.join(work, trace_name)) as f:
         trace = [json.loads(line) for line in f]
     missing = gen_cases.missing_features(case["name"], trace, width, height)
     stream = open(os.path.join(work, "model.264"), "rb").read()
@@ -263,6 +284,7 @@ def check_targets(case, work, width, height):
                                             ((width + 15) // 16) * ((height + 15) // 16))
     slice_rows = GENERATOR[case["name"]][4].get("SLICE_ROWS", 0)
     missing += intra4_cases.missing(case["name"], trace, slice_rows)
+    missing += refresh_cases.missing({"name": case.get("test", case["name"])}, trace, {})
     reasons = [f"model trace does not reach {', '.join(missing)}"] if missing else []
     regs = json.load(open(os.path.join(work, "model_regs.json")))
     errors = escape_cases.backlog_errors(trace, regs)
@@ -722,7 +744,7 @@ def first_failed_mb(fault, mb_cols):
             + max(0, fault["col"] - WINDOW_COLS))
 
 
-def run_sequence_model(work, tag, plan, cache=None):
+def run_sequence_model(work, tag, plan, cache=None, trace=False):
     plan_path = os.path.join(work, f"{tag}_plan.json")
     with open(plan_path, "w") as f:
         json.dump(plan, f)
@@ -731,6 +753,8 @@ def run_sequence_model(work, tag, plan, cache=None):
     recon = os.path.join(work, f"{tag}_recon")
     cmd = [sys.executable, os.path.join(ROOT, "dv", "model", "pv_sequence.py"), "--plan", plan_path,
            "--out", stream, "--pictures", ranges, "--recon-prefix", recon]
+    if trace:
+        cmd += ["--trace", os.path.join(work, f"{tag}_trace.jsonl")]
 
     def produce():
         result = subprocess.run(cmd, capture_output=True, text=True)
@@ -744,7 +768,10 @@ def run_sequence_model(work, tag, plan, cache=None):
     keyed_plan = [dict(entry, input=inputs.index(entry["input"])) for entry in plan]
     outputs = {"stream.264": stream, "pictures.json": ranges}
     outputs.update({f"recon_{k}.yuv": f"{recon}_{k}.yuv" for k in range(len(plan))})
-    error, _ = cached_model(cache, model_key("sequence", keyed_plan, inputs), outputs, produce)
+    if trace:
+        outputs["trace.jsonl"] = os.path.join(work, f"{tag}_trace.jsonl")
+    kind = "sequence_trace" if trace else "sequence"
+    error, _ = cached_model(cache, model_key(kind, keyed_plan, inputs), outputs, produce)
     if error:
         return None, error
     data = open(stream, "rb").read()
@@ -815,7 +842,7 @@ def run_case(case, args):
         if error:
             return reasons + [error], None
         pictures, recons = model
-        if change:
+        if change and not case.get("sequence"):
             changed, error = run_model(work, "model_change", expected_regs, yuv_path, width, height,
                                        count, force | {change["at"]}, args.model_cache)
             if error:
@@ -835,7 +862,19 @@ def run_case(case, args):
         failed.add(too_big[0])
     if case.get("abandon") and not failed:
         reasons.append("no NAL unit of the case fills the ring")
-    reasons += check_targets(case, work, width, height)
+    if case.get("sequence"):
+        plan = [{"regs": expected_regs if change and k >= change["at"] else values,
+                 "input": yuv_path, "width": width, "height": height, "index": k,
+                 "force_idr": k in force} for k in range(count)]
+        sequence, error = run_sequence_model(work, "model_sequence", plan, args.model_cache,
+                                             trace=True)
+        if error:
+            return reasons + [error], None
+        pictures = [split_nals(picture) for picture in sequence[0]]
+        recons = sequence[1]
+        reasons += check_targets(case, work, width, height, "model_sequence_trace.jsonl")
+    else:
+        reasons += check_targets(case, work, width, height)
     if change:
         with open(os.path.join(work, "regs_change.txt"), "w") as f:
             for address, data in field_regs(expected_regs, width, height, ring_size)[2]:
@@ -951,6 +990,18 @@ def run_case(case, args):
                 if not np.array_equal(a[:shape[0], :shape[1]], b):
                     reasons.append(f"frame {k} plane {plane}: ffmpeg decode differs from the RTL "
                                    "reconstruction")
+
+    # Lose a slice of the RTL stream and expect the refresh to repair the pictures
+    if case.get("slice_loss"):
+        with open(os.path.join(work, "model_trace.jsonl")) as f:
+            columns = pv_slice_loss.columns_from_trace(map(json.loads, f), count)
+        loss = case["slice_loss"]
+        problems, summary = pv_slice_loss.check(os.path.join(work, "stream.264"),
+                                                os.path.join(work, "slice_loss"), width, height,
+                                                mb_cols, columns, loss["picture"], loss["slice"])
+        reasons += ["slice loss: " + problem for problem in problems]
+        if summary:
+            print(f"[{name}] {summary}", flush=True)
 
     # Final bins of every macroblock against the model's own coder
     if values["PROFILE"] == 1 and not failed and not cut and not change:

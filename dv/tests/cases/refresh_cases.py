@@ -3,6 +3,10 @@
 import json
 import os
 
+import gen_cases
+
+QCIF = gen_cases.QCIF
+STRIP = gen_cases.STRIP
 INTER_KINDS = ('P_SKIP', 'P_16X16', 'P_16X8', 'P_8X16', 'P_8X8')
 INTRA_KINDS = ('I16', 'I4')
 
@@ -20,6 +24,80 @@ CONSTRAINED_CASES = (
     ('main_cip_edges_slices', 'edges_slices_idc2', {'PROFILE': 1}, None,
      I4_TARGETS + ('I16_inter_left',)),
 )
+
+
+# Refresh cases: name, picture size, frames, source, extra registers, forced IDR pictures.
+# The scene pans right by 12 samples a picture, so the refreshed macroblocks next to the
+# column want vectors beyond their limit.
+REFRESH_REGS = {'QP_I': 30, 'QP_P': 30, 'REFRESH_EN': 1, 'REFRESH_COLS': 4, 'SLICE_ROWS': 3,
+                'NUM_REFS_MINUS1': 1}
+CASES = [
+    ('refresh_pan_176', QCIF, 8, ('pan', 31, (12, 2)), REFRESH_REGS, []),
+    ('cabac_refresh_pan_176', QCIF, 8, ('pan', 32, (12, -2)), dict(REFRESH_REGS, PROFILE=1), []),
+    ('refresh_narrow_search_176', QCIF, 5, ('pan', 33, (-6, 3)),
+     {'QP_I': 28, 'QP_P': 29, 'REFRESH_EN': 1, 'REFRESH_COLS': 3, 'SEARCH_X': 12,
+      'SEARCH_Y': 8}, []),
+    ('refresh_strip_1920x32', STRIP, 10, ('pan', 34, (12, 1)),
+     {'QP_I': 31, 'QP_P': 31, 'REFRESH_EN': 1, 'REFRESH_COLS': 15, 'SLICE_ROWS': 1,
+      'NUM_REFS_MINUS1': 1}, []),
+    ('refresh_idr_period_176', QCIF, 7, ('pan', 35, (12, 2)),
+     {'QP_I': 30, 'QP_P': 30, 'IDR_PERIOD': 2, 'SLICE_ROWS': 3, 'NUM_REFS_MINUS1': 1}, []),
+]
+REFRESH_TARGETS = ('column_moving', 'sweep_complete', 'limit_pressed', 'limit_coded')
+TARGETS = {
+    'refresh_pan_176': REFRESH_TARGETS,
+    'cabac_refresh_pan_176': REFRESH_TARGETS,
+    'refresh_narrow_search_176': ('column_moving', 'sweep_complete', 'reference_unusable'),
+    'refresh_strip_1920x32': REFRESH_TARGETS,
+    'refresh_mode_change_on': ('column_moving', 'sweep_complete'),
+    'refresh_mode_change_off': REFRESH_TARGETS,
+}
+
+# A slice removed from this picture must leave every picture exact once the next whole sweep
+# has reached the right edge
+SLICE_LOSS = {
+    'refresh_pan_176': {'picture': 2, 'slice': 1},
+    'cabac_refresh_pan_176': {'picture': 2, 'slice': 2},
+}
+
+
+def refresh_features(trace):
+    """Refresh features of a model trace"""
+    features = set()
+    starts = set()
+    cols = 1 + max(entry['col'] for entry in trace)
+    for entry in trace:
+        refresh = entry.get('refresh')
+        if not refresh:
+            continue
+        starts.add(refresh['start'])
+        if refresh['end'] == cols and refresh['start'] > 0:
+            features.add('sweep_complete')
+        if refresh['role'] != 'refreshed':
+            continue
+        if refresh['usable'] < len(entry['search']):
+            features.add('reference_unusable')
+
+        # Note an integer result at the limit and a skip vector beyond it
+        for ref, limit in enumerate(refresh['search_limits']):
+            if limit is not None and any(part[0] == limit
+                                         for part in entry['search'][ref]['parts']):
+                features.add('limit_pressed')
+        skip_limit = refresh['vector_limits'][0] if refresh['usable'] else None
+        if skip_limit is not None and entry['s2']['skip_mv'][0] > skip_limit:
+            features.add('skip_beyond_limit')
+        if entry['kind'] not in INTER_KINDS:
+            continue
+
+        # Note a coded vector within one sample of the largest integer vector of its reference
+        for block, (mv_x, _) in enumerate(entry['mvs']):
+            ref = entry['refs'][2 * (block // 8) + (block % 4) // 2]
+            limit = refresh['search_limits'][ref]
+            if limit is not None and mv_x >= 4 * limit - 4:
+                features.add('limit_coded')
+    if len(starts) > 1:
+        features.add('column_moving')
+    return features
 
 
 def _entries_by_position(trace):
@@ -50,7 +128,9 @@ def constrained_features(trace, slice_rows):
 
 def missing(case, trace, regs):
     """Targets of a case that its model trace does not reach"""
-    missed = []
+    found = refresh_features(trace)
+    missed = [target for target in TARGETS.get(case.get('targets_of', case['name']), ())
+              if target not in found]
     if case.get('constrained_intra'):
         found = constrained_features(trace, regs.get('SLICE_ROWS', 0))
         missed += [target for target in case['constrained_targets'] if target not in found]
@@ -59,8 +139,15 @@ def missing(case, trace, regs):
 
 def model_cases(cases, casedir):
     """Write the register files of the model self-check cases, return their index entries"""
-    by_name = {case['name']: case for case in cases}
     derived = []
+    for name, size, frames, source, regs, force_idr in CASES:
+        print('refresh_cases: %s (%dx%d, %d frames)' % (name, size[0], size[1], frames), flush=True)
+        case = gen_cases.make_case(casedir, name, size, frames, source, regs, force_idr)
+        if name in SLICE_LOSS:
+            case['slice_loss'] = SLICE_LOSS[name]
+        derived.append(case)
+
+    by_name = {case['name']: case for case in cases}
     for name, base, overrides, plan, targets in CONSTRAINED_CASES:
         case = dict(by_name[base])
         with open(os.path.join(casedir, case['regs'])) as handle:
