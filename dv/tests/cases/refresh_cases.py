@@ -49,8 +49,8 @@ TARGETS = {
     'cabac_refresh_pan_176': REFRESH_TARGETS,
     'refresh_narrow_search_176': ('column_moving', 'sweep_complete', 'reference_unusable'),
     'refresh_strip_1920x32': REFRESH_TARGETS,
-    'refresh_mode_change_on': ('column_moving', 'sweep_complete'),
-    'refresh_mode_change_off': REFRESH_TARGETS,
+    'refresh_mode_change_on': ('column_moving', 'sweep_complete', 'limit_pressed'),
+    'refresh_mode_change_off': ('column_moving', 'sweep_complete', 'limit_pressed'),
 }
 
 # A slice removed from this picture must leave every picture exact once the next whole sweep
