@@ -759,6 +759,15 @@ class Checker:
             self.fail(frame, col, row, 'final vectors', (entry['refs'], entry['mvs']),
                       (s2['refs'], s2['mvs']))
 
+    def check_column(self, frame, col, row, entry):
+        expected = self.columns.get(frame)
+        found = entry.get('refresh')
+        if expected is None and found is None:
+            return
+        if expected is None or found is None or (found['start'], found['end']) != expected[:2]:
+            self.fail(frame, col, row, 'refresh column', found and (found['start'], found['end']),
+                      expected and expected[:2])
+
     def skip(self, left, up, up_right, up_left):
         if left is None or up is None:
             return [0, 0]
@@ -1004,6 +1013,7 @@ class Checker:
                                           decimated)
                         self.check_refinement(frame, col, row, entry, source[0], samplers)
                     self.check_decisions(frame, col, row, entry, source[0], samplers)
+                    self.check_column(frame, col, row, entry)
                     self.check_residual(frame, col, row, entry, source, references, samplers,
                                         intra_ok)
         return self.counts
