@@ -434,6 +434,6 @@ def macroblock_count(picture, tokens):
     """Rate control count M(m) of a Main-profile macroblock from its tokens"""
     bins = macroblock_bins(tokens, bool(picture.idr))
     pcm = any(token.kind == cabac.TOK_PCM_ALIGN for token in tokens)
-    return ((3 * bins) >> 2) + (3072 if pcm else 0)
+    return ((7 * bins) >> 3) + (3072 if pcm else 0)
 
 

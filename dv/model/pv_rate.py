@@ -50,6 +50,8 @@ class QpPattern:
 
 
 FILLER_MAX_BYTES = 4096
+QP_STEP_NEAR = 1
+QP_STEP_FAR = 2
 FILLER_UNIT_BYTES = 1024
 PCM_SAMPLE_BITS = 3072
 CLIP32 = (1 << 32) - 1
@@ -86,6 +88,7 @@ class RateControl:
         self.sizes = []
         self.estimates = []
         self.base_qp = None
+        self.idr_qp = None
         self.pictures = []
 
     def start_picture(self, picture):
@@ -96,9 +99,11 @@ class RateControl:
         self.mb_target = regs['MB_TARGET']
         self.shift = regs['GAIN_SHIFT']
         self.mid = self.buffer >> 1
-        self.band = self.buffer >> 3
         self.high = self.buffer - (self.buffer >> 3)
         self.low = self.buffer >> 3
+        self.fill = max(self.low, self.mid - (self.target >> 1))
+        near = self.target >> 2
+        far = 2 * self.target
         low_qp, high_qp = regs['QP_MIN'], regs['QP_MAX']
 
         # Level at picture start
@@ -111,15 +116,29 @@ class RateControl:
                 self.exact = clip32(self.exact + self.sizes[k - 2] - self.target)
             self.start = clip32(self.exact + self.estimates[k - 1] - self.target)
 
-        # Picture QP
+        # Picture QP, one or two steps by the distance of the level from Mid
         if k == 0:
             self.base_qp = clip3(low_qp, high_qp, regs['QP_P'])
         else:
-            step = (1 if self.start > self.mid + self.band
-                    else -1 if self.start < self.mid - self.band else 0)
+            if self.start > self.mid + far:
+                step = QP_STEP_FAR
+            elif self.start > self.mid + near:
+                step = QP_STEP_NEAR
+            elif self.start < self.mid - far:
+                step = -QP_STEP_FAR
+            elif self.start < self.mid - near:
+                step = -QP_STEP_NEAR
+            else:
+                step = 0
             self.base_qp = clip3(low_qp, high_qp, self.base_qp + step)
+
+        # Hold a later IDR picture of the run at most one below the previous one
         if picture.idr:
-            self.picture_qp = clip3(low_qp, high_qp, self.base_qp + regs['QP_I'] - regs['QP_P'])
+            qp = self.base_qp + regs['QP_I'] - regs['QP_P']
+            if self.idr_qp is not None:
+                qp = max(qp, self.idr_qp - 1)
+            self.picture_qp = clip3(low_qp, high_qp, qp)
+            self.idr_qp = self.picture_qp
         else:
             self.picture_qp = self.base_qp
         picture.qp = self.picture_qp
@@ -164,8 +183,8 @@ class RateControl:
     def end_picture(self, picture, stream):
         coded = self.sums[-1]
         end_level = self.start + coded - self.target
-        if end_level < self.low:
-            self.filler = min(FILLER_MAX_BYTES, (self.low - end_level + 7) >> 3)
+        if end_level < self.fill:
+            self.filler = min(FILLER_MAX_BYTES, (self.fill - end_level + 7) >> 3)
         filler = filler_units(self.filler)
         self.estimates.append(coded + 8 * self.filler)
         self.sizes.append(8 * (len(stream) + len(filler)))
