@@ -1051,6 +1051,35 @@ def check_rate(case, name, work, values, pictures, rtl_stream, reasons):
     print(f"[{name}] rate: {RATE_FIGURES[name]}", flush=True)
 
 
+def run_model_only(case, args):
+    """The model run of a case without simulation: its targets and, at constant bit rate, the
+    bucket and windows of the model stream"""
+    name = case_name(case)
+    if "resize" in case or "fault" in case or "change" in case or case.get("abandon"):
+        return ["the model-only run covers cases without faults, changes or resizes"], None
+    work = os.path.join(args.build, name)
+    os.makedirs(work, exist_ok=True)
+    _, size, _, source, extra, force_idr = GENERATOR[case["name"]]
+    width, height = size
+    count = case["frames"]
+    print(f"[{name}] generating {count} frames of {case['name']} at {width}x{height}", flush=True)
+    made = gen_cases.make_case(work, "input", size, count, source, extra, force_idr)
+    regs = json.load(open(os.path.join(work, made["regs"])))
+    regs.update(case.get("regs", {}))
+    values, _, _ = field_regs(regs, width, height, case.get("ring_size", 0x4000))
+    print(f"[{name}] running the reference model", flush=True)
+    model, error = run_model(work, "model", values, os.path.join(work, made["input"]), width,
+                             height, count, {k for k in force_idr if k < count},
+                             args.model_cache)
+    if error:
+        return [error], None
+    reasons = check_targets(case, work, width, height)
+    if case.get("rate"):
+        stream = open(os.path.join(work, "model.264"), "rb").read()
+        check_rate(case, name, work, values, model[0], stream, reasons)
+    return reasons, None
+
+
 def run_resize_case(case, args):
     """Two generator cases one after the other, with PIC_SIZE and the rest written in between"""
     name = case["test"]
@@ -1242,6 +1271,8 @@ def main():
     parser.add_argument("--model-cache", help="folder that keeps the model's outputs per input")
     parser.add_argument("--list", action="store_true",
                         help="print the case names, the longest first, and stop")
+    parser.add_argument("--model-only", action="store_true",
+                        help="run the model and its checks without simulation")
     args = parser.parse_args()
     durations_path = os.path.join(args.build, "durations.json")
     if args.list:
@@ -1267,15 +1298,17 @@ def main():
     # Run the cases side by side, the longest first; each one has its own folder
     seconds = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(timed, run_resize_case if "resize" in case else run_case, case,
-                               args): case
+        runner = (lambda case: run_model_only if args.model_only
+                  else run_resize_case if "resize" in case else run_case)
+        futures = {pool.submit(timed, runner(case), case, args): case
                    for case in longest_first(selected, durations_path)}
         outcomes = {}
         for future in concurrent.futures.as_completed(futures):
             case = futures[future]
             outcomes[case_name(case)], seconds[case_name(case)] = future.result()
             print(f"[{case_name(case)}] finished in {seconds[case_name(case)]:.0f} s", flush=True)
-    record_durations(durations_path, seconds)
+    if not args.model_only:
+        record_durations(durations_path, seconds)
 
     passed = failed = known_failed = 0
     for case in selected:
