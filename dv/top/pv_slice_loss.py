@@ -138,7 +138,7 @@ def check(stream_path, work_prefix, width, height, cols, columns, lost, slice_in
     if late:
         problems.append(f"pictures {late} differ after the sweep that ends at picture {recover}")
     summary = (f"slice {slice_index} of picture {lost} removed, pictures {differ} differ, "
-               f"pictures {recover} to {count - 1} exact")
+               f"pictures {recover} to {count - 1} must be exact")
     return problems, summary
 
 
