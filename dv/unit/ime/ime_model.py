@@ -8,6 +8,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
 
+import pv_refresh  # noqa: E402
 import pv_search  # noqa: E402
 from pv_encoder import modified_predictor  # noqa: E402
 
@@ -38,14 +39,25 @@ def predictor(records, col, row, slice_top, mb_cols, ref):
     return modified_predictor(up, up_right, up_left, ref)
 
 
-def search(ref_pic, src, col, row, search_x, search_y, mvp, qp):
+def refresh_limit(case, col, ref):
+    """VMAX of a refreshed macroblock on a usable reference, None otherwise"""
+    if 'refresh' not in case:
+        return None
+    start, _, *ends = case['refresh']
+    if col >= start or not pv_refresh.usable(ends[ref], col, case['sx']):
+        return None
+    return pv_refresh.search_limit(ends[ref], col)
+
+
+def search(ref_pic, src, col, row, search_x, search_y, mvp, qp, limit=None):
     # Search the coarse points and the rounded predictor, as S1 does for one reference
     reference = pv_search.Reference(ref_pic)
     coarse = pv_search.coarse_search(reference, pv_search.decimate(src), col, row, search_x,
                                      search_y)
     centers = [(2 * point['dx'], 2 * point['dy']) for point in coarse]
     centers.append(((mvp[0] + 2) >> 2, (mvp[1] + 2) >> 2))
-    return pv_search.fine_search(reference, src, col, row, centers, mvp, qp, search_x, search_y)
+    return pv_search.fine_search(reference, src, col, row, centers, mvp, qp, search_x, search_y,
+                                 limit)
 
 
 def schedule(idr, num_refs, search_x, search_y):
@@ -126,8 +138,19 @@ def main():
     cases.append({'set': 1, 'col': 50, 'row': 1, 'sx': 4, 'sy': 4, 'refs': 2})
     cases.append({'set': 0, 'col': 3, 'row': 3, 'sx': 93, 'sy': 45, 'refs': 2, 'idr': 1})
     cases.append({'set': 0, 'col': 3, 'row': 4, 'sx': 93, 'sy': 45, 'refs': 2, 'bubble': 1})
-
     qps = [0, 51] + [int(q) for q in rng.integers(0, 52, size=len(cases))]
+
+    # Refreshed macroblocks: (start, stop, end of reference 0, end of reference 1)
+    for n, col, row, sx, refs, refresh in ((0, 3, 4, 93, 2, (5, 7, 5, 3)),
+                                           (0, 1, 2, 93, 2, (6, 8, 6, 4)),
+                                           (0, 4, 3, 13, 2, (5, 7, 5, 2)),
+                                           (0, 4, 5, 12, 2, (5, 7, 5, 2)),
+                                           (0, 2, 6, 30, 1, (3, 6, 3, 0)),
+                                           (1, 50, 1, 93, 2, (52, 54, 52, 50)),
+                                           (0, 6, 1, 93, 2, (5, 7, 5, 3))):
+        cases.append({'set': n, 'col': col, 'row': row, 'sx': sx, 'sy': 20, 'refs': refs,
+                      'refresh': refresh})
+        qps.append(28)
     case_lines = []
     expect_lines = []
     for idx, case in enumerate(cases):
@@ -149,6 +172,7 @@ def main():
         for rec in recs:
             fields += [rec['col'], rec['row'], rec['kind'], rec['ref_idx'],
                        rec['mv'][12][0], rec['mv'][12][1], rec['mv'][15][0], rec['mv'][15][1]]
+        fields += list(case.get('refresh', (0, 0, 0, 0)))
         case_lines.append(' '.join(str(v) for v in fields))
 
         sched = schedule(idr, case['refs'], case['sx'], case['sy'])
@@ -160,7 +184,12 @@ def main():
                 exp += [0, 0] + [0, 0, 0] * PARTITIONS
                 continue
             mvp = predictor(records, col, row, slice_top, mb_cols, ref)
-            result, _ = search(pic['ref'][ref], src, col, row, case['sx'], case['sy'], mvp, qp)
+            limit = refresh_limit(case, col, ref)
+            result, _ = search(pic['ref'][ref], src, col, row, case['sx'], case['sy'], mvp, qp,
+                               limit)
+            if limit is not None:
+                print(f'ime model: case {idx} reference {ref} held to x <= {limit}, widest '
+                      f'{max(part[0] for part in result)}', flush=True)
             exp += list(mvp)
             for vx, vy, cost in result:
                 exp += [vx, vy, cost]

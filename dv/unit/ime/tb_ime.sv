@@ -222,6 +222,7 @@ module tb_ime;
   // Read cases and expected results from the model
   int num_cases;
   int case_f[MAX_CASES][CASE_FIELDS];
+  int refresh_f[MAX_CASES][4];
   int expect_f[MAX_CASES][EXPECT_FIELDS];
   int errors;
   int case_errors;
@@ -238,6 +239,7 @@ module tb_ime;
     for (int n = 0; n < num_cases; n++) begin
       for (int k = 0; k < 14; k++) code = $fscanf(fd, "%d", case_f[n][k]);
       for (int k = 0; k < 8 * case_f[n][13]; k++) code = $fscanf(fd, "%d", case_f[n][14+k]);
+      for (int k = 0; k < 4; k++) code = $fscanf(fd, "%d", refresh_f[n][k]);
     end
     $fclose(fd);
     fd = $fopen({builddir, "/expect.txt"}, "r");
@@ -312,6 +314,10 @@ module tb_ime;
     frame <= '0;
     frame.idr <= case_f[n][10] != 0;
     frame.num_refs_active <= case_f[n][10] != 0 ? 2'd0 : 2'(case_f[n][9]);
+    frame.refresh.start <= mb_col_t'(refresh_f[n][0]);
+    frame.refresh.stop <= mb_col_t'(refresh_f[n][1]);
+    frame.refresh.ref_end[0] <= mb_col_t'(refresh_f[n][2]);
+    frame.refresh.ref_end[1] <= mb_col_t'(refresh_f[n][3]);
     s1 <= '0;
     s1.bubble <= case_f[n][11] != 0;
     s1.mb_idx <= mb_idx_t'(case_f[n][5]);
