@@ -59,7 +59,8 @@ def _command_encode(args):
     force_intra4 = json.loads(args.force_intra4) if args.force_intra4 else None
     force_high = json.loads(args.force_high) if args.force_high else None
     stream, recon, trace = encode(regs, frames, force_idr, args.trace_coefficients, unfiltered,
-                                  rate=rate, force_intra4=force_intra4, force_high=force_high)
+                                  rate=rate, force_intra4=force_intra4, force_high=force_high,
+                                  constrained_intra=True if args.constrained_intra else None)
     with open(args.out, 'wb') as handle:
         handle.write(stream)
     if args.recon:
@@ -88,6 +89,8 @@ def main(argv=None):
                      'random share of the macroblocks Intra_4x4 with random modes')
     enc.add_argument('--force-high', help='JSON plan {"seed": S, "intra8": F} that codes a '
                      'random share F of the macroblocks Intra 8x8 with random modes')
+    enc.add_argument('--constrained-intra', action='store_true',
+                     help='test hook: constrained_intra_pred_flag 1 without intra refresh')
     enc.add_argument('--out', required=True)
     enc.add_argument('--recon')
     enc.add_argument('--recon-unfiltered', help='write the pictures before deblocking')

@@ -11,14 +11,16 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import pv_cabac_syntax
+import pv_refresh
 from pv_encoder import Encoder, Picture, pad_planes, visible_size
 
 # Fields carried in the SPS or PPS; a change in any of them makes the frame IDR
 IDR_FIELDS = ('MB_COLS', 'MB_ROWS', 'CROP_RIGHT', 'CROP_BOTTOM', 'PROFILE', 'LEVEL_IDC',
-              'TRANSFORM_8X8', 'CHROMA_QP_OFFSET')
+              'TRANSFORM_8X8', 'CHROMA_QP_OFFSET', 'REFRESH_EN')
 
 # Encoder state that lives on across a change of registers
-SEQUENCE_STATE = ('refs', 'since_idr', 'idr_count', 'frame_num', 'picture_count')
+SEQUENCE_STATE = ('refs', 'since_idr', 'idr_count', 'frame_num', 'picture_count',
+                  'refresh_previous')
 
 
 class CutPicture(Picture):
@@ -61,7 +63,8 @@ def encode_cut_picture(encoder, planes, stop_mb, force_idr=False):
     if encoder.rate is not None:
         raise NotImplementedError('a cut picture under rate control is not modelled')
     period = regs['IDR_PERIOD']
-    idr = encoder.picture_count == 0 or force_idr or (period and encoder.since_idr == period)
+    idr = encoder.picture_count == 0 or force_idr or (period and encoder.since_idr == period
+                                                      and not regs['REFRESH_EN'])
     idr_pic_id = None
     if idr:
         encoder.since_idr = 0
@@ -74,6 +77,7 @@ def encode_cut_picture(encoder, planes, stop_mb, force_idr=False):
     picture = CutPicture(stop_mb, encoder, pad_planes(planes, encoder.width, encoder.height), idr,
                          idr_pic_id, qp, encoder.refs[:active_refs], False)
     stream = picture.encode()
+    pv_refresh.end_picture(encoder, picture)
 
     # Advance the counters; the cut picture holds no whole reconstruction
     encoder.refs = []
@@ -96,10 +100,11 @@ def reconfigure(encoder, regs):
     return fresh, changed
 
 
-def encode_sequence(plan):
+def encode_sequence(plan, trace=None):
     """Code a list of frames, each a dict with regs, planes and optional force_idr and stop_mb
 
-    Returns one entry per frame: (stream bytes, reconstruction or None for a cut frame).
+    Returns one entry per frame: (stream bytes, reconstruction or None for a cut frame). A list
+    passed as trace receives the trace entries of every frame that is not cut.
     """
     encoder = None
     after_cut = False
@@ -119,7 +124,9 @@ def encode_sequence(plan):
         # Code the frame whole or cut
         stop_mb = frame.get('stop_mb')
         if stop_mb is None:
-            stream, recon, _ = encoder.encode_picture(frame['planes'], force)
+            stream, recon, entries = encoder.encode_picture(frame['planes'], force)
+            if trace is not None:
+                trace.extend(dict(entry, frame=index) for entry in entries)
         else:
             stream, recon = encode_cut_picture(encoder, frame['planes'], stop_mb, force), None
         out.append((stream, recon))
@@ -148,6 +155,7 @@ def main(argv=None):
                         help='JSON list of each frame\'s byte range in the stream')
     parser.add_argument('--recon-prefix', required=True,
                         help='each coded frame\'s reconstruction goes to PREFIX_N.yuv')
+    parser.add_argument('--trace', help='trace of every frame that is not cut')
     args = parser.parse_args(argv)
 
     # Read the plan and its frames
@@ -161,7 +169,12 @@ def main(argv=None):
         plan.append(frame)
 
     # Code and write the outputs
-    coded = encode_sequence(plan)
+    trace = [] if args.trace else None
+    coded = encode_sequence(plan, trace)
+    if args.trace:
+        with open(args.trace, 'w') as handle:
+            for entry in trace:
+                handle.write(json.dumps(entry, separators=(',', ':')) + '\n')
     ranges = []
     position = 0
     with open(args.out, 'wb') as handle:

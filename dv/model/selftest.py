@@ -19,6 +19,8 @@ MODEL = os.path.join(HERE, 'pv_model.py')
 
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.dirname(GEN_CASES))
+sys.path.insert(0, os.path.join(ROOT, 'dv', 'top'))
+import pv_slice_loss
 from crosscheck import crosscheck, intra4_predictions_check, intra8_predictions_check
 from escape_cases import backlog_errors, missing_targets, model_cases
 from gen_cases import missing_features
@@ -28,6 +30,8 @@ from intra4_cases import missing as intra4_missing
 from intra4_cases import model_cases as intra4_model_cases
 from pv_cabac_cases import main_cases
 from pv_rate_cases import missing_qp_features, rate_cases
+from refresh_cases import missing as refresh_missing
+from refresh_cases import model_cases as refresh_model_cases
 
 
 def wait_for_ffmpeg(seconds):
@@ -98,6 +102,8 @@ def run_case(case, casedir, workdir, stride):
         command += ['--force-intra4', json.dumps(case['force_intra4'])]
     if case.get('force_high'):
         command += ['--force-high', json.dumps(case['force_high'])]
+    if case.get('constrained_intra'):
+        command += ['--constrained-intra']
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode:
         lines = result.stderr.strip().splitlines() or ['exit status %d' % result.returncode]
@@ -127,7 +133,7 @@ def run_case(case, casedir, workdir, stride):
     # Repeat the searches and inter decisions with the scalar cross-check
     counts, errors = crosscheck(os.path.join(casedir, case['regs']),
                                 os.path.join(casedir, case['input']), recon, trace, width, height,
-                                frames, stride, unfiltered)
+                                frames, stride, unfiltered, case.get('constrained_intra'))
     if errors:
         first = errors[0] if len(errors[0]) <= 240 else errors[0][:240] + ' ...'
         return 'cross-check: %s (%d mismatches)' % (first, len(errors)), None
@@ -147,14 +153,27 @@ def run_case(case, casedir, workdir, stride):
                               case.get('intra4_targets', ()))
     missing += high_missing(name, entries, regs, open(stream, 'rb').read(),
                             case.get('high_targets', ()))
+    missing += refresh_missing(case, entries, regs)
     if missing:
         return 'targets not reached: %s' % ', '.join(missing), None
+
+    # Remove a slice and expect the refresh to repair every picture after the next sweep
+    recovery = ''
+    if case.get('slice_loss'):
+        loss = case['slice_loss']
+        columns = pv_slice_loss.columns_from_trace(entries, frames)
+        problems, summary = pv_slice_loss.check(stream, os.path.join(workdir, name), width,
+                                                height, coded_width // 16, columns,
+                                                loss['picture'], loss['slice'])
+        if problems:
+            return 'slice loss: %s' % '; '.join(problems), None
+        recovery = ', ' + summary
     return None, ('bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
                   '%(choices)d inter choices, %(residuals)d residuals (%(residuals8)d with the 8x8 '
                   'transform), %(intra)d intra choices, %(intra4)d Intra 4x4 and %(intra8)d Intra '
                   '8x8 predictions, %(intra8_not_recomputed)d Intra 8x8 candidates that fell '
                   'back to I_PCM not recomputed'
-                  % counts)
+                  % counts + recovery)
 
 
 def largest_first(case):
@@ -199,6 +218,7 @@ def main():
     cases += model_cases(cases, casedir)
     cases += intra4_model_cases(cases, casedir)
     cases += high_model_cases(cases, casedir)
+    cases += refresh_model_cases(cases, casedir)
     if args.cases:
         unknown = set(args.cases) - {case['name'] for case in cases}
         if unknown:
