@@ -454,7 +454,7 @@ module pv_slot
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_frame_start(frame_start_r),
-      .i_enable     (i_cfg.profile == PROFILE_MAIN),
+      .i_enable     (i_cfg.profile != PROFILE_BASELINE),
       .i_watermark  (i_cfg.escape_watermark),
       .i_slot_cycles(i_cfg.slot_cycles),
       .i_s3         (s3_r),

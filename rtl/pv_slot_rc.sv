@@ -240,7 +240,7 @@ module pv_slot_rc
 
   // Select the count of the profile
   always_comb begin
-    if (i_cfg.profile == PROFILE_MAIN) begin
+    if (i_cfg.profile != PROFILE_BASELINE) begin
       count_valid = i_bins_valid;
       count = 16'((18'(i_bins) * 18'd3) >> 2) + (i_bins_pcm ? 16'(PCM_SAMPLE_BITS) : 16'd0);
       count_idx = i_bins_idx;
