@@ -419,8 +419,9 @@ RC_MB.MB_TARGET (bits per macroblock in sixteenths) and ``s`` is
 RC_MB.GAIN_SHIFT, all from the shadowed configuration of the picture being
 coded. Every value computed at the start of picture ``k`` uses the parameters
 of picture ``k``, the step from ``X(k-2)`` to ``X(k-1)`` included. The
-marks are ``Mid = C >> 1``, ``Band = C >> 3``, ``High = C - (C >> 3)`` and
-``Low = C >> 3``. ``Clip32(x)`` is ``Clip3(0, 2^32 - 1, x)``.
+marks are ``Mid = C >> 1``, ``High = C - (C >> 3)``, ``Low = C >> 3`` and
+``Fill = max(Low, Mid - (T >> 1))``, and the distances from Mid are ``Near = T
+>> 2`` and ``Far = 2 * T``. ``Clip32(x)`` is ``Clip3(0, 2^32 - 1, x)``.
 
 Bucket level. The level counts coded bits that have not yet left on the
 channel. Each picture adds its bits and the channel removes ``T`` per picture,
@@ -440,9 +441,11 @@ A dropped NAL unit adds nothing. ``M(m)`` is the count of macroblock ``m``:
   with pcm_alignment_zero_bit and PCM samples. A P_Skip macroblock counts 0.
   Slice headers, the mb_skip_run at the end of a slice, trailing bits and
   start codes are not counted.
-- PROFILE 1: ``(3 * B(m)) >> 2``, plus 3,072 when the macroblock is coded
+- PROFILE 1: ``(7 * B(m)) >> 3``, plus 3,072 when the macroblock is coded
   I_PCM, where ``B(m)`` is the bin count of the macroblock as coded, as the
-  I_PCM escape defines it.
+  I_PCM escape defines it. The factor lies near the top of the bits per bin
+  that coded pictures take, so the estimate errs high and the forced skip
+  acts early rather than late.
 
 ``E(k)`` is the sum of ``M(m)`` over the coded macroblocks of picture ``k``
 plus ``8 * FB(k)``, where ``FB(k)`` is its filler byte count (below).
@@ -459,15 +462,24 @@ does not start until every picture before the previous one has been committed
 to the ring, so ``A(k-2)`` is always known in time. The wait only delays the
 start, so it never changes the stream.
 
-Picture QP. ``Qb`` moves by at most one per picture:
+Picture QP. ``Qb`` moves by at most two per picture:
 
 - ``Qb(0) = Clip3(QP_MIN, QP_MAX, QP_P)``,
 - ``Qb(k) = Clip3(QP_MIN, QP_MAX, Qb(k-1) + d)`` for ``k >= 1``, where ``d``
-  is +1 when ``P(k) > Mid + Band``, -1 when ``P(k) < Mid - Band``, and 0
-  otherwise.
+  is the first that applies of +2 when ``P(k) > Mid + Far``, +1 when ``P(k) >
+  Mid + Near``, -2 when ``P(k) < Mid - Far``, -1 when ``P(k) < Mid - Near``,
+  and 0 otherwise.
 
-The picture QP is ``Qp = Qb(k)`` in a P picture and ``Qp = Clip3(QP_MIN,
-QP_MAX, Qb(k) + QP_I - QP_P)`` in an IDR picture.
+The bits of any 30 pictures are 30 times ``T`` plus the change of the level
+over them, so these marks are set in units of ``T`` rather than of ``C``.
+
+The picture QP is ``Qp = Qb(k)`` in a P picture. In the first IDR picture of
+a run it is ``Qp = Clip3(QP_MIN, QP_MAX, Qb(k) + QP_I - QP_P)``. In a later IDR
+picture of the run it is ``Qp = Clip3(QP_MIN, QP_MAX, max(Qb(k) + QP_I - QP_P,
+Qi - 1))``, where ``Qi`` is the picture QP of the previous IDR picture of the
+run. The P pictures of a still scene cost little at any QP and can pull
+``Qb`` down to QP_MIN, and the floor keeps the next IDR picture from then
+taking several times the bits of the last one.
 
 Macroblock QP. Macroblocks are numbered ``n`` in raster order within the
 picture. For macroblock ``n``:
@@ -489,9 +501,12 @@ S2 decides as it would otherwise.
 
 Filler. At the end of picture ``k`` the level estimate is ``Lend = P(k) + E0
 - T``, where ``E0`` is the sum of ``M(m)`` over its coded macroblocks. When
-``Lend < Low``, ``FB(k) = min(4096, (Low - Lend + 7) >> 3)``, else
-``FB(k) = 0``. The ``FB(k)`` filler bytes (0xFF) are written after the last
-slice NAL unit of the picture, in ``ceil(FB(k) / 1024)`` filler data NAL units
+``Lend < Fill``, ``FB(k) = min(4096, (Fill - Lend + 7) >> 3)``, else
+``FB(k) = 0``. Filler holds the level a little below Mid, so the bits of any
+30 pictures stay close to 30 times ``T`` when the QP can go no lower. Fill
+lies below the mark at which ``Qb`` steps down, so a scene that gets easier
+first lowers the QP. The ``FB(k)`` filler bytes (0xFF) are written after the
+last slice NAL unit of the picture, in ``ceil(FB(k) / 1024)`` filler data NAL units
 (nal_ref_idc 0, nal_unit_type 12). Each carries 1,024 bytes except the last,
 which carries the rest, and ends with rbsp_trailing_bits (one byte 0x80). The
 last of them ends the picture. With RC_CBR clear no filler is written.
