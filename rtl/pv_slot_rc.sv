@@ -41,6 +41,8 @@ module pv_slot_rc
   localparam int unsigned FRAME_STEPS = 4;
   localparam logic signed [SW-1:0] LEVEL_MAX = SW'(64'hFFFF_FFFF);
   localparam int unsigned PCM_SAMPLE_BITS = 3072;
+  localparam int unsigned NEAR_SHIFT = 2;
+  localparam int unsigned FILL_SHIFT = 1;
 
   typedef logic signed [SW-1:0] wide_t;
 
@@ -59,16 +61,20 @@ module pv_slot_rc
   wide_t cpb;
   wide_t target;
   wide_t mark_mid;
-  wide_t mark_band;
+  wide_t mark_eighth;
   wide_t mark_high;
   wide_t mark_low;
+  wide_t near;
+  wide_t far;
 
-  assign cpb       = wide_t'(i_cfg.rc_cpb_bits);
-  assign target    = wide_t'(i_cfg.rc_target_bits);
-  assign mark_mid  = wide_t'({1'b0, i_cfg.rc_cpb_bits[31:1]});
-  assign mark_band = wide_t'({3'b000, i_cfg.rc_cpb_bits[31:3]});
-  assign mark_high = cpb - mark_band;
-  assign mark_low  = mark_band;
+  assign cpb         = wide_t'(i_cfg.rc_cpb_bits);
+  assign target      = wide_t'(i_cfg.rc_target_bits);
+  assign mark_mid    = wide_t'({1'b0, i_cfg.rc_cpb_bits[31:1]});
+  assign mark_eighth = wide_t'({3'b000, i_cfg.rc_cpb_bits[31:3]});
+  assign mark_high   = cpb - mark_eighth;
+  assign mark_low    = mark_eighth;
+  assign near        = target >>> NEAR_SHIFT;
+  assign far         = target <<< 1;
 
   // Picture bookkeeping
   logic                        cbr_r;
@@ -82,6 +88,8 @@ module pv_slot_rc
   logic    [             31:0] level_start_r;
   qp_t                         qp_base_r;
   qp_t                         qp_pic_r;
+  qp_t                         qp_idr_r;
+  logic                        idr_seen_r;
 
   // Committed picture sizes
   logic    [             31:0] prev_wrptr_r;
@@ -208,32 +216,40 @@ module pv_slot_rc
   // Move the base QP and set the picture QP
   always_ff @(posedge i_clk) begin
     logic signed [7:0] step;
+    logic signed [7:0] qp_idr;
     if (!i_rst_n) begin
-      qp_base_r <= '0;
-      qp_pic_r  <= '0;
+      qp_base_r  <= '0;
+      qp_pic_r   <= '0;
+      qp_idr_r   <= '0;
+      idr_seen_r <= 1'b0;
     end else begin
       step = '0;
-      if (wide_t'(level_start_r) > mark_mid + mark_band) step = 8'sd1;
-      else if (wide_t'(level_start_r) < mark_mid - mark_band) step = -8'sd1;
+      if (wide_t'(level_start_r) > mark_mid + far) step = 8'sd2;
+      else if (wide_t'(level_start_r) > mark_mid + near) step = 8'sd1;
+      else if (wide_t'(level_start_r) < mark_mid - far) step = -8'sd2;
+      else if (wide_t'(level_start_r) < mark_mid - near) step = -8'sd1;
       if (step_r[2] && cbr_r) begin
         qp_base_r <= restart_r ? clip_qp(8'(i_cfg.qp_p), i_cfg.qp_min, i_cfg.qp_max) :
             clip_qp($signed({2'b00, qp_base_r}) + step, i_cfg.qp_min, i_cfg.qp_max);
       end
+
+      // Hold a later IDR picture of the run no more than one below the previous one
+      qp_idr = $signed({2'b00, qp_base_r}) + $signed({2'b00, i_cfg.qp_i}) -
+          $signed({2'b00, i_cfg.qp_p});
+      if (idr_seen_r && !restart_r && qp_idr < $signed({2'b00, qp_idr_r}) - 8'sd1) begin
+        qp_idr = $signed({2'b00, qp_idr_r}) - 8'sd1;
+      end
+
       if (step_r[3]) begin
         if (!cbr_r) qp_pic_r <= idr_r ? i_cfg.qp_i : i_cfg.qp_p;
         else if (idr_r) begin
-          qp_pic_r <= clip_qp(
-              $signed(
-                  {2'b00, qp_base_r}
-              ) + $signed(
-                  {2'b00, i_cfg.qp_i}
-              ) - $signed(
-                  {2'b00, i_cfg.qp_p}
-              ),
-              i_cfg.qp_min,
-              i_cfg.qp_max
-          );
-        end else qp_pic_r <= qp_base_r;
+          qp_pic_r   <= clip_qp(qp_idr, i_cfg.qp_min, i_cfg.qp_max);
+          qp_idr_r   <= clip_qp(qp_idr, i_cfg.qp_min, i_cfg.qp_max);
+          idr_seen_r <= 1'b1;
+        end else begin
+          qp_pic_r <= qp_base_r;
+          if (restart_r) idr_seen_r <= 1'b0;
+        end
       end
     end
   end
@@ -242,7 +258,7 @@ module pv_slot_rc
   always_comb begin
     if (i_cfg.profile == PROFILE_MAIN) begin
       count_valid = i_bins_valid;
-      count = 16'((18'(i_bins) * 18'd3) >> 2) + (i_bins_pcm ? 16'(PCM_SAMPLE_BITS) : 16'd0);
+      count = 16'((19'(i_bins) * 19'd7) >> 3) + (i_bins_pcm ? 16'(PCM_SAMPLE_BITS) : 16'd0);
       count_idx = i_bins_idx;
     end else begin
       count_valid = i_bits_valid;
@@ -267,13 +283,16 @@ module pv_slot_rc
 
   // Keep the estimate of the picture and its filler at the end
   wide_t                level_end_r;
+  wide_t                mark_fill_r;
   logic  [FILLER_W-1:0] filler_r;
 
   always_ff @(posedge i_clk) begin
     wide_t shortfall;
+    mark_fill_r <= (mark_mid - (target >>> FILL_SHIFT) > mark_low) ?
+        mark_mid - (target >>> FILL_SHIFT) : mark_low;
     level_end_r <= wide_t'(level_start_r) + wide_t'(sum_r) - target;
-    shortfall = mark_low - level_end_r + wide_t'(7);
-    if (level_end_r >= mark_low || !cbr_r) filler_r <= '0;
+    shortfall = mark_fill_r - level_end_r + wide_t'(7);
+    if (level_end_r >= mark_fill_r || !cbr_r) filler_r <= '0;
     else if (shortfall > wide_t'(FILLER_MAX_BYTES * 8 + 7)) filler_r <= FILLER_W'(FILLER_MAX_BYTES);
     else filler_r <= FILLER_W'(shortfall >>> 3);
   end
