@@ -19,10 +19,14 @@ REGS = {'RC_CPB': 6 * TARGET, 'RC_TARGET': TARGET, 'RC_INIT': 3 * TARGET,
 
 # Pictures of the run: IDR or not, and the bits per macroblock relative to the target. The
 # large pictures push the level past the high mark, so the guard forces skips and an IDR picture
-# takes QP_MAX, and the empty ones let it fall under the low mark, so filler is written.
+# takes QP_MAX, and the empty ones let it fall under the fill mark, so filler is written. The
+# empty run at the end lowers the base QP far enough that the last IDR picture is held at one
+# below the QP of the IDR picture before it.
 PLAN = [(True, 3.0), (False, 1.0), (False, 0.8), (False, 2.5), (False, 2.0), (True, 2.5),
         (False, 0.0), (False, 0.0), (False, 0.1), (False, 0.0), (False, 0.0), (False, 0.0),
-        (False, 0.0), (False, 0.0), (False, 1.2), (True, 2.0), (False, 0.5), (False, 1.0)]
+        (False, 0.0), (False, 0.0), (False, 1.2), (True, 2.0), (False, 0.5), (False, 1.0),
+        (False, 0.0), (False, 0.0), (False, 0.0), (False, 0.0), (False, 0.0), (False, 0.0),
+        (True, 1.0), (False, 0.9)]
 
 
 def main():
@@ -33,6 +37,7 @@ def main():
         COLS, ROWS, REGS['RC_CPB'], REGS['RC_TARGET'], REGS['RC_INIT'], REGS['MB_TARGET'],
         REGS['GAIN_SHIFT'], REGS['QP_I'], REGS['QP_P'], REGS['QP_MIN'], REGS['QP_MAX'])]
     forced = qp_max = filler = 0
+    idr_qps = []
     for index, (idr, scale) in enumerate(PLAN):
         picture = types.SimpleNamespace(regs=REGS, idr=idr, rows=ROWS, cols=COLS)
         rate.start_picture(picture)
@@ -51,15 +56,19 @@ def main():
         stream_bytes = (sum(m[1] for m in macroblocks) + 7) // 8 + 40 + 25 * idr
         units = rate.end_picture(picture, b'\x00' * stream_bytes)
         filler += rate.filler > 0
+        if idr:
+            idr_qps.append(picture.qp)
         delay = rng.choice((50, 2000, 30000, 120000))
         lines.append('P %d %d %d %d %d %d %d' % (index, int(idr), picture.qp, stream_bytes,
                                                  rate.filler, len(units), delay))
         lines += ["M %d %d %d %d %d" % m for m in macroblocks]
     with open(os.path.join(out, 'rc_vectors.txt'), 'w') as f:
         f.write('\n'.join(lines) + '\n')
+    floors = sum(1 for before, after in zip(idr_qps, idr_qps[1:]) if after == before - 1)
     print('rc_vectors: %d pictures, %d forced skips, %d IDR macroblocks at QP_MAX, %d pictures '
-          'with filler' % (len(PLAN), forced, qp_max, filler))
-    if not (forced and qp_max and filler):
+          'with filler, IDR picture QPs %s' % (len(PLAN), forced, qp_max, filler,
+                                               ' '.join(str(qp) for qp in idr_qps)))
+    if not (forced and qp_max and filler and floors):
         print('rc_vectors: the plan no longer reaches every guard')
         sys.exit(1)
 
