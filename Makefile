@@ -11,11 +11,19 @@ TOP        := pv_top
 RTL_F      := rtl/pv_top.f
 SIM_MODELS := rtl/sim/models.f
 LINT_WAIVE := rtl/lint/verilator.vlt
+# Compile through ccache when it is installed. The cache sits in the build folder and
+# ignores the folder a build runs in, so a mutant copy reuses every unchanged object.
+CCACHE     := $(shell command -v ccache)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 # Build the one-time initialization code without optimization, because at -O1 the
 # constructors of the coverage build of tb_top take over twenty minutes to compile
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
-              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 --Mdir
+              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+              $(if $(CCACHE),-MAKEFLAGS OBJCACHE=ccache) --Mdir
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))

@@ -25,6 +25,7 @@ SIM_PLUSARGS = ["+verilator+seed+1", "+verilator+rand+reset+2"]
 
 PASSED = ("killed", "equivalent", "waived")
 print_lock = threading.Lock()
+generated_processor = {}
 
 
 def say(text):
@@ -109,16 +110,23 @@ def source_bytes(directory):
 
 
 def run_logged(command, cwd, log, timeout=None):
-    # Run in its own process group so that a time-out stops the whole tree
+    # Run in its own process group so that a time-out stops the whole tree, and return the
+    # processor time of the tree as well
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        try:
-            return process.wait(timeout=timeout), False
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None, True
+        deadline = None if timeout is None else time.time() + timeout
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                return process.returncode, False, usage.ru_utime + usage.ru_stime
+            if deadline is not None and time.time() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, _, usage = os.wait4(process.pid, 0)
+                process.returncode = -signal.SIGKILL
+                return None, True, usage.ru_utime + usage.ru_stime
+            time.sleep(0.2)
 
 
 def verdict(log):
@@ -145,7 +153,7 @@ def run_job(job, args, flags):
     # Prepare the copy, the vectors and the file list
     lost = copy_rtl(workdir, job.get("row"))
     if lost:
-        return "gone", lost, time.time() - start
+        return "gone", lost, time.time() - start, 0.0
     generated = args.build / "gen" / job["test"]
     if generated.exists():
         shutil.copytree(generated, workdir, dirs_exist_ok=True)
@@ -154,20 +162,21 @@ def run_job(job, args, flags):
     # Build
     command = ["verilator"] + flags + [str(workdir / "obj"), "-f", str(workdir / "files.f"),
                                        "--top-module", f"tb_{job['test']}", "-o", "sim"]
-    status, _ = run_logged(command, workdir, workdir / "build.log")
+    status, _, processor = run_logged(command, workdir, workdir / "build.log")
     if status != 0:
-        return "not built", "verilator failed, see build.log", time.time() - start
+        return "not built", "verilator failed, see build.log", time.time() - start, processor
 
     # Run
     command = [str(workdir / "obj" / "sim")] + SIM_PLUSARGS + [f"+builddir={workdir}", f"+srcdir={ROOT}"]
-    status, timed_out = run_logged(command, workdir, workdir / "run.log", args.timeout)
+    status, timed_out, seconds = run_logged(command, workdir, workdir / "run.log", args.timeout)
+    processor += seconds
     if not args.keep:
         shutil.rmtree(workdir / "obj", ignore_errors=True)
         shutil.rmtree(workdir / "rtl", ignore_errors=True)
     if timed_out:
-        return "timeout", f"no end within {args.timeout} s", time.time() - start
+        return "timeout", f"no end within {args.timeout} s", time.time() - start, processor
     result, detail = verdict(workdir / "run.log")
-    return result, detail, time.time() - start
+    return result, detail, time.time() - start, processor
 
 
 def run_proof(job, args):
@@ -179,20 +188,21 @@ def run_proof(job, args):
     workdir.mkdir(parents=True)
     lost = copy_rtl(workdir, job["row"])
     if lost:
-        return "gone", lost, time.time() - start
+        return "gone", lost, time.time() - start, 0.0
     script = (HERE / "proofs" / f"{job['id']}.eqy").read_text()
     script = script.replace("{gold}", str(ROOT / "rtl")).replace("{gate}", str(workdir / "rtl"))
     (workdir / "proof.eqy").write_text(script)
     command = ["eqy", "-f", "-j", str(args.build_jobs), "proof.eqy"]
-    status, timed_out = run_logged(command, workdir, workdir / "proof.log", args.proof_timeout)
+    status, timed_out, processor = run_logged(command, workdir, workdir / "proof.log",
+                                              args.proof_timeout)
     if not args.keep:
         shutil.rmtree(workdir / "rtl", ignore_errors=True)
         shutil.rmtree(workdir / "proof", ignore_errors=True)
     if timed_out:
-        return "not proved", f"eqy ran past {args.proof_timeout} s", time.time() - start
+        return "not proved", f"eqy ran past {args.proof_timeout} s", time.time() - start, processor
     if status != 0:
-        return "not proved", "eqy found no proof, see proof.log", time.time() - start
-    return "equivalent", "eqy proved the copy equivalent", time.time() - start
+        return "not proved", "eqy found no proof, see proof.log", time.time() - start, processor
+    return "equivalent", "eqy proved the copy equivalent", time.time() - start, processor
 
 
 def generate(test, directory, args):
@@ -204,7 +214,8 @@ def generate(test, directory, args):
     if not script.exists():
         return True
     say(f"mutants: generating vectors for test-{test}")
-    status, _ = run_logged([str(script), str(out)], ROOT, args.build / f"gen-{test}.log")
+    status, _, processor = run_logged([str(script), str(out)], ROOT, args.build / f"gen-{test}.log")
+    generated_processor[test] = processor
     return status == 0
 
 
@@ -312,33 +323,51 @@ def main():
     cost = {name: source_bytes(directory) for name, directory in tests.items()}
     jobs_list.sort(key=lambda job: (not job.get("proof"), -cost.get(job["test"], 0)))
 
-    # Run baselines and mutants in one pool
+    # Run baselines and mutants in one pool. The rows of a test start once its baseline has
+    # been built, so that they find the unchanged objects in the compiler cache.
     done = 0
     baseline_results = {}
+    processor = {}
+    waiting = {}
+    runnable = []
+    for job in jobs_list:
+        if job["test"] in broken:
+            results[job["id"]] = ("no vectors", f"gen.sh of test-{job['test']} failed", 0.0)
+        elif "row" in job and not job.get("proof") and not args.no_baseline:
+            waiting.setdefault(job["test"], []).append(job)
+        else:
+            runnable.append(job)
+    total = len(runnable) + sum(len(rows) for rows in waiting.values())
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {}
-        for job in jobs_list:
-            if job["test"] in broken:
-                results[job["id"]] = ("no vectors", f"gen.sh of test-{job['test']} failed", 0.0)
-                continue
+
+        def submit(job):
             if job.get("proof"):
                 futures[pool.submit(run_proof, job, args)] = job
             else:
                 futures[pool.submit(run_job, job, args, flags)] = job
-        for future in as_completed(futures):
-            job = futures[future]
+
+        for job in runnable:
+            submit(job)
+        while futures:
+            future = next(as_completed(futures))
+            job = futures.pop(future)
             try:
-                result, detail, seconds = future.result()
+                result, detail, seconds, used = future.result()
             except Exception as error:  # a runner fault must not read as a kill
-                result, detail, seconds = "error", str(error), 0.0
+                result, detail, seconds, used = "error", str(error), 0.0, 0.0
             done += 1
+            processor[job["id"]] = used
             if "row" in job:
                 results[job["id"]] = (result, detail, seconds)
                 label = f"row {job['id']} {job['row']['unit']} {job['row']['file']}:{job['number']}"
             else:
                 baseline_results[job["test"]] = result
                 label = f"baseline test-{job['test']}"
-            say(f"mutants: [{done}/{len(futures)}] {label} {result} ({seconds:.0f} s) {detail}")
+                for row_job in waiting.pop(job["test"], []):
+                    submit(row_job)
+            say(f"mutants: [{done}/{total}] {label} {result} ({seconds:.0f} s, processor {used:.0f} s) "
+                f"{detail}")
 
     # A kill only counts when the unmutated test passes
     for job in jobs_list:
@@ -381,7 +410,8 @@ def main():
     say(f"mutants: survivors listed in the known-issues list: {', '.join(listed) if listed else 'none'}")
     survivors = [r["id"] for r in rows if results[r["id"]][0] == "survived"]
     say(f"mutants: survivors: {', '.join(survivors) if survivors else 'none'}")
-    say(f"mutants: results in {report}, wall time {time.time() - began:.0f} s")
+    say(f"mutants: results in {report}, wall time {time.time() - began:.0f} s, processor time "
+        f"{sum(processor.values()) + sum(generated_processor.values()):.0f} s")
     say(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
