@@ -32,12 +32,12 @@ FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
 all: lint elab test
 
-# Runs side by side in make ci, from the core count (8 cores give 4 test, 4 mutant and 2 model workers).
-# The mutants need about as much processor time as the tests, so both streams get half the cores
-# and the machine is loaded a little past its core count while the builds overlap.
+# Runs side by side in make ci, from the core count (8 cores give 5 test, 2 mutant and 2 model
+# workers, 2 cores one of each). The tests need several times the processor time of the mutants,
+# whose builds mostly come from the compiler cache, so the test stream gets most of the cores.
 CORES         := $(shell nproc)
-CI_TEST_PAR   ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
-CI_MUTANT_PAR ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
+CI_TEST_PAR   ?= $(shell echo $$(( $(CORES) > 1 ? $(CORES) * 5 / 8 : 1 )))
+CI_MUTANT_PAR ?= $(shell echo $$(( $(CORES) > 7 ? $(CORES) / 4 : 1 )))
 CI_MODEL_PAR  ?= $(shell echo $$(( $(CORES) > 7 ? $(CORES) / 4 : 1 )))
 CI_TIMES      := $(BUILD)/ci_times.txt
 
@@ -155,7 +155,8 @@ mutants:
 .PHONY: coverage
 coverage:
 	$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage --jobs $(TEST_PAR) \
-	  --model-cache $(BUILD)/model-cache --sim-flags "$(subst -j $(JOBS),-j 2,$(SIM_FLAGS))"
+	  --model-cache $(BUILD)/model-cache --sim-flags "$(subst -j $(JOBS),-j 2,$(SIM_FLAGS))" \
+	  $(if $(filter 1,$(COVER_ALL)),--cover-all)
 
 # Reference model decoded by ffmpeg against its own reconstruction
 model-check:

@@ -9,7 +9,7 @@ import re
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
@@ -18,6 +18,7 @@ import run_top  # noqa: E402
 
 COVER_FLAGS = ["--coverage-line", "--coverage-user"]
 COVER_FILES = ["dv/coverage/pv_cover_top.sv"]
+PLAIN_LIST = os.path.join(ROOT, "dv", "coverage", "plain_cases.txt")
 GOAL = 90.0
 
 
@@ -25,17 +26,25 @@ def log(message):
     print(f"coverage: {message}", flush=True)
 
 
-def build(sim_flags, mdir, file_lists, top, extra_files, build_log):
-    cmd = ["verilator"] + sim_flags + [mdir] + COVER_FLAGS
+def measured(cmd, out, cwd=ROOT):
+    """Run a command and return its exit status and the processor time of its whole tree"""
+    process = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+def build(sim_flags, mdir, file_lists, top, extra_files, build_log, cover=True):
+    cmd = ["verilator"] + sim_flags + [mdir] + (COVER_FLAGS if cover else [])
     for path in file_lists:
         cmd += ["-f", path]
     cmd += extra_files + ["--top-module", top, "-o", "sim"]
     with open(build_log, "w") as out:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
-    if result.returncode != 0:
+        status, seconds = measured(cmd, out)
+    if status != 0:
         with open(build_log) as out:
             print("".join(out.readlines()[-20:]), end="")
-    return result.returncode == 0
+    return status == 0, seconds
 
 
 def run_unit(name, args):
@@ -46,30 +55,35 @@ def run_unit(name, args):
         os.remove(data)
 
     # Generate vectors
+    start = time.time()
+    processor = 0.0
     gen = os.path.join(ROOT, "dv", "unit", name, "gen.sh")
     if os.access(gen, os.X_OK):
         with open(os.path.join(work, "gen.log"), "w") as out:
-            if subprocess.run([gen, work], cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode:
-                return name, False, None, "gen.sh failed"
+            status, processor = measured([gen, work], out)
+        if status:
+            return name, False, None, "gen.sh failed", processor
 
     # Build and run as the unit target does
     log(f"unit {name}: building")
-    start = time.time()
-    if not build(args.sim_flags, os.path.join(work, "obj"), [f"dv/unit/{name}/files.f"],
-                 f"tb_{name}", [], os.path.join(work, "build.log")):
-        return name, False, None, "build failed"
+    built, seconds = build(args.sim_flags, os.path.join(work, "obj"), [f"dv/unit/{name}/files.f"],
+                           f"tb_{name}", [], os.path.join(work, "build.log"))
+    processor += seconds
+    if not built:
+        return name, False, None, "build failed", processor
     log(f"unit {name}: running")
     sim = [os.path.join(work, "obj", "sim"), "+verilator+seed+1", "+verilator+rand+reset+2",
            f"+builddir={work}", f"+srcdir={ROOT}", f"+verilator+coverage+file+{data}"]
     with open(os.path.join(work, "run.log"), "w") as out:
-        subprocess.run(sim, cwd=work, stdout=out, stderr=subprocess.STDOUT)
+        processor += measured(sim, out, cwd=work)[1]
     with open(os.path.join(work, "run.log")) as out:
         text = out.read()
     passed = any(line.startswith("TEST PASSED") for line in text.splitlines())
     reason = "" if passed else next((line for line in text.splitlines()
                                      if line.startswith("TEST FAILED")), "no result line")
-    log(f"unit {name}: {'passed' if passed else 'FAILED ' + reason} in {time.time() - start:.0f} s")
-    return name, passed, data if os.path.exists(data) else None, reason
+    log(f"unit {name}: {'passed' if passed else 'FAILED ' + reason} in {time.time() - start:.0f} s, "
+        f"processor {processor:.0f} s")
+    return name, passed, data if os.path.exists(data) else None, reason, processor
 
 
 def timed(function, name, args):
@@ -77,27 +91,30 @@ def timed(function, name, args):
     return function(name, args), time.time() - start
 
 
-def run_top_case(name, args, simdir):
+def run_top_case(name, args, simdir, cover=True):
     top = os.path.join(args.build, "top")
     data = os.path.join(top, f"{name}.dat")
     if os.path.exists(data):
         os.remove(data)
-    log(f"top {name}: running")
+    build_name = "coverage" if cover else "plain"
+    log(f"top {name}: running in the {build_name} build")
     start = time.time()
     cmd = [sys.executable, os.path.join(ROOT, "dv", "top", "run_top.py"), "--build", top,
-           "--simdir", simdir, "--only", name, "--sim-args", f"+verilator+coverage+file+{data}"]
+           "--simdir", simdir, "--only", name]
+    if cover:
+        cmd += ["--sim-args", f"+verilator+coverage+file+{data}"]
     if args.model_cache:
         cmd += ["--model-cache", args.model_cache]
     with open(os.path.join(top, f"{name}.log"), "w") as out:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+        status, processor = measured(cmd, out)
     with open(os.path.join(top, f"{name}.log")) as out:
         lines = out.read().splitlines()
     known = next((line for line in lines if line.startswith("KNOWN FAIL")), "")
-    passed = result.returncode == 0 and (known or any(line.startswith("PASS ") for line in lines))
+    passed = status == 0 and (known or any(line.startswith("PASS ") for line in lines))
     reason = "" if passed else next((line for line in lines if "FAIL" in line), "no result line")
     state = "passed" if passed and not known else known if passed else "FAILED " + reason
-    log(f"top {name}: {state} in {time.time() - start:.0f} s")
-    return "top/" + name, passed, data if os.path.exists(data) else None, reason
+    log(f"top {name}: {state} in {time.time() - start:.0f} s, processor {processor:.0f} s")
+    return "top/" + name, passed, data if os.path.exists(data) else None, reason, processor
 
 
 def unit_order(units, path):
@@ -294,6 +311,56 @@ def report_cover_points(args):
     return hit, len(points)
 
 
+def read_plain_cases():
+    """Top-level cases that run in the plain build, from the list beside this script"""
+    names = []
+    for line in open(PLAIN_LIST):
+        name = line.split("#")[0].strip()
+        if name:
+            names.append(name)
+    return names
+
+
+def reached(data, files, rules):
+    """Line, branch and cover points of the RTL that a merged data file reaches"""
+    exclusions = {path: excluded_lines(path, rules) for path in files}
+    points = set()
+    for fields, count in read_points(data):
+        if not count:
+            continue
+        if fields.get("t") == "user":
+            points.add(("cover", fields.get("h", "").rpartition("u_cover.")[2] or fields.get("o", "")))
+            continue
+        path = os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT)
+        if path not in exclusions:
+            continue
+        rule = exclusions[path].get(int(fields["l"]))
+        if rule and (rule["kind"] != "branch" or fields.get("o") in DECISIONS):
+            continue
+        points.add((path, int(fields["l"]), fields.get("n", ""), fields.get("o", "")))
+    return points
+
+
+def check_plain_cases(args, files, rules, results, plain):
+    """Fail when a case listed for the plain build reaches a point that no other run reaches"""
+    rest = [entry[2] for entry in results if entry[2] and entry[0] not in {"top/" + name for name in plain}]
+    merged = os.path.join(args.build, "rest.dat")
+    subprocess.run(["verilator_coverage", "--write", merged] + rest, check=True,
+                   stdout=subprocess.DEVNULL)
+    only = sorted(reached(os.path.join(args.build, "merged.dat"), files, rules)
+                  - reached(merged, files, rules))
+    with open(os.path.join(args.build, "plain_only.txt"), "w") as f:
+        for point in only:
+            f.write(" ".join(str(field) for field in point) + "\n")
+    if only:
+        log(f"{len(only)} points are reached only by the cases of {PLAIN_LIST} "
+            f"(list in {args.build}/plain_only.txt), first {only[0]}")
+        return False
+    log(f"every point the {len(plain)} cases of {os.path.basename(PLAIN_LIST)} reach is reached "
+        "by the other runs too")
+    return True
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/h_cov")
@@ -302,6 +369,11 @@ def main():
     parser.add_argument("--model-cache", help="folder that keeps the model's outputs per input")
     parser.add_argument("--report-only", action="store_true",
                         help="report the merged data of the last run again")
+    parser.add_argument("--only", nargs="*",
+                        help="run only these units and top-level cases (the figures then fall short)")
+    parser.add_argument("--cover-all", action="store_true",
+                        help="run the plain-build cases with coverage too, and check that they "
+                        "reach nothing the other runs miss")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     args.sim_flags = args.sim_flags.split()
@@ -316,43 +388,83 @@ def main():
         if flag == "-j":
             top_flags[i + 1] = str(max(2, args.jobs))
     os.makedirs(os.path.join(args.build, "top"), exist_ok=True)
+    os.makedirs(os.path.join(args.build, "plain"), exist_ok=True)
     files = [line.strip() for line in open(os.path.join(ROOT, "rtl", "pv_top.f")) if line.strip()]
     rules = read_exclusions(os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
     start = time.time()
 
+    # Check the plain-build list against the case list
+    plain = read_plain_cases()
+    unknown = sorted(set(plain) - {run_top.case_name(case) for case in run_top.CASES})
+    if unknown:
+        log(f"FAILED: {PLAIN_LIST} names unknown cases: {', '.join(unknown)}")
+        return 1
+    plain_run = [] if args.cover_all else [name for name in plain
+                                           if not args.only or name in args.only]
+
     results = []
+    processor = {}
     if not args.report_only:
         # Remove the merged data of an earlier run
-        for name in ("merged.dat", "merged.info", "top.dat", "top.info"):
+        for name in ("merged.dat", "merged.info", "top.dat", "top.info", "rest.dat"):
             if os.path.exists(os.path.join(args.build, name)):
                 os.remove(os.path.join(args.build, name))
 
-        # Build the top-level testbench first, then run the units and the top-level cases,
-        # the longest first
+        # Build the top-level testbench first, with and without coverage, then run the units
+        # and the top-level cases, the longest first
         unit_times = os.path.join(args.build, "unit_durations.json")
-        units = unit_order(sorted(os.listdir(os.path.join(ROOT, "dv", "unit"))), unit_times)
+        units = unit_order(sorted(name for name in os.listdir(os.path.join(ROOT, "dv", "unit"))
+                                  if not args.only or name in args.only), unit_times)
         simdir = os.path.join(args.build, "top", "obj")
+        plain_simdir = os.path.join(args.build, "plain", "obj")
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             log("top: building with the cover points")
             top_build = pool.submit(build, top_flags, simdir, ["dv/top/files.f"], "tb_top",
                                     COVER_FILES, os.path.join(args.build, "top", "build.log"))
+            plain_build = None
+            if plain_run:
+                log(f"top: building without coverage for the {len(plain_run)} cases of "
+                    f"{os.path.basename(PLAIN_LIST)}")
+                plain_build = pool.submit(build, top_flags, plain_simdir, ["dv/top/files.f"],
+                                          "tb_top", [], os.path.join(args.build, "plain", "build.log"),
+                                          False)
             unit_jobs = [pool.submit(timed, run_unit, name, args) for name in units]
-            if not top_build.result():
-                log("top: build failed")
-                results.append(("top", False, None, "build failed"))
-            else:
-                log("top: built")
-                cases = run_top.longest_first(run_top.CASES,
-                                              os.path.join(args.build, "top", "durations.json"))
-                top_jobs = [pool.submit(run_top_case, run_top.case_name(case), args, simdir)
-                            for case in cases]
-                results += [job.result() for job in top_jobs]
+            cases = run_top.longest_first([case for case in run_top.CASES if not args.only
+                                           or run_top.case_name(case) in args.only],
+                                          os.path.join(args.build, "top", "durations.json"))
+            # Start the cases of each build as soon as it is ready
+            builds = {top_build: ("top", simdir, True)}
+            if plain_build:
+                builds[plain_build] = ("plain", plain_simdir, False)
+            top_jobs = []
+            for job in as_completed(builds):
+                label, directory, cover = builds[job]
+                built, seconds = job.result()
+                processor[f"build {label}"] = seconds
+                if not built:
+                    log(f"{label}: build failed")
+                    results.append((f"{label} build", False, None, "build failed", seconds))
+                    continue
+                log(f"{label}: built, processor {seconds:.0f} s")
+                selected = [run_top.case_name(case) for case in cases
+                            if (run_top.case_name(case) in plain_run) != cover]
+                top_jobs += [pool.submit(run_top_case, name, args, directory, cover)
+                             for name in selected]
+            results += [job.result() for job in top_jobs]
             unit_results = [job.result() for job in unit_jobs]
             results = [result for result, _ in unit_results] + results
             recorded = json.load(open(unit_times)) if os.path.exists(unit_times) else {}
             recorded.update({result[0]: round(seconds, 1) for result, seconds in unit_results})
             with open(unit_times, "w") as f:
                 json.dump(recorded, f, indent=1, sort_keys=True)
+
+        # Keep the processor time of every build and run
+        processor.update({entry[0]: entry[4] for entry in results})
+        with open(os.path.join(args.build, "processor.tsv"), "w") as f:
+            for name, seconds in sorted(processor.items(), key=lambda item: -item[1]):
+                f.write(f"{name}\t{seconds:.0f}\n")
+        log(f"processor time of the builds and runs: {sum(processor.values()):.0f} s "
+            f"(each in {args.build}/processor.tsv)")
 
         # Merge the data of every run, and of the top-level runs alone
         data = [entry[2] for entry in results if entry[2]]
@@ -381,8 +493,13 @@ def main():
     log("every run")
     lh, lt, bh, bt = report(args, files, rules)
     report_cover_points(args)
+    plain_ok = True
+    if args.cover_all and not args.report_only and plain:
+        plain_ok = check_plain_cases(args, files, rules, results, plain)
+    elif plain_run:
+        log(f"not measured, run in the plain build: {', '.join(plain_run)}")
     failed = [entry for entry in results if not entry[1]]
-    for name, _, _, reason in failed:
+    for name, _, _, reason, _ in failed:
         log(f"run failed: {name}: {reason}")
     if results:
         log(f"{len(results) - len(failed)} of {len(results)} unit and top-level runs passed")
@@ -397,6 +514,9 @@ def main():
         return 1
     if line_pct < GOAL or branch_pct < GOAL:
         log(f"FAILED: below {GOAL:.0f}%")
+        return 1
+    if not plain_ok:
+        log("FAILED: a plain-build case reaches points that no other run reaches")
         return 1
     log("passed")
     return 0
