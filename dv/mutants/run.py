@@ -260,7 +260,10 @@ def main():
             flags[i + 1] = str(args.build_jobs)
     if flags[-1] == "--Mdir":
         flags.pop()
-    flags.append("--Mdir")
+
+    # Compile every generated file on its own, because with the files grouped one changed line
+    # recompiles half of the model and misses the compiler cache
+    flags += ["--output-groups", "0", "--Mdir"]
 
     # Read the table and the waivers
     rows = read_tsv(args.table, COLUMNS)
