@@ -44,24 +44,36 @@ AXI4 manager and the APB registers.
 
 The test command is `make ci`, which `.ci/run` calls after installing its
 packages. It needs Verilator 5, Yosys with the slang front end, slang,
-SymbiYosys with its solvers, eqy, Python 3 with NumPy, and ffmpeg.
+SymbiYosys with its solvers, eqy, Python 3 with NumPy, and ffmpeg. Every
+Verilator build compiles through ccache when it is installed.
 
 `make ci` runs lint and elab, and stops there if either fails. It then runs
 three streams side by side and fails at the end if any step in them failed:
 
-1. `make coverage`, which runs every unit test and every top-level case once,
-   built with coverage. In CI these runs are the pass or fail of the tests, so
-   `make test-unit` and `make test-top` are not run a second time.
+1. `make coverage`, which runs every unit test and every top-level case once.
+   In CI these runs are the pass or fail of the tests, so `make test-unit` and
+   `make test-top` are not run a second time. A case listed in
+   `dv/coverage/plain_cases.txt` runs in a build without coverage, under the
+   rule given in `dv/coverage/README.rst`.
 2. `make formal`, then `make model-check`.
 3. `make mutants`.
 
-The workers of each stream follow the core count. On 8 cores there are 4
-test workers, 4 mutant runs and 2 model-check workers, and on 2 cores there
-is one of each. Each step prints its wall time and its processor time (user
-and system, summed over its processes) when it ends, and `make ci` lists them
-all at the end (they are kept in `build/ci_times.txt`). The processor time
-does not depend on the load of the machine, so it is the better figure for
-comparing two runs.
+The workers of each stream follow the core count. On 8 cores there are 5 test
+workers, 2 mutant runs and 2 model-check workers. On 2 cores there are 2 test
+workers and one of each other kind, because the tests alone need more than
+two hours of processor time. Each step prints its wall time and its processor time (user and
+system, summed over its processes) when it ends, and `make ci` lists them all
+at the end (they are kept in `build/ci_times.txt`). The processor time does
+not depend much on the load of the machine, so it is the better figure for
+comparing two runs. `make coverage` and `make mutants` also print the
+processor time of every build and run.
+
+The compiler cache is kept in `build/ccache`. It ignores the folder a build
+runs in, so the Verilator runtime is compiled once per set of flags. A mutant
+build compiles every generated file on its own instead of in two large groups,
+so a mutant copy recompiles only the files that its changed line reaches. The
+rows of a test therefore start only after its unmutated baseline has been
+built.
 
 | Target | What it runs |
 |---|---|
@@ -73,6 +85,7 @@ comparing two runs.
 | `make model-check` | the reference model's streams decoded by ffmpeg against its own reconstruction |
 | `make formal` | SymbiYosys proofs under `dv/formal` |
 | `make coverage` | every unit testbench and the top-level testbench built with coverage, every unit test and top-level case run once (the longest first), then line, branch and cover-point coverage. It fails when a run fails, as `make test` would, or when line or branch coverage is below 90% |
+| `make coverage COVER_ALL=1` | the same, with the cases of `dv/coverage/plain_cases.txt` built with coverage too, and a check that they reach no point the other runs miss |
 | `make mutants` | the mutation table `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the RTL) against the test that catches it |
 | `make synth UNIT=name` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
 
@@ -84,13 +97,14 @@ inputs (the error cases on `shapes_2ref_qp24`, for example) share one model
 run. Both runners also record the time of every case and unit, and use it to
 start the longest ones first on the next run.
 
-The times below come from one `.ci/run` on a clean clone, on an 8-core
-machine that was otherwise lightly loaded, with the 55 top-level cases of this
-release. That run failed on three rate-control cases that are listed as known
-failures in `dv/known_failures.txt` since then, and every other step passed.
-The six 32-frame rate-control cases take about 15 minutes each in the
-coverage build, so the coverage stream sets the length of the run, about an
-hour against the aim of half an hour.
+The first table comes from one `.ci/run` on a clean clone, before the
+compiler cache and the present worker counts, on an 8-core machine that was
+otherwise lightly loaded, with the 55 top-level cases of that release. That run
+failed on three rate-control cases that are listed as known failures in
+`dv/known_failures.txt` since then, and every other step passed. The six
+32-frame rate-control cases take about 15 minutes each in the coverage build,
+so the coverage stream sets the length of the run, about an hour against the
+aim of half an hour.
 
 | Step | Wall time | Processor time |
 |---|---|---|
@@ -101,6 +115,42 @@ hour against the aim of half an hour.
 | `make model-check` (after formal) | 1,201 s | 1,953 s |
 | `make mutants` | 838 s | 4,412 s |
 | `make ci` in all | 3,580 s | |
+
+The second table holds the steps that were run again one at a time with the
+compiler cache, on the same machine while other jobs kept its load average
+between 30 and 45. The wall times are several times what an idle machine
+gives, so only the processor times compare with the first table. `make
+coverage` and `make model-check` were not run again in full.
+
+| Step | Command | Wall time | Processor time |
+|---|---|---|---|
+| `make lint` | `make lint` | 83 s | 21 s |
+| `make elab` | `make elab` | 312 s | 137 s |
+| `make formal` | `make formal` | 1,792 s | 363 s |
+| `make mutants` | `make mutants MUTANT_PAR=3` | 1,503 s | 3,029 s |
+
+Single builds and runs, measured in the same conditions, show where the
+processor time of the tests goes.
+
+| Build or run | Target | Processor time |
+|---|---|---|
+| top-level testbench, plain build | `make test-top` | 238 s |
+| top-level testbench, coverage build | `make coverage` | 439 s |
+| simulation of `gradient_qp28` (2 frames at 176x144), plain build | `make test-top` | 16 s |
+| simulation of `gradient_qp28`, coverage build | `make coverage` | 38 s |
+| reference model, one frame at 176x144 | `make test-top` | 4 to 6 s |
+| `cbr_still_176` (32 frames) in the plain build, model and simulation | `make coverage` | 416 s |
+| eqy proof of mutant row 4 | `make mutants` | 630 s |
+| baseline and three mutant rows of `test-win`, whose simulation alone takes 68 s | `make mutants` | 473 s |
+
+The coverage build simulates about 2.4 times slower than the plain one. Of
+its 17,501 counters, 12,288 belong to the 1,024 difference units of `pv_ime`
+(`pv_ime.sv` lines 238 and 239 and `pv_ime_absdiff.sv`), with separate
+counters for every unit. Every formal job is a single prover process and the jobs
+run one after another. In `make ci` they start while the builds of the other
+streams load the machine well past its core count, which is why the wall time
+of `make formal` is several times its processor time. The `ring_commit` proof
+takes 199 s of the 363 s.
 
 ## Features
 
