@@ -11,11 +11,19 @@ TOP        := pv_top
 RTL_F      := rtl/pv_top.f
 SIM_MODELS := rtl/sim/models.f
 LINT_WAIVE := rtl/lint/verilator.vlt
+# Compile through ccache when it is installed. The cache sits in the build folder and
+# ignores the folder a build runs in, so a mutant copy reuses every unchanged object.
+CCACHE     := $(shell command -v ccache)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 # Build the one-time initialization code without optimization, because at -O1 the
 # constructors of the coverage build of tb_top take over twenty minutes to compile
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
-              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 --Mdir
+              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+              $(if $(CCACHE),-MAKEFLAGS OBJCACHE=ccache) --Mdir
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
@@ -24,12 +32,14 @@ FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
 all: lint elab test
 
-# Runs side by side in make ci, from the core count (8 cores give 4 test, 4 mutant and 2 model workers).
-# The mutants need about as much processor time as the tests, so both streams get half the cores
-# and the machine is loaded a little past its core count while the builds overlap.
+# Runs side by side in make ci, from the core count (8 cores give 5 test, 2 mutant and 2 model
+# workers, 2 cores give 2 test workers and one of each other kind). The tests need several times
+# the processor time of the mutants, whose builds mostly come from the compiler cache, so the test
+# stream gets most of the cores. On 2 cores it still gets two workers, because its processor time
+# alone is longer than CI allows on one core.
 CORES         := $(shell nproc)
-CI_TEST_PAR   ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
-CI_MUTANT_PAR ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
+CI_TEST_PAR   ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) * 5 / 8 : 2 )))
+CI_MUTANT_PAR ?= $(shell echo $$(( $(CORES) > 7 ? $(CORES) / 4 : 1 )))
 CI_MODEL_PAR  ?= $(shell echo $$(( $(CORES) > 7 ? $(CORES) / 4 : 1 )))
 CI_TIMES      := $(BUILD)/ci_times.txt
 
@@ -147,7 +157,8 @@ mutants:
 .PHONY: coverage
 coverage:
 	$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage --jobs $(TEST_PAR) \
-	  --model-cache $(BUILD)/model-cache --sim-flags "$(subst -j $(JOBS),-j 2,$(SIM_FLAGS))"
+	  --model-cache $(BUILD)/model-cache --sim-flags "$(subst -j $(JOBS),-j 2,$(SIM_FLAGS))" \
+	  $(if $(filter 1,$(COVER_ALL)),--cover-all)
 
 # Reference model decoded by ffmpeg against its own reconstruction
 model-check:
