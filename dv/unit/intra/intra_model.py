@@ -73,11 +73,12 @@ PICTURES = [
 
 # Pictures with rolling intra refresh, whose refresh column [start, stop) begins a sweep
 REFRESH_PICTURES = {len(PICTURES) + index: column
-                    for index, column in enumerate([(0, 3), (0, 2), (0, 6)])}
+                    for index, column in enumerate([(0, 3), (0, 2), (0, 6), (0, 4)])}
 PICTURES += [
     (11, 9, 2, False, 28, 4, 2),
     (4, 3, 0, False, 30, 0, 1),
     (11, 9, 0, False, 24, 0, 2),
+    (11, 9, 0, False, 26, 2, 2, True),
 ]
 INTRA_KINDS = ("I16", "I4", "I8", "PCM")
 
@@ -182,7 +183,7 @@ def main():
                  upper_left_used=0, cost_ties=0, i4=0, i4_ties=0, luma_ties=0, chroma_ties=0, inter_pcm=0, no_candidate=0,
                  repaired_left_parts=0, skip_left_parts=0, kept_unpromoted=0, kinds={}, sub_kinds=[0] * 4,
                  i8=0, i8_ties=0, i8_vs_i4_ties=0, i8_modes=[0] * 9, inter8=0, i8_left_i4=0, i4_left_i8=0,
-                 constrained_hidden=0, column=0, column_edge=0)
+                 constrained_hidden=0, column=0, column_edge=0, i8_refresh=0, i8_refresh_edge=0)
     luma_modes = [0, 0, 0, 0]
     chroma_modes = [0, 0, 0, 0]
 
@@ -304,6 +305,8 @@ def main():
                                                 rec_above if top_i else None, qp, dz_intra, lam,
                                                 excluded8)
                 i8_wins = j_i8 < j_intra
+                stats["i8_refresh"] += int(i8_wins and refresh is not None)
+                stats["i8_refresh_edge"] += int(i8_wins and excluded8 is not None)
                 stats["i8_ties"] += int(j_i8 == j_intra)
                 stats["i8_vs_i4_ties"] += int(j_i8 == j_i4 and j_i4 < j_i16)
                 if i8_wins:
@@ -549,7 +552,8 @@ def main():
     # Stop when the vectors miss a case the testbench must see
     print(f"intra model: rolling intra refresh: {stats['column']} column macroblocks, "
           f"{stats['constrained_hidden']} inter neighbours hidden, {stats['column_edge']} column "
-          f"edges with an intra upper-right neighbour")
+          f"edges with an intra upper-right neighbour, Intra 8x8 {stats['i8_refresh']} under "
+          f"constrained intra prediction and {stats['i8_refresh_edge']} at the column edge")
     needed = dict(skip=stats["skip"], repaired=stats["repaired"], promoted=stats["promoted"],
                   column=stats["column"], constrained_hidden=stats["constrained_hidden"],
                   column_edge=stats["column_edge"],
@@ -558,7 +562,8 @@ def main():
     needed.update({kind: stats["kinds"].get(kind, 0) for kind in ("P_16X16",) + PARTITIONED})
     needed.update({f"sub-type {k}": count for k, count in enumerate(stats["sub_kinds"])})
     needed.update(i8=stats["i8"], inter8=stats["inter8"], i8_left_i4=stats["i8_left_i4"],
-                  i4_left_i8=stats["i4_left_i8"])
+                  i4_left_i8=stats["i4_left_i8"], i8_refresh=stats["i8_refresh"],
+                  i8_refresh_edge=stats["i8_refresh_edge"])
     needed.update({f"Intra 8x8 mode {k}": count for k, count in enumerate(stats["i8_modes"])})
     missing = [name for name, count in needed.items() if count == 0]
     if missing:
