@@ -391,9 +391,9 @@ upper-right samples of luma8x8BlkIdx 1 come from the upper-right macroblock C
 and are replaced by ``p[7, -1]`` when C is unavailable. When the macroblock
 holding neighbour block A or B is inter, the predicted mode is 2.
 
-In a macroblock of the column-edge rule of that section, when C is available,
-the reference filter carries a sample of C into ``p'[7, -1]``, which modes 0,
-2, 3, 4, 5 and 7 of luma8x8BlkIdx 1 read. That block then tries only modes 1,
+In the column-edge macroblocks of that section, when C is available, the
+reference filter carries a sample of C into ``p'[7, -1]``, which modes 0, 2,
+3, 4, 5 and 7 of luma8x8BlkIdx 1 read. That block then tries only modes 1,
 6 and 8, and DC is not tried. When C is unavailable the substitution applies
 and every mode is tried as usual. No other block reads C.
 
@@ -419,12 +419,12 @@ and ``J_I8`` is taken, and a tie goes to the first in the order Intra16x16,
 Intra 4x4, Intra 8x8. That is, Intra16x16 is taken when
 ``J_I16 <= min(J_I4, J_I8)``, otherwise Intra 4x4 when ``J_I4 <= J_I8``, and
 Intra 8x8 otherwise. The intra cost is then ``J_intra = min(J_I16, J_I4,
-J_I8)``. Every family is evaluated for every intra candidate in every
-configuration, so the choice never depends on timing.
+J_I8)``. All three families are evaluated for every macroblock, so the choice
+never depends on timing.
 
-I pictures code every macroblock
-intra with this choice. In a P picture the macroblock is coded intra when
-``J_intra`` is below the S2 inter cost, and inter otherwise.
+I pictures code every macroblock intra with this choice. In a P picture the
+macroblock is coded intra when ``J_intra`` is below the S2 inter cost, and
+inter otherwise.
 
 All costs are non-negative integers. ``J_I4`` and ``J_I8`` are below 2^17 and every
 comparison is exact. The I_PCM fallback below is applied after this choice,
