@@ -447,8 +447,8 @@ control have no cover points of their own.
        of the macroblocks, decoded by ffmpeg, and the Intra 8x8 predictions
        against a second implementation), the top-level ``high_`` cases with
        their bin comparison and backlog recomputation
-     - ``c_mb_i8_in_idr``, ``c_mb_i8_in_p``, ``g_i8_mode[0]`` to
-       ``g_i8_mode[8]``, ``c_transform_8x8_p16x16``,
+     - ``c_mb_i8_in_idr``, ``c_mb_i8_in_p``, ``c_i8_vertical`` to
+       ``c_i8_horizontal_up``, ``c_transform_8x8_p16x16``,
        ``c_transform_8x8_partitioned``, ``c_transform_8x8_ref1``,
        ``c_transform_4x4_in_high``, ``c_transform_8x8_no_luma``,
        ``c_high_escape``, added after the last coverage run

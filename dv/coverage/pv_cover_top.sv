@@ -264,11 +264,33 @@ module pv_cover_top
   c_mb_i8_in_p :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     recorded && mb_rec.kind == MB_I8 && !frame.idr);
-  for (genvar mode = 0; mode < 9; mode++) begin : g_i8_mode
-    c_i8_mode :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      recorded && mb_rec.kind == MB_I8 && i4_mode_used[mode]);
-  end
+  c_i8_vertical :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I8 && i4_mode_used[0]);
+  c_i8_horizontal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I8 && i4_mode_used[1]);
+  c_i8_dc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I8 && i4_mode_used[2]);
+  c_i8_diagonal_down_left :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I8 && i4_mode_used[3]);
+  c_i8_diagonal_down_right :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I8 && i4_mode_used[4]);
+  c_i8_vertical_right :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I8 && i4_mode_used[5]);
+  c_i8_horizontal_down :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I8 && i4_mode_used[6]);
+  c_i8_vertical_left :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I8 && i4_mode_used[7]);
+  c_i8_horizontal_up :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_I8 && i4_mode_used[8]);
   c_transform_8x8_p16x16 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     recorded && mb_rec.kind == MB_P_16X16 && mb_rec.transform_8x8);
