@@ -127,7 +127,7 @@ coverage` and `make model-check` were not run again in full.
 | `make lint` | `make lint` | 83 s | 21 s |
 | `make elab` | `make elab` | 312 s | 137 s |
 | `make formal` | `make formal` | 1,792 s | 363 s |
-| `make mutants` | `make mutants MUTANT_PAR=3` | 1,503 s | 3,029 s |
+| `make mutants` | `make mutants MUTANT_PAR=3` | 1,041 s | 2,517 s |
 
 Single builds and runs, measured in the same conditions, show where the
 processor time of the tests goes.
@@ -140,8 +140,8 @@ processor time of the tests goes.
 | simulation of `gradient_qp28`, coverage build | `make coverage` | 38 s |
 | reference model, one frame at 176x144 | `make test-top` | 4 to 6 s |
 | `cbr_still_176` (32 frames) in the plain build, model and simulation | `make coverage` | 416 s |
-| eqy proof of mutant row 4 | `make mutants` | 630 s |
-| baseline and three mutant rows of `test-win`, whose simulation alone takes 68 s | `make mutants` | 473 s |
+| eqy proof of mutant row 4 | `make mutants` | 548 s |
+| baseline and three mutant rows of `test-win`, whose simulation alone takes 68 s | `make mutants` | 429 s |
 
 The coverage build simulates about 2.4 times slower than the plain one. Of
 its 17,501 counters, 12,288 belong to the 1,024 difference units of `pv_ime`
