@@ -806,6 +806,12 @@ reference was coded, its own refresh column included. ``E_1`` is 0 when the
 previous picture began the sweep, because reference 1 was then coded before
 the sweep. ``E_1 < E_0`` always holds.
 
+The first P picture of a sweep that follows a completed sweep (``s(p) = 0``
+and ``e(p-1) = C``) is a restart picture. Its reference 1 was coded before the
+previous sweep reached the right edge, so no macroblock of a restart picture
+uses reference 1 (see "Mode choice" below). Reference 0 of a restart picture
+is the last picture of the completed sweep.
+
 Column macroblocks
 ~~~~~~~~~~~~~~~~~~
 
@@ -860,6 +866,14 @@ Mode choice (S2). For a refreshed macroblock:
   reference 0 is usable and ``mv_skip.x <= XMAX_0``. The forced skip of the
   rate control applies only when P_Skip meets this limit, and otherwise S2
   decides as it would without the forced skip.
+
+In a restart picture every macroblock, whatever its column, chooses as if
+reference 1 were not usable: every choice of a reference takes reference 0,
+``R2`` keeps its value, and nothing else changes. Without this rule an
+ordinary macroblock of the restart picture could predict from the part of
+reference 1 that the completed sweep had not yet refreshed, and a decoder that
+started at the beginning of the completed sweep would lose its exact pictures
+again.
 
 Skip repair and skip promotion (S3) never change a vector. The repair codes
 the vector S2 used, and the promotion applies only when the exact ``mv_skip``

@@ -514,6 +514,7 @@ module pv_ctl
       refresh_next.stop = stop > {1'b0, cand_cfg.mb_cols} ? cand_cfg.mb_cols : mb_col_t'(stop);
       refresh_next.ref_end[0] = refresh_next.start;
       refresh_next.ref_end[1] = frame_r.refresh.start;
+      refresh_next.restart = frame_r.refresh.stop == cand_cfg.mb_cols;
     end
   end
 

@@ -158,7 +158,7 @@ module pv_fme
       usable[r] = refresh_usable(i_frame.refresh, i_s2.mb_col, r[0], i_cfg.search_x);
       refresh_done_r <= done;
       refresh_no_inter_r <= column || (done && !usable[0]);
-      refresh_ref1_r <= !done || usable[1];
+      refresh_ref1_r <= (!done || usable[1]) && !i_frame.refresh.restart;
       for (int r = 0; r < NUM_REFS; r++)
       refresh_xmax_r[r] <= refresh_xmax(i_frame.refresh, i_s2.mb_col, r[0]);
     end
@@ -719,6 +719,12 @@ module pv_fme
       at_cycle[INTER_CYCLE] && !idr_r && refresh_no_inter_r |-> !dec_candidate_r;
   endproperty
   assert property (p_refresh_column_intra);
+
+  property p_refresh_ref1;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      at_cycle[INTER_CYCLE] && !idr_r && !refresh_ref1_r |-> dec_ref_r == '0;
+  endproperty
+  assert property (p_refresh_ref1);
 
   initial begin
     if (COMP_RD_CYCLE + 16 > PHASE_B_CYCLE) $error("compensation reads run into phase B");

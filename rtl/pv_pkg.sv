@@ -201,6 +201,7 @@ package pv_pkg;
     mb_col_t start;
     mb_col_t stop;
     mb_col_t [NUM_REFS-1:0] ref_end;
+    logic restart;
   } pv_refresh_t;
 
   // Each helper reads only some of the fields

@@ -1068,14 +1068,17 @@ module tb_ctl;
     int start;
     int stop;
     int ref1_end;
+    logic restart;
     if (go_frame.idr || !enabled) begin
       start = 0;
       stop = 0;
       ref1_end = 0;
+      restart = 1'b0;
     end else begin
       start = ref_refresh_stop < cols ? ref_refresh_stop : 0;
       stop = start + width < cols ? start + width : cols;
       ref1_end = ref_refresh_start;
+      restart = ref_refresh_stop == cols;
     end
     check(int'(go_frame.refresh.start) == start && int'(go_frame.refresh.stop) == stop,
           $sformatf("%s: refresh column [%0d, %0d), expected [%0d, %0d)", what,
@@ -1084,7 +1087,10 @@ module tb_ctl;
           ref1_end, $sformatf("%s: refreshed areas %0d and %0d, expected %0d and %0d", what,
                               go_frame.refresh.ref_end[0], go_frame.refresh.ref_end[1], start,
                               ref1_end));
-    $display("[%0d] %s: refresh column [%0d, %0d)", cycle, what, start, stop);
+    check(go_frame.refresh.restart == restart, $sformatf(
+          "%s: restart %0b, expected %0b", what, go_frame.refresh.restart, restart));
+    $display("[%0d] %s: refresh column [%0d, %0d)%s", cycle, what, start, stop,
+             restart ? " after a completed sweep" : "");
     ref_refresh_start = start;
     ref_refresh_stop = stop;
   endtask
