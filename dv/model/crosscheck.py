@@ -429,7 +429,8 @@ class Checker:
             start = previous[1] if previous is not None and previous[1] < self.cols else 0
             end = min(self.cols, start + self.regs['REFRESH_COLS'])
             areas = [start, previous[0]] if start > 0 else []
-            self.columns[frame] = (start, end, areas)
+            restart = previous is not None and previous[1] == self.cols
+            self.columns[frame] = (start, end, areas, restart)
             previous = (start, end)
 
     def neighbour(self, frame, col, row, cur_row):
@@ -461,11 +462,11 @@ class Checker:
         one, (VMAX, XMAX) of each reference it may use, from reference 0 on"""
         if frame not in self.columns:
             return None
-        start, end, areas = self.columns[frame]
+        start, end, areas, restart = self.columns[frame]
         if start <= col < end:
-            return {'role': 'column', 'limits': []}
+            return {'role': 'column', 'limits': [], 'restart': restart}
         if col >= start:
-            return None
+            return {'role': 'restart', 'limits': []} if restart else None
         limits = []
         for ref, area_end in enumerate(areas[:len(self.by_frame[frame][(0, 0)]['search'])]):
             distance = area_end - col
@@ -594,6 +595,10 @@ class Checker:
         skip_ok = True
         if refresh is not None and refresh['role'] == 'column':
             closed = True
+            if refresh['restart']:
+                refs = range(1)
+        elif refresh is not None and refresh['role'] == 'restart':
+            refs = range(1)
         elif refresh is not None:
             closed = not refresh['limits']
             if refresh['limits']:
@@ -748,6 +753,9 @@ class Checker:
         # Hold the coded vectors of a refreshed macroblock to the limit of their reference
         if refresh is not None and refresh['role'] == 'column' and self.inter(entry):
             self.fail(frame, col, row, 'column macroblock kind', entry['kind'], 'intra')
+        if (refresh is not None and refresh['role'] == 'restart' and self.inter(entry)
+                and any(entry['refs'])):
+            self.fail(frame, col, row, 'restart picture references', entry['refs'], 'reference 0')
         if refresh is not None and refresh['role'] == 'refreshed' and self.inter(entry):
             for block in range(16):
                 ref, mv = self.motion(entry, block)
@@ -858,7 +866,7 @@ class Checker:
                                       available(bx, by, -1, -1, index))
 
             # Drop the modes that would read past the refresh column
-            start, end, _ = self.columns.get(frame, (0, self.cols, []))
+            start, end, _, _ = self.columns.get(frame, (0, self.cols, [], False))
             if (bx, by) == (3, 0) and have_right and end < self.cols and col == end - 1:
                 preds.pop(3, None)
                 preds.pop(7, None)

@@ -55,12 +55,16 @@ class PictureRefresh:
         self.active_refs = active_refs
         self.column = None
         self.areas = []
+        self.restart = False
         if not self.enabled or idr:
             return
         previous = encoder.refresh_previous
         self.column = column_of(previous, regs['REFRESH_COLS'], self.cols)
         if self.column[0] > 0:
             self.areas = [self.column[0], previous[0]][:active_refs]
+
+        # Keep reference 1 out of the first picture after a completed sweep
+        self.restart = previous is not None and previous[1] >= self.cols
 
     def role(self, col):
         if self.column is None:
@@ -80,6 +84,8 @@ class PictureRefresh:
         out = {'role': role, 'blocked': role == COLUMN, 'usable': self.active_refs,
                'search_limits': [None] * self.active_refs, 'vector_limits': [None] * self.active_refs,
                'skip_limit': None}
+        if self.restart:
+            out['usable'] = min(1, self.active_refs)
         if role != REFRESHED:
             return out
         good = [usable(end, col, self.search_x) for end in self.areas]
@@ -106,7 +112,7 @@ class PictureRefresh:
             return None
         limits = self.macroblock(col)
         return {'start': self.column[0], 'end': self.column[1], 'role': limits['role'],
-                'areas': list(self.areas), 'usable': limits['usable'],
+                'restart': self.restart, 'areas': list(self.areas), 'usable': limits['usable'],
                 'search_limits': limits['search_limits'], 'vector_limits': limits['vector_limits']}
 
 
