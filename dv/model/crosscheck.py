@@ -1092,10 +1092,10 @@ class Checker:
         unfiltered picture, which holds the final reconstruction of the earlier blocks"""
         picture = self.unfiltered[frame][0].astype(np.int64)
         lam = motion_lambda(entry['qp'])
-        left = self.neighbour(frame, col - 1, row, row)
-        up = self.neighbour(frame, col, row - 1, row)
-        up_right = self.neighbour(frame, col + 1, row - 1, row)
-        up_left = self.neighbour(frame, col - 1, row - 1, row)
+        left = self.intra_neighbour(frame, col - 1, row, row)
+        up = self.intra_neighbour(frame, col, row - 1, row)
+        up_right = self.intra_neighbour(frame, col + 1, row - 1, row)
+        up_left = self.intra_neighbour(frame, col - 1, row - 1, row)
 
         def outside_mode(neighbour, b8, sub):
             """Mode of 4x4 block 4 * b8 + sub of a neighbour macroblock"""
@@ -1124,6 +1124,12 @@ class Checker:
 
             preds = intra8_candidates(p, have_top, have_right and have_top, have_left,
                                       have_corner)
+
+            # Drop the modes of block 1 that read the upper-right macroblock at the column edge
+            start, end, _, _ = self.columns.get(frame, (0, self.cols, [], False))
+            if b8 == 1 and have_right and end < self.cols and col == end - 1:
+                for mode in (0, 2, 3, 4, 5, 7):
+                    preds.pop(mode, None)
             mode_a = modes[b8 - 1] if bx else outside_mode(left, b8 + 1, 1)
             mode_b = modes[b8 - 2] if by else outside_mode(up, b8 + 2, 2)
             predicted = 2 if mode_a is None or mode_b is None else min(mode_a, mode_b)
