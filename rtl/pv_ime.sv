@@ -230,17 +230,27 @@ module pv_ime
     end
   end
 
+  // Gather both phases' source pixels per unit
+  logic [DIFF_UNITS-1:0][PIX_W-1:0] fine_src;
+  logic [DIFF_UNITS-1:0][PIX_W-1:0] coarse_src;
+
+  for (genvar u = 0; u < DIFF_UNITS; u++) begin : g_diff_src
+    assign fine_src[u]   = src_r[(u/16)%16][u%16];
+    assign coarse_src[u] = src_dec_r[(u/8)%8][u%8];
+  end
+
+  // Select the phase once for every unit
+  logic [DIFF_UNITS-1:0][PIX_W-1:0] diff_src;
+  logic [DIFF_UNITS-1:0][PIX_W-1:0] diff_ref;
+
+  assign diff_src = fine_phase_r ? fine_src : coarse_src;
+  assign diff_ref = fine_phase_r ? fine_ref : coarse_ref;
+
   // Compute 1,024 absolute differences
   for (genvar u = 0; u < DIFF_UNITS; u++) begin : g_diff
-    pixel_t src_pix;
-    pixel_t ref_pix;
-
-    assign src_pix = fine_phase_r ? src_r[(u/16)%16][u%16] : src_dec_r[(u/8)%8][u%8];
-    assign ref_pix = fine_phase_r ? fine_ref[u] : coarse_ref[u];
-
     pv_ime_absdiff u_absdiff (
-        .i_a   (src_pix),
-        .i_b   (ref_pix),
+        .i_a   (diff_src[u]),
+        .i_b   (diff_ref[u]),
         .o_diff(shared_diff[u])
     );
   end
