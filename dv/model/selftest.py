@@ -15,10 +15,10 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 GEN_CASES = os.path.join(ROOT, 'dv', 'tests', 'cases', 'gen_cases.py')
-MODEL = os.path.join(HERE, 'pv_model.py')
 
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.dirname(GEN_CASES))
+sys.path.insert(0, os.path.join(ROOT, 'dv', 'top'))
 from crosscheck import crosscheck, intra4_predictions_check
 from escape_cases import backlog_errors, missing_targets, model_cases
 from gen_cases import missing_features
@@ -26,6 +26,7 @@ from intra4_cases import missing as intra4_missing
 from intra4_cases import model_cases as intra4_model_cases
 from pv_cabac_cases import main_cases
 from pv_rate_cases import missing_qp_features, rate_cases
+from run_top import model_encode
 
 
 def wait_for_ffmpeg(seconds):
@@ -70,7 +71,7 @@ def first_difference(decoded, expected, width, height):
     return None
 
 
-def run_case(case, casedir, workdir, stride):
+def run_case(case, casedir, workdir, stride, cache):
     name = case['name']
     width, height, frames = case['width'], case['height'], case['frames']
     with open(os.path.join(casedir, case['regs'])) as handle:
@@ -82,22 +83,19 @@ def run_case(case, casedir, workdir, stride):
     trace = os.path.join(workdir, name + '.trace.jsonl')
     unfiltered = os.path.join(workdir, name + '.unfiltered.yuv')
 
-    # Encode with the model
-    command = [sys.executable, MODEL, 'encode', '--regs', os.path.join(casedir, case['regs']),
-               '--input', os.path.join(casedir, case['input']), '--width', str(width),
-               '--height', str(height), '--frames', str(frames), '--out', stream,
-               '--recon', recon, '--recon-unfiltered', unfiltered, '--trace', trace,
-               '--trace-coefficients']
-    if case['force_idr']:
-        command += ['--force-idr', ','.join(str(item) for item in case['force_idr'])]
+    # Encode with the model, or take the same encode of a top-level case from the cache
+    extra = []
     if case.get('qp_pattern'):
-        command += ['--qp-pattern', case['qp_pattern']]
+        extra += ['--qp-pattern', case['qp_pattern']]
     if case.get('force_intra4'):
-        command += ['--force-intra4', json.dumps(case['force_intra4'])]
-    result = subprocess.run(command, capture_output=True, text=True)
-    if result.returncode:
-        lines = result.stderr.strip().splitlines() or ['exit status %d' % result.returncode]
-        return 'model: ' + lines[-1], None
+        extra += ['--force-intra4', json.dumps(case['force_intra4'])]
+    outputs = {'stream.264': stream, 'recon.yuv': recon, 'unfiltered.yuv': unfiltered,
+               'trace.jsonl': trace}
+    error, reused = model_encode(os.path.join(casedir, case['regs']),
+                                 os.path.join(casedir, case['input']), width, height, frames,
+                                 set(case['force_idr']), outputs, cache, extra)
+    if error:
+        return error, None
 
     # Decode with ffmpeg and treat any message as a failure
     result = subprocess.run(['ffmpeg', '-nostdin', '-v', 'error', '-y', '-i', stream,
@@ -143,10 +141,10 @@ def run_case(case, casedir, workdir, stride):
                               case.get('intra4_targets', ()))
     if missing:
         return 'targets not reached: %s' % ', '.join(missing), None
-    return None, ('bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
+    return None, ('%(source)s, bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
                   '%(choices)d inter choices, %(residuals)d residuals, %(intra)d intra choices, '
                   '%(intra4)d Intra 4x4 predictions'
-                  % counts)
+                  % dict(counts, source='cached encode' if reused else 'encoded'))
 
 
 def largest_first(case):
@@ -154,12 +152,12 @@ def largest_first(case):
     return -case['width'] * case['height'] * case['frames']
 
 
-def timed_case(case, casedir, workdir, stride):
+def timed_case(case, casedir, workdir, stride, cache):
     started = time.time()
 
     # Count an exception as a failed case so the rest still run
     try:
-        error, detail = run_case(case, casedir, workdir, stride)
+        error, detail = run_case(case, casedir, workdir, stride, cache)
     except Exception as exc:
         error, detail = '%s: %s' % (type(exc).__name__, exc), None
     return error, detail, time.time() - started
@@ -172,8 +170,13 @@ def main():
     parser.add_argument('--search-stride', type=int, default=23,
                         help='cross-check the search of every Nth macroblock')
     parser.add_argument('--jobs', type=int, default=4, help='cases run side by side')
+    parser.add_argument('--model-cache',
+                        help='folder of model encodes shared with the top-level runner, '
+                        'model-cache beside the build folder by default')
     parser.add_argument('cases', nargs='*', help='case names, all by default')
     args = parser.parse_args()
+    cache = args.model_cache or os.path.join(os.path.dirname(os.path.abspath(args.build)),
+                                             'model-cache')
 
     if not wait_for_ffmpeg(args.wait):
         print('selftest: ffmpeg is not installed')
@@ -229,7 +232,8 @@ def main():
 
     # Run the cases side by side
     with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        jobs = {pool.submit(timed_case, case, casedir, workdir, args.search_stride): case
+        jobs = {pool.submit(timed_case, case, casedir, workdir, args.search_stride,
+                            cache): case
                 for case in sorted(cases, key=largest_first)}
         for job in as_completed(jobs):
             case = jobs[job]

@@ -18,11 +18,13 @@ import numpy as np
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "tests", "cases"))
+sys.path.insert(1, os.path.join(ROOT, "dv", "model"))
 
 import escape_cases  # noqa: E402
 import gen_cases  # noqa: E402
 import intra4_cases  # noqa: E402
 import pv_bucket  # noqa: E402
+import pv_encoder  # noqa: E402
 import rc_cases  # noqa: E402
 
 SRC_BASE = 0x0010_0000
@@ -307,8 +309,13 @@ def first_mb(nal):
 def model_key(kind, arguments, inputs):
     """Cache key of one model run: the model source, the input files and the arguments"""
     digest = hashlib.sha256(kind.encode())
-    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "model", "*.py"))) + list(inputs):
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "model", "*.py"))):
         digest.update(os.path.basename(path).encode())
+        with open(path, "rb") as f:
+            digest.update(hashlib.sha256(f.read()).digest())
+
+    # Hash the inputs by content alone, so model-check finds the runs of the cases
+    for path in inputs:
         with open(path, "rb") as f:
             digest.update(hashlib.sha256(f.read()).digest())
     digest.update(json.dumps(arguments, sort_keys=True).encode())
@@ -349,17 +356,37 @@ def cached_model(cache, key, outputs, produce):
         return error, False
 
 
-def run_model(work, tag, regs, yuv_path, width, height, count, force, cache=None):
-    regs_path = os.path.join(work, f"{tag}_regs.json")
-    with open(regs_path, "w") as f:
-        json.dump(regs, f)
-    stream = os.path.join(work, f"{tag}.264")
-    recon = os.path.join(work, f"{tag}_recon.yuv")
-    trace = os.path.join(work, f"{tag}_trace.jsonl")
+# Outputs of every model encode. The unfiltered pictures and the coefficients are only read
+# by model-check, but asking for them here lets it reuse the encodes of the top-level cases.
+MODEL_OUTPUTS = ("stream.264", "recon.yuv", "unfiltered.yuv", "trace.jsonl")
+MODEL_TRACE_OPTIONS = ["--trace-coefficients"]
+
+
+def encode_key(regs, yuv_path, width, height, count, force, extra):
+    """Cache key of a model encode, with the registers as the model resolves them"""
+    # Key an invalid set by its own fields, for which the model fails and nothing is kept
+    try:
+        resolved = pv_encoder.resolve_registers(regs)
+    except (KeyError, ValueError, NotImplementedError):
+        resolved = dict(regs)
+    return model_key("encode", [resolved, width, height, count, sorted(force),
+                                MODEL_TRACE_OPTIONS, list(extra)], [yuv_path])
+
+
+def model_encode(regs_path, yuv_path, width, height, count, force, outputs, cache=None,
+                 extra=()):
+    """Encode with the model, or copy an identical earlier encode from the cache
+
+    outputs maps each name of MODEL_OUTPUTS to its path. extra holds further model options,
+    which go into the key. Returns an error message or None, and whether the cache answered.
+    """
+    with open(regs_path) as f:
+        regs = json.load(f)
     cmd = [sys.executable, os.path.join(ROOT, "dv", "model", "pv_model.py"), "encode",
            "--regs", regs_path, "--input", yuv_path, "--width", str(width),
-           "--height", str(height), "--frames", str(count), "--out", stream, "--recon", recon,
-           "--trace", trace]
+           "--height", str(height), "--frames", str(count), "--out", outputs["stream.264"],
+           "--recon", outputs["recon.yuv"], "--recon-unfiltered", outputs["unfiltered.yuv"],
+           "--trace", outputs["trace.jsonl"]] + MODEL_TRACE_OPTIONS + list(extra)
     if force:
         cmd += ["--force-idr", ",".join(str(k) for k in sorted(force))]
 
@@ -370,9 +397,20 @@ def run_model(work, tag, regs, yuv_path, width, height, count, force, cache=None
             return "model failed" + (": " + lines[-1] if lines else "")
         return None
 
-    key = model_key("encode", [regs, width, height, count, sorted(force)], [yuv_path])
-    error, _ = cached_model(cache, key, {"stream.264": stream, "recon.yuv": recon,
-                                         "trace.jsonl": trace}, produce)
+    key = encode_key(regs, yuv_path, width, height, count, force, extra)
+    return cached_model(cache, key, {name: outputs[name] for name in MODEL_OUTPUTS}, produce)
+
+
+def run_model(work, tag, regs, yuv_path, width, height, count, force, cache=None):
+    regs_path = os.path.join(work, f"{tag}_regs.json")
+    with open(regs_path, "w") as f:
+        json.dump(regs, f)
+    stream = os.path.join(work, f"{tag}.264")
+    recon = os.path.join(work, f"{tag}_recon.yuv")
+    outputs = {"stream.264": stream, "recon.yuv": recon,
+               "unfiltered.yuv": os.path.join(work, f"{tag}_unfiltered.yuv"),
+               "trace.jsonl": os.path.join(work, f"{tag}_trace.jsonl")}
+    error, _ = model_encode(regs_path, yuv_path, width, height, count, force, outputs, cache)
     if error:
         return None, error
     coded_w, coded_h = regs["MB_COLS"] * 16, regs["MB_ROWS"] * 16
