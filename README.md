@@ -143,10 +143,28 @@ processor time of the tests goes.
 | eqy proof of mutant row 4 | `make mutants` | 548 s |
 | baseline and three mutant rows of `test-win`, whose simulation alone takes 68 s | `make mutants` | 429 s |
 
-The coverage build simulates about 2.4 times slower than the plain one. Of
-its 17,501 counters, 12,288 belong to the 1,024 difference units of `pv_ime`
-(`pv_ime.sv` lines 238 and 239 and `pv_ime_absdiff.sv`), with separate
-counters for every unit. Every formal job is a single prover process and the jobs
+The 1,024 difference units of `pv_ime` now share one operand select and hold no
+branch of their own, which took the coverage build of `tb_top` from 17,935
+counters to 11,795. The gain in speed is small, because most of the extra
+time is not spent in those counters. With the model encode taken from the
+cache, the runs below were measured with
+`dv/top/run_top.py --only gradient_qp28`, under a load average near 30.
+
+| Build of `tb_top` | Counters | Processor time of `gradient_qp28` |
+|---|---|---|
+| plain | none | 19.6 s |
+| coverage, with a select in every difference unit | 17,935 | 29.0 s |
+| coverage, with one shared select | 11,795 | 27.3 s |
+
+`make model-check` takes an encode from `build/model-cache` when a top-level
+case has already made the same one, as described in `dv/model/README.rst`.
+This applies to 5,274 of its 22,485 macroblocks. Every encode of the runner
+now also writes the unfiltered pictures and the coefficients, which adds
+about 8% to the model time (38.2 s against 35.3 s for the 5 frames of
+`sprites_2ref_qp20`). At about 0.07 s a macroblock, the self-check saves
+some 370 s and the runner spends some 240 s more, so the net saving is small.
+
+Every formal job is a single prover process and the jobs
 run one after another. In `make ci` they start while the builds of the other
 streams load the machine well past its core count, which is why the wall time
 of `make formal` is several times its processor time. The `ring_commit` proof
