@@ -89,7 +89,7 @@ built.
 | `make mutants` | the mutation table `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the RTL) against the test that catches it |
 | `make synth UNIT=name` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
 
-A top-level case keeps the model's stream, reconstruction and trace in
+A top-level case keeps the model's stream, reconstructions and trace in
 `build/model-cache`, under a key made from the model source, the input
 pictures and the model arguments. A case that `make test-top` has run is
 therefore not encoded again by `make coverage`, and cases with the same model
