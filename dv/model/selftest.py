@@ -15,7 +15,6 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 GEN_CASES = os.path.join(ROOT, 'dv', 'tests', 'cases', 'gen_cases.py')
-MODEL = os.path.join(HERE, 'pv_model.py')
 
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.dirname(GEN_CASES))
@@ -32,6 +31,7 @@ from pv_cabac_cases import main_cases
 from pv_rate_cases import missing_qp_features, rate_cases
 from refresh_cases import missing as refresh_missing
 from refresh_cases import model_cases as refresh_model_cases
+from run_top import model_encode
 
 
 def wait_for_ffmpeg(seconds):
@@ -76,7 +76,7 @@ def first_difference(decoded, expected, width, height):
     return None
 
 
-def run_case(case, casedir, workdir, stride):
+def run_case(case, casedir, workdir, stride, cache):
     name = case['name']
     width, height, frames = case['width'], case['height'], case['frames']
     with open(os.path.join(casedir, case['regs'])) as handle:
@@ -88,26 +88,23 @@ def run_case(case, casedir, workdir, stride):
     trace = os.path.join(workdir, name + '.trace.jsonl')
     unfiltered = os.path.join(workdir, name + '.unfiltered.yuv')
 
-    # Encode with the model
-    command = [sys.executable, MODEL, 'encode', '--regs', os.path.join(casedir, case['regs']),
-               '--input', os.path.join(casedir, case['input']), '--width', str(width),
-               '--height', str(height), '--frames', str(frames), '--out', stream,
-               '--recon', recon, '--recon-unfiltered', unfiltered, '--trace', trace,
-               '--trace-coefficients']
-    if case['force_idr']:
-        command += ['--force-idr', ','.join(str(item) for item in case['force_idr'])]
+    # Encode with the model, or take the same encode of a top-level case from the cache
+    extra = []
     if case.get('qp_pattern'):
-        command += ['--qp-pattern', case['qp_pattern']]
+        extra += ['--qp-pattern', case['qp_pattern']]
     if case.get('force_intra4'):
-        command += ['--force-intra4', json.dumps(case['force_intra4'])]
+        extra += ['--force-intra4', json.dumps(case['force_intra4'])]
     if case.get('force_high'):
-        command += ['--force-high', json.dumps(case['force_high'])]
+        extra += ['--force-high', json.dumps(case['force_high'])]
     if case.get('constrained_intra'):
-        command += ['--constrained-intra']
-    result = subprocess.run(command, capture_output=True, text=True)
-    if result.returncode:
-        lines = result.stderr.strip().splitlines() or ['exit status %d' % result.returncode]
-        return 'model: ' + lines[-1], None
+        extra += ['--constrained-intra']
+    outputs = {'stream.264': stream, 'recon.yuv': recon, 'unfiltered.yuv': unfiltered,
+               'trace.jsonl': trace}
+    error, reused = model_encode(os.path.join(casedir, case['regs']),
+                                 os.path.join(casedir, case['input']), width, height, frames,
+                                 set(case['force_idr']), outputs, cache, extra)
+    if error:
+        return error, None
 
     # Decode with ffmpeg and treat any message as a failure
     result = subprocess.run(['ffmpeg', '-nostdin', '-v', 'error', '-y', '-i', stream,
@@ -168,12 +165,13 @@ def run_case(case, casedir, workdir, stride):
         if problems:
             return 'slice loss: %s' % '; '.join(problems), None
         recovery = ', ' + summary
-    return None, ('bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
+    return None, ('%(source)s, bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
                   '%(choices)d inter choices, %(residuals)d residuals (%(residuals8)d with the 8x8 '
                   'transform), %(intra)d intra choices, %(intra4)d Intra 4x4 and %(intra8)d Intra '
                   '8x8 predictions, %(intra8_not_recomputed)d Intra 8x8 candidates that fell '
                   'back to I_PCM not recomputed'
-                  % counts + recovery)
+                  % dict(counts, source='cached encode' if reused else 'encoded')
+                  + recovery)
 
 
 def largest_first(case):
@@ -181,12 +179,12 @@ def largest_first(case):
     return -case['width'] * case['height'] * case['frames']
 
 
-def timed_case(case, casedir, workdir, stride):
+def timed_case(case, casedir, workdir, stride, cache):
     started = time.time()
 
     # Count an exception as a failed case so the rest still run
     try:
-        error, detail = run_case(case, casedir, workdir, stride)
+        error, detail = run_case(case, casedir, workdir, stride, cache)
     except Exception as exc:
         error, detail = '%s: %s' % (type(exc).__name__, exc), None
     return error, detail, time.time() - started
@@ -199,8 +197,13 @@ def main():
     parser.add_argument('--search-stride', type=int, default=23,
                         help='cross-check the search of every Nth macroblock')
     parser.add_argument('--jobs', type=int, default=4, help='cases run side by side')
+    parser.add_argument('--model-cache',
+                        help='folder of model encodes shared with the top-level runner, '
+                        'model-cache beside the build folder by default')
     parser.add_argument('cases', nargs='*', help='case names, all by default')
     args = parser.parse_args()
+    cache = args.model_cache or os.path.join(os.path.dirname(os.path.abspath(args.build)),
+                                             'model-cache')
 
     if not wait_for_ffmpeg(args.wait):
         print('selftest: ffmpeg is not installed')
@@ -270,7 +273,8 @@ def main():
 
     # Run the cases side by side
     with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        jobs = {pool.submit(timed_case, case, casedir, workdir, args.search_stride): case
+        jobs = {pool.submit(timed_case, case, casedir, workdir, args.search_stride,
+                            cache): case
                 for case in sorted(cases, key=largest_first)}
         for job in as_completed(jobs):
             case = jobs[job]
