@@ -6,11 +6,11 @@ search, every cost and tie-break, the mode choices, quantization and the syntax
 the block writes. A bit-exact reference model can be written from it alone.
 Where a step follows the H.264 standard (ITU-T Rec. H.264), the clause is
 named and the standard's text applies unchanged. It covers the features of the
-current release: Baseline with CAVLC, Intra16x16, Intra 4x4 and chroma
-intra, P_Skip and every P partition down to 4x4 with quarter-sample vectors on
-one or two references, I_PCM fallback, deblocking, constant QP, constant bit
-rate, rolling intra refresh and, with CABAC, the I_PCM escape on coder
-backlog.
+current release: Baseline with CAVLC, Main and High with CABAC,
+Intra16x16, Intra 4x4, Intra 8x8 and chroma intra, P_Skip and every P
+partition down to 4x4 with quarter-sample vectors on one or two references,
+the 8x8 transform, I_PCM fallback, deblocking, constant QP, constant bit rate,
+rolling intra refresh and, with CABAC, the I_PCM escape on coder backlog.
 
 Notation
 --------

@@ -157,4 +157,7 @@ Second review
      - medium
      - During a sweep, prediction of refreshed columns stays inside the
        refreshed area and constrained_intra_pred_flag is set
-     - Not yet covered (intra refresh is not built)
+     - ``make test-top`` cases ``refresh_pan_176``, ``cabac_refresh_pan_176``
+       and ``high_refresh_pan_176``, which remove one slice after the sweep
+       starts and require every picture after the next whole sweep to decode
+       equal to the complete stream

@@ -189,22 +189,16 @@ Top-level cases
        after a wait
    * - ``cbr_still_176``, ``cabac_cbr_still_176``
      - 176x144, 32 frames of one detailed still picture. The model must write
-       filler and reach QP_MIN. Known failures, because both code 19.9% below
-       30 times RC_TARGET over frames 0 to 29 while the level of a still
-       scene wanders between Low and High, which is a matter of the
-       specification
+       filler and reach QP_MIN
    * - ``cbr_moving_176``, ``cabac_cbr_moving_176``
      - 176x144, 32 frames of a detailed picture panning by (2, 1) samples per
-       frame with six bright boxes moving across it, QP_MIN 10.
-       ``cabac_cbr_moving_176`` is a known failure, because frames 0 to 29
-       code 6.0% above the target
+       frame with six bright boxes moving across it, QP_MIN 10
    * - ``cbr_cut_176``, ``cabac_cbr_cut_176``
      - 176x144, 32 frames, the still picture up to frame 12, then a moving
        scene without a forced IDR. The model must reach QP_MIN.
-       Both are known failures. ``cbr_cut_176`` never goes below QP 25 in
-       its model run and codes 5.3% above the target over frames 0 to 29,
-       and ``cabac_cbr_cut_176`` codes 6.5% above it. Both streams match the
-       model
+       ``cbr_cut_176`` is a known failure, because its model run never goes
+       below QP 25 with QP_MIN 24. Its stream matches the model and its
+       windows are inside 5%
    * - ``cbr_moving_strip``, ``cabac_cbr_moving_strip``
      - 1920x32 strip, 8 frames panning by 5 samples per frame with moving
        boxes, one-row slices, RC_TARGET 25,000 (750 kb/s), GAIN_SHIFT 12,
@@ -259,6 +253,23 @@ Top-level cases
      - ``shapes_2ref_qp24`` under the High profile with TRANSFORM_8X8, ESCAPE
        900 and a 64 KB ring. The model must escape a macroblock inside a slice
        and one in a P picture, and code the inter 8x8 transform
+   * - ``refresh_pan_176``, ``cabac_refresh_pan_176``,
+       ``high_refresh_pan_176``
+     - 176x144, 8 frames panning right by 12 samples a frame, two
+       references, REFRESH_EN with REFRESH_COLS 4, three-row slices, under
+       the Baseline, Main and High profiles. The model trace must show the
+       column moving, a completed sweep, the integer search pressed against
+       its refresh limit and a coded vector within one sample of it. One
+       slice of an early P picture is removed from the stream, and ffmpeg's
+       decode of the rest must equal the decode of the complete stream in
+       every picture after the next whole sweep
+   * - ``refresh_strip_1920x32``
+     - 1920x32 strip, 10 frames, REFRESH_COLS 15, one-row slices, with the
+       same targets except the slice removal
+   * - ``refresh_mode_change_on``, ``refresh_mode_change_off``
+     - 176x144, 7 frames with 9,000 cycles between ISP rows: the IDR period
+       changes to intra refresh at frame 3, and intra refresh to an IDR
+       period of 2 at frame 4, while rows are still arriving
 
 Read errors and mode changes
 ----------------------------
@@ -476,8 +487,7 @@ Design review rows
 ------------------
 
 Each failing case of ``doc/design_review.rst`` is listed with the test that
-checks its fix. The row of rolling intra refresh has no test, because that
-feature is not built.
+checks its fix.
 
 .. list-table::
    :header-rows: 1
@@ -562,7 +572,8 @@ feature is not built.
        ``cabac_err_src_slverr_row_wait``
      - ``c_close_slice``
    * - Rolling intra refresh leaves decoder errors alive
-     - none, intra refresh is not built
+     - top-level ``refresh_pan_176``, ``cabac_refresh_pan_176`` and
+       ``high_refresh_pan_176`` (a slice removed after the sweep starts)
      - none
 
 Gaps
@@ -586,4 +597,7 @@ that no top-level case reaches are checked by unit tests:
      - ``make test-slot`` (1,000-cycle slots). Every top-level case uses
        800-cycle slots
 
-No test runs rolling intra refresh, because it is not built in this release.
+No top-level case combines rolling intra refresh with constant bit rate, so
+the forced skip under the refresh limit is checked by an assertion in pv_fme
+only. The column-edge rule of Intra 8x8 block 1 is reached by one macroblock
+of ``make test-intra``.

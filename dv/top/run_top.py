@@ -270,6 +270,8 @@ REFRESH_TOP_CASES = [
      "slice_loss": refresh_cases.SLICE_LOSS["refresh_pan_176"]},
     {"name": "cabac_refresh_pan_176", "frames": 8,
      "slice_loss": refresh_cases.SLICE_LOSS["cabac_refresh_pan_176"]},
+    {"name": "high_refresh_pan_176", "frames": 8,
+     "slice_loss": refresh_cases.SLICE_LOSS["high_refresh_pan_176"]},
     {"name": "refresh_strip_1920x32", "frames": 10},
     {"name": "refresh_idr_period_176", "test": "refresh_mode_change_on", "frames": 7,
      "row_gap": 9000, "sequence": True,

@@ -34,6 +34,8 @@ REFRESH_REGS = {'QP_I': 30, 'QP_P': 30, 'REFRESH_EN': 1, 'REFRESH_COLS': 4, 'SLI
 CASES = [
     ('refresh_pan_176', QCIF, 8, ('pan', 31, (12, 2)), REFRESH_REGS, []),
     ('cabac_refresh_pan_176', QCIF, 8, ('pan', 32, (12, -2)), dict(REFRESH_REGS, PROFILE=1), []),
+    ('high_refresh_pan_176', QCIF, 8, ('pan', 36, (12, 2)),
+     dict(REFRESH_REGS, PROFILE=2, TRANSFORM_8X8=1), []),
     ('refresh_narrow_search_176', QCIF, 5, ('pan', 33, (-6, 3)),
      {'QP_I': 28, 'QP_P': 29, 'REFRESH_EN': 1, 'REFRESH_COLS': 3, 'SEARCH_X': 12,
       'SEARCH_Y': 8}, []),
@@ -47,6 +49,7 @@ REFRESH_TARGETS = ('column_moving', 'sweep_complete', 'limit_pressed', 'limit_co
 TARGETS = {
     'refresh_pan_176': REFRESH_TARGETS,
     'cabac_refresh_pan_176': REFRESH_TARGETS,
+    'high_refresh_pan_176': REFRESH_TARGETS,
     'refresh_narrow_search_176': ('column_moving', 'sweep_complete', 'reference_unusable'),
     'refresh_strip_1920x32': REFRESH_TARGETS,
     'refresh_mode_change_on': ('column_moving', 'sweep_complete', 'limit_pressed'),
@@ -58,6 +61,7 @@ TARGETS = {
 SLICE_LOSS = {
     'refresh_pan_176': {'picture': 2, 'slice': 1},
     'cabac_refresh_pan_176': {'picture': 2, 'slice': 2},
+    'high_refresh_pan_176': {'picture': 3, 'slice': 1},
 }
 
 
