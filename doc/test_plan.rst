@@ -435,7 +435,7 @@ control have no cover points of their own.
        forced on a share of the macroblocks, decoded by ffmpeg), top-level
        ``i4_tiles_qp30``, ``i4_tiles_slices`` and ``cabac_i4_tiles_slices``
      - ``c_mb_i4_in_idr``, ``c_mb_i4_in_p``, ``c_i4_vertical`` to
-       ``c_i4_horizontal_up``, added after the last coverage run
+       ``c_i4_horizontal_up``
    * - Intra 8x8 with reference filtering, all nine modes, every
        neighbour availability, its reconstruction loop
      - ``make test-intra8``: pv_intra_i8 with the 8x8 configuration of
@@ -475,7 +475,7 @@ control have no cover points of their own.
        ``c_i8_horizontal_up``, ``c_transform_8x8_p16x16``,
        ``c_transform_8x8_partitioned``, ``c_transform_8x8_ref1``,
        ``c_transform_4x4_in_high``, ``c_transform_8x8_no_luma``,
-       ``c_high_escape``, added after the last coverage run
+       ``c_high_escape``
    * - Constant bit rate with a QP per macroblock, forced P_Skip and QP_MAX
        near overflow, filler near underflow
      - ``make test-slot_rc`` (QP, forced skips, filler and picture sizes
@@ -579,8 +579,9 @@ checks its fix.
 Gaps
 ----
 
-The last ``make coverage`` run, inside ``make ci`` with the escape, the rate
-control and Intra 4x4 merged, hit 66 of the 70 cover points. The four points
+The last ``make coverage`` run, inside ``make ci`` with the High profile,
+rolling intra refresh and the second rate control merged, hit 83 of the 87
+cover points. The four points
 that no top-level case reaches are checked by unit tests:
 
 .. list-table::

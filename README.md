@@ -97,8 +97,26 @@ inputs (the error cases on `shapes_2ref_qp24`, for example) share one model
 run. Both runners also record the time of every case and unit, and use it to
 start the longest ones first on the next run.
 
-The first table comes from one `.ci/run` on a clean clone, before the
-compiler cache and the present worker counts, on an 8-core machine that was
+The latest full run is one `.ci/run` on a clean clone of this release, with
+the compiler cache and the present worker counts, the 66 top-level cases and
+an empty cache, on an 8-core machine that was otherwise lightly loaded. Every
+step passed.
+
+| Step | Wall time | Processor time |
+|---|---|---|
+| `make lint` | 19 s | 20 s |
+| `make elab` | 102 s | 128 s |
+| `make coverage` (the tests of `make ci`) | 2,599 s | 11,996 s |
+| `make formal` | 468 s | 295 s |
+| `make model-check` (after formal) | 1,530 s | 2,736 s |
+| `make mutants` | 1,065 s | 2,791 s |
+| `make ci` in all | 2,720 s | 17,966 s (sum of the steps) |
+
+The processor time of the whole run, about 18,000 s, is more than two cores
+give in CI's 120 minutes (see known issues).
+
+The next table comes from one `.ci/run` on a clean clone of the previous
+release, before the compiler cache and the present worker counts, on an 8-core machine that was
 otherwise lightly loaded, with the 55 top-level cases of that release. That run
 failed on three rate-control cases that are listed as known failures in
 `dv/known_failures.txt` since then, and every other step passed. The six
@@ -207,7 +225,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
-| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.8% of branches; 66 of 70 cover points hit | `make coverage` |
+| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 83 of 87 cover points hit | `make coverage` |
 | Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +427 ps (pv_cabac) to +1,374 ps (pv_xfm_mc) for the units and sub-units in `syn/README.rst`, with the settings of each row there | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured, because ABC ran out of memory at 16.9 GB on the flat netlist (see `syn/README.rst`) | `make synth BUILD=build/area SYN_ABC_AREA=1 SYN_MEMORY_MAX_BITS=8192` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (150,832 bins in 150,832 cycles) | `make test-cabac` |
@@ -244,5 +262,5 @@ run.
 | pv_fifo | the shared FIFO wrapper gives at most one entry every second cycle. The token FIFO of pv_cabac has its own banked FIFO now, but the coder's record FIFO and the other users of `pv_fifo` keep this limit |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Row wait before an error | `cabac_err_src_slverr_row_wait` checks that a whole-slot wait happens in the frame before the failed burst, but not that the last good macroblock had already left S4 before the wait |
-| CI time | `make ci` needs about 14,500 s of processor time (an estimate from the step figures above), so on a machine with two cores it would take about two hours, at or over CI's limit. The coverage build simulates about twice as slowly as the plain one, and the six 32-frame rate-control cases take about a third of the test time. Moving them to the plain build (`dv/coverage/plain_cases.txt`) waits for the `COVER_ALL=1` check of `dv/coverage/README.rst`, which has not been run |
+| CI time | `make ci` took 2,720 s on 8 cores but needs about 18,000 s of processor time (measured, see "Building and testing"), so on a machine with two cores it would take about two and a half hours, over CI's limit of 120 minutes. The coverage build simulates about twice as slowly as the plain one, and the six 32-frame rate-control cases take about a third of the test time. Moving them to the plain build (`dv/coverage/plain_cases.txt`) waits for the `COVER_ALL=1` check of `dv/coverage/README.rst`, which has not been run |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
