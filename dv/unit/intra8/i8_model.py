@@ -11,6 +11,9 @@ import pv_intra8  # noqa: E402
 import pv_xform  # noqa: E402
 from pv_tables import LAMBDA  # noqa: E402
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "xfm8"))
+import xfm8_ref  # noqa: E402
+
 SEED = 20261221
 CASE_WORDS = 848
 TOP_BASE = 10
@@ -23,95 +26,6 @@ MODES_BASE = 832
 HITS_BASE = 836
 COST_WORD = 840
 QP_WORD = 841
-
-# Quantization multipliers and dequantization weights of the 8x8 transform by QP mod 6 and class
-MF8 = [
-    [13107, 11428, 20972, 12222, 16777, 15481],
-    [11916, 10826, 19174, 11058, 14980, 14290],
-    [10082, 8943, 15978, 9675, 12710, 11985],
-    [9362, 8228, 14913, 8931, 11984, 11259],
-    [8192, 7346, 13159, 7740, 10486, 9777],
-    [7282, 6428, 11570, 6830, 9118, 8640],
-]
-NORM_ADJUST8 = [
-    [20, 18, 32, 19, 25, 24],
-    [22, 19, 35, 21, 28, 26],
-    [26, 23, 42, 24, 33, 31],
-    [28, 25, 45, 26, 35, 33],
-    [32, 28, 51, 30, 40, 38],
-    [36, 32, 58, 34, 46, 43],
-]
-LEVEL_MAX = 2063
-
-
-def position_class(i, j):
-    if i % 4 == 0 and j % 4 == 0:
-        return 0
-    if i % 2 == 1 and j % 2 == 1:
-        return 1
-    if i % 4 == 2 and j % 4 == 2:
-        return 2
-    if (i % 4 == 0 and j % 2 == 1) or (i % 2 == 1 and j % 4 == 0):
-        return 3
-    if (i % 4 == 0 and j % 4 == 2) or (i % 4 == 2 and j % 4 == 0):
-        return 4
-    return 5
-
-
-def forward_1d(x):
-    s0, s1, s2, s3 = x[0] + x[7], x[1] + x[6], x[2] + x[5], x[3] + x[4]
-    d0, d1, d2, d3 = x[0] - x[7], x[1] - x[6], x[2] - x[5], x[3] - x[4]
-    e0, e1, e2, e3 = s0 + s3, s1 + s2, s0 - s3, s1 - s2
-    e4 = d1 + d2 + (d0 >> 1) + d0
-    e5 = d0 - d3 - (d2 >> 1) - d2
-    e6 = d0 + d3 - (d1 >> 1) - d1
-    e7 = d1 - d2 + (d3 >> 1) + d3
-    return [e0 + e1, e4 + (e7 >> 2), e2 + (e3 >> 1), e5 + (e6 >> 2),
-            e0 - e1, e6 - (e5 >> 2), (e2 >> 1) - e3, (e4 >> 2) - e7]
-
-
-def inverse_1d(d):
-    a0, a4 = d[0] + d[4], d[0] - d[4]
-    a2, a6 = (d[2] >> 1) - d[6], d[2] + (d[6] >> 1)
-    b0, b2, b4, b6 = a0 + a6, a4 + a2, a4 - a2, a0 - a6
-    a1 = -d[3] + d[5] - d[7] - (d[7] >> 1)
-    a3 = d[1] + d[7] - d[3] - (d[3] >> 1)
-    a5 = -d[1] + d[7] + d[5] + (d[5] >> 1)
-    a7 = d[3] + d[5] + d[1] + (d[1] >> 1)
-    b1, b7 = a1 + (a7 >> 2), a7 - (a1 >> 2)
-    b3, b5 = a3 + (a5 >> 2), (a3 >> 2) - a5
-    return [b0 + b7, b2 + b5, b4 + b3, b6 + b1, b6 - b1, b4 - b3, b2 - b5, b0 - b7]
-
-
-def reconstruct(src, pred, qp, deadzone):
-    """Forward transform, quantization, scaling and inverse transform of one 8x8 block"""
-    resid = [[int(src[y][x]) - int(pred[y][x]) for x in range(8)] for y in range(8)]
-    rows = [forward_1d(r) for r in resid]
-    coef = [[0] * 8 for _ in range(8)]
-    for j in range(8):
-        col = forward_1d([rows[y][j] for y in range(8)])
-        for i in range(8):
-            coef[i][j] = col[i]
-    qbits = 16 + qp // 6
-    offset = (deadzone << qbits) >> 10
-    scaled = [[0] * 8 for _ in range(8)]
-    for i in range(8):
-        for j in range(8):
-            w = coef[i][j]
-            level = (abs(w) * MF8[qp % 6][position_class(i, j)] + offset) >> qbits
-            level = min(level, LEVEL_MAX) * (1 if w >= 0 else -1)
-            scale = 16 * NORM_ADJUST8[qp % 6][position_class(i, j)]
-            if qp >= 36:
-                scaled[i][j] = (level * scale) << (qp // 6 - 6)
-            else:
-                scaled[i][j] = (level * scale + (1 << (5 - qp // 6))) >> (6 - qp // 6)
-    horizontal = [inverse_1d(scaled[i]) for i in range(8)]
-    out = [[0] * 8 for _ in range(8)]
-    for x in range(8):
-        col = inverse_1d([horizontal[i][x] for i in range(8)])
-        for y in range(8):
-            out[y][x] = min(255, max(0, int(pred[y][x]) + ((col[y] + 32) >> 6)))
-    return out
 
 
 def filter_reference(p, avail_top, avail_left, avail_corner):
@@ -332,7 +246,7 @@ def macroblock(case):
         hits[blk] = int(best[1] == predicted)
         pr = best[2]
         block_src = [[int(src[y0 + y][x0 + x]) for x in range(8)] for y in range(8)]
-        rec = reconstruct(block_src, pr, case["qp"], case["deadzone"])
+        _, rec = xfm8_ref.code8(block_src, pr, case["qp"], case["deadzone"])
         _, decoded = pv_xform.code_block8(np.array(block_src) - np.array(pr), case["qp"], case["deadzone"])
         if np.clip(np.array(pr) + decoded, 0, 255).tolist() != rec:
             raise ModelMismatch("block %d: reconstruction differs from the reference model" % blk)
