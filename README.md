@@ -45,35 +45,17 @@ AXI4 manager and the APB registers.
 The test command is `make ci`, which `.ci/run` calls after installing its
 packages. It needs Verilator 5, Yosys with the slang front end, slang,
 SymbiYosys with its solvers, eqy, Python 3 with NumPy, and ffmpeg. Every
-Verilator build compiles through ccache when it is installed.
+Verilator build compiles through ccache when it is installed, with the cache
+in `build/ccache`.
 
 `make ci` runs lint and elab, and stops there if either fails. It then runs
 three streams side by side and fails at the end if any step in them failed:
-
-1. `make coverage`, which runs every unit test and every top-level case once.
-   In CI these runs are the pass or fail of the tests, so `make test-unit` and
-   `make test-top` are not run a second time. A case listed in
-   `dv/coverage/plain_cases.txt` runs in a build without coverage, under the
-   rule given in `dv/coverage/README.rst`.
-2. `make formal`, then `make model-check`.
-3. `make mutants`.
-
-The workers of each stream follow the core count. On 8 cores there are 5 test
-workers, 2 mutant runs and 2 model-check workers. On 2 cores there are 2 test
-workers and one of each other kind, because the tests alone need more than
-two hours of processor time. Each step prints its wall time and its processor time (user and
-system, summed over its processes) when it ends, and `make ci` lists them all
-at the end (they are kept in `build/ci_times.txt`). The processor time does
-not depend much on the load of the machine, so it is the better figure for
-comparing two runs. `make coverage` and `make mutants` also print the
-processor time of every build and run.
-
-The compiler cache is kept in `build/ccache`. It ignores the folder a build
-runs in, so the Verilator runtime is compiled once per set of flags. A mutant
-build compiles every generated file on its own instead of in two large groups,
-so a mutant copy recompiles only the files that its changed line reaches. The
-rows of a test therefore start only after its unmutated baseline has been
-built.
+the unit and top-level tests once, through `make coverage`; `make formal`
+followed by `make model-check`; and `make mutants`. The number of workers in
+each stream follows the core count. Each step prints its wall time and its
+processor time when it ends, and `make ci` lists them all at the end (they are
+kept in `build/ci_times.txt`). The step times of the latest clean-clone run
+are in `dv/coverage/README.rst`.
 
 | Target | What it runs |
 |---|---|
@@ -82,111 +64,17 @@ built.
 | `make test` | every unit testbench under `dv/unit`, the model check, then the top-level cases against the reference model and ffmpeg, all without coverage |
 | `make test-NAME` | one unit testbench |
 | `make test-top` | the top-level cases only, the longest first, `TEST_PAR` (4) at a time |
-| `make model-check` | the reference model's streams decoded by ffmpeg against its own reconstruction |
+| `make model-check` | the reference model's own streams decoded by ffmpeg against its reconstruction |
 | `make formal` | SymbiYosys proofs under `dv/formal` |
-| `make coverage` | every unit testbench and the top-level testbench built with coverage, every unit test and top-level case run once (the longest first), then line, branch and cover-point coverage. It fails when a run fails, as `make test` would, or when line or branch coverage is below 90% |
-| `make coverage COVER_ALL=1` | the same, with the cases of `dv/coverage/plain_cases.txt` built with coverage too, and a check that they reach no point the other runs miss |
+| `make coverage` | every unit test and top-level case once, with line, branch and cover-point coverage; fails when a run fails or a figure is below 90% |
 | `make mutants` | the mutation table `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the RTL) against the test that catches it |
 | `make synth UNIT=name` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
 
 A top-level case keeps the model's stream, reconstructions and trace in
 `build/model-cache`, under a key made from the model source, the input
-pictures and the model arguments. A case that `make test-top` has run is
-therefore not encoded again by `make coverage`, and cases with the same model
-inputs (the error cases on `shapes_2ref_qp24`, for example) share one model
-run. Both runners also record the time of every case and unit, and use it to
-start the longest ones first on the next run.
-
-The latest full run is one `.ci/run` on a clean clone of this release, with
-the compiler cache and the present worker counts, the 66 top-level cases and
-an empty cache, on an 8-core machine that was otherwise lightly loaded. Every
-step passed.
-
-| Step | Wall time | Processor time |
-|---|---|---|
-| `make lint` | 19 s | 20 s |
-| `make elab` | 102 s | 128 s |
-| `make coverage` (the tests of `make ci`) | 2,599 s | 11,996 s |
-| `make formal` | 468 s | 295 s |
-| `make model-check` (after formal) | 1,530 s | 2,736 s |
-| `make mutants` | 1,065 s | 2,791 s |
-| `make ci` in all | 2,720 s | 17,966 s (sum of the steps) |
-
-The processor time of the whole run, about 18,000 s, is more than two cores
-give in CI's 120 minutes (see known issues).
-
-The next table comes from one `.ci/run` on a clean clone of the previous
-release, before the compiler cache and the present worker counts, on an 8-core machine that was
-otherwise lightly loaded, with the 55 top-level cases of that release. That run
-failed on three rate-control cases that are listed as known failures in
-`dv/known_failures.txt` since then, and every other step passed. The six
-32-frame rate-control cases take about 15 minutes each in the coverage build,
-so the coverage stream sets the length of the run, about an hour against the
-aim of half an hour.
-
-| Step | Wall time | Processor time |
-|---|---|---|
-| `make lint` | 18 s | 17 s |
-| `make elab` | 92 s | 108 s |
-| `make coverage` (the tests of `make ci`) | 3,470 s | 10,662 s |
-| `make formal` | 1,063 s | 304 s |
-| `make model-check` (after formal) | 1,201 s | 1,953 s |
-| `make mutants` | 838 s | 4,412 s |
-| `make ci` in all | 3,580 s | |
-
-The second table holds the steps that were run again one at a time with the
-compiler cache, on the same machine while other jobs kept its load average
-between 30 and 45. The wall times are several times what an idle machine
-gives, so only the processor times compare with the first table. `make
-coverage` and `make model-check` were not run again in full.
-
-| Step | Command | Wall time | Processor time |
-|---|---|---|---|
-| `make lint` | `make lint` | 83 s | 21 s |
-| `make elab` | `make elab` | 312 s | 137 s |
-| `make formal` | `make formal` | 1,792 s | 363 s |
-| `make mutants` | `make mutants MUTANT_PAR=3` | 1,041 s | 2,517 s |
-
-Single builds and runs, measured in the same conditions, show where the
-processor time of the tests goes.
-
-| Build or run | Target | Processor time |
-|---|---|---|
-| top-level testbench, plain build | `make test-top` | 238 s |
-| top-level testbench, coverage build | `make coverage` | 439 s |
-| simulation of `gradient_qp28` (2 frames at 176x144), plain build | `make test-top` | 16 s |
-| simulation of `gradient_qp28`, coverage build | `make coverage` | 38 s |
-| reference model, one frame at 176x144 | `make test-top` | 4 to 6 s |
-| `cbr_still_176` (32 frames) in the plain build, model and simulation | `make coverage` | 416 s |
-| eqy proof of mutant row 4 | `make mutants` | 548 s |
-| baseline and three mutant rows of `test-win`, whose simulation alone takes 68 s | `make mutants` | 429 s |
-
-The 1,024 difference units of `pv_ime` now share one operand select and hold no
-branch of their own, which took the coverage build of `tb_top` from 17,935
-counters to 11,795. The gain in speed is small, because most of the extra
-time is not spent in those counters. With the model encode taken from the
-cache, the runs below were measured with
-`dv/top/run_top.py --only gradient_qp28`, under a load average near 30.
-
-| Build of `tb_top` | Counters | Processor time of `gradient_qp28` |
-|---|---|---|
-| plain | none | 19.6 s |
-| coverage, with a select in every difference unit | 17,935 | 29.0 s |
-| coverage, with one shared select | 11,795 | 27.3 s |
-
-`make model-check` takes an encode from `build/model-cache` when a top-level
-case has already made the same one, as described in `dv/model/README.rst`.
-This applies to 5,274 of its 22,485 macroblocks. Every encode of the runner
-now also writes the unfiltered pictures and the coefficients, which adds
-about 8% to the model time (38.2 s against 35.3 s for the 5 frames of
-`sprites_2ref_qp20`). At about 0.07 s a macroblock, the self-check saves
-some 370 s and the runner spends some 240 s more, so the net saving is small.
-
-Every formal job is a single prover process and the jobs
-run one after another. In `make ci` they start while the builds of the other
-streams load the machine well past its core count, which is why the wall time
-of `make formal` is several times its processor time. The `ring_commit` proof
-takes 199 s of the 363 s.
+pictures and the model arguments, so a case that has run once is not encoded
+again. The guides in `dv/model`, `dv/coverage`, `dv/formal` and `dv/mutants`
+describe each flow in full.
 
 ## Features
 
