@@ -160,9 +160,52 @@ def macroblock_qp(rng, qp, slice_first):
 def take_decoded_qp(picture, rec, mb):
     """Code mb_qp_delta as the model does, and give the record the QP a decoder keeps, as
     pv_slot does. I_PCM keeps its own QP, which pv_syn does not read."""
+    pred = picture.qp_pred
     picture.assign_qp_delta(rec)
     if rec["kind"] != "PCM":
         mb["qp"] = rec["qp"]
+
+    # Note the coded mb_qp_delta and the side QP_Y wraps to
+    mb["qp_delta"] = rec["qp_delta"]
+    mb["qp_wrap"] = None
+    if rec["qp_delta"] is not None and not 0 <= pred + rec["qp_delta"] <= 51:
+        mb["qp_wrap"] = "up" if pred + rec["qp_delta"] > 51 else "down"
+
+
+# Every mb_qp_delta the standard allows, largest steps first
+QP_DELTAS = [d for step in range(26) for d in (25 - step, step - 26)]
+
+
+def codes_qp_delta(mb):
+    return mb["kind"] == "I16" or (mb["kind"] not in ("P_SKIP", "PCM") and mb["cbp"] != 0)
+
+
+def sweep_qp(mb, pred, wanted, slice_first, qp):
+    """QP of a macroblock of the mb_qp_delta sweep, and the QP_Y,PRED after it. A delta still
+    wanted is taken, one that wraps QP_Y first."""
+    if slice_first:
+        return qp, qp
+    if not codes_qp_delta(mb):
+        return pred, pred
+    if not wanted:
+        return pred, pred
+    wrapping = [d for d in wanted if not 0 <= pred + d <= 51]
+    delta = (wrapping or wanted)[0]
+    wanted.remove(delta)
+    qp = (pred + delta) % 52
+    return qp, qp
+
+
+def reached_qp_deltas(pictures):
+    """Coded mb_qp_delta values and QP_Y wraps of the macroblocks that reach the coder"""
+    seen = set()
+    for pic, mbs, _ in pictures:
+        for mb in mbs[:pic["coded"]]:
+            if mb.get("qp_delta") is not None:
+                seen.add("mb_qp_delta %d" % mb["qp_delta"])
+            if mb.get("qp_wrap"):
+                seen.add("QP_Y wrap " + mb["qp_wrap"])
+    return seen
 
 def i4_allowed(raster, has_left, has_up, has_up_right, has_corner=None):
     """Intra 4x4 modes whose samples are available, so that a decoder accepts the stream"""
@@ -581,6 +624,9 @@ KINDS_I4 = ["P_SKIP", "P_16X16", "P_8X8", "I4", "I4", "I16", "PCM"]
 KINDS_HIGH_IDR = ["I8", "I8", "I4", "I16", "I16"]
 KINDS_HIGH = ["P_SKIP", "P_16X16", "P_16X8", "P_8X16", "P_8X8", "P_8X8_8X8", "P_8X8_8X8", "I8",
               "I8", "I4", "I16", "PCM"]
+# Kinds of the mb_qp_delta sweep, IDR then P
+KINDS_QP_IDR = ["I16"]
+KINDS_QP = ["P_SKIP", "P_16X16", "P_16X16", "I16", "I16"]
 # Context increments that only the High-profile stimulus reaches
 INCREMENTS_HIGH = [("SE 11", inc) for inc in range(3)] + [("block cat 5", 0)]
 
@@ -686,9 +732,20 @@ def main():
         plan += [(True, 0, 3, 1, 28, total, 0, KINDS_I4_IDR, {}),
                  (False, 1, 0, 1, 30, total, 0, KINDS_I4, {}),
                  (False, 2, 0, 2, 26, total, 0, KINDS_I4, {})]
+    refresh_to = len(plan)
+
+    # mb_qp_delta over its whole range, with QP_Y wrapping both ways
+    sweep_from = len(plan)
+    sweep_id = 1 + max(entry[2] for entry in plan)
+    plan += [(True, 0, sweep_id, 1, 51, total, 0, KINDS_QP_IDR, {})]
+    plan += [(False, frame_num, 0, 1, qp, total, 0, KINDS_QP, {})
+             for frame_num, qp in enumerate((0, 26, 45, 3, 20), 1)]
+    wanted_deltas = list(QP_DELTAS)
     constrained_neighbours = 0
     for number, (idr, frame_num, idr_pic_id, refs, qp, coded, close, kinds, worst) in enumerate(plan):
-        refresh = int(number >= refresh_from)
+        refresh = int(refresh_from <= number < refresh_to)
+        sweep = number >= sweep_from
+        pred = qp
         mbs = []
         for row in range(cfg["rows"]):
             for col in range(cfg["cols"]):
@@ -736,7 +793,11 @@ def main():
                 if (row, col) not in worst:
                     mb["i16"] = rng.choice(luma_modes)
                     mb["cmode"] = rng.choice(chroma_modes)
-                mb["qp"] = macroblock_qp(qp_rng, qp, col == 0 and row % cfg["slice_rows"] == 0)
+                slice_first = col == 0 and row % cfg["slice_rows"] == 0
+                if sweep:
+                    mb["qp"], pred = sweep_qp(mb, pred, wanted_deltas, slice_first, qp)
+                else:
+                    mb["qp"] = macroblock_qp(qp_rng, qp, slice_first)
 
                 mb["i4_modes"] = [0] * 16
                 if kind == "I8":
@@ -803,6 +864,11 @@ def main():
     missing = [name for name in PATTERNS if name not in patterns and not args.high]
     missing += [kind for kind in KIND_CODE if kind not in kinds and (args.high or kind != "I8")]
     missing += [sub_kind for sub_kind in SUB_KINDS if sub_kind not in sub_kinds]
+    qp_seen = reached_qp_deltas(pictures)
+    qp_wanted = ["mb_qp_delta %d" % d for d in range(-26, 26)] + ["QP_Y wrap up", "QP_Y wrap down"]
+    print(f"gen: {len(qp_seen & set(qp_wanted))} of {len(qp_wanted)} mb_qp_delta values and "
+          f"QP_Y wraps reached")
+    missing += [name for name in qp_wanted if name not in qp_seen]
     if baseline and constrained_neighbours == 0:
         missing.append("Intra 4x4 next to an inter macroblock under constrained intra prediction")
     if args.main or args.high:

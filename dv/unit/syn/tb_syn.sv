@@ -5,9 +5,9 @@ module tb_syn;
 
   localparam int unsigned SLOT = 800;
   localparam int unsigned MAX_MBS = 64;
-  localparam int unsigned MAX_PICS = 24;
-  localparam int unsigned MAX_NALS = 64;
-  localparam int unsigned WATCHDOG = 400_000;
+  localparam int unsigned MAX_PICS = 32;
+  localparam int unsigned MAX_NALS = 96;
+  localparam int unsigned WATCHDOG = 1_000_000;
 
   logic               clk = 1'b0;
   logic               rst_n;
@@ -167,6 +167,10 @@ module tb_syn;
       end else if (tag == "F") begin
         pic++;
         mb = 0;
+        if (pic >= MAX_PICS) begin
+          $display("TEST FAILED: stim.txt holds more than %0d pictures", MAX_PICS);
+          $finish;
+        end
         code = $fscanf(
             fd,
             "%d %d %d %d %d %d %d\n",
@@ -254,6 +258,10 @@ module tb_syn;
       );
       if (code != 5) break;
       num_exp++;
+      if (num_exp >= MAX_NALS) begin
+        $display("TEST FAILED: expected.txt holds %0d or more NAL units", MAX_NALS);
+        $finish;
+      end
     end
     $fclose(fd);
     $display("tb_syn: %0dx%0d macroblocks, %0d pictures, %0d expected NAL units and frame ends",
