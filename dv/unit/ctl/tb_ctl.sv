@@ -51,6 +51,7 @@ module tb_ctl;
   pv_cfg_t                     go_cfg;
   pv_frame_t                   go_frame;
   logic                        go_seen_q = 1'b0;
+  logic       [           7:0] cleared_with_event = '0;
 
   // Register table from the C header
   int                          num_regs = 0;
@@ -1070,6 +1071,131 @@ module tb_ctl;
     last_frame_bits = '0;
   endtask
 
+  // Drive the event of one cause, or move the write pointer across the threshold for RING_NEAR_FULL
+  task automatic raise_cause(input int unsigned cause, input logic level);
+    case (cause)
+      IRQ_ROW_DONE: events.row_done = level;
+      IRQ_FRAME_DONE: events.frame_done = level;
+      IRQ_BUS_ERROR: events.bus_error = level;
+      IRQ_DEADLINE_MISS: events.deadline_miss = level;
+      IRQ_CONFIG_ERROR: events.config_error = level;
+      IRQ_FRAME_ABANDONED: events.frame_abandoned = level;
+      IRQ_SLOT_OVERRUN: events.slot_overrun = level;
+      IRQ_RING_NEAR_FULL: if (level) ring_wrptr = 32'h100;
+      default: ;
+    endcase
+  endtask
+
+  // Set a cause with its event and wait until the bit is set and o_irq follows
+  task automatic set_cause(input int unsigned cause);
+    @(negedge clk);
+    raise_cause(cause, 1'b1);
+    @(negedge clk);
+    raise_cause(cause, 1'b0);
+    tick(3);
+  endtask
+
+  // Count the falling edges from an event to o_irq with the cause enabled and no clear
+  task automatic cause_latency(input int unsigned cause, output int latency);
+    apb_write(REG_IRQ_ENABLE, 32'(1 << cause));
+    @(negedge clk);
+    raise_cause(cause, 1'b1);
+    latency = 0;
+    while (!irq && latency < 8) begin
+      @(negedge clk);
+      raise_cause(cause, 1'b0);
+      latency++;
+    end
+  endtask
+
+  // Move the write pointer back below the threshold so that the next crossing counts
+  task automatic rearm_ring();
+    ring_wrptr = 32'h0;
+    tick(4);
+  endtask
+
+  // Write 1 to the bit of a set cause while its event lands offset cycles from the write. The
+  // write takes effect at the rising edge after the fifth falling edge, and lead is the number
+  // of cycles the cause takes from its event to its bit.
+  task automatic clear_meets_event(input int unsigned cause, input int offset, input int lead,
+                                   output logic dipped);
+    dipped = 1'b0;
+    @(negedge clk);
+    fork
+      begin
+        tick(3);
+        apb_write(REG_IRQ_STATUS, 32'(1 << cause));
+      end
+      begin
+        repeat (5 + offset - lead) @(negedge clk);
+        raise_cause(cause, 1'b1);
+        @(negedge clk);
+        raise_cause(cause, 1'b0);
+      end
+      repeat (10) begin
+        @(negedge clk);
+        if (!irq) dipped = 1'b1;
+      end
+    join
+  endtask
+
+  task automatic test_irq_clear_race();
+    int unsigned causes[8] = '{IRQ_ROW_DONE, IRQ_FRAME_DONE, IRQ_RING_NEAR_FULL, IRQ_BUS_ERROR,
+                               IRQ_DEADLINE_MISS, IRQ_CONFIG_ERROR, IRQ_FRAME_ABANDONED,
+                               IRQ_SLOT_OVERRUN};
+    int latency;
+    logic dipped;
+    logic [31:0] status;
+    $display("[%0d] every cause set in the cycle of its W1C clear", cycle);
+    do_reset();
+    setup_good();
+    apb_write(REG_RING_RDPTR, 32'h0);
+    apb_write(REG_RING_NEAR_FULL, 32'h100);
+    foreach (causes[index]) begin
+      automatic int unsigned cause = causes[index];
+      apb_write(REG_IRQ_ENABLE, 32'h0);
+      apb_write(REG_IRQ_STATUS, 32'hFF);
+      if (cause == IRQ_RING_NEAR_FULL) rearm_ring();
+
+      // Measure the cycles from the event to its bit through o_irq, which follows one cycle later
+      cause_latency(cause, latency);
+      check(latency >= 2 && latency < 8, $sformatf(
+            "cause %0d: o_irq %0d falling edges after its event", cause, latency));
+      if (cause == IRQ_RING_NEAR_FULL) rearm_ring();
+
+      // Clear with the event one cycle before, in the same cycle and one cycle after
+      for (int offset = -1; offset <= 1; offset++) begin
+        apb_write(REG_IRQ_STATUS, 32'hFF);
+        set_cause(cause);
+        if (cause == IRQ_RING_NEAR_FULL) rearm_ring();
+        apb_read(REG_IRQ_STATUS, status);
+        check(status == 32'(1 << cause), $sformatf(
+              "cause %0d: IRQ_STATUS %h before the clear", cause, status));
+        clear_meets_event(cause, offset, latency - 2, dipped);
+        tick(2);
+        apb_read(REG_IRQ_STATUS, status);
+        if (offset < 0)
+          check(status == 32'h0, $sformatf(
+                "cause %0d: event a cycle before the clear leaves IRQ_STATUS %h", cause, status));
+        else
+          check(status == 32'(1 << cause), $sformatf(
+                "cause %0d: event %0d cycles after the clear leaves IRQ_STATUS %h", cause, offset,
+                status));
+        if (offset == 0) begin
+          check(!dipped, $sformatf("cause %0d: o_irq fell around a clear that met the event", cause));
+          cleared_with_event[cause] = !dipped && status == 32'(1 << cause);
+        end
+        if (cause == IRQ_RING_NEAR_FULL) rearm_ring();
+      end
+      $display("[%0d] cause %0d: o_irq %0d cycles after its event, bit %0s after an event in the cycle of its clear",
+               cycle, cause, latency, cleared_with_event[cause] ? "stays set" : "is lost");
+    end
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+    apb_write(REG_IRQ_STATUS, 32'hFF);
+    check(cleared_with_event == 8'hFF, $sformatf(
+          "causes that met their clear and stayed set %b, every one expected", cleared_with_event));
+  endtask
+
   // Refresh column of the previous coded picture, as the algorithm specification moves it
   int ref_refresh_start;
   int ref_refresh_stop;
@@ -1175,6 +1301,7 @@ module tb_ctl;
     test_reset_toggle_high();
     test_reset_mid_traffic();
     test_ring();
+    test_irq_clear_race();
     tick(5);
     $display("[%0d] %0d checks, %0d errors", cycle, checks, errors);
     if (errors == 0) $display("TEST PASSED");
