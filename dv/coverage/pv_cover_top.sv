@@ -310,6 +310,27 @@ module pv_cover_top
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     recorded && cfg.profile == PROFILE_HIGH && mb_rec.kind == MB_PCM && !frame.idr);
 
+  // Rate control with the High profile and with intra refresh
+  c_cbr_high :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_start && cfg.rc_cbr && cfg.profile == PROFILE_HIGH);
+  c_cbr_refresh :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_start && cfg.rc_cbr && cfg.refresh_en && !frame.idr);
+
+  // P_16X16 without residual right of an intra macroblock, as a skip repair codes it
+  mb_kind_e left_kind_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) left_kind_r <= MB_P_SKIP;
+    else if (recorded) left_kind_r <= mb_rec.kind;
+  end
+
+  c_empty_p16x16_after_intra :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    recorded && mb_rec.kind == MB_P_16X16 && mb_rec.cbp == '0 && mb_rec.mb_col != '0
+    && left_kind_r inside {MB_I16, MB_I4, MB_I8, MB_PCM});
+
   // Errors and resets
   c_read_slverr :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

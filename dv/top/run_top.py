@@ -29,6 +29,7 @@ import pv_slice_loss  # noqa: E402
 import pv_encoder  # noqa: E402
 import rc_cases  # noqa: E402
 import refresh_cases  # noqa: E402
+import repair_cases  # noqa: E402
 
 SRC_BASE = 0x0010_0000
 REC_BASES = (0x0080_0000, 0x0090_0000, 0x00A0_0000)
@@ -243,6 +244,8 @@ RC_TOP_CASES = [
     {"name": "cbr_guard_cut_176", "frames": 10, "windows": False},
 ]
 RC_TOP_CASES += [dict(entry, name="cabac_" + entry["name"]) for entry in RC_TOP_CASES]
+RC_TOP_CASES += [{"name": "high_cbr_moving_176", "frames": 32},
+                 {"name": "cbr_refresh_moving_176", "frames": 32}]
 for entry in RC_TOP_CASES:
     entry.update(rate=True, ring_size=0x10000)
 CASES += RC_TOP_CASES
@@ -282,6 +285,10 @@ REFRESH_TOP_CASES = [
 CASES += REFRESH_TOP_CASES
 GENERATOR.update({entry[0]: entry for entry in refresh_cases.CASES})
 
+# Skip repair after a left neighbour that S2 partitioned and S3 coded intra
+CASES += repair_cases.TOP_CASES
+GENERATOR.update({entry[0]: entry for entry in repair_cases.CASES})
+
 
 def check_targets(case, work, width, height, trace_name="model_trace.jsonl"):
     """Reasons why the model run of a case misses the features the case targets"""
@@ -296,6 +303,7 @@ def check_targets(case, work, width, height, trace_name="model_trace.jsonl"):
     missing += refresh_cases.missing({"name": case.get("test", case["name"])}, trace, {})
     regs = json.load(open(os.path.join(work, "model_regs.json")))
     missing += high_cases.missing(case.get("test", case["name"]), trace, regs, stream)
+    missing += repair_cases.missing(case.get("test", case["name"]), trace)
     reasons = [f"model trace does not reach {', '.join(missing)}"] if missing else []
     errors = escape_cases.backlog_errors(trace, regs)
     if errors:

@@ -76,6 +76,7 @@ TARGETS = {
     'high_slices_mid_stripes': ('I8_I', 'I8_P', 'I8_slice_edge', 'T8_inter', 'T8_slice_edge'),
     'high_rate60_strip_1920x32': ('rate_60', 'T8_inter'),
     'high_escape_w900': ('escape_mid_slice', 'escape_p_picture', 'T8_inter'),
+    'high_cbr_moving_176': ('I8_I', 'T8_inter'),
 }
 
 # Model self-check cases: a standard case with overrides, and a plan that forces Intra 8x8

@@ -99,6 +99,14 @@ RC_CASES = [
 RC_CASES += [('cabac_' + name, size, frames, source, dict(regs, PROFILE=1), force)
              for name, size, frames, source, regs, force in RC_CASES]
 
+# The High profile with the 8x8 transform, and rolling intra refresh, each on its own moving scene
+RC_CASES += [
+    ('high_cbr_moving_176', QCIF, 32, ('moving', 37, (2, 1)),
+     cbr_regs(QCIF, 10000, 11, {'QP_MIN': 10, 'PROFILE': 2, 'TRANSFORM_8X8': 1}), []),
+    ('cbr_refresh_moving_176', QCIF, 32, ('moving', 38, (2, 1)),
+     cbr_regs(QCIF, 10000, 11, {'QP_MIN': 10, 'REFRESH_EN': 1, 'REFRESH_COLS': 4}), []),
+]
+
 # What the model trace or stream of a case must reach
 RC_TARGETS = {
     'cbr_still_176': ('filler', 'qp_min'),

@@ -54,6 +54,7 @@ TARGETS = {
     'refresh_strip_1920x32': REFRESH_TARGETS,
     'refresh_mode_change_on': ('column_moving', 'sweep_complete', 'limit_pressed'),
     'refresh_mode_change_off': ('column_moving', 'sweep_complete', 'limit_pressed'),
+    'cbr_refresh_moving_176': ('column_moving', 'sweep_complete'),
 }
 
 # A slice removed from this picture must leave every picture exact once the next whole sweep
