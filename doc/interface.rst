@@ -287,7 +287,8 @@ Interrupts
 IRQ_STATUS and IRQ_ENABLE share these bit positions. A cause is set by its
 event and cleared by writing 1. ``o_irq`` is the OR of the enabled set causes,
 registered. An event in the same cycle as a write of 1 to its bit leaves it
-set.
+set, whatever the cause. The event of RING_NEAR_FULL is the cycle in which
+the used ring bytes reach RING_NEAR_FULL from below.
 
 .. list-table::
    :header-rows: 1

@@ -213,6 +213,18 @@ Top-level cases
        low for the scene after the cut, so the model must force P_Skip and
        reach QP_MAX. ``cabac_cbr_guard_cut_176`` is a known failure, because
        the decoder buffer underflows by 128 bits at frame 3
+   * - ``high_cbr_moving_176``
+     - the moving scene of ``cbr_moving_176`` from its own seed, under the
+       High profile with TRANSFORM_8X8, 32 frames, QP_MIN 10. The model must
+       code Intra 8x8 in the IDR picture and the 8x8 transform on an inter
+       macroblock
+   * - ``cbr_refresh_moving_176``
+     - the same scene from another seed, Baseline profile with REFRESH_EN and
+       REFRESH_COLS 4, 32 frames, QP_MIN 10. The model trace must show the
+       column moving and a completed sweep. Known failure, because the model
+       run's worst 30-picture window is -7.79%. No IDR picture follows the
+       first one, so the rate control spends below RC_TARGET in every later
+       window while it refills the buffer. The stream matches the model
    * - ``i4_tiles_qp30``
      - 176x144, 3 frames of 16-sample tiles of oriented stripes, edges and
        flat grey, about half of them redrawn in every picture, QP 30. The model
@@ -270,6 +282,15 @@ Top-level cases
      - 176x144, 7 frames with 9,000 cycles between ISP rows: the IDR period
        changes to intra refresh at frame 3, and intra refresh to an IDR
        period of 2 at frame 4, while rows are still arriving
+   * - ``repair_stripes_176``
+     - 176x144, 3 frames, QP_I 12 and QP_P 28, built for the skip repair. Each of
+       six flat macroblocks has textured upper and upper-right neighbours
+       that move by 1 and 4 samples, and a left neighbour of vertical
+       stripes whose halves are found 3 samples left and 2 samples right in
+       the noisy reference. S2 codes the striped macroblock with two vectors and takes
+       the flat one as P_Skip, S3 codes the striped one Intra16x16, so the
+       exact skip vector differs. The model trace must show a skip repair
+       whose left neighbour holds several partitions in S2
 
 Read errors and mode changes
 ----------------------------
@@ -318,15 +339,24 @@ least one slice must be committed in the cycle of a clear, which shows that
 the bit stayed set. In the last ``make test-top`` run, 19 slices were
 committed in that phase, 9 of them in the cycle of a clear.
 
+``make test-ctl`` checks the same rule for all eight causes at the ports of
+pv_ctl. For each cause it first counts the cycles from the event to ``o_irq``
+without a clear, then sets the bit and writes 1 to it with the next event one
+cycle before, in and one cycle after the cycle of the write. The bit must be
+clear after the first and set after the other two, and ``o_irq`` must not
+fall when the event meets the write. The event of RING_NEAR_FULL is a write
+pointer that moves from below the threshold to it.
+
 Constant bit rate and the escape
 --------------------------------
 
-Every ``cbr_`` case also runs under the Main profile as its ``cabac_``
-version, with a 64 KB ring. Unless its row says otherwise, a rate case codes
-176x144 at RC_TARGET 10,000 (300 kb/s at 30 frames a second) with GAIN_SHIFT
-11, QP_I 30, QP_P 28, QP_MIN 24 and QP_MAX 46. RC_CPB holds 16 times
-RC_TARGET, RC_INIT is half of RC_CPB, and MB_TARGET is 16 times RC_TARGET
-divided by the number of macroblocks in a picture.
+Every ``cbr_`` case except ``cbr_refresh_moving_176`` also runs under the Main
+profile as its ``cabac_`` version. Every rate case has a 64 KB ring. Unless
+its row says otherwise, a rate case codes 176x144 at RC_TARGET 10,000 (300
+kb/s at 30 frames a second) with GAIN_SHIFT 11, QP_I 30, QP_P 28, QP_MIN 24
+and QP_MAX 46. RC_CPB holds 16 times RC_TARGET, RC_INIT is half of RC_CPB, and
+MB_TARGET is 16 times RC_TARGET divided by the number of macroblocks in a
+picture.
 
 The runner splits the RTL stream into pictures and replays a decoder buffer
 that starts at RC_CPB minus RC_INIT, gains RC_TARGET per picture and loses
@@ -349,8 +379,8 @@ Features
 
 Each feature of this release is listed with the tests that check it and the
 cover points that show the top-level runs reached it. Cover point names are
-those of ``dv/coverage/pv_cover_top.sv``. CABAC, the escape and the rate
-control have no cover points of their own.
+those of ``dv/coverage/pv_cover_top.sv``. CABAC and the escape have no
+cover points of their own.
 
 .. list-table::
    :header-rows: 1
@@ -361,7 +391,9 @@ control have no cover points of their own.
      - Cover points
    * - Baseline profile, CAVLC, Annex B stream into the ring
      - every top-level case. ``make test-syn`` checks CAVLC syntax against
-       its model and decodes the stream with ffmpeg. ``make test-nal`` checks
+       its model and decodes the stream with ffmpeg. Its stimulus must code
+       every mb_qp_delta from -26 to 25, under CAVLC and CABAC, and wrap
+       QP_Y past 51 and below 0. ``make test-nal`` checks
        start codes, emulation prevention and ring commits
      - ``c_row_done``, ``c_frame_done``, ``c_ring_wrap``
    * - IDR and P pictures, one or two references, IDR period, forced IDR
@@ -376,8 +408,11 @@ control have no cover points of their own.
        ``c_chroma_vertical``, ``c_chroma_plane``, ``c_mb_i16_in_p``
    * - P_L0_16x16 and P_Skip, skip repair and promotion
      - ``make test-fme`` (decisions and ties), ``make test-intra`` (skip
-       repairs and promotions are required in its vectors), top-level P frames
-     - ``c_mb_skip``, ``c_mb_p16x16``, ``c_mb_p16x16_no_residual``
+       repairs and promotions are required in its vectors), top-level P
+       frames, and ``repair_stripes_176`` for a repair after a partitioned
+       left neighbour
+     - ``c_mb_skip``, ``c_mb_p16x16``, ``c_mb_p16x16_no_residual``,
+       ``c_empty_p16x16_after_intra``
    * - Integer search, coarse and fine, 41 partitions on both references
      - ``make test-ime`` against its model, ``make test-win`` (window and
        edge clamping), top-level P frames
@@ -417,7 +452,8 @@ control have no cover points of their own.
        every top-level case
      - ``c_reset_in_frame``
    * - APB registers, shadow copies, descriptor queue, row credit, interrupts
-     - ``make test-ctl``, top-level ``mid_reset``, ``irq_causes``,
+     - ``make test-ctl`` (every cause with a W1C clear in the cycle of its
+       event), top-level ``mid_reset``, ``irq_causes``,
        ``resize_176x144_to_1920x32`` and ``resize_1920x32_to_160x96``
      - ``c_irq``, ``c_apb_pslverr``
    * - Error handling (read errors and late reads, reconstruction and
@@ -480,8 +516,8 @@ control have no cover points of their own.
        near overflow, filler near underflow
      - ``make test-slot_rc`` (QP, forced skips, filler and picture sizes
        against the model with random bubbles and delayed commits), the
-       top-level ``cbr_`` and ``cabac_cbr_`` cases
-     - none
+       top-level ``cbr_``, ``cabac_cbr_`` and ``high_cbr_`` cases
+     - ``c_cbr_high``, ``c_cbr_refresh``
 
 Design review rows
 ------------------
@@ -539,9 +575,11 @@ checks its fix.
      - none
    * - Skip repair covered only an intra left neighbour
      - ``make test-intra`` (repairs and promotions against the model, also
-       after an escaped left neighbour), and the forced skip in top-level
-       ``cbr_guard_cut_176`` and ``cabac_cbr_guard_cut_176``
-     - ``c_mb_i16_in_p``
+       after an escaped left neighbour), the forced skip in top-level
+       ``cbr_guard_cut_176`` and ``cabac_cbr_guard_cut_176``, and top-level
+       ``repair_stripes_176`` (a left neighbour partitioned in S2 and coded
+       intra in S3)
+     - ``c_mb_i16_in_p``, ``c_empty_p16x16_after_intra``
    * - Source bursts cross 4 KB with a 176-byte stride
      - ``make test-ctl`` (alignment check), the 4 KB assertion of every AXI
        model
@@ -598,7 +636,11 @@ that no top-level case reaches are checked by unit tests:
      - ``make test-slot`` (1,000-cycle slots). Every top-level case uses
        800-cycle slots
 
-No top-level case combines rolling intra refresh with constant bit rate, so
-the forced skip under the refresh limit is checked by an assertion in pv_fme
-only. The column-edge rule of Intra 8x8 block 1 is reached by one macroblock
+The cover points ``c_cbr_high``, ``c_cbr_refresh`` and
+``c_empty_p16x16_after_intra`` were added after that run and have not been
+through ``make coverage`` yet.
+
+Only ``cbr_refresh_moving_176`` combines rolling intra refresh with constant
+bit rate, and its model run forces no skip, so the forced skip under the
+refresh limit is checked by an assertion in pv_fme only. The column-edge rule of Intra 8x8 block 1 is reached by one macroblock
 of ``make test-intra``.
