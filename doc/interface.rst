@@ -288,7 +288,8 @@ IRQ_STATUS and IRQ_ENABLE share these bit positions. A cause is set by its
 event and cleared by writing 1. ``o_irq`` is the OR of the enabled set causes,
 registered. An event in the same cycle as a write of 1 to its bit leaves it
 set, whatever the cause. The event of RING_NEAR_FULL is the cycle in which
-the used ring bytes reach RING_NEAR_FULL from below.
+the ring-nearly-full check first finds the used ring bytes at RING_NEAR_FULL
+or above.
 
 .. list-table::
    :header-rows: 1

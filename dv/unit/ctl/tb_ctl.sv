@@ -1140,9 +1140,16 @@ module tb_ctl;
   endtask
 
   task automatic test_irq_clear_race();
-    int unsigned causes[8] = '{IRQ_ROW_DONE, IRQ_FRAME_DONE, IRQ_RING_NEAR_FULL, IRQ_BUS_ERROR,
-                               IRQ_DEADLINE_MISS, IRQ_CONFIG_ERROR, IRQ_FRAME_ABANDONED,
-                               IRQ_SLOT_OVERRUN};
+    int unsigned causes[8] = '{
+        IRQ_ROW_DONE,
+        IRQ_FRAME_DONE,
+        IRQ_RING_NEAR_FULL,
+        IRQ_BUS_ERROR,
+        IRQ_DEADLINE_MISS,
+        IRQ_CONFIG_ERROR,
+        IRQ_FRAME_ABANDONED,
+        IRQ_SLOT_OVERRUN
+    };
     int latency;
     logic dipped;
     logic [31:0] status;
@@ -1179,16 +1186,21 @@ module tb_ctl;
                 "cause %0d: event a cycle before the clear leaves IRQ_STATUS %h", cause, status));
         else
           check(status == 32'(1 << cause), $sformatf(
-                "cause %0d: event %0d cycles after the clear leaves IRQ_STATUS %h", cause, offset,
-                status));
+                "cause %0d: event %0d cycles after the clear leaves IRQ_STATUS %h",
+                cause,
+                offset,
+                status
+                ));
         if (offset == 0) begin
-          check(!dipped, $sformatf("cause %0d: o_irq fell around a clear that met the event", cause));
+          check(!dipped, $sformatf("cause %0d: o_irq fell around a clear that met the event", cause
+                ));
           cleared_with_event[cause] = !dipped && status == 32'(1 << cause);
         end
         if (cause == IRQ_RING_NEAR_FULL) rearm_ring();
       end
-      $display("[%0d] cause %0d: o_irq %0d cycles after its event, bit %0s after an event in the cycle of its clear",
-               cycle, cause, latency, cleared_with_event[cause] ? "stays set" : "is lost");
+      $display(
+          "[%0d] cause %0d: o_irq %0d cycles after its event, bit %0s after an event in the cycle of its clear",
+          cycle, cause, latency, cleared_with_event[cause] ? "stays set" : "is lost");
     end
     apb_write(REG_IRQ_ENABLE, 32'h0);
     apb_write(REG_IRQ_STATUS, 32'hFF);
