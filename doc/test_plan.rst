@@ -343,9 +343,9 @@ committed in that phase, 9 of them in the cycle of a clear.
 pv_ctl. For each cause it first counts the cycles from the event to ``o_irq``
 without a clear, then sets the bit and writes 1 to it with the next event one
 cycle before, in and one cycle after the cycle of the write. The bit must be
-clear after the first and set after the other two, and ``o_irq`` must not
-fall when the event meets the write. The event of RING_NEAR_FULL is a write
-pointer that moves from below the threshold to it. In the last run
+clear after the first and set after the other two, and ``o_irq`` must not fall
+when the event meets the write. The event of RING_NEAR_FULL is a write pointer
+that moves from below the threshold to it. In the last ``make test-ctl`` run
 ``o_irq`` rose two cycles after the event for the seven causes that pv_ctl
 receives as events, and four cycles after the pointer moved for
 RING_NEAR_FULL.
