@@ -83,5 +83,8 @@ def reached(trace):
 
 def missing(name, trace):
     """Targets of a case that its model trace does not reach"""
+    wanted = TARGETS.get(name, ())
+    if not wanted:
+        return []
     found = reached(trace)
-    return [target for target in TARGETS.get(name, ()) if target not in found]
+    return [target for target in wanted if target not in found]
