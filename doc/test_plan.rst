@@ -217,7 +217,7 @@ Top-level cases
      - the moving scene of ``cbr_moving_176`` from its own seed, under the
        High profile with TRANSFORM_8X8, 32 frames, QP_MIN 10. The model must
        code Intra 8x8 in the IDR picture and the 8x8 transform on an inter
-       macroblock
+       macroblock. Its worst 30-picture window in ``make test-top`` is -3.36%
    * - ``cbr_refresh_moving_176``
      - the same scene from another seed, Baseline profile with REFRESH_EN and
        REFRESH_COLS 4, 32 frames, QP_MIN 10. The model trace must show the
@@ -283,11 +283,11 @@ Top-level cases
        changes to intra refresh at frame 3, and intra refresh to an IDR
        period of 2 at frame 4, while rows are still arriving
    * - ``repair_stripes_176``
-     - 176x144, 3 frames, QP_I 12 and QP_P 28, built for the skip repair. Each of
-       six flat macroblocks has textured upper and upper-right neighbours
-       that move by 1 and 4 samples, and a left neighbour of vertical
-       stripes whose halves are found 3 samples left and 2 samples right in
-       the noisy reference. S2 codes the striped macroblock with two vectors and takes
+     - 176x144, 3 frames, QP_I 12 and QP_P 28, built for the skip repair. Each
+       of six flat macroblocks has textured upper and upper-right neighbours
+       that move by 1 and 4 samples, and a left neighbour of vertical stripes
+       whose halves are found 3 samples left and 2 samples right in the noisy
+       reference. S2 codes the striped macroblock with two vectors and takes
        the flat one as P_Skip, S3 codes the striped one Intra16x16, so the
        exact skip vector differs. The model trace must show a skip repair
        whose left neighbour holds several partitions in S2
