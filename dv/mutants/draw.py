@@ -39,7 +39,10 @@ FILE_TESTS = {
     "pv_cabac_bin": "test-cabac",
     "pv_cabac_coder": "test-cabac",
     "pv_cabac_ctx": "test-cabac",
+    "pv_cabac_fifo": "test-cabac",
     "pv_cabac_put": "test-cabac",
+    "pv_intra_bins": "test-bins",
+    "pv_slot_rc": "test-slot_rc",
 }
 
 EXCLUDED_FILES = re.compile(r"^pv_(ram_\w+|sync|fifo|top)\.sv$|_pkg\.sv$")
@@ -173,6 +176,8 @@ def atom_span(tokens, index, step):
                 j += 2
             else:
                 break
+        if j < len(tokens) and tokens[j].text == "'":
+            return None
         return i, j - 1
     j = i
     while j >= 0 and tokens[j].text == "]":
@@ -531,8 +536,8 @@ def pick_fault(entry):
     return name, new
 
 
-def spread(ordered, wanted, counts):
-    # Take lines in shuffled order, at most one more per unit each pass
+def spread(ordered, wanted, counts, key="unit"):
+    # Take lines in shuffled order, at most one more per unit (or file) each pass
     chosen = []
     counts = dict(counts)
     cap = 1
@@ -540,12 +545,47 @@ def spread(ordered, wanted, counts):
         for entry in ordered:
             if len(chosen) >= wanted:
                 break
-            if entry in chosen or counts.get(entry["unit"], 0) >= cap:
+            if entry in chosen or counts.get(entry[key], 0) >= cap:
                 continue
             chosen.append(entry)
-            counts[entry["unit"]] = counts.get(entry["unit"], 0) + 1
+            counts[entry[key]] = counts.get(entry[key], 0) + 1
         cap += 1
     return chosen
+
+
+def draw_per_file(ordered, files, per_file):
+    # Take per_file rows from every file, half of them control. A file short of lines in one
+    # class gives those rows to its other class, and the short class is then made up from the
+    # other files, one more per file each pass, so that the draw stays half control.
+    picked = {"control": [], "datapath": []}
+    for path in sorted(files):
+        wanted = {"control": per_file // 2, "datapath": per_file - per_file // 2}
+        own = {line_class: [c for c in ordered[line_class] if c["file"] == path] for line_class in wanted}
+        for line_class, other in (("control", "datapath"), ("datapath", "control")):
+            short = wanted[line_class] - len(own[line_class])
+            if short > 0:
+                print(f"draw: {path} has {len(own[line_class])} {line_class} lines, "
+                      f"{short} more {other} row(s) taken")
+                wanted[line_class] -= short
+                wanted[other] += short
+        for line_class in wanted:
+            taken = own[line_class][:wanted[line_class]]
+            if len(taken) < wanted[line_class]:
+                print(f"draw: {path} has only {len(taken)} {line_class} lines for {wanted[line_class]} rows")
+            picked[line_class].extend(taken)
+
+    # Level the two classes
+    low, high = sorted(picked, key=lambda line_class: len(picked[line_class]))
+    missing = len(picked[high]) - len(picked[low])
+    if missing:
+        counts = {}
+        for entry in picked[low] + picked[high]:
+            counts[entry["file"]] = counts.get(entry["file"], 0) + 1
+        rest = [c for c in ordered[low] if c not in picked[low]]
+        extra = spread(rest, missing, counts, key="file")
+        print(f"draw: {len(extra)} more {low} row(s) to keep the draw half control")
+        picked[low].extend(extra)
+    return picked["control"] + picked["datapath"]
 
 
 def read_rows(path):
@@ -565,6 +605,8 @@ def main():
     parser.add_argument("--files", nargs="+", metavar="FILE",
                         help="append rows drawn from these RTL files only")
     parser.add_argument("--rows", type=int, default=10, help="rows appended with --files, half control")
+    parser.add_argument("--per-file", type=int, metavar="N",
+                        help="with --files, draw N rows from every named file instead of --rows in all")
     args = parser.parse_args()
     removed_path = args.table.with_name(REMOVED.name)
 
@@ -587,6 +629,9 @@ def main():
 
     # Gather candidate lines
     found = candidates()
+    if args.per_file and not args.files:
+        sys.exit("draw: --per-file needs --files")
+    wanted_files = set()
     if args.files:
         wanted_files = {f"rtl/{Path(name).name}" for name in args.files}
         unknown = wanted_files - {c["file"] for c in found}
@@ -613,7 +658,15 @@ def main():
     new_rows = []
     with tempfile.TemporaryDirectory() as scratch:
         source = random_source(scratch)
-        for line_class in ("control", "datapath"):
+
+        # Draw a fixed number from each named file
+        if args.per_file:
+            ordered = {}
+            for line_class in ("control", "datapath"):
+                keys = [k for k, c in keyed.items() if c["class"] == line_class]
+                ordered[line_class] = [keyed[k] for k in shuffle(keys, source)] if keys else []
+            new_rows = draw_per_file(ordered, wanted_files, args.per_file)
+        for line_class in ("control", "datapath") if not args.per_file else ():
             have = sum(1 for r in rows if r["class"] == line_class)
             wanted = max(0, PER_CLASS - have)
             keys = [k for k, c in keyed.items() if c["class"] == line_class]
