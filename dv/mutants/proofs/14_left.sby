@@ -1,0 +1,40 @@
+# Left column of pv_intra against the rule of mutant row 14
+# Run from dv/mutants/proofs with: sby -f -d ../../../build/mutants/14_left 14_left.sby
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS pv_pkg.sv pv_s3_pkg.sv pv_cabac_tables_pkg.sv pv_syn_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv pv_ram_1r1w.sv pv_intra_pred.sv pv_intra_i4.sv pv_intra_i8.sv pv_intra_skip.sv pv_intra_sad.sv pv_syn_mvp.sv pv_intra_bins.sv pv_intra_pcm.sv pv_xfm_fdct.sv pv_xfm_quant.sv pv_xfm_inv.sv pv_xfm_blk.sv pv_xfm_blk8.sv pv_intra.sv 14_left_env.sv --top pv_intra_left_env
+# Keep the units that neither write nor hold the left column as black boxes
+blackbox pv_intra_pred pv_intra_i4 pv_intra_i8 pv_intra_skip pv_intra_sad pv_intra_bins pv_xfm_blk8 pv_xfm_blk pv_ram_1r1w
+prep -top pv_intra_left_env
+
+[files]
+14_left_env.sv
+../../../rtl/pv_pkg.sv
+../../../rtl/pv_s3_pkg.sv
+../../../rtl/pv_cabac_tables_pkg.sv
+../../../rtl/pv_syn_pkg.sv
+../../../rtl/sim/fakeregfile_128x64.sv
+../../../rtl/sim/fakeregfile_64x64.sv
+../../../rtl/sim/fakeregfile_32x46.sv
+../../../rtl/pv_ram_1r1w.sv
+../../../rtl/pv_intra_pred.sv
+../../../rtl/pv_intra_i4.sv
+../../../rtl/pv_intra_i8.sv
+../../../rtl/pv_intra_skip.sv
+../../../rtl/pv_intra_sad.sv
+../../../rtl/pv_syn_mvp.sv
+../../../rtl/pv_intra_bins.sv
+../../../rtl/pv_intra_pcm.sv
+../../../rtl/pv_xfm_fdct.sv
+../../../rtl/pv_xfm_quant.sv
+../../../rtl/pv_xfm_inv.sv
+../../../rtl/pv_xfm_blk.sv
+../../../rtl/pv_xfm_blk8.sv
+../../../rtl/pv_intra.sv
