@@ -2,6 +2,7 @@
 """Top-level test runner: model, simulation, ffmpeg decode and timing checks."""
 
 import argparse
+import bisect
 import concurrent.futures
 import fcntl
 import glob
@@ -24,6 +25,7 @@ import escape_cases  # noqa: E402
 import gen_cases  # noqa: E402
 import high_cases  # noqa: E402
 import intra4_cases  # noqa: E402
+import mode_cases  # noqa: E402
 import pv_bucket  # noqa: E402
 import pv_slice_loss  # noqa: E402
 import pv_encoder  # noqa: E402
@@ -282,13 +284,22 @@ REFRESH_TOP_CASES = [
 CASES += REFRESH_TOP_CASES
 GENERATOR.update({entry[0]: entry for entry in refresh_cases.CASES})
 
+# Run-time mode changes. Each case writes several shadowed registers between pictures while rows
+# arrive, and the expected stream comes from the sequence model with the registers of each frame.
+CASES += mode_cases.TOP_CASES
+GENERATOR.update({entry[0]: entry for entry in mode_cases.CASES})
 
-def check_targets(case, work, width, height, trace_name="model_trace.jsonl"):
-    """Reasons why the model run of a case misses the features the case targets"""
+
+def check_targets(case, work, width, height, trace_name="model_trace.jsonl",
+                  stream_name="model.264", frame_regs=None):
+    """Reasons why the model run of a case misses the features the case targets
+
+    frame_regs holds the registers of every frame when they change during the run.
+    """
     with open(os.path.join(work, trace_name)) as f:
         trace = [json.loads(line) for line in f]
     missing = gen_cases.missing_features(case["name"], trace, width, height)
-    stream = open(os.path.join(work, "model.264"), "rb").read()
+    stream = open(os.path.join(work, stream_name), "rb").read()
     missing += escape_cases.missing_targets(case.get("test", case["name"]), trace, stream,
                                             ((width + 15) // 16) * ((height + 15) // 16))
     slice_rows = GENERATOR[case["name"]][4].get("SLICE_ROWS", 0)
@@ -296,8 +307,18 @@ def check_targets(case, work, width, height, trace_name="model_trace.jsonl"):
     missing += refresh_cases.missing({"name": case.get("test", case["name"])}, trace, {})
     regs = json.load(open(os.path.join(work, "model_regs.json")))
     missing += high_cases.missing(case.get("test", case["name"]), trace, regs, stream)
+    if frame_regs:
+        missing += mode_cases.missing(case.get("test", case["name"]), trace, frame_regs)
     reasons = [f"model trace does not reach {', '.join(missing)}"] if missing else []
-    errors = escape_cases.backlog_errors(trace, regs)
+
+    # Recompute the backlog of each frame with the SLOT_CYCLES and ESCAPE in force
+    if frame_regs:
+        errors = []
+        for frame, frame_values in enumerate(frame_regs):
+            errors += escape_cases.backlog_errors([e for e in trace if e["frame"] == frame],
+                                                  frame_values)
+    else:
+        errors = escape_cases.backlog_errors(trace, regs)
     if errors:
         reasons.append(f"model backlog: {errors[0]} ({len(errors)} mismatches)")
     return reasons
@@ -599,7 +620,20 @@ def check_bins(path, trace_path, reasons):
     print(f"[{name}] {len(seen)} macroblock bin counts compared with the model", flush=True)
 
 
+def frame_at(cycle, starts):
+    """Index of the frame whose window holds the cycle, 0 before the first start"""
+    return max(0, bisect.bisect_right(starts, cycle) - 1)
+
+
+def slot_in_force(slot_cycles, frame):
+    """SLOT_CYCLES of a frame, from one value for the run or a list with one per frame"""
+    if isinstance(slot_cycles, (list, tuple)):
+        return slot_cycles[min(frame, len(slot_cycles) - 1)]
+    return slot_cycles
+
+
 def check_timing(path, slot_cycles, slices, reasons, partial=False):
+    """Exact slots and row latency, with the SLOT_CYCLES of each frame when a list is given"""
     entries = {"S1": {}, "S2": {}, "S3": {}, "S4": {}}
     slots = []
     row_done = []
@@ -633,19 +667,25 @@ def check_timing(path, slot_cycles, slices, reasons, partial=False):
                 bad += 1
                 continue
             for t_a, t_b in zip(times, later):
-                if t_b - t_a != slot_cycles:
+                if t_b - t_a != slot_in_force(slot_cycles, frame_at(t_a, frame_starts)):
                     bad += 1
     # Macroblock 0 enters S1 a fixed number of slots after its frame starts
-    for start, first in zip(frame_starts, entries["S1"].get(0, [])):
-        if first - start != PRIME_SLOTS * slot_cycles:
+    for frame, (start, first) in enumerate(zip(frame_starts, entries["S1"].get(0, []))):
+        if first - start != PRIME_SLOTS * slot_in_force(slot_cycles, frame):
             reasons.append(f"timing: macroblock 0 entered S1 {first - start} cycles after frame start")
             break
-    gaps = set()
+    # Slots before the first frame run on the reset configuration, which no frame uses
+    odd = set()
     for a, b in zip(slots, slots[1:]):
+        if frame_starts and a < frame_starts[0]:
+            continue
         if not any(a < start <= b for start in frame_starts):
-            gaps.add(b - a)
-    if gaps - {slot_cycles}:
-        reasons.append(f"timing: slot lengths {sorted(gaps)[:5]} differ from {slot_cycles}")
+            slot = slot_in_force(slot_cycles, frame_at(a, frame_starts))
+            if b - a != slot:
+                odd.add((b - a, slot))
+    if odd:
+        reasons.append("timing: slot lengths differ from SLOT_CYCLES (length, slot) "
+                       f"{sorted(odd)[:5]}")
 
     # Discarded macroblocks and dropped slices leave stage and commit counts short
     if partial:
@@ -666,11 +706,17 @@ def check_timing(path, slot_cycles, slices, reasons, partial=False):
     s1_last.sort()
     if len(row_done) < len(s1_last):
         reasons.append(f"latency: {len(row_done)} slices committed, {len(s1_last)} expected")
+    over = []
     for start, done in zip(s1_last, row_done):
         latency = done - start
         worst = latency if worst is None else max(worst, latency)
-    if worst is not None and worst > LATENCY_LIMIT_SLOTS * slot_cycles + LATENCY_LIMIT_CYCLES:
-        reasons.append(f"latency: worst row latency {worst} cycles over the limit")
+        limit = (LATENCY_LIMIT_SLOTS * slot_in_force(slot_cycles, frame_at(start, frame_starts))
+                 + LATENCY_LIMIT_CYCLES)
+        if latency > limit:
+            over.append((latency, limit))
+    if over:
+        reasons.append(f"latency: {len(over)} row latencies over the limit, worst {max(over)[0]} "
+                       f"cycles against {max(over)[1]}")
     return worst
 
 
@@ -710,7 +756,7 @@ def check_row_credit(path, slot_cycles, mb_cols, reasons):
                 continue
             row = mb // mb_cols[frame]
             toggled = toggles.get((frame, row))
-            prefetch = cycle - 2 * slot_cycles
+            prefetch = cycle - 2 * slot_in_force(slot_cycles, frame)
             if toggled is None or prefetch < toggled + SYNC_CYCLES:
                 early.append((frame, mb, prefetch, toggled))
     if early:
@@ -846,6 +892,41 @@ def check_sequence_stream(rtl_data, pictures, reasons):
         reasons.append(f"stream has {len(rtl_data) - position} bytes beyond the model's sequence")
 
 
+def frame_registers(regs, changes, count, width, height, ring_size):
+    """Register values of every frame, each change applying from its frame on"""
+    out = []
+    current = dict(regs)
+    for k in range(count):
+        for entry in changes:
+            if entry["at"] == k:
+                current.update(entry["regs"])
+        out.append(field_regs(current, width, height, ring_size)[0])
+    return out
+
+
+def write_changes(work, frame_values, changes, width, height, ring_size):
+    """Register writes of each change, only those whose value differs, and their list"""
+    lines = []
+    for number, entry in enumerate(changes):
+        at = entry["at"]
+        before = dict(field_regs(frame_values[at - 1], width, height, ring_size)[2])
+        name = f"regs_change_{number}.txt"
+        with open(os.path.join(work, name), "w") as f:
+            for address, data in field_regs(frame_values[at], width, height, ring_size)[2]:
+                if before.get(address) != data:
+                    f.write(f"{address:03x} {data & 0xFFFFFFFF:08x}\n")
+        lines.append(f"{at} {name}\n")
+    with open(os.path.join(work, "changes.txt"), "w") as f:
+        f.writelines(lines)
+
+
+def frame_slices(values):
+    """Last macroblock of every slice of a frame"""
+    cols, rows = values["MB_COLS"], values["MB_ROWS"]
+    slice_rows = values["SLICE_ROWS"] or rows
+    return [min((r + slice_rows) * cols, cols * rows) - 1 for r in range(0, rows, slice_rows)]
+
+
 def run_case(case, args):
     name = case.get("test", case["name"])
     work = os.path.join(args.build, name)
@@ -881,7 +962,15 @@ def run_case(case, args):
     expected_regs = dict(values)
     if change:
         expected_regs.update(change["regs"])
-    while True:
+
+    # Registers of every frame of a case with several changes, which the sequence model codes
+    changes = case.get("changes", [])
+    frame_values = [values] * count
+    if changes:
+        frame_values = frame_registers(regs, changes, count, width, height, ring_size)
+        with open(os.path.join(work, "model_regs.json"), "w") as f:
+            json.dump(values, f)
+    while not changes:
         model, error = run_model(work, "model", values, yuv_path, width, height, count,
                                  force | {k + 1 for k in failed if k + 1 < count},
                                  args.model_cache)
@@ -908,8 +997,8 @@ def run_case(case, args):
         failed.add(too_big[0])
     if case.get("abandon") and not failed:
         reasons.append("no NAL unit of the case fills the ring")
-    if case.get("sequence"):
-        plan = [{"regs": expected_regs if change and k >= change["at"] else values,
+    if case.get("sequence") or changes:
+        plan = [{"regs": expected_regs if change and k >= change["at"] else frame_values[k],
                  "input": yuv_path, "width": width, "height": height, "index": k,
                  "force_idr": k in force} for k in range(count)]
         sequence, error = run_sequence_model(work, "model_sequence", plan, args.model_cache,
@@ -918,13 +1007,19 @@ def run_case(case, args):
             return reasons + [error], None
         pictures = [split_nals(picture) for picture in sequence[0]]
         recons = sequence[1]
-        reasons += check_targets(case, work, width, height, "model_sequence_trace.jsonl")
+        if len(pictures) != count:
+            return reasons + [f"model stream holds {len(pictures)} pictures, {count} expected"], None
+        reasons += check_targets(case, work, width, height, "model_sequence_trace.jsonl",
+                                 "model_sequence.264" if changes else "model.264",
+                                 frame_values if changes else None)
     else:
         reasons += check_targets(case, work, width, height)
     if change:
         with open(os.path.join(work, "regs_change.txt"), "w") as f:
             for address, data in field_regs(expected_regs, width, height, ring_size)[2]:
                 f.write(f"{address:03x} {data & 0xFFFFFFFF:08x}\n")
+    if changes:
+        write_changes(work, frame_values, changes, width, height, ring_size)
 
     # Model the frame cut before the first macroblock of the failed burst
     cut = None
@@ -952,6 +1047,8 @@ def run_case(case, args):
            f"+max_cycles={case.get('max_cycles', 20_000_000)}", f"+force_idr_mask={force_mask:x}"]
     if change:
         sim.append(f"+change_at={change['at']}")
+    if changes:
+        sim.append(f"+change_list={os.path.join(work, 'changes.txt')}")
     if fault:
         sim += fault_plusargs(fault, values, stride, frame_bytes, pictures)
     sim += case.get("plusargs", [])
@@ -1051,14 +1148,20 @@ def run_case(case, args):
 
     # Final bins of every macroblock against the model's own coder
     if values["PROFILE"] in (1, 2) and not failed and not cut and not change:
-        check_bins(os.path.join(work, "timing.txt"), os.path.join(work, "model_trace.jsonl"),
-                   reasons)
+        check_bins(os.path.join(work, "timing.txt"),
+                   os.path.join(work, "model_sequence_trace.jsonl" if changes
+                                else "model_trace.jsonl"), reasons)
 
     # Exact slots and row latency
     slice_rows = values["SLICE_ROWS"] or mb_rows
     slices = [min((r + slice_rows) * mb_cols, mb_cols * mb_rows) - 1
               for r in range(0, mb_rows, slice_rows)]
-    worst = check_timing(os.path.join(work, "timing.txt"), values["SLOT_CYCLES"], slices, reasons,
+    slots = values["SLOT_CYCLES"]
+    if changes:
+        slots = [v["SLOT_CYCLES"] for v in frame_values]
+        slices = [frame_slices(v) for v in frame_values]
+        check_row_credit(os.path.join(work, "timing.txt"), slots, [mb_cols] * count, reasons)
+    worst = check_timing(os.path.join(work, "timing.txt"), slots, slices, reasons,
                          partial=bool(failed))
     if cut:
         worst = check_cut_timing(os.path.join(work, "timing.txt"), values["SLOT_CYCLES"], slices,
@@ -1101,7 +1204,8 @@ def run_model_only(case, args):
     """The model run of a case without simulation: its targets and, at constant bit rate, the
     bucket and windows of the model stream"""
     name = case_name(case)
-    if "resize" in case or "fault" in case or "change" in case or case.get("abandon"):
+    if ("resize" in case or "fault" in case or "change" in case or "changes" in case
+            or case.get("abandon")):
         return ["the model-only run covers cases without faults, changes or resizes"], None
     work = os.path.join(args.build, name)
     os.makedirs(work, exist_ok=True)
@@ -1246,9 +1350,9 @@ def run_resize_case(case, args):
         slice_rows = values["SLICE_ROWS"] or rows
         slices.append([min((r + slice_rows) * cols, cols * rows) - 1
                        for r in range(0, rows, slice_rows)])
-    worst = check_timing(timing, first_values["SLOT_CYCLES"], slices, reasons)
-    check_row_credit(timing, first_values["SLOT_CYCLES"], [v["MB_COLS"] for _, _, v in segments],
-                     reasons)
+    slots = [v["SLOT_CYCLES"] for _, _, v in segments]
+    worst = check_timing(timing, slots, slices, reasons)
+    check_row_credit(timing, slots, [v["MB_COLS"] for _, _, v in segments], reasons)
     return reasons, worst
 
 

@@ -167,6 +167,9 @@ module tb_top;
   int unsigned force_idr_mask = 0;
   int unsigned extra_frames = 0;
   int unsigned change_at = 0;
+  string change_list = "";
+  int unsigned change_frames[$];
+  string change_files[$];
   logic [31:0] irq_enable = 32'hFE;
   string frame_list = "";
   longint unsigned list_luma[$];
@@ -240,6 +243,24 @@ module tb_top;
     end
     $fclose(fd);
     $display("tb: %0d frames listed in %s", list_luma.size(), path);
+  endtask
+
+  // Read the register files to apply before given frames, one frame and file name a line
+  task automatic read_change_list(string path);
+    int fd;
+    int unsigned frame;
+    string name;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: cannot open %s", path);
+      $finish;
+    end
+    while ($fscanf(fd, "%d %s\n", frame, name) == 2) begin
+      change_frames.push_back(frame);
+      change_files.push_back(name);
+    end
+    $fclose(fd);
+    $display("tb: %0d register changes listed in %s", change_frames.size(), path);
   endtask
 
   // APB transfers, driven on the falling edge
@@ -574,12 +595,13 @@ module tb_top;
         apb_read(REG_DESC_LEVEL, value);
 
         // Hold this descriptor until every earlier frame has started, so the new values apply from it on
-        if (change_at != 0 && pushed == change_at && value[2:0] == 3'd0) begin
-          program_registers("regs_change.txt");
-          change_at = 0;
+        if (change_frames.size() != 0 && pushed == change_frames[0] && value[2:0] == 3'd0) begin
+          program_registers(change_files[0]);
+          void'(change_frames.pop_front());
+          void'(change_files.pop_front());
           apb_read(REG_DESC_LEVEL, value);
         end
-        if (value[2:0] < 3'd4 && !(change_at != 0 && pushed == change_at)) begin
+        if (value[2:0] < 3'd4 && !(change_frames.size() != 0 && pushed == change_frames[0])) begin
           apb_write(REG_DESC_LUMA, 32'(frame_luma(pushed)));
           apb_write(REG_DESC_CHROMA, 32'(frame_chroma(pushed)));
           apb_write(REG_DESC_PUSH, 32'((force_idr_mask >> pushed) & 1));
@@ -661,11 +683,16 @@ module tb_top;
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("toggle_high=%d", toggle_high));
     void'($value$plusargs("force_idr_mask=%h", force_idr_mask));
-    void'($value$plusargs("change_at=%d", change_at));
+    if ($value$plusargs("change_at=%d", change_at) && change_at != 0) begin
+      change_frames.push_back(change_at);
+      change_files.push_back("regs_change.txt");
+    end
+    void'($value$plusargs("change_list=%s", change_list));
     void'($value$plusargs("frame_list=%s", frame_list));
     void'($value$plusargs("irq_check=%d", irq_check));
     void'($value$plusargs("ring_near_full=%d", ring_near_full));
     if (frame_list != "") read_frame_list(frame_list);
+    if (change_list != "") read_change_list(change_list);
 
     timing_fd = $fopen({out_dir, "/timing.txt"}, "w");
     events_fd = $fopen({out_dir, "/events.txt"}, "w");
