@@ -333,6 +333,69 @@ module pv_cover_top
   c_reset_in_frame :
   cover property (@(posedge i_clk) $fell(i_rst_n) && frame.src_luma != '0);
 
+  // Run-time mode changes, comparing each frame's configuration with the previous frame's as
+  // its macroblock 0 enters S1
+  logic    frame_first_mb;
+  logic    previous_valid_r;
+  pv_cfg_t previous_cfg_r;
+
+  assign frame_first_mb = s1_strobe.start && !s1_strobe.bubble && s1_strobe.mb_idx == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) previous_valid_r <= 1'b0;
+    else if (frame_first_mb) previous_valid_r <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (frame_first_mb) previous_cfg_r <= cfg;
+  end
+
+  c_slot_above_800 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && cfg.slot_cycles > slot_cycle_t'(800));
+  c_slot_change_up :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && cfg.slot_cycles > previous_cfg_r.slot_cycles);
+  c_slot_change_down :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && cfg.slot_cycles < previous_cfg_r.slot_cycles);
+  c_search_smallest :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && !frame.idr && cfg.search_x == 7'd4 && cfg.search_y == 6'd4);
+  c_search_largest :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && !frame.idr && cfg.search_x == 7'd93 && cfg.search_y == 6'd45);
+  c_search_x_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && !frame.idr && cfg.search_x != previous_cfg_r.search_x);
+  c_search_y_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && !frame.idr && cfg.search_y != previous_cfg_r.search_y);
+  c_refs_two_to_one :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && !frame.idr && previous_cfg_r.num_refs_minus1
+    && !cfg.num_refs_minus1);
+  c_refs_one_to_two :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && frame.num_refs_active == 2'd2
+    && !previous_cfg_r.num_refs_minus1 && cfg.num_refs_minus1);
+  c_slice_rows_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && cfg.slice_rows != previous_cfg_r.slice_rows);
+  c_deblock_idc_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && cfg.deblock_idc != previous_cfg_r.deblock_idc);
+  c_deblock_offsets_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && (cfg.alpha_offset_div2 != previous_cfg_r.alpha_offset_div2
+    || cfg.beta_offset_div2 != previous_cfg_r.beta_offset_div2));
+  c_cqp_to_cbr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && !previous_cfg_r.rc_cbr && cfg.rc_cbr);
+  c_cbr_to_cqp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && previous_cfg_r.rc_cbr && !cfg.rc_cbr);
+
 endmodule
 
 bind pv_top pv_cover_top u_cover (.*);
