@@ -12,9 +12,10 @@ the RTL wrote to memory are equal. The same run checks that every macroblock
 spends exactly one slot in each stage and that each slice is committed within
 the row latency limit. With PROFILE 1 or 2 the final bins and coder cycles of every
 macroblock, as S3 reports them to the escape, must also equal those that the
-model's own coder counts. This comparison is skipped in runs with a cut,
-dropped or changed picture, so ``cabac_err_src_late`` and
-``cabac_err_src_slverr_row_wait`` are not compared. In every Main and High case
+model's own coder counts. This comparison is skipped in runs with a cut or
+dropped picture, so ``cabac_err_src_late`` and
+``cabac_err_src_slverr_row_wait`` are not compared. The ``mode_`` cases,
+whose registers change, are compared against the sequence model's trace. In every Main and High case
 the runner also recomputes the coder cost, virtual backlog and escape decision
 of each macroblock from the model trace, and any disagreement fails the case.
 
@@ -270,6 +271,37 @@ Top-level cases
      - 176x144, 7 frames with 9,000 cycles between ISP rows: the IDR period
        changes to intra refresh at frame 3, and intra refresh to an IDR
        period of 2 at frame 4, while rows are still arriving
+   * - ``mode_slot_1000_search``
+     - 176x144, 5 frames panning by (30, 15) samples a frame, two
+       references, SLOT_CYCLES 1,000 for the whole run. SEARCH_X and
+       SEARCH_Y are 4 and 4 up to frame 1, then 93 and 45 from frame 2, 4
+       and 45 from frame 3, and 93 and 4 from frame 4. The model must press
+       a vector against every smallest range and go beyond 46 and 22 samples
+       in every largest one
+   * - ``mode_slot_refs_slices_deblock``
+     - 176x144, 7 frames of 40 sprites, every third one shown only in even
+       frames, with a 64 KB ring. From frame 2: SLOT_CYCLES 1,000, one
+       reference, two-row slices, deblocking idc 1. From frame 4:
+       SLOT_CYCLES 800, two references, one-row slices, idc 0 with offsets 6
+       and -6. From frame 6: four-row slices, idc 2 with offsets -6 and 6.
+       The model must search one reference in frame 2 and use reference 1
+       in frame 4
+   * - ``mode_cqp_cbr_cqp``
+     - 176x144, 6 frames of a moving scene at constant QP, then constant bit
+       rate at 10,000 bits a frame from frame 2 (frame 3 forced IDR), then
+       constant QP_P 34 from frame 5, with a 64 KB ring. The model must vary
+       the QP inside the rate-controlled pictures, code an IDR picture in
+       the run and return to one QP per picture
+   * - ``mode_strip_slot_search_slices``
+     - 1920x32 strip, 4 frames, two references, 100,000 cycles between ISP
+       rows. From frame 2: SLOT_CYCLES 1,000, SEARCH_X and SEARCH_Y 4, one
+       slice. From frame 3: SLOT_CYCLES 800, search 93 and 45, one-row
+       slices
+   * - ``cabac_mode_slot_escape``
+     - Main profile, 176x144, 5 frames of moving shapes, two references,
+       ESCAPE 900, 64 KB ring. From frame 2: SLOT_CYCLES 1,000 and search 4
+       and 4. From frame 4: SLOT_CYCLES 800 and search 93 and 45. The model
+       must escape to I_PCM at both slot lengths
 
 Read errors and mode changes
 ----------------------------
@@ -300,6 +332,19 @@ reconstruction. Every macroblock of the other frames, and every one before the
 cut in the failed frame, must pass the four stages exactly one slot apart.
 Every committed slice, the cut one included, must meet the row latency limit,
 counted from the last macroblock it holds.
+
+The ``mode_`` cases change shadowed registers between pictures. Before each
+change the testbench holds the next descriptor until the frame before it has
+started, and then writes only the registers whose values change, while that
+frame's rows are still arriving. One run can hold several changes. The
+expected stream and reconstructions come from ``pv_sequence.py`` with each
+frame's own registers, and the model's targets are checked per frame with the
+registers in force. The timing check takes the SLOT_CYCLES of each frame for
+the stage transitions, the five priming slots, the slot length and the row
+latency limit of 6 slots plus 4,000 cycles. Slots before the first frame run
+on the reset configuration, so they are not checked. These cases also check
+the row credit as described below, and the Main-profile one compares the
+bins and recomputes the backlog of each frame with its own SLOT_CYCLES.
 
 The size-change cases are coded by the same module with each frame's own
 registers. ffmpeg decodes the whole stream at each picture's own size
@@ -412,6 +457,17 @@ control have no cover points of their own.
    * - Exact slots, whole-slot waits for source rows, fixed priming
      - ``make test-slot``, the timing check of every top-level case
      - ``c_row_wait``, ``c_row_toggle``, ``c_slot_not_800``
+   * - Run-time mode changes through shadowed registers: SLOT_CYCLES,
+       SEARCH_X and SEARCH_Y at their limits, NUM_REFS, SLICE_ROWS, the
+       deblocking controls, constant QP and constant bit rate
+     - top-level ``mode_slot_1000_search``,
+       ``mode_slot_refs_slices_deblock``, ``mode_cqp_cbr_cqp``,
+       ``mode_strip_slot_search_slices`` and ``cabac_mode_slot_escape``
+     - ``c_slot_above_800``, ``c_slot_change_up``, ``c_slot_change_down``,
+       ``c_search_smallest``, ``c_search_largest``, ``c_search_x_change``,
+       ``c_search_y_change``, ``c_refs_two_to_one``, ``c_refs_one_to_two``,
+       ``c_slice_rows_change``, ``c_deblock_idc_change``,
+       ``c_deblock_offsets_change``, ``c_cqp_to_cbr``, ``c_cbr_to_cqp``
    * - AXI4 manager with 16 reads in flight, deadline order, quiet period
      - ``make test-mem`` (grant order, throughput, reset in mid-traffic),
        every top-level case
