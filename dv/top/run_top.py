@@ -1008,7 +1008,8 @@ def run_case(case, args):
         pictures = [split_nals(picture) for picture in sequence[0]]
         recons = sequence[1]
         if len(pictures) != count:
-            return reasons + [f"model stream holds {len(pictures)} pictures, {count} expected"], None
+            return reasons + [f"model sequence holds {len(pictures)} pictures, {count} expected"], \
+                None
         reasons += check_targets(case, work, width, height, "model_sequence_trace.jsonl",
                                  "model_sequence.264" if changes else "model.264",
                                  frame_values if changes else None)

@@ -44,7 +44,7 @@ TOP_CASES = [
      "changes": [{"at": 2, "regs": CBR_REGS},
                  {"at": 5, "regs": {"RC_CBR": 0, "QP_P": 34}}]},
     {"name": "mode_strip_pan_1920x32", "test": "mode_strip_slot_search_slices", "frames": 4,
-     "row_gap": 100000,
+     "row_gap": 100000, "ring_size": 0x10000,
      "changes": [{"at": 2, "regs": {"SLOT_CYCLES": 1000, "SEARCH_X": 4, "SEARCH_Y": 4,
                                     "SLICE_ROWS": 0}},
                  {"at": 3, "regs": {"SLOT_CYCLES": 800, "SEARCH_X": 93, "SEARCH_Y": 45,
