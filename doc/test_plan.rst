@@ -341,8 +341,8 @@ expected stream and reconstructions come from ``pv_sequence.py`` with each
 frame's own registers, and the model's targets are checked per frame with the
 registers in force. The timing check takes the SLOT_CYCLES of each frame for
 the stage transitions, the five priming slots, the slot length and the row
-latency limit of 6 slots plus 4,000 cycles. Slots before the first frame run
-on the reset configuration, so they are not checked. These cases also check
+latency limit of 6 slots plus 4,000 cycles. Slots before the first frame starts
+belong to no frame, so their length is not checked. These cases also check
 the row credit as described below, and the Main-profile one compares the
 bins and recomputes the backlog of each frame with its own SLOT_CYCLES.
 

@@ -674,7 +674,7 @@ def check_timing(path, slot_cycles, slices, reasons, partial=False):
         if first - start != PRIME_SLOTS * slot_in_force(slot_cycles, frame):
             reasons.append(f"timing: macroblock 0 entered S1 {first - start} cycles after frame start")
             break
-    # Slots before the first frame run on the reset configuration, which no frame uses
+    # Skip the slots before the first frame, which belong to no frame and run on the reset slot
     odd = set()
     for a, b in zip(slots, slots[1:]):
         if frame_starts and a < frame_starts[0]:
