@@ -651,8 +651,9 @@ that no top-level case reaches are checked by unit tests:
    * - ``c_config_error``, ``c_apb_pslverr``
      - ``make test-ctl`` (configuration checks, unmapped addresses)
    * - ``c_slot_not_800``
-     - ``make test-slot`` (1,000-cycle slots). Every top-level case uses
-       800-cycle slots
+     - ``make test-slot`` (1,000-cycle slots). The ``mode_`` cases, added
+       after that run, code 1,000-cycle slots at the top level and hit it in
+       a build with the cover points alone (see ``dv/coverage/README.rst``)
 
 No top-level case combines rolling intra refresh with constant bit rate, so
 the forced skip under the refresh limit is checked by an assertion in pv_fme
