@@ -569,10 +569,12 @@ in every configuration.
        rows) against the source, luma source rows kept for the 4x4 loop,
        Intra16x16 and chroma modes chosen at cycle 106
    * - 110 to 541
-     - Intra 4x4 loop, 16 blocks of 27 cycles
+     - Intra 4x4 loop, 16 blocks of 27 cycles, each reconstructed by the
+       4x4 engine of pv_xfm
    * - 110 to 541
      - Intra 8x8 loop, 4 blocks of 108 cycles, in the generator cycles that
-       the Intra 4x4 loop leaves free (PROFILE 2 with TRANSFORM_8X8 only)
+       the Intra 4x4 loop leaves free, each reconstructed by the 8x8 engine
+       of pv_xfm (PROFILE 2 with TRANSFORM_8X8 only)
    * - 542, 543
      - Intra 4x4 against Intra16x16 (and Intra 8x8 against both), then intra
        against the S2 inter cost
@@ -604,11 +606,12 @@ of its 27-cycle period:
      - chosen mode issued to the generator again, block cost added to
        ``J_I4``
    * - 18
-     - residual of the chosen prediction enters pv_xfm_blk (forward
-       transform, quantization, scaling, inverse transform, 8 cycles)
+     - source and chosen prediction of the block sent to the 4x4 engine of
+       pv_xfm on the S3 request (forward transform, quantization, scaling,
+       inverse transform, 8 cycles)
    * - 26
-     - reconstruction of the block written to the edge store, ready for the
-       next block at its step 0
+     - reconstruction back on the S3 response and written to the edge store,
+       ready for the next block at its step 0
 
 The Intra 8x8 loop (pv_intra_i8) starts with the Intra 4x4 loop and gives
 each 8x8 block four of its 27-cycle periods. In each period the 4x4 loop
@@ -637,10 +640,11 @@ counted from the first cycle of its 108-cycle period, are:
      - block cost added to ``J_I8``, mode recorded, chosen prediction kept
        for the prediction rows
    * - 87 to 90
-     - chosen prediction and source enter pv_xfm_blk8, two rows a beat
+     - chosen prediction and source sent to the 8x8 engine of pv_xfm on the
+       S3 request, two rows a beat
    * - 108 to 111
-     - reconstruction back (21 cycles a beat), its right column and bottom
-       row kept for the blocks that follow
+     - reconstruction back on the S3 response (21 cycles a beat), its right
+       column and bottom row kept for the blocks that follow
 
 The loop takes the availability of the upper-left macroblock (``i_corner_ok``)
 apart from that of the upper and left ones, and the refresh column-edge flag
@@ -655,16 +659,122 @@ the 4x4 loop never uses, the generator never has two clients, which pv_intra
 also asserts. The loop ends at cycle 542 like the 4x4 loop, and ``J_I8`` is
 complete from cycle 521.
 
-pv_xfm_blk repeats the arithmetic of the pv_xfm coding pass, so the levels
-pv_xfm writes for an Intra 4x4 macroblock at cycle 580 equal the ones the
-loop reconstructed. pv_xfm codes Intra 4x4 luma like inter luma (all 16
-coefficients per block, no DC transform) with DEADZONE.INTRA.
+pv_xfm codes Intra 4x4 luma like inter luma (all 16 coefficients per block,
+no DC transform) with DEADZONE.INTRA, and Intra 8x8 luma with the 8x8
+transform and DEADZONE.INTRA.
 
 The units assert the schedule: pv_intra checks that the loop ends at cycle
 542 and that the record comes before ``STAGE_DONE_CYCLE``, and pv_xfm checks
 that the code request comes no later than cycle 600. The unit testbench
 checks that the record and both done pulses come once per macroblock, inside
 the slot (``make test-intra``).
+
+Transform engines
+-----------------
+
+pv_xfm holds the two transform engines of S3, and pv_intra has none of its
+own. The 4x4 engine is the forward transform (pv_xfm_fdct), the quantizer
+with the programmable dead zones (pv_xfm_quant) and the scaling, inverse
+transform and reconstruction (pv_xfm_inv), with the DC transforms
+(pv_xfm_dc) beside it. The 8x8 engine is pv_xfm_blk8. Each engine has two
+clients, the loops of pv_intra and the coding pass, and each client owns the
+engine in a fixed window of the slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Client
+     - Blocks enter
+     - Results leave
+   * - 4x4
+     - Intra 4x4 loop
+     - cycle ``128 + 27 k`` for block ``k`` (128 to 533)
+     - 8 cycles later (136 to 541)
+   * - 4x4
+     - coding pass
+     - 582 to 641 (forward blocks, DC transforms, inverse blocks)
+     - by 644
+   * - 8x8
+     - Intra 8x8 loop
+     - 197 to 200, 305 to 308, 413 to 416, 521 to 524
+     - 21 cycles a beat later (218 to 545)
+   * - 8x8
+     - coding pass
+     - 590 to 597, 600 to 607
+     - by 628
+
+The loops end with the reconstruction of the last 8x8 block at cycle 545, and
+the coding pass starts with the code request at cycle 580, so the windows
+never meet. The loops use these fields of the S3 interface
+(``pv_s3_req_t`` and ``pv_s3_rsp_t``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Direction
+     - Width
+     - Meaning
+   * - ``loop4_valid``
+     - request
+     - 1
+     - a 4x4 block of the Intra 4x4 loop
+   * - ``loop8_valid``, ``loop_beat``
+     - request
+     - 1, 2
+     - a beat of an 8x8 block of the Intra 8x8 loop, beats 0 to 3 on
+       consecutive cycles
+   * - ``loop_src``, ``loop_pred``
+     - request
+     - 16 x 8
+     - source and prediction, the 4x4 block in raster order or rows
+       ``2 b`` and ``2 b + 1`` of the 8x8 block
+   * - ``loop4_valid``
+     - response
+     - 1
+     - reconstruction of the 4x4 block, 8 cycles after it entered
+   * - ``loop8_valid``, ``loop_beat``
+     - response
+     - 1, 2
+     - a beat of the 8x8 reconstruction, 21 cycles after its input beat
+   * - ``recon``
+     - response
+     - 16 x 8
+     - the reconstructed block or beat, shared with the rows of the pass
+
+The request fields come from registers of pv_intra_i4, pv_intra_i8 and the
+generator, and the engines take them in the same cycle, so the loops keep
+their 27-cycle and 108-cycle periods. pv_xfm selects the engine inputs with
+the valid flags. A loop block enters the forward transform with tag 31, is
+quantized with DEADZONE.INTRA and the luma QP of the slot, and goes from the
+quantizer straight to the inverse path. Its prediction waits in a single
+register, because one loop block at most is in flight. The levels of a loop
+block reach neither the coefficient buffer, the level store, the summary nor
+the DC transforms. The 8x8 engine takes a loop block with bit 2 of its tag
+set, and pv_xfm returns the reconstruction beats of such a block on the
+response and drops its levels.
+
+The coding pass then codes the luma of an Intra 4x4 or Intra 8x8 macroblock
+again, on the same engine with the same QP and dead zone, so its levels and
+reconstruction equal the loop's. The second coding costs no cycles: the pass
+has the same fixed length for every residual mode, because inter and
+Intra16x16 macroblocks need it, and the record at cycle 690 leaves 90 cycles
+of the budget unused. Taking the loop's results instead would add a store of
+256 levels (3,328 bits) and 256 reconstructed samples (2,048 bits) without
+moving the record. The chroma of every macroblock is coded in the pass. The
+Intra 4x4 loop keeps the 4x4 engine busy in 8 of every 27 cycles, and the
+free cycles carry no chroma work.
+
+pv_xfm asserts that no engine has two clients in one cycle: no loop block
+enters either engine while the coding pass runs (from the code request to
+the summary), no result of a loop block leaves either engine in that time,
+and the engines hold no block at the code request. It also asserts that the
+loop requests come between cycles ``I4_START_CYCLE`` and
+``INTRA_PRED_CYCLE``. pv_intra_i4 asserts that every reconstruction returns
+at step 26, and pv_intra_i8 that it returns before the next block gathers
+its reference. pv_xfm asserts that ``o_done`` and pv_intra that the record
+come before ``STAGE_DONE_CYCLE`` (780 of ``SLOT_CYCLES`` 800).
 
 Coding pass with the 8x8 transform
 ----------------------------------
@@ -724,8 +834,9 @@ arithmetic of the algorithm specification ("8x8 transform"). A block enters
 as four beats on consecutive cycles, and each beat carries two rows of 8
 samples (rows ``2 b`` and ``2 b + 1`` in beat ``b``, row ``2 b`` in samples 0
 to 7). A new block can start in the cycle after the last beat of the one
-before, so the engine takes one block every 4 cycles. The Intra 8x8 loop
-and the pv_xfm coding pass each have their own instance.
+before, so the engine takes one block every 4 cycles. pv_xfm holds the
+only instance, which the Intra 8x8 loop and the coding pass share as listed
+under "Transform engines".
 
 .. list-table::
    :header-rows: 1
@@ -769,6 +880,33 @@ cycles after input beat ``b`` (cycles 21 to 24). The last row of a block is
 therefore ready 25 cycles after its first beat entered. The engine has no
 back-pressure and no reset of its data path. It asserts that the four beats
 of a block come in order on consecutive cycles.
+
+The width of the engine is set by its latency, not its throughput. Each
+client sends only four blocks per slot, but the Intra 8x8 loop needs the last
+row of a block back by step 114 of its period, 24 cycles after the last beat
+at step 90, and the coding pass must write its last levels by cycle 627, when
+the bin counter stops taking them. At 8 samples per cycle a block takes 8
+beats (steps 87 to 94 in the loop), so the last row would have to return
+within 20 cycles of the last beat, against the 21 of this pipeline, and the
+32 beats of the pass (590 to 621) would leave the levels of block 3 after
+cycle 627. 16 samples per cycle is therefore the narrowest width that keeps
+both schedules inside the S3 budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Width
+     - 16 samples per cycle (two rows of 8)
+   * - Throughput
+     - one 8x8 block every 4 cycles
+   * - Latency
+     - levels 17 to 20 cycles and reconstruction 21 to 24 cycles after the
+       first beat, the last row ready after 25 cycles
+   * - Cells, flops
+     - 219,815 and 17,207 (``make synth UNIT=pv_xfm_blk8 BUILD=build/area
+       SYN_ABC_AREA=1``, area-optimized trial without a timing sign-off)
 
 Reset
 -----
