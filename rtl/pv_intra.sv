@@ -463,6 +463,9 @@ module pv_intra
   row_t  [15:0]      i4_pred_rows;
   logic              i4_start;
   logic              left_i4;
+  logic              i4_code_valid;
+  row_t              i4_code_src;
+  row_t              i4_code_pred;
   logic  [ 3:0][3:0] left_modes;
 
   assign i4_start = cycle_active && i_slot_cycle == slot_cycle_t'(I4_START_CYCLE - 1);
@@ -491,13 +494,15 @@ module pv_intra
       .i_top_i4     (above_r.i4),
       .i_top_modes  (above_r.modes_low),
       .i_lambda     (lambda_of(qp_r)),
-      .i_rem        (qp_mod6(qp_r)),
-      .i_div        (qp_div6(qp_r)),
-      .i_deadzone   (i_cfg.deadzone_intra),
       .o_gen_valid  (i4_gen_valid),
       .o_gen_edge   (i4_gen_edge),
       .o_gen_mode   (i4_gen_mode),
       .i_gen_pred   (gen_pred),
+      .o_code_valid (i4_code_valid),
+      .o_code_src   (i4_code_src),
+      .o_code_pred  (i4_code_pred),
+      .i_recon_valid(i_s3_rsp.loop4_valid),
+      .i_recon      (i_s3_rsp.recon),
       .o_done       (i4_done),
       .o_modes      (i4_modes),
       .o_hits       (i4_hits),
@@ -505,7 +510,7 @@ module pv_intra
       .o_pred_rows  (i4_pred_rows)
   );
 
-  // Intra 8x8 loop and its reconstruction engine
+  // Intra 8x8 loop
   logic                    i8_on;
   logic                    i8_start;
   logic                    i8_done;
@@ -517,9 +522,6 @@ module pv_intra
   logic  [ 1:0]            i8_code_beat;
   logic  [15:0][PIX_W-1:0] i8_code_src;
   logic  [15:0][PIX_W-1:0] i8_code_pred;
-  logic                    i8_recon_valid;
-  logic  [ 1:0]            i8_recon_beat;
-  logic  [15:0][PIX_W-1:0] i8_recon;
 
   assign i8_on    = i_cfg.profile == PROFILE_HIGH && i_cfg.transform_8x8;
   assign i8_start = i4_start && i8_on;
@@ -552,39 +554,15 @@ module pv_intra
       .o_code_beat  (i8_code_beat),
       .o_code_src   (i8_code_src),
       .o_code_pred  (i8_code_pred),
-      .i_recon_valid(i8_recon_valid),
-      .i_recon_beat (i8_recon_beat),
-      .i_recon      (i8_recon),
+      .i_recon_valid(i_s3_rsp.loop8_valid),
+      .i_recon_beat (i_s3_rsp.loop_beat),
+      .i_recon      (i_s3_rsp.recon),
       .o_done       (i8_done),
       .o_modes      (i8_modes),
       .o_hits       (i8_hits),
       .o_cost       (i8_cost),
       .o_pred_rows  (i8_pred_rows)
   );
-
-  // The loop needs only the reconstruction, so the levels and tags are left open
-  /* verilator lint_off PINCONNECTEMPTY */
-  pv_xfm_blk8 u_blk8 (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (i8_code_valid),
-      .i_beat       (i8_code_beat),
-      .i_tag        ('0),
-      .i_src        (i8_code_src),
-      .i_pred       (i8_code_pred),
-      .i_rem        (qp_mod6(qp_r)),
-      .i_div        (qp_div6(qp_r)),
-      .i_deadzone   (i_cfg.deadzone_intra),
-      .o_level_valid(),
-      .o_level_beat (),
-      .o_level_tag  (),
-      .o_level      (),
-      .o_recon_valid(i8_recon_valid),
-      .o_recon_beat (i8_recon_beat),
-      .o_recon_tag  (),
-      .o_recon      (i8_recon)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Intra 4x4 against Intra16x16, Intra16x16 on a tie
   logic [SAD_W-1:0] best_sad_r;
@@ -689,6 +667,11 @@ module pv_intra
     end
     o_s3_req.code_valid = code_valid_r;
     o_s3_req.mode       = code_mode_r;
+    o_s3_req.loop4_valid = i4_code_valid;
+    o_s3_req.loop8_valid = i8_code_valid;
+    o_s3_req.loop_beat   = i8_code_beat;
+    o_s3_req.loop_src    = i8_code_valid ? i8_code_src : i4_code_src;
+    o_s3_req.loop_pred   = i8_code_valid ? i8_code_pred : i4_code_pred;
     if (code_mode_r == RES_INTRA4) o_s3_req.transform_8x8 = i8_r;
     if (code_mode_r == RES_INTER) begin
       o_s3_req.transform_8x8 =
@@ -881,6 +864,10 @@ module pv_intra
   a_generator_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(pred_gen_r && sad_issue_r) && !(i4_gen_valid && (pred_gen_r || sad_issue_r)));
+
+  // The two loops never send to pv_xfm in the same cycle
+  a_loop_requests_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i4_code_valid && i8_code_valid));
 
   // The 8x8 loop takes the generator only in cycles the other clients leave free
   a_generator_free_i8 :

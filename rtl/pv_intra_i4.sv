@@ -21,13 +21,15 @@ module pv_intra_i4
     input  logic                                        i_top_i4,
     input  logic     [       3:0][      3:0]            i_top_modes,
     input  logic     [       6:0]                       i_lambda,
-    input  logic     [       2:0]                       i_rem,
-    input  logic     [       3:0]                       i_div,
-    input  logic     [       9:0]                       i_deadzone,
     output logic                                        o_gen_valid,
     output i4_edge_t                                    o_gen_edge,
     output logic     [       3:0]                       o_gen_mode,
     input  logic     [      15:0][PIX_W-1:0]            i_gen_pred,
+    output logic                                        o_code_valid,
+    output logic     [      15:0][PIX_W-1:0]            o_code_src,
+    output logic     [      15:0][PIX_W-1:0]            o_code_pred,
+    input  logic                                        i_recon_valid,
+    input  logic     [      15:0][PIX_W-1:0]            i_recon,
     output logic                                        o_done,
     output logic     [      15:0][      3:0]            o_modes,
     output logic     [      15:0]                       o_hits,
@@ -303,25 +305,17 @@ module pv_intra_i4
     end
   end
 
-  // Reconstruct the chosen prediction
+  // Send the chosen prediction to the 4x4 engine of pv_xfm
   logic                   code_valid;
   logic                   recon_valid;
   logic [15:0][PIX_W-1:0] recon;
 
-  assign code_valid = running_r && phase_r == PHASE_W'(CODE_PHASE);
-
-  pv_xfm_blk u_blk (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (code_valid),
-      .i_src     (src_r),
-      .i_pred    (i_gen_pred),
-      .i_rem     (i_rem),
-      .i_div     (i_div),
-      .i_deadzone(i_deadzone),
-      .o_valid   (recon_valid),
-      .o_recon   (recon)
-  );
+  assign code_valid   = running_r && phase_r == PHASE_W'(CODE_PHASE);
+  assign o_code_valid = code_valid;
+  assign o_code_src   = src_r;
+  assign o_code_pred  = i_gen_pred;
+  assign recon_valid  = i_recon_valid;
+  assign recon        = i_recon;
 
   // Keep the chosen prediction for the final coding
   always_ff @(posedge i_clk) begin

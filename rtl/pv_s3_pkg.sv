@@ -26,6 +26,8 @@ package pv_s3_pkg;
   // Requests from pv_intra to pv_xfm. Compensation takes the vector of every
   // luma 4x4 block and the reference of every 8x8 quadrant, both in raster
   // order. Chroma prediction rows carry Cb in pix[7:0] and Cr in pix[15:8].
+  // The loop fields carry a 4x4 block in raster order, or rows 2b and 2b+1
+  // of an 8x8 block in beat b.
   typedef struct packed {
     logic mc_valid;
     logic [3:0] mc_ref;
@@ -36,11 +38,20 @@ package pv_s3_pkg;
     logic code_valid;
     res_mode_e mode;
     logic transform_8x8;
+    logic loop4_valid;
+    logic loop8_valid;
+    logic [1:0] loop_beat;
+    logic [15:0][PIX_W-1:0] loop_src;
+    logic [15:0][PIX_W-1:0] loop_pred;
   } pv_s3_req_t;
 
   // Reconstruction rows and the residual summary from pv_xfm to pv_intra.
   // Chroma rows are interleaved Cb and Cr pairs, as on the recon buffer.
+  // recon also carries the reconstruction of a loop block or beat.
   typedef struct packed {
+    logic loop4_valid;
+    logic loop8_valid;
+    logic [1:0] loop_beat;
     logic recon_valid;
     logic [4:0] recon_row;
     logic [15:0][PIX_W-1:0] recon;
@@ -117,6 +128,9 @@ package pv_s3_pkg;
   // Cycles from code_valid to the summary, and the last cycle pv_intra may raise it
   localparam int unsigned XFM_CODE_CYCLES = 106;
   localparam int unsigned XFM_CODE_LATEST = 600;
+
+  // Tag of a loop block on the 4x4 engine
+  localparam logic [4:0] XFM_LOOP_TAG = 5'd31;
 
   // QP divided by 6 and QP modulo 6, without a divider
   function automatic logic [3:0] qp_div6(input qp_t qp);

@@ -265,13 +265,24 @@ module pv_xfm
     return block;
   endfunction
 
+  // A loop block of pv_intra takes the 4x4 engine outside the coding pass
+  logic                   loop4_enter;
+  logic [15:0][PIX_W-1:0] loop4_pred_r;
+
+  assign loop4_enter = i_s3_req.loop4_valid;
+
+  // Hold the loop prediction for the inverse path, one block in flight
+  always_ff @(posedge i_clk) begin
+    if (loop4_enter) loop4_pred_r <= i_s3_req.loop_pred;
+  end
+
   // Residual of the entering block
   logic        [15:0][PIX_W-1:0] src_block;
   logic        [15:0][PIX_W-1:0] fwd_pred_block;
   logic signed [15:0][      9:0] resid;
 
-  assign src_block      = block_of(src_rows, fwd_index[1:0]);
-  assign fwd_pred_block = block_of(pred_rows, fwd_index[1:0]);
+  assign src_block      = loop4_enter ? i_s3_req.loop_src : block_of(src_rows, fwd_index[1:0]);
+  assign fwd_pred_block = loop4_enter ? i_s3_req.loop_pred : block_of(pred_rows, fwd_index[1:0]);
 
   always_comb begin
     for (int p = 0; p < 16; p++) begin
@@ -280,6 +291,8 @@ module pv_xfm
   end
 
   // Forward transform
+  logic                     fdct_out_valid;
+  logic                     fdct_loop;
   logic                     fdct_valid;
   logic        [ 4:0]       fdct_tag;
   logic signed [15:0][15:0] fdct_coef;
@@ -290,13 +303,16 @@ module pv_xfm
   ) u_fdct (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(fwd_enter),
-      .i_tag  (block_tag(fwd_index)),
+      .i_valid(fwd_enter || loop4_enter),
+      .i_tag  (loop4_enter ? XFM_LOOP_TAG : block_tag(fwd_index)),
       .i_resid(resid),
-      .o_valid(fdct_valid),
+      .o_valid(fdct_out_valid),
       .o_tag  (fdct_tag),
       .o_coef (fdct_coef)
   );
+
+  assign fdct_loop  = fdct_out_valid && fdct_tag == XFM_LOOP_TAG;
+  assign fdct_valid = fdct_out_valid && !fdct_loop;
 
   // DC transforms, fed by the forward transform and the quantizer
   logic signed [15:0][    17:0] luma_dc_coef;
@@ -313,6 +329,7 @@ module pv_xfm
   logic                         quant_in_dc;
   logic                         quant_in_skip_pos0;
   logic                         quant_in_zero;
+  logic        [           9:0] quant_in_deadzone;
   logic                         luma_dc_step;
   logic                         chroma_dc_step;
 
@@ -328,14 +345,20 @@ module pv_xfm
   end
 
   always_comb begin
-    quant_in_valid     = fdct_valid || luma_dc_step || chroma_dc_step;
+    quant_in_valid     = fdct_out_valid || luma_dc_step || chroma_dc_step;
     quant_in_tag       = fdct_tag;
     quant_in_chroma    = fdct_tag >= 5'd16;
     quant_in_dc        = 1'b0;
     quant_in_skip_pos0 = fdct_tag >= 5'd19 || mode_r == RES_INTRA16;
     quant_in_zero      = mode_r == RES_NONE;
+    quant_in_deadzone  = mode_r == RES_INTER ? i_cfg.deadzone_inter : i_cfg.deadzone_intra;
     for (int p = 0; p < 16; p++) quant_in_coef[p] = 18'($signed(fdct_coef[p]));
-    if (luma_dc_step) begin
+    if (fdct_loop) begin
+      quant_in_chroma    = 1'b0;
+      quant_in_skip_pos0 = 1'b0;
+      quant_in_zero      = 1'b0;
+      quant_in_deadzone  = i_cfg.deadzone_intra;
+    end else if (luma_dc_step) begin
       quant_in_tag       = 5'd16;
       quant_in_chroma    = 1'b0;
       quant_in_dc        = 1'b1;
@@ -351,6 +374,8 @@ module pv_xfm
     end
   end
 
+  logic          quant_out_valid;
+  logic          quant_loop;
   logic          quant_valid;
   logic    [4:0] quant_tag;
   levels_t       quant_level;
@@ -365,14 +390,18 @@ module pv_xfm
       .i_coef     (quant_in_coef),
       .i_rem      (quant_in_chroma ? chroma_rem_r : luma_rem_r),
       .i_div      (quant_in_chroma ? chroma_div_r : luma_div_r),
-      .i_deadzone (mode_r == RES_INTER ? i_cfg.deadzone_inter : i_cfg.deadzone_intra),
+      .i_deadzone (quant_in_deadzone),
       .i_dc       (quant_in_dc),
       .i_skip_pos0(quant_in_skip_pos0),
       .i_zero     (quant_in_zero),
-      .o_valid    (quant_valid),
+      .o_valid    (quant_out_valid),
       .o_tag      (quant_tag),
       .o_level    (quant_level)
   );
+
+  // Loop levels go straight to the inverse path and nowhere else
+  assign quant_loop  = quant_out_valid && quant_tag == XFM_LOOP_TAG;
+  assign quant_valid = quant_out_valid && !quant_loop;
 
   // Keep levels for the inverse pass
   levels_t inv_level;
@@ -424,10 +453,12 @@ module pv_xfm
   end
 
   assign inv_tag = block_tag(inv_index_r);
-  assign inv_chroma = inv_tag >= 5'd19;
-  assign inv_use_dc = inv_chroma || mode_r == RES_INTRA16;
+  assign inv_chroma = inv_tag >= 5'd19 && !quant_loop;
+  assign inv_use_dc = (inv_chroma || mode_r == RES_INTRA16) && !quant_loop;
   assign inv_dc = inv_chroma ? chroma_dc_scaled[3'(inv_tag-5'd19)] : luma_dc_scaled[inv_tag[3:0]];
 
+  logic                   recon_out_valid;
+  logic                   recon_loop;
   logic                   recon_valid;
   logic [ 4:0]            recon_index;
   logic [15:0][PIX_W-1:0] recon_block;
@@ -437,18 +468,21 @@ module pv_xfm
   ) u_inv (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (inv_enter),
-      .i_tag   (inv_index_r),
-      .i_level (inv_level),
+      .i_valid (inv_enter || quant_loop),
+      .i_tag   (quant_loop ? XFM_LOOP_TAG : inv_index_r),
+      .i_level (quant_loop ? quant_level : inv_level),
       .i_use_dc(inv_use_dc),
       .i_dc    (inv_dc),
       .i_rem   (inv_chroma ? chroma_rem_r : luma_rem_r),
       .i_div   (inv_chroma ? chroma_div_r : luma_div_r),
-      .i_pred  (block_of(pred_rows, inv_index_r[1:0])),
-      .o_valid (recon_valid),
+      .i_pred  (quant_loop ? loop4_pred_r : block_of(pred_rows, inv_index_r[1:0])),
+      .o_valid (recon_out_valid),
       .o_tag   (recon_index),
       .o_recon (recon_block)
   );
+
+  assign recon_loop  = recon_out_valid && recon_index == XFM_LOOP_TAG;
+  assign recon_valid = recon_out_valid && !recon_loop;
 
   // Assemble reconstructed blocks into rows
   row_t [3:0] assemble_r;
@@ -475,48 +509,65 @@ module pv_xfm
     end
   end
 
-  // 8x8 luma blocks
+  // 8x8 luma blocks of the pass, or beats of the Intra 8x8 loop. Tag bit 2
+  // marks a loop block.
+  logic                   loop8_enter;
   logic [15:0][PIX_W-1:0] blk8_src;
   logic [15:0][PIX_W-1:0] blk8_pred;
+
+  assign loop8_enter = i_s3_req.loop8_valid;
 
   always_comb begin
     for (int p = 0; p < 16; p++) begin
       blk8_src[p]  = src_rows[2*feed_beat[0]+p/8][8*feed_beat[2]+p%8];
       blk8_pred[p] = pred_rows[2*feed_beat[0]+p/8][8*feed_beat[2]+p%8];
     end
+    if (loop8_enter) begin
+      blk8_src  = i_s3_req.loop_src;
+      blk8_pred = i_s3_req.loop_pred;
+    end
   end
 
+  logic                            blk8_level_out_valid;
   logic                            blk8_level_valid;
   logic        [ 1:0]              blk8_level_beat;
-  logic        [ 1:0]              blk8_level_tag;
+  logic        [ 2:0]              blk8_level_tag;
   logic signed [15:0][LEVEL_W-1:0] blk8_level;
+  logic                            blk8_recon_out_valid;
+  logic                            blk8_recon_loop;
   logic                            blk8_recon_valid;
   logic        [ 1:0]              blk8_recon_beat;
-  logic        [ 1:0]              blk8_recon_tag;
+  logic        [ 2:0]              blk8_recon_tag;
   logic        [15:0][  PIX_W-1:0] blk8_recon;
 
   pv_xfm_blk8 #(
-      .TAG_W(2)
+      .TAG_W(3)
   ) u_blk8 (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_valid      (feed_valid),
-      .i_beat       (feed_beat[1:0]),
-      .i_tag        (feed_beat[3:2]),
+      .i_valid      (feed_valid || loop8_enter),
+      .i_beat       (loop8_enter ? i_s3_req.loop_beat : feed_beat[1:0]),
+      .i_tag        (loop8_enter ? 3'b100 : {1'b0, feed_beat[3:2]}),
       .i_src        (blk8_src),
       .i_pred       (blk8_pred),
       .i_rem        (luma_rem_r),
       .i_div        (luma_div_r),
-      .i_deadzone   (mode_r == RES_INTER ? i_cfg.deadzone_inter : i_cfg.deadzone_intra),
-      .o_level_valid(blk8_level_valid),
+      .i_deadzone   (mode_r == RES_INTER && !loop8_enter ? i_cfg.deadzone_inter
+                                                         : i_cfg.deadzone_intra),
+      .o_level_valid(blk8_level_out_valid),
       .o_level_beat (blk8_level_beat),
       .o_level_tag  (blk8_level_tag),
       .o_level      (blk8_level),
-      .o_recon_valid(blk8_recon_valid),
+      .o_recon_valid(blk8_recon_out_valid),
       .o_recon_beat (blk8_recon_beat),
       .o_recon_tag  (blk8_recon_tag),
       .o_recon      (blk8_recon)
   );
+
+  // Drop the levels of loop blocks and return their reconstruction to pv_intra
+  assign blk8_level_valid = blk8_level_out_valid && !blk8_level_tag[2];
+  assign blk8_recon_loop  = blk8_recon_out_valid && blk8_recon_tag[2];
+  assign blk8_recon_valid = blk8_recon_out_valid && !blk8_recon_tag[2];
 
   // Assemble the eight rows of a block row. Writing starts with the right
   // block's first beat, and every row is written before the next block row
@@ -558,7 +609,7 @@ module pv_xfm
       .i_rst_n      (i_rst_n),
       .i_clear      (i_s3_req.code_valid),
       .i_quant_valid(quant_valid || blk8_level_valid),
-      .i_quant_tag  (blk8_level_valid ? {1'b0, blk8_level_tag, blk8_level_beat} : quant_tag),
+      .i_quant_tag  (blk8_level_valid ? {1'b0, blk8_level_tag[1:0], blk8_level_beat} : quant_tag),
       .i_quant_level(blk8_level_valid ? blk8_level : quant_level),
       .i_intra16    (mode_r == RES_INTRA16),
       .i_blk8       (blk8_r),
@@ -606,7 +657,7 @@ module pv_xfm
         end
       end else if (blk8_level_valid) begin
         o_coef_wr.valid <= 1'b1;
-        o_coef_wr.blk   <= {1'b0, blk8_level_tag, blk8_level_beat};
+        o_coef_wr.blk   <= {1'b0, blk8_level_tag[1:0], blk8_level_beat};
         for (int k = 0; k < 16; k++) o_coef_wr.level[k] <= 16'($signed(blk8_level[k]));
       end else if (running_r && xstep == STEP_W'(CR_DC_STEP)) begin
         o_coef_wr.valid <= 1'b1;
@@ -667,9 +718,14 @@ module pv_xfm
   // Summary and reconstruction rows for pv_intra
   always_comb begin
     o_s3_rsp               = '0;
+    o_s3_rsp.loop4_valid   = recon_loop;
+    o_s3_rsp.loop8_valid   = blk8_recon_loop;
+    o_s3_rsp.loop_beat     = blk8_recon_beat;
     o_s3_rsp.recon_valid   = o_recon_wr.valid;
     o_s3_rsp.recon_row     = o_recon_wr.row;
     o_s3_rsp.recon         = o_recon_wr.pix;
+    if (recon_loop) o_s3_rsp.recon = recon_block;
+    if (blk8_recon_loop) o_s3_rsp.recon = blk8_recon;
     o_s3_rsp.sum_valid     = o_done;
     o_s3_rsp.pcm           = pcm_r;
     o_s3_rsp.all_zero      = all_zero;
@@ -729,6 +785,30 @@ module pv_xfm
   a_blk8_levels_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     blk8_level_valid |-> running_r && step_r < STEP_W'(XFM_LEVEL_END_STEP));
+
+  // Each engine has one client at a time: loop blocks enter and leave only
+  // outside the coding pass, and the pass starts with both engines empty
+  a_loop_outside_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    loop4_enter || loop8_enter |-> !running_r && !i_s3_req.code_valid);
+
+  a_loop_results_outside_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fdct_loop || quant_loop || recon_loop || blk8_recon_loop
+        || (blk8_level_out_valid && blk8_level_tag[2]) |-> !running_r);
+
+  a_engines_empty_at_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s3_req.code_valid |-> !fdct_out_valid && !quant_out_valid && !recon_out_valid
+        && !blk8_level_out_valid && !blk8_recon_out_valid);
+
+  a_loop_one_engine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(loop4_enter && loop8_enter));
+
+  a_loop_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    loop4_enter || loop8_enter |-> i_slot_cycle >= slot_cycle_t'(I4_START_CYCLE)
+        && i_slot_cycle < slot_cycle_t'(INTRA_PRED_CYCLE));
 
   // Coefficient and reconstruction writes stay inside the layouts
   a_recon_row :

@@ -17,7 +17,6 @@ rtl/pv_intra.sv
 rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv
 rtl/pv_xfm_inv.sv
-rtl/pv_xfm_blk.sv
 rtl/pv_xfm_blk8.sv
 rtl/pv_xfm_mc.sv
 rtl/pv_xfm_dc.sv
