@@ -45,9 +45,6 @@ module pv_intra
   localparam int unsigned DECIDE_CYCLE = I4_CHOOSE_CYCLE + 1;
   localparam int unsigned PRED_GEN_CYCLE = INTRA_PRED_CYCLE - PRED_LATENCY;
   localparam int unsigned SAD_W = 16;
-  localparam int unsigned LINE_BITS = 32 * PIX_W;
-  localparam int unsigned NEIGHBOUR_BITS = 4 + 2 * 2 * MV_W + 16;
-  localparam int unsigned PCM_ESCAPE_CYCLE = INTRA_CODE_CYCLE + 74;
 
   typedef logic [15:0][PIX_W-1:0] row_t;
 
@@ -58,11 +55,6 @@ module pv_intra
   if (SAD_END_CYCLE > I4_START_CYCLE || CHOOSE_CYCLE >= I4_START_CYCLE
       || DECIDE_CYCLE + 1 >= PRED_GEN_CYCLE) begin : g_cycle_check
     $error("mode decision does not fit before the prediction rows");
-  end
-  if (ESCAPE_COST_CYCLE <= INTRA_CODE_CYCLE || PCM_ESCAPE_CYCLE <= ESCAPE_DECIDE_CYCLE
-      || PCM_ESCAPE_CYCLE + 32 + SRC_LATENCY + 2 > INTRA_RECORD_CYCLE
-      || INTRA_RECORD_CYCLE + 2 >= STAGE_DONE_CYCLE) begin : g_escape_check
-    $error("escape exchange does not fit between the code request and the record");
   end
 
 
@@ -117,156 +109,69 @@ module pv_intra
     end
   end
 
-  // Unfiltered bottom row of every column, luma then Cb then Cr
-  logic    [LINE_BITS-1:0]            line_rd;
-  logic    [LINE_BITS-1:0]            line_wr_r;
-  logic                               record_write;
-  row_t                               top_luma;
-  logic    [          7:0][PIX_W-1:0] top_cb;
-  logic    [          7:0][PIX_W-1:0] top_cr;
-  logic    [LINE_BITS-1:0]            top_line_r;
-  logic    [          7:0][PIX_W-1:0] top_right_r;
-  logic                               neighbour_rd_en;
-  mb_col_t                            neighbour_rd_col;
+  // Neighbours of the macroblock: upper row, left column, corners and records
+  logic                                    record_write;
+  row_t                                    top_luma;
+  logic             [      7:0][PIX_W-1:0] top_cb;
+  logic             [      7:0][PIX_W-1:0] top_cr;
+  logic             [      7:0][PIX_W-1:0] top_right;
+  row_t                                    left_luma;
+  logic             [      7:0][PIX_W-1:0] left_cb;
+  logic             [      7:0][PIX_W-1:0] left_cr;
+  logic             [PIX_W-1:0]            corner;
+  logic             [PIX_W-1:0]            corner_cb;
+  logic             [PIX_W-1:0]            corner_cr;
+  // Each neighbour position reads only its own fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  intra_neighbour_t                        above;
+  intra_neighbour_t                        above_right;
+  intra_neighbour_t                        above_left;
+  pv_mb_rec_t                              left_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                    top_intra_avail;
+  logic                                    left_intra_avail;
+  logic                                    corner_intra_avail;
+  logic                                    right_intra_avail;
+  logic                                    column_edge;
+  pv_mb_rec_t                              record;
 
   assign record_write = cycle_active && i_slot_cycle == slot_cycle_t'(INTRA_RECORD_CYCLE);
 
-  pv_ram_1r1w #(
-      .WIDTH(LINE_BITS),
-      .DEPTH(MAX_MB_COLS)
-  ) u_line (
-      .i_clk    (i_clk),
-      .i_wr_en  (record_write),
-      .i_wr_addr(mb_col_r),
-      .i_wr_data(line_wr_r),
-      .i_rd_en  (neighbour_rd_en),
-      .i_rd_addr(neighbour_rd_col),
-      .o_rd_data(line_rd)
+  pv_intra_nbr u_nbr (
+      .i_clk               (i_clk),
+      .i_cfg               (i_cfg),
+      .i_frame             (i_frame),
+      .i_s3                (i_s3),
+      .i_slot_cycle        (i_slot_cycle),
+      .i_cycle_active      (cycle_active),
+      .i_record_write      (record_write),
+      .i_mb_col            (mb_col_r),
+      .i_top_avail         (top_avail_r),
+      .i_left_avail        (left_avail_r),
+      .i_right_avail       (right_avail_r),
+      .i_s3_rsp            (i_s3_rsp),
+      .i_pcm_recon_wr      (o_pcm_recon_wr),
+      .i_record            (record),
+      .o_top_luma          (top_luma),
+      .o_top_cb            (top_cb),
+      .o_top_cr            (top_cr),
+      .o_top_right         (top_right),
+      .o_left_luma         (left_luma),
+      .o_left_cb           (left_cb),
+      .o_left_cr           (left_cr),
+      .o_corner            (corner),
+      .o_corner_cb         (corner_cb),
+      .o_corner_cr         (corner_cr),
+      .o_above             (above),
+      .o_above_right       (above_right),
+      .o_above_left        (above_left),
+      .o_left_rec          (left_rec),
+      .o_top_intra_avail   (top_intra_avail),
+      .o_left_intra_avail  (left_intra_avail),
+      .o_corner_intra_avail(corner_intra_avail),
+      .o_right_intra_avail (right_intra_avail),
+      .o_column_edge       (column_edge)
   );
-
-  // Hold the upper row, then read the upper-right column over it
-  always_ff @(posedge i_clk) begin
-    if (cycle_active && i_slot_cycle == 1) top_line_r <= line_rd;
-    if (cycle_active && i_slot_cycle == 2) top_right_r <= line_rd[8*PIX_W-1:0];
-  end
-
-  assign top_luma = top_line_r[16*PIX_W-1:0];
-  assign top_cb   = top_line_r[24*PIX_W-1:16*PIX_W];
-  assign top_cr   = top_line_r[32*PIX_W-1:24*PIX_W];
-
-  // Final motion of every column, read for the upper and upper-right neighbours
-  intra_neighbour_t             neighbour_rd;
-  intra_neighbour_t             neighbour_wr;
-  // Each neighbour position reads only its own block of the stored pair
-  /* verilator lint_off UNUSEDSIGNAL */
-  intra_neighbour_t             above_r;
-  intra_neighbour_t             above_right_r;
-  intra_neighbour_t             above_left_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic             [PIX_W-1:0] corner_r;
-  logic             [PIX_W-1:0] corner_cb_r;
-  logic             [PIX_W-1:0] corner_cr_r;
-  logic             [PIX_W-1:0] corner_next_r;
-  logic             [PIX_W-1:0] corner_cb_next_r;
-  logic             [PIX_W-1:0] corner_cr_next_r;
-  intra_neighbour_t             above_left_next_r;
-
-  assign neighbour_rd_en  = (i_s3.start && !i_s3.bubble)
-                            || (cycle_active && i_slot_cycle == 1 && right_avail_r);
-  assign neighbour_rd_col = i_s3.start ? i_s3.mb_col : mb_col_r + 1'b1;
-
-  pv_ram_1r1w #(
-      .WIDTH(NEIGHBOUR_BITS),
-      .DEPTH(MAX_MB_COLS)
-  ) u_motion (
-      .i_clk    (i_clk),
-      .i_wr_en  (record_write),
-      .i_wr_addr(mb_col_r),
-      .i_wr_data(neighbour_wr),
-      .i_rd_en  (neighbour_rd_en),
-      .i_rd_addr(neighbour_rd_col),
-      .o_rd_data(neighbour_rd)
-  );
-
-  // Keep what the next column needs before this column is overwritten
-  always_ff @(posedge i_clk) begin
-    if (cycle_active && i_slot_cycle == 1) begin
-      above_r           <= neighbour_rd;
-      above_left_r      <= above_left_next_r;
-      corner_r          <= corner_next_r;
-      corner_cb_r       <= corner_cb_next_r;
-      corner_cr_r       <= corner_cr_next_r;
-      above_left_next_r <= neighbour_rd;
-      corner_next_r     <= line_rd[16*PIX_W-1-:PIX_W];
-      corner_cb_next_r  <= line_rd[24*PIX_W-1-:PIX_W];
-      corner_cr_next_r  <= line_rd[32*PIX_W-1-:PIX_W];
-    end
-    if (cycle_active && i_slot_cycle == 2) above_right_r <= neighbour_rd;
-  end
-
-  // Left column from the previous macroblock
-  row_t                        left_luma_r;
-  logic       [7:0][PIX_W-1:0] left_cb_r;
-  logic       [7:0][PIX_W-1:0] left_cr_r;
-  row_t                        left_luma_next_r;
-  logic       [7:0][PIX_W-1:0] left_cb_next_r;
-  logic       [7:0][PIX_W-1:0] left_cr_next_r;
-  // Only block 3 of the left record matters for the skip vector
-  /* verilator lint_off UNUSEDSIGNAL */
-  pv_mb_rec_t                  left_rec_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Take reconstruction rows from pv_xfm, or the source rows of an escaped macroblock
-  logic                        recon_in_valid;
-  logic       [4:0]            recon_in_row;
-  row_t                        recon_in;
-
-  assign recon_in_valid = i_s3_rsp.recon_valid || o_pcm_recon_wr.valid;
-  assign recon_in_row   = o_pcm_recon_wr.valid ? o_pcm_recon_wr.row : i_s3_rsp.recon_row;
-  assign recon_in       = o_pcm_recon_wr.valid ? o_pcm_recon_wr.pix : i_s3_rsp.recon;
-
-  always_ff @(posedge i_clk) begin
-    if (recon_in_valid && cycle_active) begin
-      if (!recon_in_row[4]) begin
-        left_luma_next_r[recon_in_row[3:0]] <= recon_in[15];
-        if (recon_in_row[3:0] == 4'd15) line_wr_r[16*PIX_W-1:0] <= recon_in;
-      end else begin
-        left_cb_next_r[recon_in_row[2:0]] <= recon_in[14];
-        left_cr_next_r[recon_in_row[2:0]] <= recon_in[15];
-        if (recon_in_row[2:0] == 3'd7) begin
-          for (int j = 0; j < 8; j++) begin
-            line_wr_r[(16+j)*PIX_W+:PIX_W] <= recon_in[2*j];
-            line_wr_r[(24+j)*PIX_W+:PIX_W] <= recon_in[2*j+1];
-          end
-        end
-      end
-    end
-    if (record_write) begin
-      left_luma_r <= left_luma_next_r;
-      left_cb_r   <= left_cb_next_r;
-      left_cr_r   <= left_cr_next_r;
-    end
-  end
-
-  // Rolling intra refresh: inter neighbours are unavailable for intra prediction, and the
-  // right macroblock of the column takes no upper-right samples from the unrefreshed area
-  logic top_intra_avail;
-  logic left_intra_avail;
-  logic corner_intra_avail;
-  logic right_intra_avail;
-  logic refresh_edge_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_s3.start)
-      refresh_edge_r <= i_frame.refresh.stop != '0 && i_frame.refresh.stop < i_cfg.mb_cols &&
-                        i_s3.mb_col == i_frame.refresh.stop - 1'b1;
-  end
-
-  assign top_intra_avail = top_avail_r && !(i_cfg.refresh_en && above_r.inter);
-  assign left_intra_avail = left_avail_r && !(i_cfg.refresh_en && left_rec_r.kind <= MB_P_8X8);
-  assign corner_intra_avail = top_intra_avail && left_intra_avail &&
-                              !(i_cfg.refresh_en && above_left_r.inter);
-  assign right_intra_avail = right_avail_r && !(i_cfg.refresh_en && above_right_r.inter);
 
   // Prediction generator
   logic           i4_gen_valid;
@@ -286,14 +191,14 @@ module pv_intra
       .i_top_avail (top_intra_avail),
       .i_left_avail(left_intra_avail),
       .i_top       (top_luma),
-      .i_left      (left_luma_r),
-      .i_corner    (corner_r),
+      .i_left      (left_luma),
+      .i_corner    (corner),
       .i_top_cb    (top_cb),
-      .i_left_cb   (left_cb_r),
-      .i_corner_cb (corner_cb_r),
+      .i_left_cb   (left_cb),
+      .i_corner_cb (corner_cb),
       .i_top_cr    (top_cr),
-      .i_left_cr   (left_cr_r),
-      .i_corner_cr (corner_cr_r),
+      .i_left_cr   (left_cr),
+      .i_corner_cr (corner_cr),
       .i_chroma    (gen_chroma),
       .i_i4        (i4_gen_valid),
       .i_edge      (i4_gen_edge),
@@ -446,12 +351,12 @@ module pv_intra
       .i_left_avail (left_avail_r),
       .i_top_avail  (top_avail_r),
       .i_right_avail(right_avail_r),
-      .i_left_inter (left_rec_r.kind <= MB_P_8X8),
-      .i_left_ref   (left_rec_r.ref_idx[1]),
-      .i_left_mv    (left_rec_r.mv[3]),
-      .i_above      (above_r),
-      .i_above_right(above_right_r),
-      .i_above_left (above_left_r),
+      .i_left_inter (left_rec.kind <= MB_P_8X8),
+      .i_left_ref   (left_rec.ref_idx[1]),
+      .i_left_mv    (left_rec.mv[3]),
+      .i_above      (above),
+      .i_above_right(above_right),
+      .i_above_left (above_left),
       .o_skip_mv    (skip_mv)
   );
 
@@ -469,10 +374,10 @@ module pv_intra
   logic  [ 3:0][3:0] left_modes;
 
   assign i4_start = cycle_active && i_slot_cycle == slot_cycle_t'(I4_START_CYCLE - 1);
-  assign left_i4  = left_rec_r.kind == MB_I4 || left_rec_r.kind == MB_I8;
+  assign left_i4  = left_rec.kind == MB_I4 || left_rec.kind == MB_I8;
 
   always_comb begin
-    for (int y = 0; y < 4; y++) left_modes[y] = left_rec_r.i4_modes[4*y+3];
+    for (int y = 0; y < 4; y++) left_modes[y] = left_rec.i4_modes[4*y+3];
   end
 
   pv_intra_i4 u_i4 (
@@ -483,16 +388,16 @@ module pv_intra
       .i_left_avail (left_intra_avail),
       .i_right_avail(right_intra_avail),
       .i_corner_ok  (corner_intra_avail),
-      .i_column_edge(refresh_edge_r),
+      .i_column_edge(column_edge),
       .i_top        (top_luma),
-      .i_top_right  (top_right_r[3:0]),
-      .i_left       (left_luma_r),
-      .i_corner     (corner_r),
+      .i_top_right  (top_right[3:0]),
+      .i_left       (left_luma),
+      .i_corner     (corner),
       .i_src        (src_luma_r),
       .i_left_i4    (left_i4),
       .i_left_modes (left_modes),
-      .i_top_i4     (above_r.i4),
-      .i_top_modes  (above_r.modes_low),
+      .i_top_i4     (above.i4),
+      .i_top_modes  (above.modes_low),
       .i_lambda     (lambda_of(qp_r)),
       .o_gen_valid  (i4_gen_valid),
       .o_gen_edge   (i4_gen_edge),
@@ -534,16 +439,16 @@ module pv_intra
       .i_left_avail (left_intra_avail),
       .i_right_avail(right_intra_avail),
       .i_corner_ok  (corner_intra_avail),
-      .i_column_edge(refresh_edge_r),
+      .i_column_edge(column_edge),
       .i_top        (top_luma),
-      .i_top_right  (top_right_r),
-      .i_left       (left_luma_r),
-      .i_corner     (corner_r),
+      .i_top_right  (top_right),
+      .i_left       (left_luma),
+      .i_corner     (corner),
       .i_src        (src_luma_r),
       .i_left_i4    (left_i4),
       .i_left_modes (left_modes),
-      .i_top_i4     (above_r.i4),
-      .i_top_modes  (above_r.modes_low),
+      .i_top_i4     (above.i4),
+      .i_top_modes  (above.modes_low),
       .i_lambda     (lambda_of(qp_r)),
       .o_gen_valid  (i8_gen_valid),
       .o_gen_edge   (i8_gen_edge),
@@ -665,8 +570,8 @@ module pv_intra
       o_s3_req.pred = i4_r && !pred_row_r[4] ? i4_pred_rows[pred_row_r[3:0]] : gen_pred;
       if (i8_r && !pred_row_r[4]) o_s3_req.pred = i8_pred_rows[pred_row_r[3:0]];
     end
-    o_s3_req.code_valid = code_valid_r;
-    o_s3_req.mode       = code_mode_r;
+    o_s3_req.code_valid  = code_valid_r;
+    o_s3_req.mode        = code_mode_r;
     o_s3_req.loop4_valid = i4_code_valid;
     o_s3_req.loop8_valid = i8_code_valid;
     o_s3_req.loop_beat   = i8_code_beat;
@@ -679,187 +584,51 @@ module pv_intra
     end
   end
 
-  // Residual summary
-  // The reconstruction fields of the captured summary are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  pv_s3_rsp_t summary_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge i_clk) begin
-    if (i_s3_rsp.sum_valid) summary_r <= i_s3_rsp;
-  end
-
-  // Spread the Intra 8x8 modes and hits over the four 4x4 blocks of each 8x8 block
-  logic [15:0][3:0] i8_modes_wide;
-  logic [15:0]      i8_hits_wide;
-
-  always_comb begin
-    for (int b = 0; b < 16; b++) begin
-      i8_modes_wide[b] = i8_modes[{b[3], b[1]}];
-      i8_hits_wide[b]  = i8_hits[{b[3], b[1]}];
-    end
-  end
-
-  // Count the bins of the macroblock as chosen and apply the escape
-  logic          escaped_r;
-  logic          coded_pcm;
-  logic          bins_fallback;
-  coder_cycles_t bins_count;
-  coder_cycles_t bins_cycles;
-  coder_cycles_t pcm_bins_count;
-  coder_cycles_t pcm_bins_cycles;
-  mb_kind_e      chosen_kind;
-
-  always_comb begin
-    if (intra_r && i8_r) chosen_kind = MB_I8;
-    else if (intra_r) chosen_kind = i4_r ? MB_I4 : MB_I16;
-    else if (no_residual_r) chosen_kind = skip_kept_r ? MB_P_SKIP : MB_P_16X16;
-    else chosen_kind = inter_r.kind;
-  end
-
-  pv_intra_bins u_bins (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cfg        (i_cfg),
-      .i_frame      (i_frame),
-      .i_s3         (i_s3),
-      .i_slot_cycle (i_slot_cycle),
-      .i_kind       (chosen_kind),
-      .i_sub_kind   (chosen_kind == MB_P_8X8 ? inter_r.sub_kind : '0),
-      .i_ref_idx    (intra_r || no_residual_r ? '0 : inter_r.ref_idx),
-      .i_mv         (no_residual_r ? {16{inter_r.skip_mv}} : inter_r.mv),
-      .i_chroma_mode(chroma_mode_r),
-      .i_promotable (promotable_r && !intra_r && !no_residual_r),
-      .i_i4_hits    (i8_r ? i8_hits_wide : i4_hits),
-      .i_coef_wr    (i_coef_wr),
-      .i_rec        (o_rec),
-      .o_cost       (o_coder_cost),
-      .o_fallback   (bins_fallback),
-      .o_bins       (bins_count),
-      .o_cycles     (bins_cycles),
-      .o_pcm_bins   (pcm_bins_count),
-      .o_pcm_cycles (pcm_bins_cycles)
+  // Final record, bin count and I_PCM escape
+  pv_intra_rec u_rec (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_frame       (i_frame),
+      .i_s3          (i_s3),
+      .i_slot_cycle  (i_slot_cycle),
+      .i_cycle_active(cycle_active),
+      .i_record_write(record_write),
+      .i_mb_idx      (mb_idx_r),
+      .i_mb_col      (mb_col_r),
+      .i_mb_row      (mb_row_r),
+      .i_qp          (qp_r),
+      .i_idr         (idr_r),
+      .i_intra       (intra_r),
+      .i_i4          (i4_r),
+      .i_i8          (i8_r),
+      .i_no_residual (no_residual_r),
+      .i_skip_kept   (skip_kept_r),
+      .i_promotable  (promotable_r),
+      .i_inter       (inter_r),
+      .i_skip_mv     (skip_mv),
+      .i_luma_mode   (luma_mode_r),
+      .i_chroma_mode (chroma_mode_r),
+      .i_i4_modes    (i4_modes),
+      .i_i4_hits     (i4_hits),
+      .i_i8_modes    (i8_modes),
+      .i_i8_hits     (i8_hits),
+      .i_s3_rsp      (i_s3_rsp),
+      .i_coef_wr     (i_coef_wr),
+      .i_escape      (i_escape),
+      .i_src_rsp     (i_src_rsp),
+      .o_src_req     (pcm_src_req),
+      .o_record      (record),
+      .o_rec         (o_rec),
+      .o_done        (o_done),
+      .o_coder_cost  (o_coder_cost),
+      .o_coder_final (o_coder_final),
+      .o_pcm_coef_wr (o_pcm_coef_wr),
+      .o_pcm_recon_wr(o_pcm_recon_wr)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) escaped_r <= 1'b0;
-    else if (i_s3.start) escaped_r <= 1'b0;
-    else if (i_escape.valid && cycle_active) escaped_r <= i_escape.escape && !bins_fallback;
-  end
-
-  // Write the source of an escaped macroblock after pv_xfm has finished its rows
-  logic pcm_busy;
-
-  pv_intra_pcm u_pcm (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (escaped_r && cycle_active && i_slot_cycle == slot_cycle_t'(PCM_ESCAPE_CYCLE)),
-      .o_src_req (pcm_src_req),
-      .i_src_rsp (i_src_rsp),
-      .o_coef_wr (o_pcm_coef_wr),
-      .o_recon_wr(o_pcm_recon_wr),
-      .o_busy    (pcm_busy)
-  );
-
-  assign coded_pcm = summary_r.pcm || escaped_r;
-
-  // Final record
-  pv_mb_rec_t record;
-
-  always_comb begin
-    record             = '0;
-    record.valid       = 1'b1;
-    record.mb_idx      = mb_idx_r;
-    record.mb_col      = mb_col_r;
-    record.mb_row      = mb_row_r;
-    record.qp          = qp_r;
-    record.i16_mode    = luma_mode_r;
-    record.chroma_mode = chroma_mode_r;
-    if (coded_pcm) begin
-      record.kind      = MB_PCM;
-      record.qp        = '0;
-      record.luma_nz   = {16{5'd16}};
-      record.chroma_nz = {8{5'd16}};
-    end else if (intra_r && i8_r) begin
-      record.kind          = MB_I8;
-      record.transform_8x8 = 1'b1;
-      record.i4_modes      = i8_modes_wide;
-      record.cbp           = summary_r.cbp;
-      record.luma_nz       = summary_r.luma_nz;
-      record.chroma_nz     = summary_r.chroma_nz;
-    end else if (intra_r && i4_r) begin
-      record.kind      = MB_I4;
-      record.i4_modes  = i4_modes;
-      record.cbp       = summary_r.cbp;
-      record.luma_nz   = summary_r.luma_nz;
-      record.chroma_nz = summary_r.chroma_nz;
-    end else if (intra_r) begin
-      record.kind      = MB_I16;
-      record.cbp       = summary_r.cbp;
-      record.luma_nz   = summary_r.luma_nz;
-      record.chroma_nz = summary_r.chroma_nz;
-    end else if (no_residual_r) begin
-      record.kind = skip_kept_r ? MB_P_SKIP : MB_P_16X16;
-      for (int b = 0; b < 16; b++) record.mv[b] = inter_r.skip_mv;
-    end else if (promotable_r && summary_r.all_zero) begin
-      record.kind = MB_P_SKIP;
-      for (int b = 0; b < 16; b++) record.mv[b] = skip_mv;
-    end else begin
-      record.kind          = inter_r.kind;
-      record.sub_kind      = inter_r.kind == MB_P_8X8 ? inter_r.sub_kind : '0;
-      record.ref_idx       = inter_r.ref_idx;
-      record.mv            = inter_r.mv;
-      record.transform_8x8 = summary_r.transform_8x8;
-      record.cbp           = summary_r.cbp;
-      record.luma_nz       = summary_r.luma_nz;
-      record.chroma_nz     = summary_r.chroma_nz;
-    end
-  end
-
-  always_comb begin
-    neighbour_wr               = '0;
-    neighbour_wr.i4            = record.kind == MB_I4 || record.kind == MB_I8;
-    neighbour_wr.modes_low     = record.i4_modes[15:12];
-    neighbour_wr.inter         = record.kind <= MB_P_8X8;
-    neighbour_wr.ref_low_left  = record.ref_idx[2];
-    neighbour_wr.ref_low_right = record.ref_idx[3];
-    neighbour_wr.mv_low_left   = record.mv[12];
-    neighbour_wr.mv_low_right  = record.mv[15];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_rec         <= '0;
-      o_done        <= 1'b0;
-      o_coder_final <= '0;
-    end else begin
-      o_rec.valid         <= 1'b0;
-      o_done              <= record_write;
-      o_coder_final.valid <= record_write;
-      if (record_write) begin
-        o_rec <= record;
-        o_coder_final.mb_idx <= mb_idx_r;
-        o_coder_final.bin_count <= coded_pcm ? pcm_bins_count : bins_count;
-        o_coder_final.cycles <= coded_pcm ? pcm_bins_cycles : bins_cycles;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (record_write) left_rec_r <= record;
-  end
 
 `ifndef SYNTHESIS
-  // Record and done come once per macroblock, inside the stage budget
-  a_record_in_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rec.valid |-> o_done && i_slot_cycle < slot_cycle_t'(STAGE_DONE_CYCLE));
-
-  // The summary lands before the record is built
-  a_summary_before_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_s3_rsp.sum_valid |-> i_slot_cycle < slot_cycle_t'(INTRA_RECORD_CYCLE));
-
   // The generator serves one client at a time
   a_generator_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -887,31 +656,10 @@ module pv_intra
   a_start_at_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3.start |-> i_slot_cycle == '0);
 
-  // The escape decision is for this macroblock and the source walk is over before the record
-  a_escape_own :
+  // The escape walk never meets the SAD walk on the source port
+  a_escape_source_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_escape.valid |-> cycle_active && i_escape.mb_idx == mb_idx_r);
-
-  a_escape_walk_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_write |-> !pcm_busy);
-
-  // pv_xfm has written its last row before the first escape write. Only the
-  // I_PCM fill of a fallback macroblock, which is never escaped, runs later.
-  a_xfm_before_escape :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cycle_active && !bins_fallback && (i_s3_rsp.recon_valid || i_coef_wr.valid)
-        |-> i_slot_cycle < slot_cycle_t'(PCM_ESCAPE_CYCLE + SRC_LATENCY + 2));
-
-  // The escape writes never meet those of pv_xfm or the SAD walk
-  a_escape_writes_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_pcm_recon_wr.valid && i_s3_rsp.recon_valid) && !(o_pcm_coef_wr.valid && i_coef_wr.valid)
-        && !(pcm_src_req.valid && walk_src_req.valid));
-
-  // The bin counter sees the same levels as the fallback bound of pv_xfm
-  a_fallback_agrees :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    record_write |-> bins_fallback == summary_r.pcm);
+    !(pcm_src_req.valid && walk_src_req.valid));
 
   // The S2 decision arrives once per slot. In the start cycle the previous
   // decision is still held while it moves on, so a pulse there is legal.
@@ -919,27 +667,6 @@ module pv_intra
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_inter.valid && !i_s3.start |-> !inter_next_r.valid);
 
-  // Column macroblocks are intra, and refreshed ones keep their vectors inside the limit
-  logic refresh_record_ok;
-
-  always_comb begin
-    refresh_record_ok = 1'b1;
-    if (record.kind <= MB_P_8X8) begin
-      if (refresh_column(i_frame.refresh, mb_col_r)) refresh_record_ok = 1'b0;
-      for (int b = 0; b < 16; b++) begin
-        if (refresh_done(
-                i_frame.refresh, mb_col_r
-            ) && refresh_xmax_t'(record.mv[b].x) > refresh_xmax(
-                i_frame.refresh, mb_col_r, record.ref_idx[{b[3], b[1]}]
-            ))
-          refresh_record_ok = 1'b0;
-      end
-    end
-  end
-
-  a_refresh_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    record_write && !idr_r |-> refresh_record_ok);
 `endif
 
 endmodule

@@ -74,5 +74,7 @@ rtl/pv_dbf_wbuf.sv
 rtl/pv_dbf.sv
 rtl/pv_intra_bins.sv
 rtl/pv_intra_pcm.sv
+rtl/pv_intra_nbr.sv
+rtl/pv_intra_rec.sv
 rtl/pv_intra.sv
 rtl/pv_top.sv

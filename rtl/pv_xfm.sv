@@ -329,7 +329,7 @@ module pv_xfm
   logic                         quant_in_dc;
   logic                         quant_in_skip_pos0;
   logic                         quant_in_zero;
-  logic        [           9:0] quant_in_deadzone;
+  logic        [ 9:0]           quant_in_deadzone;
   logic                         luma_dc_step;
   logic                         chroma_dc_step;
 
@@ -543,25 +543,25 @@ module pv_xfm
   pv_xfm_blk8 #(
       .TAG_W(3)
   ) u_blk8 (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (feed_valid || loop8_enter),
-      .i_beat       (loop8_enter ? i_s3_req.loop_beat : feed_beat[1:0]),
-      .i_tag        (loop8_enter ? 3'b100 : {1'b0, feed_beat[3:2]}),
-      .i_src        (blk8_src),
-      .i_pred       (blk8_pred),
-      .i_rem        (luma_rem_r),
-      .i_div        (luma_div_r),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(feed_valid || loop8_enter),
+      .i_beat(loop8_enter ? i_s3_req.loop_beat : feed_beat[1:0]),
+      .i_tag(loop8_enter ? 3'b100 : {1'b0, feed_beat[3:2]}),
+      .i_src(blk8_src),
+      .i_pred(blk8_pred),
+      .i_rem(luma_rem_r),
+      .i_div(luma_div_r),
       .i_deadzone   (mode_r == RES_INTER && !loop8_enter ? i_cfg.deadzone_inter
                                                          : i_cfg.deadzone_intra),
       .o_level_valid(blk8_level_out_valid),
-      .o_level_beat (blk8_level_beat),
-      .o_level_tag  (blk8_level_tag),
-      .o_level      (blk8_level),
+      .o_level_beat(blk8_level_beat),
+      .o_level_tag(blk8_level_tag),
+      .o_level(blk8_level),
       .o_recon_valid(blk8_recon_out_valid),
-      .o_recon_beat (blk8_recon_beat),
-      .o_recon_tag  (blk8_recon_tag),
-      .o_recon      (blk8_recon)
+      .o_recon_beat(blk8_recon_beat),
+      .o_recon_tag(blk8_recon_tag),
+      .o_recon(blk8_recon)
   );
 
   // Drop the levels of loop blocks and return their reconstruction to pv_intra
@@ -717,13 +717,13 @@ module pv_xfm
 
   // Summary and reconstruction rows for pv_intra
   always_comb begin
-    o_s3_rsp               = '0;
-    o_s3_rsp.loop4_valid   = recon_loop;
-    o_s3_rsp.loop8_valid   = blk8_recon_loop;
-    o_s3_rsp.loop_beat     = blk8_recon_beat;
-    o_s3_rsp.recon_valid   = o_recon_wr.valid;
-    o_s3_rsp.recon_row     = o_recon_wr.row;
-    o_s3_rsp.recon         = o_recon_wr.pix;
+    o_s3_rsp             = '0;
+    o_s3_rsp.loop4_valid = recon_loop;
+    o_s3_rsp.loop8_valid = blk8_recon_loop;
+    o_s3_rsp.loop_beat   = blk8_recon_beat;
+    o_s3_rsp.recon_valid = o_recon_wr.valid;
+    o_s3_rsp.recon_row   = o_recon_wr.row;
+    o_s3_rsp.recon       = o_recon_wr.pix;
     if (recon_loop) o_s3_rsp.recon = recon_block;
     if (blk8_recon_loop) o_s3_rsp.recon = blk8_recon;
     o_s3_rsp.sum_valid     = o_done;

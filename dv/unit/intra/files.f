@@ -13,6 +13,8 @@ rtl/pv_syn_pkg.sv
 rtl/pv_syn_mvp.sv
 rtl/pv_intra_bins.sv
 rtl/pv_intra_pcm.sv
+rtl/pv_intra_nbr.sv
+rtl/pv_intra_rec.sv
 rtl/pv_intra.sv
 rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv
