@@ -548,7 +548,9 @@ S3 schedule
 
 S3 works on a fixed schedule, so its cycle count depends on nothing but the
 configuration. pv_intra owns the mode choice and the final record, and pv_xfm
-owns the coding of the chosen prediction. One prediction generator
+owns the coding of the chosen prediction and both transform engines. Inside
+pv_intra, pv_intra_nbr keeps the neighbour rows, columns and records, and
+pv_intra_rec builds the record, counts its bins and runs the I_PCM escape. One prediction generator
 (pv_intra_pred) serves the Intra16x16 and chroma walk, the Intra 4x4 loop, the
 Intra 8x8 loop and the prediction rows in turn, and it produces 16 samples per
 cycle in every configuration: a 16-sample row for Intra16x16, a pair of
@@ -764,7 +766,10 @@ of the budget unused. Taking the loop's results instead would add a store of
 256 levels (3,328 bits) and 256 reconstructed samples (2,048 bits) without
 moving the record. The chroma of every macroblock is coded in the pass. The
 Intra 4x4 loop keeps the 4x4 engine busy in 8 of every 27 cycles, and the
-free cycles carry no chroma work.
+free cycles carry no chroma work. Chroma coded there would still reach the
+coefficient buffer and the bin counter on the steps of the pass, whose
+timing is tied to the escape exchange at cycle 640, so it would add a store
+of chroma levels without moving the record.
 
 pv_xfm asserts that no engine has two clients in one cycle: no loop block
 enters either engine while the coding pass runs (from the code request to
