@@ -441,8 +441,15 @@ control have no cover points of their own.
      - ``make test-intra8``: pv_intra_i8 with the 8x8 configuration of
        pv_intra_pred against an independent Python model of clauses 8.3.2.1
        and 8.3.2.2, checked against the reference model's own Intra 8x8
-       functions. The testbench stands in for pv_xfm_blk8 and returns each
-       beat 24 cycles late, the longest the schedule allows
+       functions. The testbench stands in for the 8x8 engine of pv_xfm and
+       returns each beat 24 cycles late, the longest the schedule allows
+     - none yet
+   * - One 4x4 and one 8x8 transform engine in pv_xfm, shared by the Intra
+       4x4 and Intra 8x8 loops and the coding pass in fixed windows
+     - ``make test-intra`` (pv_intra with pv_xfm, every loop block
+       reconstructed by the engines of pv_xfm, the assertions that no engine
+       has two clients in one cycle), top-level ``i4_tiles_qp30``,
+       ``cabac_i4_tiles_slices`` and ``high_i8_stripes_qp40``
      - none yet
    * - Main profile with CABAC, the coder at one bin per cycle, the banked
        token FIFO, cabac_zero_words
