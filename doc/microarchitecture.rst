@@ -678,9 +678,10 @@ pv_xfm holds the two transform engines of S3, and pv_intra has none of its
 own. The 4x4 engine is the forward transform (pv_xfm_fdct), the quantizer
 with the programmable dead zones (pv_xfm_quant) and the scaling, inverse
 transform and reconstruction (pv_xfm_inv), with the DC transforms
-(pv_xfm_dc) beside it. The 8x8 engine is pv_xfm_blk8. Each engine has two
-clients, the loops of pv_intra and the coding pass, and each client owns the
-engine in a fixed window of the slot:
+(pv_xfm_dc) beside it. The 8x8 engine is pv_xfm_blk8, which pv_xfm_engine8
+wraps with the input select and the row assembly of the pass. Each engine
+has two clients, the loops of pv_intra and the coding pass, and each client
+owns the engine in a fixed window of the slot:
 
 .. list-table::
    :header-rows: 1

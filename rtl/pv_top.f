@@ -40,6 +40,8 @@ rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv
 rtl/pv_xfm_inv.sv
 rtl/pv_xfm_blk8.sv
+rtl/pv_xfm_engine8.sv
+rtl/pv_xfm_recon.sv
 rtl/pv_xfm_mc.sv
 rtl/pv_xfm_dc.sv
 rtl/pv_xfm_sum.sv

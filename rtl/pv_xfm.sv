@@ -484,117 +484,53 @@ module pv_xfm
   assign recon_loop  = recon_out_valid && recon_index == XFM_LOOP_TAG;
   assign recon_valid = recon_out_valid && !recon_loop;
 
-  // Assemble reconstructed blocks into rows
-  row_t [3:0] assemble_r;
-  row_t [3:0] emit_rows_r;
-  logic [2:0] emit_count_r;
-  logic [2:0] emit_group_r;
-  row_t [3:0] assembled;
+  // 8x8 engine, shared with the Intra 8x8 loop
+  logic [9:0] blk8_deadzone;
 
-  always_comb begin
-    assembled = assemble_r;
-    for (int i = 0; i < 4; i++) begin
-      for (int j = 0; j < 4; j++) assembled[i][4*recon_index[1:0]+j] = recon_block[4*i+j];
-    end
-  end
+  assign blk8_deadzone = mode_r == RES_INTER && !i_s3_req.loop8_valid ? i_cfg.deadzone_inter
+                                                                      : i_cfg.deadzone_intra;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) emit_count_r <= '0;
-    else if (recon_valid && recon_index[1:0] == 2'd3) emit_count_r <= 3'd4;
-    else if (emit_count_r != '0) emit_count_r <= emit_count_r - 3'd1;
-    if (recon_valid) assemble_r <= assembled;
-    if (recon_valid && recon_index[1:0] == 2'd3) begin
-      emit_rows_r  <= assembled;
-      emit_group_r <= recon_index[4:2];
-    end
-  end
-
-  // 8x8 luma blocks of the pass, or beats of the Intra 8x8 loop. Tag bit 2
-  // marks a loop block.
-  logic                   loop8_enter;
-  logic [15:0][PIX_W-1:0] blk8_src;
-  logic [15:0][PIX_W-1:0] blk8_pred;
+  logic                            loop8_enter;
+  logic                            blk8_level_valid;
+  logic                            blk8_level_loop;
+  logic        [ 3:0]              blk8_level_blk;
+  logic signed [15:0][LEVEL_W-1:0] blk8_level;
+  logic                            blk8_recon_loop;
+  logic        [ 1:0]              blk8_recon_beat;
+  logic        [15:0][  PIX_W-1:0] blk8_recon;
+  logic                            blk8_recon_valid;
+  logic                            blk8_row_valid;
+  logic        [ 3:0]              blk8_row;
+  row_t                            blk8_row_pix;
 
   assign loop8_enter = i_s3_req.loop8_valid;
 
-  always_comb begin
-    for (int p = 0; p < 16; p++) begin
-      blk8_src[p]  = src_rows[2*feed_beat[0]+p/8][8*feed_beat[2]+p%8];
-      blk8_pred[p] = pred_rows[2*feed_beat[0]+p/8][8*feed_beat[2]+p%8];
-    end
-    if (loop8_enter) begin
-      blk8_src  = i_s3_req.loop_src;
-      blk8_pred = i_s3_req.loop_pred;
-    end
-  end
-
-  logic                            blk8_level_out_valid;
-  logic                            blk8_level_valid;
-  logic        [ 1:0]              blk8_level_beat;
-  logic        [ 2:0]              blk8_level_tag;
-  logic signed [15:0][LEVEL_W-1:0] blk8_level;
-  logic                            blk8_recon_out_valid;
-  logic                            blk8_recon_loop;
-  logic                            blk8_recon_valid;
-  logic        [ 1:0]              blk8_recon_beat;
-  logic        [ 2:0]              blk8_recon_tag;
-  logic        [15:0][  PIX_W-1:0] blk8_recon;
-
-  pv_xfm_blk8 #(
-      .TAG_W(3)
-  ) u_blk8 (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(feed_valid || loop8_enter),
-      .i_beat(loop8_enter ? i_s3_req.loop_beat : feed_beat[1:0]),
-      .i_tag(loop8_enter ? 3'b100 : {1'b0, feed_beat[3:2]}),
-      .i_src(blk8_src),
-      .i_pred(blk8_pred),
-      .i_rem(luma_rem_r),
-      .i_div(luma_div_r),
-      .i_deadzone   (mode_r == RES_INTER && !loop8_enter ? i_cfg.deadzone_inter
-                                                         : i_cfg.deadzone_intra),
-      .o_level_valid(blk8_level_out_valid),
-      .o_level_beat(blk8_level_beat),
-      .o_level_tag(blk8_level_tag),
-      .o_level(blk8_level),
-      .o_recon_valid(blk8_recon_out_valid),
-      .o_recon_beat(blk8_recon_beat),
-      .o_recon_tag(blk8_recon_tag),
-      .o_recon(blk8_recon)
+  pv_xfm_engine8 u_engine8 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_feed_valid (feed_valid),
+      .i_feed_beat  (feed_beat),
+      .i_src_rows   (src_rows),
+      .i_pred_rows  (pred_rows),
+      .i_loop_valid (loop8_enter),
+      .i_loop_beat  (i_s3_req.loop_beat),
+      .i_loop_src   (i_s3_req.loop_src),
+      .i_loop_pred  (i_s3_req.loop_pred),
+      .i_rem        (luma_rem_r),
+      .i_div        (luma_div_r),
+      .i_deadzone   (blk8_deadzone),
+      .o_level_valid(blk8_level_valid),
+      .o_level_loop (blk8_level_loop),
+      .o_level_blk  (blk8_level_blk),
+      .o_level      (blk8_level),
+      .o_loop_valid (blk8_recon_loop),
+      .o_loop_beat  (blk8_recon_beat),
+      .o_loop_recon (blk8_recon),
+      .o_recon_valid(blk8_recon_valid),
+      .o_row_valid  (blk8_row_valid),
+      .o_row        (blk8_row),
+      .o_row_pix    (blk8_row_pix)
   );
-
-  // Drop the levels of loop blocks and return their reconstruction to pv_intra
-  assign blk8_level_valid = blk8_level_out_valid && !blk8_level_tag[2];
-  assign blk8_recon_loop  = blk8_recon_out_valid && blk8_recon_tag[2];
-  assign blk8_recon_valid = blk8_recon_out_valid && !blk8_recon_tag[2];
-
-  // Assemble the eight rows of a block row. Writing starts with the right
-  // block's first beat, and every row is written before the next block row
-  // reaches it.
-  row_t [7:0] blk8_rows_r;
-  logic [3:0] blk8_emit_count_r;
-  logic       blk8_emit_half_r;
-  logic [2:0] blk8_emit_row;
-
-  always_ff @(posedge i_clk) begin
-    if (blk8_recon_valid) begin
-      for (int p = 0; p < 16; p++) begin
-        blk8_rows_r[2*blk8_recon_beat+p/8][8*blk8_recon_tag[0]+p%8] <= blk8_recon[p];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) blk8_emit_count_r <= '0;
-    else if (blk8_recon_valid && blk8_recon_tag[0] && blk8_recon_beat == 2'd0)
-      blk8_emit_count_r <= 4'd8;
-    else if (blk8_emit_count_r != '0) blk8_emit_count_r <= blk8_emit_count_r - 4'd1;
-    if (blk8_recon_valid && blk8_recon_tag[0] && blk8_recon_beat == 2'd0)
-      blk8_emit_half_r <= blk8_recon_tag[1];
-  end
-
-  assign blk8_emit_row = 3'(4'd8 - blk8_emit_count_r);
 
   // Residual summary
   logic [PCM_BOUND_W-1:0]      bound;
@@ -609,7 +545,7 @@ module pv_xfm
       .i_rst_n      (i_rst_n),
       .i_clear      (i_s3_req.code_valid),
       .i_quant_valid(quant_valid || blk8_level_valid),
-      .i_quant_tag  (blk8_level_valid ? {1'b0, blk8_level_tag[1:0], blk8_level_beat} : quant_tag),
+      .i_quant_tag  (blk8_level_valid ? {1'b0, blk8_level_blk} : quant_tag),
       .i_quant_level(blk8_level_valid ? blk8_level : quant_level),
       .i_intra16    (mode_r == RES_INTRA16),
       .i_blk8       (blk8_r),
@@ -657,7 +593,7 @@ module pv_xfm
         end
       end else if (blk8_level_valid) begin
         o_coef_wr.valid <= 1'b1;
-        o_coef_wr.blk   <= {1'b0, blk8_level_tag[1:0], blk8_level_beat};
+        o_coef_wr.blk   <= {1'b0, blk8_level_blk};
         for (int k = 0; k < 16; k++) o_coef_wr.level[k] <= 16'($signed(blk8_level[k]));
       end else if (running_r && xstep == STEP_W'(CR_DC_STEP)) begin
         o_coef_wr.valid <= 1'b1;
@@ -680,40 +616,21 @@ module pv_xfm
     end
   end
 
-  // Reconstruction rows, chroma interleaved again
-  function automatic row_t interleave(input row_t planar);
-    row_t result;
-    for (int j = 0; j < 8; j++) begin
-      result[2*j]   = planar[j];
-      result[2*j+1] = planar[8+j];
-    end
-    return result;
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_recon_wr <= '0;
-    end else begin
-      o_recon_wr <= '0;
-      if (emit_count_r != '0) begin
-        logic [4:0] row;
-        row = {emit_group_r, 2'(3'd4 - emit_count_r)};
-        o_recon_wr.valid <= 1'b1;
-        o_recon_wr.row   <= row;
-        o_recon_wr.pix   <= row[4] ? interleave(emit_rows_r[row[1:0]]) : emit_rows_r[row[1:0]];
-      end else if (blk8_emit_count_r != '0) begin
-        o_recon_wr.valid <= 1'b1;
-        o_recon_wr.row   <= {1'b0, blk8_emit_half_r, blk8_emit_row};
-        o_recon_wr.pix   <= blk8_rows_r[blk8_emit_row];
-      end else if (pcm_fill && pcm_r && pcm_fill_entry < 5'd24) begin
-        o_recon_wr.valid <= 1'b1;
-        o_recon_wr.row <= pcm_fill_entry;
-        o_recon_wr.pix <= pcm_fill_entry[4] ? interleave(
-            src_rows[pcm_fill_entry[1:0]]
-        ) : src_rows[pcm_fill_entry[1:0]];
-      end
-    end
-  end
+  // Reconstruction rows
+  pv_xfm_recon u_recon (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_block_valid(recon_valid),
+      .i_block_index(recon_index),
+      .i_block      (recon_block),
+      .i_blk8_valid (blk8_row_valid),
+      .i_blk8_row   (blk8_row),
+      .i_blk8_pix   (blk8_row_pix),
+      .i_pcm_valid  (pcm_fill && pcm_r && pcm_fill_entry < 5'd24),
+      .i_pcm_row    (pcm_fill_entry),
+      .i_pcm_pix    (src_rows[pcm_fill_entry[1:0]]),
+      .o_recon_wr   (o_recon_wr)
+  );
 
   // Summary and reconstruction rows for pv_intra
   always_comb begin
@@ -775,8 +692,7 @@ module pv_xfm
         && xstep < STEP_W'(ZERO_STEP + 5)));
 
   a_blk8_rows_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    blk8_emit_count_r != '0 |-> emit_count_r == '0 && !(pcm_fill && pcm_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) blk8_row_valid |-> !(pcm_fill && pcm_r));
 
   a_blk8_feed_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -795,12 +711,12 @@ module pv_xfm
   a_loop_results_outside_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fdct_loop || quant_loop || recon_loop || blk8_recon_loop
-        || (blk8_level_out_valid && blk8_level_tag[2]) |-> !running_r);
+        || blk8_level_loop |-> !running_r);
 
   a_engines_empty_at_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s3_req.code_valid |-> !fdct_out_valid && !quant_out_valid && !recon_out_valid
-        && !blk8_level_out_valid && !blk8_recon_out_valid);
+        && !blk8_level_valid && !blk8_level_loop && !blk8_recon_loop && !blk8_recon_valid);
 
   a_loop_one_engine :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(loop4_enter && loop8_enter));

@@ -10,6 +10,8 @@ rtl/pv_xfm_inv.sv
 rtl/pv_xfm_mc.sv
 rtl/pv_xfm_dc.sv
 rtl/pv_xfm_blk8.sv
+rtl/pv_xfm_engine8.sv
+rtl/pv_xfm_recon.sv
 rtl/pv_xfm_sum.sv
 rtl/pv_xfm_rows.sv
 rtl/pv_xfm.sv
