@@ -718,7 +718,8 @@ module pv_xfm
     i_s3_req.code_valid |-> !fdct_out_valid && !quant_out_valid && !recon_out_valid
         && !blk8_level_valid && !blk8_level_loop && !blk8_recon_loop && !blk8_recon_valid);
 
-  a_loop_one_engine :
+  // The two loops share the source and prediction fields of the request
+  a_loop_fields_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(loop4_enter && loop8_enter));
 
   a_loop_window :
