@@ -39,8 +39,9 @@ rtl/pv_intra_sad.sv
 rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv
 rtl/pv_xfm_inv.sv
-rtl/pv_xfm_blk.sv
 rtl/pv_xfm_blk8.sv
+rtl/pv_xfm_engine8.sv
+rtl/pv_xfm_recon.sv
 rtl/pv_xfm_mc.sv
 rtl/pv_xfm_dc.sv
 rtl/pv_xfm_sum.sv
@@ -75,5 +76,7 @@ rtl/pv_dbf_wbuf.sv
 rtl/pv_dbf.sv
 rtl/pv_intra_bins.sv
 rtl/pv_intra_pcm.sv
+rtl/pv_intra_nbr.sv
+rtl/pv_intra_rec.sv
 rtl/pv_intra.sv
 rtl/pv_top.sv
