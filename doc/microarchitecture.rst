@@ -500,7 +500,7 @@ are empty goes straight into the output buffer and can be popped in the next
 cycle.
 
 The CABAC coder codes one bin per cycle. ``make test-cabac`` measures 1.000
-bins per cycle (150,832 bins in as many cycles) over the cycles in which the
+bins per cycle (151,250 bins in as many cycles) over the cycles in which the
 coder holds element, block or coefficient tokens and the packer does not hold
 it back, and fails on any such cycle without a bin. Two tokens have no bin of
 their own and are taken together with a neighbour:
@@ -769,6 +769,57 @@ cycles after input beat ``b`` (cycles 21 to 24). The last row of a block is
 therefore ready 25 cycles after its first beat entered. The engine has no
 back-pressure and no reset of its data path. It asserts that the four beats
 of a block come in order on consecutive cycles.
+
+Shared FIFO
+-----------
+
+pv_fifo is the queue of the coder's records in pv_cabac_coder, of the beats,
+bursts and NAL units in pv_cabac_ring, of the requests and beats in
+pv_dbf_wbuf, of the W order in pv_mem_wr and of the descriptors in pv_ctl. It
+takes one push and gives one pop in every cycle at any depth and width.
+
+An array of up to 4,096 bits (``DEPTH * WIDTH``) is kept in flops, and the
+head is read through a multiplexer on the read pointer. A larger array sits in
+the RAM wrapper ``pv_ram_1r1w`` (see the RAMs section of ``syn/README.rst``),
+behind three registered skid entries that hide its read cycle. The RAM is read
+whenever it holds an entry and the skid entries have room, counting the read in
+flight, so the read enable depends on registered state only and ``i_pop`` never
+reaches a macro pin. A push goes straight into the skid entries while the RAM
+holds nothing and they have room, and into the RAM otherwise. The skid entries
+then stay at least two entries ahead of the RAM, so a pop never waits for a
+read. A read and a write of one RAM address never fall in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal or event
+     - Behaviour
+   * - push into an empty FIFO
+     - the entry is on ``o_data`` and ``o_empty`` is low in the next cycle
+   * - ``o_count``
+     - registered, counts every entry from the cycle after its push to the
+       cycle of its pop
+   * - ``o_empty``
+     - exactly ``o_count == 0``, so ``o_data`` holds the head whenever an
+       entry is stored
+   * - ``o_full``
+     - exactly ``o_count == DEPTH``. A pop in a full cycle does not make room
+       for a push in the same cycle
+   * - push while full, pop while empty
+     - ignored by the FIFO and flagged by an assertion, so the users must never
+       do either
+   * - reset
+     - synchronous, empties the FIFO without clearing the array. A push in the
+       first cycle after reset is taken
+
+The earlier pv_fifo gave one entry every second cycle. No user was sized or
+scheduled around that rate, and none was changed for the new one. The record
+FIFO of pv_cabac_coder now hands a record to the put stage in every cycle, the
+W order of pv_mem_wr starts the next burst in the cycle after WLAST, and the
+beat FIFOs of pv_dbf_wbuf and pv_cabac_ring can send a W beat in every cycle.
+The 128 beats and 32 requests of the pv_dbf write buffer, the depth of 4 of the
+W order and of the descriptor queue, and the 32 entries of the ring writer
+queues are unchanged.
 
 Reset
 -----

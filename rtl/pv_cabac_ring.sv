@@ -380,37 +380,61 @@ module pv_cabac_ring
   assign o_busy = abandon_r;
 
 `ifdef FORMAL
-  // Check only after the first reset, because the checker registers start undefined
-  logic        checks_on_r = 1'b0;
-  logic        fv_err_r;
-  logic [31:0] fv_wrptr_r;
-  logic [31:0] fv_ok_r;
-  logic [31:0] fv_committed_r;
+  `define PV_CABAC_RING_CHECK
+`elsif SYNTHESIS
+`else
+  `define PV_CABAC_RING_CHECK
+`endif
 
-  // Count OK responses and committed bursts since the last flush
+`ifdef PV_CABAC_RING_CHECK
+  // Checker state
+  // The spare count is wider than resp_cnt_r and saturates, so it never wraps below it.
+  localparam int unsigned SPARE_W = BURSTS_W + 6;
+
+  logic               chk_err_r;
+  logic [       31:0] chk_wrptr_r;
+  logic [SPARE_W-1:0] chk_spare_r;
+  logic [  SPARE_W:0] chk_spare_sum;
+  logic [SPARE_W-1:0] chk_spare_ok;
+  logic               chk_covered;
+
+  // Count OK responses not yet used by a commit since the last flush
+  assign chk_spare_sum = {1'b0, chk_spare_r} + (SPARE_W + 1)'(i_bs_rsp.valid && !i_bs_rsp.err);
+  assign chk_spare_ok  = chk_spare_sum[SPARE_W] ? '1 : chk_spare_sum[SPARE_W-1:0];
+  assign chk_covered   = !commit || (chk_spare_ok >= SPARE_W'(nal_head.bursts));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || drain_done) begin
+      chk_err_r   <= 1'b0;
+      chk_spare_r <= '0;
+    end else begin
+      if (i_bs_rsp.valid && i_bs_rsp.err && !chk_err_r) begin
+        chk_err_r   <= 1'b1;
+        chk_wrptr_r <= wrptr_r;
+      end
+      chk_spare_r <= chk_spare_ok - (commit ? SPARE_W'(nal_head.bursts) : '0);
+    end
+    if (i_reset_offset) chk_wrptr_r <= '0;
+  end
+`endif
+
+`ifdef FORMAL
+  // Check only after the first reset, because the checker registers start undefined
+  logic checks_on_r = 1'b0;
+
   always @(posedge i_clk) begin
     if (!i_rst_n) checks_on_r <= 1'b1;
-    if (!i_rst_n || drain_done) begin
-      fv_err_r       <= 1'b0;
-      fv_ok_r        <= '0;
-      fv_committed_r <= '0;
-    end else begin
-      if (i_bs_rsp.valid && i_bs_rsp.err && !fv_err_r) begin
-        fv_err_r   <= 1'b1;
-        fv_wrptr_r <= wrptr_r;
-      end
-      fv_ok_r <= fv_ok_r + 32'(i_bs_rsp.valid && !i_bs_rsp.err);
-      if (commit) fv_committed_r <= fv_committed_r + 32'(nal_head.bursts);
-    end
   end
 
   always @(posedge i_clk) begin
     if (checks_on_r && i_rst_n) begin
       // Every burst under the committed pointer returned OKAY
-      assert (fv_committed_r <= fv_ok_r);
+      assert (chk_covered);
+      assert (chk_spare_r >= SPARE_W'(resp_cnt_r));
 
       // After a failed burst the pointer holds until the unfinished NAL unit is flushed
-      if (fv_err_r) assert (wrptr_r == fv_wrptr_r);
+      assert (chk_err_r == err_seen_r);
+      if (chk_err_r) assert (wrptr_r == chk_wrptr_r);
     end
   end
 `endif
@@ -457,6 +481,32 @@ module pv_cabac_ring
     @(posedge i_clk) disable iff (!i_rst_n) (i_ring_size != '0) |-> (wrptr_r < i_ring_size);
   endproperty
   assert property (p_wrptr_in_ring);
+
+  // Commits only of bursts that returned OKAY
+  property p_commit_covered;
+    @(posedge i_clk) disable iff (!i_rst_n) chk_covered;
+  endproperty
+  assert property (p_commit_covered);
+
+  property p_spare_count;
+    @(posedge i_clk) disable iff (!i_rst_n) chk_spare_r >= SPARE_W'(resp_cnt_r);
+  endproperty
+  assert property (p_spare_count);
+
+  // Pointer held from a failed burst to the flush
+  property p_error_tracked;
+    @(posedge i_clk) disable iff (!i_rst_n) chk_err_r == err_seen_r;
+  endproperty
+  assert property (p_error_tracked);
+
+  property p_wrptr_held;
+    @(posedge i_clk) disable iff (!i_rst_n) chk_err_r |-> wrptr_r == chk_wrptr_r;
+  endproperty
+  assert property (p_wrptr_held);
+`endif
+
+`ifdef PV_CABAC_RING_CHECK
+  `undef PV_CABAC_RING_CHECK
 `endif
 
 endmodule

@@ -421,6 +421,41 @@ module pv_mem_rd
       if (grant && (alloc_idx == IDX_W'(e))) len_r[e] <= grant_req.len;
     end
   end
+
+  // Derive the invariants behind the credit limit
+  // A granted read waits in the AR stage until it is issued, and it holds its entry until its
+  // last beat, so the issued reads never outnumber the entries in use.
+  logic [COUNT_W-1:0] chk_ar_held    [NUM_RD_CLIENTS];
+  logic [COUNT_W+1:0] chk_issued_sum;
+  logic [COUNT_W+1:0] chk_order_sum;
+  logic [  COUNT_W:0] chk_entries;
+  logic               chk_order_ok;
+  logic               chk_ar_ok;
+  ar_t                chk_ar_head;
+  ar_t                chk_ar_spare;
+
+  assign chk_ar_head  = ar_t'(u_ar.head_r);
+  assign chk_ar_spare = ar_t'(u_ar.spare_r);
+
+  always_comb begin
+    chk_issued_sum = '0;
+    chk_order_sum = '0;
+    chk_entries = '0;
+    chk_order_ok = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) chk_entries = chk_entries + (COUNT_W + 1)'(entry_valid_r[e]);
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+      chk_ar_held[c] = COUNT_W'(u_ar.count_r != '0 && chk_ar_head.id == AXI_ID_W'(c)) +
+                       COUNT_W'(u_ar.count_r == 2'd2 && chk_ar_spare.id == AXI_ID_W'(c));
+      chk_issued_sum = chk_issued_sum + (COUNT_W + 2)'(issued_r[c]);
+      chk_order_sum = chk_order_sum + (COUNT_W + 2)'(order_count_r[c]);
+      if (order_count_r[c] != issued_r[c] + chk_ar_held[c] || issued_r[c] > order_count_r[c]) begin
+        chk_order_ok = 1'b0;
+      end
+    end
+    chk_ar_ok = u_ar.count_r <= 2'd2 &&
+                (u_ar.count_r == '0 || 32'(chk_ar_head.id) < NUM_RD_CLIENTS) &&
+                (u_ar.count_r != 2'd2 || 32'(chk_ar_spare.id) < NUM_RD_CLIENTS);
+  end
 `endif
 
 `ifdef FORMAL
@@ -442,6 +477,10 @@ module pv_mem_rd
       if (grant) assert (grant_req.valid);
       if (r_fire && i_run) assert (r_matched && r_last_ok);
       if (past_valid_r && past_ar_wait_r) assert (o_axi_arvalid && (ar_out == past_ar_r));
+      assert ((COUNT_W + 2)'(in_flight_r) == chk_issued_sum);
+      assert (chk_order_ok);
+      assert (chk_order_sum <= (COUNT_W + 2)'(chk_entries));
+      assert (chk_ar_ok);
     end
   end
 `endif
@@ -484,6 +523,22 @@ module pv_mem_rd
     @(posedge i_clk) disable iff (!i_rst_n) !i_run |-> !grant && (o_rd_ready == '0);
   endproperty
   assert property (p_quiet);
+
+  // Issued reads, AR stage and entries in use agree
+  property p_in_flight_sum;
+    @(posedge i_clk) disable iff (!i_rst_n) (COUNT_W + 2)'(in_flight_r) == chk_issued_sum;
+  endproperty
+  assert property (p_in_flight_sum);
+
+  property p_order_count;
+    @(posedge i_clk) disable iff (!i_rst_n) chk_order_ok && chk_ar_ok;
+  endproperty
+  assert property (p_order_count);
+
+  property p_entries_used;
+    @(posedge i_clk) disable iff (!i_rst_n) chk_order_sum <= (COUNT_W + 2)'(chk_entries);
+  endproperty
+  assert property (p_entries_used);
 `endif
 
 `ifdef PV_MEM_RD_CHECK

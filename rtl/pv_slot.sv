@@ -501,6 +501,14 @@ module pv_slot
   logic       [NUM_STAGES:1] chk_follows;
   logic                      chk_together;
   logic                      chk_bank_ok;
+  logic       [NUM_STAGES:1] chk_mirror;
+  logic       [NUM_STAGES:1] chk_prev_ok;
+  logic       [NUM_STAGES:1] chk_next_ok;
+  logic       [NUM_STAGES:1] chk_expect_ok;
+  logic                      chk_in_line;
+  logic                      chk_youngest_ok;
+  logic                      chk_idle_ok;
+  logic                      chk_cut;
 
   assign chk_stage = {o_s4, o_s3, o_s2, o_s1};
 
@@ -547,6 +555,62 @@ module pv_slot
     chk_bank_ok = !chk_past_r || ((o_bank != chk_bank_r) == o_s1.start);
   end
 
+  // Derive the invariants behind them
+  // A stage has not yet taken the positions in front of its own, nor its own position in the
+  // cycle of its start. The oldest of them is the macroblock it takes next.
+  always_comb begin
+    logic    have;
+    mb_idx_t younger_idx;
+    logic    untaken_any;
+    mb_idx_t untaken_idx;
+    int      stage_pos;
+
+    chk_in_line = 1'b1;
+    have = 1'b0;
+    younger_idx = '0;
+    for (int p = 0; p < NUM_POS; p++) begin
+      if (pos_r[p].valid) begin
+        if (have && pos_r[p].mb_idx + mb_idx_t'(1) != younger_idx) chk_in_line = 1'b0;
+        have = 1'b1;
+        younger_idx = pos_r[p].mb_idx;
+      end
+    end
+
+    chk_youngest_ok = 1'b1;
+    for (int p = NUM_POS - 1; p >= 0; p--) begin
+      if (pos_r[p].valid) chk_youngest_ok = pos_r[p].mb_idx + mb_idx_t'(1) == next_idx_r;
+    end
+    // Only a stop or a discard below the next entry leaves a gap behind the youngest entry
+    chk_cut = stop_r || (discard_r && next_idx_r > discard_idx_r);
+    if (chk_cut) chk_youngest_ok = 1'b1;
+
+    chk_idle_ok = !(frame_req_r && active_r);
+    for (int p = 0; p < NUM_POS; p++) begin
+      if (!active_r && pos_r[p].valid) chk_idle_ok = 1'b0;
+    end
+
+    for (int k = 1; k <= NUM_STAGES; k++) begin
+      stage_pos = POS_S1 + k - 1;
+      chk_mirror[k] = chk_stage[k].bubble == !pos_r[stage_pos].valid &&
+                      (chk_stage[k].bubble || chk_stage[k].mb_idx == pos_r[stage_pos].mb_idx);
+      chk_prev_ok[k] = chk_stage[k].start ||
+                       (chk_prev_valid_r[k] == !chk_stage[k].bubble &&
+                        (chk_stage[k].bubble || chk_prev_idx_r[k] == chk_stage[k].mb_idx));
+      chk_expect_ok[k] = !expect_r[k-1] || pos_r[stage_pos].valid;
+
+      untaken_any = 1'b0;
+      untaken_idx = '0;
+      for (int p = 0; p < NUM_POS; p++) begin
+        if (pos_r[p].valid && (p < stage_pos || (p == stage_pos && chk_stage[k].start))) begin
+          untaken_any = 1'b1;
+          untaken_idx = pos_r[p].mb_idx;
+        end
+      end
+      if (untaken_any) chk_next_ok[k] = untaken_idx == chk_next_idx_r[k];
+      else chk_next_ok[k] = chk_cut || o_frame_start || next_idx_r == chk_next_idx_r[k];
+    end
+  end
+
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
     if (i_rst_n && chk_past_r) begin
@@ -557,6 +621,13 @@ module pv_slot
       end
       assert (chk_together);
       assert (chk_bank_ok);
+      assert (chk_mirror == '1);
+      assert (chk_prev_ok == '1);
+      assert (chk_next_ok == '1);
+      assert (chk_expect_ok == '1);
+      assert (chk_in_line);
+      assert (chk_youngest_ok);
+      assert (chk_idle_ok);
     end
   end
 `else
@@ -578,6 +649,20 @@ module pv_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_bank_ok);
   a_go_when_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_go |-> o_frame_req);
+  a_mirror :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_past_r |-> chk_mirror == '1);
+  a_prev :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_past_r |-> chk_prev_ok == '1);
+  a_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_past_r |-> chk_next_ok == '1);
+  a_expect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_expect_ok == '1);
+  a_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_in_line);
+  a_youngest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_youngest_ok);
+  a_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_idle_ok);
 `endif
 `endif
   `undef PV_SLOT_CHECKS

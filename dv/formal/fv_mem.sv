@@ -245,6 +245,23 @@ module fv_mem
     b_err_r   <= i_axi_bresp[1];
   end
 
+  // Tie the harness counts to the block, so the checks hold over any number of cycles
+  always @(posedge i_clk) begin
+    if (i_rst_n && !init_r) begin
+      assert (since_r <= QUIET_W'(QUIET_CYCLES));
+      assert (32'(since_r) + 32'(u_mem.quiet_count_r) == QUIET_CYCLES);
+      assert (u_mem.run_r == running);
+      for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+        assert (rd_open_r[c] == u_mem.u_rd.issued_r[c]);
+      end
+
+      // Repeat the credit invariants of pv_mem_rd, which mem_credit removes with the unit checks
+      assert (7'(u_mem.u_rd.in_flight_r) == u_mem.u_rd.chk_issued_sum);
+      assert (u_mem.u_rd.chk_order_ok && u_mem.u_rd.chk_ar_ok);
+      assert (u_mem.u_rd.chk_order_sum <= 7'(u_mem.u_rd.chk_entries));
+    end
+  end
+
   // Check requests reach the bus in order and responses reach their client
   always @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin

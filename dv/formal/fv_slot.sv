@@ -155,54 +155,90 @@ module fv_slot
     end
   end
 
+  // Hold the invariants that carry the checks over any number of frames
+  always @(posedge i_clk) begin
+    if (i_rst_n && !init_r && u_slot.chk_past_r) begin
+      assert (u_slot.slot_last_r == slot_cycle_t'(SLOT - 1));
+      assert (u_slot.cycle_r < slot_cycle_t'(SLOT));
+      assert (u_slot.next_idx_r <= mb_idx_t'(MBS));
+      assert (u_slot.next_col_r < mb_col_t'(COLS));
+      assert (u_slot.next_idx_r == mb_idx_t'(u_slot.next_row_r) * mb_idx_t'(COLS) +
+              mb_idx_t'(u_slot.next_col_r));
+      assert (u_slot.issued_all_r == (u_slot.next_idx_r == mb_idx_t'(MBS)));
+      if (!ERRORS) assert (!error_r);
+      if (u_slot.discard_r || u_slot.stop_r) assert (error_r);
+      assert (active_r == (u_slot.active_r || frame_end));
+      for (int p = 0; p < 6; p++) begin
+        if (u_slot.pos_r[p].valid) begin
+          assert (u_slot.pos_r[p].mb_idx < mb_idx_t'(MBS));
+          assert (u_slot.pos_r[p].mb_col < mb_col_t'(COLS));
+          assert (u_slot.pos_r[p].mb_idx == mb_idx_t'(u_slot.pos_r[p].mb_row) * mb_idx_t'(COLS) +
+                  mb_idx_t'(u_slot.pos_r[p].mb_col));
+          assert (u_slot.pos_r[p].frame_last == (u_slot.pos_r[p].mb_idx == mb_idx_t'(MBS - 1)));
+        end
+      end
+      for (int k = 1; k <= NUM_STAGES; k++) begin
+        assert (u_slot.chk_next_idx_r[k] <= mb_idx_t'(MBS));
+        assert (count_r[k] == 4'(u_slot.chk_next_idx_r[k]));
+        if (busy_r[k]) assert (slot_cycle != '0 && !stage[k].bubble);
+        if (slot_cycle != '0 && u_slot.expect_r[k-1]) assert (busy_r[k]);
+        if (u_slot.chk_pending_r[k]) assert (busy_r[k]);
+        if (k < NUM_STAGES && !stage[k].start) begin
+          assert (buf_valid_r[bank][k] == !stage[k].bubble);
+          if (!stage[k].bubble) assert (buf_idx_r[bank][k] == stage[k].mb_idx);
+        end
+      end
+    end
+  end
+
   // Reach the end of a whole frame
   always @(posedge i_clk) begin
     if (i_rst_n && !init_r) cover (frame_end && !error_r);
   end
 
   pv_slot u_slot (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_cfg          (i_cfg),
-      .i_frame        (i_frame),
-      .o_frame_req    (frame_req),
-      .i_frame_go     (i_frame_go),
-      .i_rows_ready   (i_rows_ready),
-      .o_frame_end    (frame_end),
-      .o_force_idr    (force_idr),
-      .o_frame_start  (frame_start),
-      .o_pre          (pre),
-      .o_s1           (s1),
-      .o_s2           (s2),
-      .o_s3           (s3),
-      .o_s4           (s4),
-      .o_slot_cycle   (slot_cycle),
-      .o_slot_num     (slot_num),
-      .o_bank         (bank),
-      .i_s1_done      (done[1]),
-      .i_s2_done      (done[2]),
-      .i_s3_done      (done[3]),
-      .i_s4_done      (done[4]),
-      .i_rd_err       (i_rd_err),
-      .i_rec_wr_err   (i_rec_wr_err),
-      .i_rec_overflow (i_rec_overflow),
-      .i_rec_idle     (i_rec_idle),
-      .i_bs_abort     (i_bs_abort),
-      .i_bs_wr_err    (i_bs_wr_err),
-      .i_bs_row_done  (i_bs_row_done),
-      .i_bs_frame_done(i_bs_frame_done),
-      .i_mb_bits_valid(i_mb_bits_valid),
-      .i_mb_bits      (i_mb_bits),
-      .i_coder_cost   ('0),
-      .o_escape       (),
-      .i_coder_final  ('0),
-      .i_ring_wrptr   ('0),
-      .o_s2_force_skip(),
-      .o_filler_bytes (),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (i_cfg),
+      .i_frame          (i_frame),
+      .o_frame_req      (frame_req),
+      .i_frame_go       (i_frame_go),
+      .i_rows_ready     (i_rows_ready),
+      .o_frame_end      (frame_end),
+      .o_force_idr      (force_idr),
+      .o_frame_start    (frame_start),
+      .o_pre            (pre),
+      .o_s1             (s1),
+      .o_s2             (s2),
+      .o_s3             (s3),
+      .o_s4             (s4),
+      .o_slot_cycle     (slot_cycle),
+      .o_slot_num       (slot_num),
+      .o_bank           (bank),
+      .i_s1_done        (done[1]),
+      .i_s2_done        (done[2]),
+      .i_s3_done        (done[3]),
+      .i_s4_done        (done[4]),
+      .i_rd_err         (i_rd_err),
+      .i_rec_wr_err     (i_rec_wr_err),
+      .i_rec_overflow   (i_rec_overflow),
+      .i_rec_idle       (i_rec_idle),
+      .i_bs_abort       (i_bs_abort),
+      .i_bs_wr_err      (i_bs_wr_err),
+      .i_bs_row_done    (i_bs_row_done),
+      .i_bs_frame_done  (i_bs_frame_done),
+      .i_mb_bits_valid  (i_mb_bits_valid),
+      .i_mb_bits        (i_mb_bits),
+      .i_coder_cost     ('0),
+      .o_escape         (),
+      .i_coder_final    ('0),
+      .i_ring_wrptr     ('0),
+      .o_s2_force_skip  (),
+      .o_filler_bytes   (),
       .o_last_frame_bits(),
-      .i_rec          ('0),
-      .o_rec          (),
-      .o_events       (events)
+      .i_rec            ('0),
+      .o_rec            (),
+      .o_events         (events)
   );
 
 endmodule

@@ -1,16 +1,15 @@
-# Bounded from reset at 24 steps. All 16 read credits can be in use at step 22,
-# and a read beyond them would be counted by step 23.
+# Unbounded by k-induction over 6 steps, for the read credit count alone
 [options]
-mode bmc
-depth 24
+mode prove
+depth 6
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DFORMAL --top fv_mem -G FILL_FIRST=1 pv_pkg.sv pv_ram_1r1w.sv pv_fifo.sv pv_mem_stage.sv pv_mem_rd.sv pv_mem_wr.sv pv_mem.sv fv_mem.sv
 prep -top fv_mem
-# Keep only the credit count here, because mem_route runs the unit checks
+# Keep only the credit count and its invariants here, because mem_route runs the unit checks
 chformal -assert -remove a:src=pv_mem*
 memory_map
 

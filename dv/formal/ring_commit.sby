@@ -1,7 +1,7 @@
-# Bounded at 24 cycles, from reset
+# Unbounded by k-induction over 8 steps
 [options]
-mode bmc
-depth 24
+mode prove
+depth 8
 
 [engines]
 smtbmc yices

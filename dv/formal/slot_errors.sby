@@ -1,11 +1,10 @@
-# Bounded from reset at 37 steps with read, reconstruction and overflow errors allowed.
-# A whole 4x2 frame can end at step 36.
+# Unbounded by k-induction over 6 steps
 [options]
-mode bmc
-depth 37
+mode prove
+depth 6
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DFORMAL --top fv_slot -G ERRORS=1 pv_pkg.sv pv_slot_rc.sv pv_slot_escape.sv pv_slot.sv fv_slot.sv
