@@ -425,17 +425,17 @@ module pv_mem_rd
   // Derive the invariants behind the credit limit
   // A granted read waits in the AR stage until it is issued, and it holds its entry until its
   // last beat, so the issued reads never outnumber the entries in use.
-  logic [COUNT_W-1:0] chk_ar_held    [NUM_RD_CLIENTS];
-  logic [COUNT_W+1:0] chk_issued_sum;
-  logic [COUNT_W+1:0] chk_order_sum;
-  logic [  COUNT_W:0] chk_entries;
-  logic               chk_order_ok;
-  logic               chk_ar_ok;
-  ar_t                chk_ar_head;
-  ar_t                chk_ar_spare;
+  logic [ COUNT_W-1:0] chk_ar_held     [NUM_RD_CLIENTS];
+  logic [ COUNT_W+1:0] chk_issued_sum;
+  logic [ COUNT_W+1:0] chk_order_sum;
+  logic [   COUNT_W:0] chk_entries;
+  logic                chk_order_ok;
+  logic                chk_ar_ok;
+  logic [AXI_ID_W-1:0] chk_ar_head_id;
+  logic [AXI_ID_W-1:0] chk_ar_spare_id;
 
-  assign chk_ar_head  = ar_t'(u_ar.head_r);
-  assign chk_ar_spare = ar_t'(u_ar.spare_r);
+  assign chk_ar_head_id  = u_ar.head_r[AR_W-1-:AXI_ID_W];
+  assign chk_ar_spare_id = u_ar.spare_r[AR_W-1-:AXI_ID_W];
 
   always_comb begin
     chk_issued_sum = '0;
@@ -444,8 +444,8 @@ module pv_mem_rd
     chk_order_ok = 1'b1;
     for (int e = 0; e < ENTRIES; e++) chk_entries = chk_entries + (COUNT_W + 1)'(entry_valid_r[e]);
     for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
-      chk_ar_held[c] = COUNT_W'(u_ar.count_r != '0 && chk_ar_head.id == AXI_ID_W'(c)) +
-                       COUNT_W'(u_ar.count_r == 2'd2 && chk_ar_spare.id == AXI_ID_W'(c));
+      chk_ar_held[c] = COUNT_W'(u_ar.count_r != '0 && chk_ar_head_id == AXI_ID_W'(c)) +
+                       COUNT_W'(u_ar.count_r == 2'd2 && chk_ar_spare_id == AXI_ID_W'(c));
       chk_issued_sum = chk_issued_sum + (COUNT_W + 2)'(issued_r[c]);
       chk_order_sum = chk_order_sum + (COUNT_W + 2)'(order_count_r[c]);
       if (order_count_r[c] != issued_r[c] + chk_ar_held[c] || issued_r[c] > order_count_r[c]) begin
@@ -453,8 +453,8 @@ module pv_mem_rd
       end
     end
     chk_ar_ok = u_ar.count_r <= 2'd2 &&
-                (u_ar.count_r == '0 || 32'(chk_ar_head.id) < NUM_RD_CLIENTS) &&
-                (u_ar.count_r != 2'd2 || 32'(chk_ar_spare.id) < NUM_RD_CLIENTS);
+                (u_ar.count_r == '0 || 32'(chk_ar_head_id) < NUM_RD_CLIENTS) &&
+                (u_ar.count_r != 2'd2 || 32'(chk_ar_spare_id) < NUM_RD_CLIENTS);
   end
 `endif
 
