@@ -778,8 +778,10 @@ bursts and NAL units in pv_cabac_ring, of the requests and beats in
 pv_dbf_wbuf, of the W order in pv_mem_wr and of the descriptors in pv_ctl. It
 takes one push and gives one pop in every cycle at any depth and width.
 
-An array of up to 4,096 bits (``DEPTH * WIDTH``) is kept in flops, and the
-head is read through a multiplexer on the read pointer. A larger array sits in
+An array of up to 4,096 bits (``DEPTH * WIDTH``) is kept in flops. A copy of
+the head is kept in its own register and reloaded from the array at each pop,
+so ``o_data`` leaves a flop and ``i_pop`` only selects what that register
+loads. A larger array sits in
 the RAM wrapper ``pv_ram_1r1w`` (see the RAMs section of ``syn/README.rst``),
 behind three registered skid entries that hide its read cycle. The RAM is read
 whenever it holds an entry and the skid entries have room, counting the read in
@@ -787,7 +789,8 @@ flight, so the read enable depends on registered state only and ``i_pop`` never
 reaches a macro pin. A push goes straight into the skid entries while the RAM
 holds nothing and they have room, and into the RAM otherwise. The skid entries
 then stay at least two entries ahead of the RAM, so a pop never waits for a
-read. A read and a write of one RAM address never fall in the same cycle.
+read. ``o_data`` is selected from the three skid registers by a registered
+pointer. A read and a write of one RAM address never fall in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -815,7 +818,8 @@ read. A read and a write of one RAM address never fall in the same cycle.
 The earlier pv_fifo gave one entry every second cycle. No user was sized or
 scheduled around that rate, and none was changed for the new one. The record
 FIFO of pv_cabac_coder now hands a record to the put stage in every cycle, the
-W order of pv_mem_wr starts the next burst in the cycle after WLAST, and the
+W order of pv_mem_wr lets the first beat of a burst be taken in the cycle after
+the last beat of the burst before, and the
 beat FIFOs of pv_dbf_wbuf and pv_cabac_ring can send a W beat in every cycle.
 The 128 beats and 32 requests of the pv_dbf write buffer, the depth of 4 of the
 W order and of the descriptor queue, and the 32 entries of the ring writer

@@ -39,17 +39,27 @@ module pv_fifo #(
   assign o_count = count_r;
   assign o_full  = (32'(count_r) == DEPTH);
 
+  function automatic logic [ADDR_W-1:0] ptr_step(logic [ADDR_W-1:0] ptr);
+    return (32'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
   if (!USE_RAM) begin : g_flops
-    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [ WIDTH-1:0] mem_r     [DEPTH];
+    logic [ WIDTH-1:0] head_r;
+    logic [ADDR_W-1:0] rd_next_r;
 
     // Advance the pointers
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        wr_ptr_r <= '0;
-        rd_ptr_r <= '0;
+        wr_ptr_r  <= '0;
+        rd_ptr_r  <= '0;
+        rd_next_r <= ptr_step('0);
       end else begin
-        if (push) wr_ptr_r <= (32'(wr_ptr_r) == DEPTH - 1) ? '0 : wr_ptr_r + 1'b1;
-        if (pop) rd_ptr_r <= (32'(rd_ptr_r) == DEPTH - 1) ? '0 : rd_ptr_r + 1'b1;
+        if (push) wr_ptr_r <= ptr_step(wr_ptr_r);
+        if (pop) begin
+          rd_ptr_r  <= rd_next_r;
+          rd_next_r <= ptr_step(rd_next_r);
+        end
       end
     end
 
@@ -57,8 +67,34 @@ module pv_fifo #(
       if (push) mem_r[wr_ptr_r] <= i_data;
     end
 
-    assign o_data  = mem_r[rd_ptr_r];
+    // Keep a copy of the head in a register, so o_data leaves a flop
+    always_ff @(posedge i_clk) begin
+      if (pop && count_r > COUNT_W'(1)) head_r <= mem_r[rd_next_r];
+      else if (push && count_r == COUNT_W'(pop)) head_r <= i_data;
+    end
+
+    assign o_data  = head_r;
     assign o_empty = (count_r == '0);
+
+`ifdef FORMAL
+    // Head copy and read pointers
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n) begin
+        assert (rd_next_r == ptr_step(rd_ptr_r));
+        if (count_r != '0) assert (head_r == mem_r[rd_ptr_r]);
+      end
+    end
+`endif
+
+`ifndef SYNTHESIS
+    // Head copy and read pointers
+    property p_head_copy;
+      @(posedge i_clk) disable iff (!i_rst_n) rd_next_r == ptr_step(
+          rd_ptr_r
+      ) && (count_r == '0 || head_r == mem_r[rd_ptr_r]);
+    endproperty
+    assert property (p_head_copy);
+`endif
 
   end else begin : g_ram
     // The RAM read takes a cycle, so up to SKID entries wait in registers in front of it.
@@ -117,8 +153,8 @@ module pv_fifo #(
         skid_tail_r    <= '0;
         skid_count_r   <= '0;
       end else begin
-        if (ram_wr_en) wr_ptr_r <= (32'(wr_ptr_r) == DEPTH - 1) ? '0 : wr_ptr_r + 1'b1;
-        if (ram_rd_en) rd_ptr_r <= (32'(rd_ptr_r) == DEPTH - 1) ? '0 : rd_ptr_r + 1'b1;
+        if (ram_wr_en) wr_ptr_r <= ptr_step(wr_ptr_r);
+        if (ram_rd_en) rd_ptr_r <= ptr_step(rd_ptr_r);
         ram_count_r    <= ram_count_r + COUNT_W'(ram_wr_en) - COUNT_W'(ram_rd_en);
         ram_rd_valid_r <= ram_rd_en;
         skid_head_r    <= skid_step(skid_head_r, 2'(pop));
