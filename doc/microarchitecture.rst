@@ -825,6 +825,14 @@ The 128 beats and 32 requests of the pv_dbf write buffer, the depth of 4 of the
 W order and of the descriptor queue, and the 32 entries of the ring writer
 queues are unchanged.
 
+``make test-fifo`` runs seven shapes against a reference queue: 5x8 and 1x65
+in flops, 4x16 and 9x16 on the RAM wrapper in flops, and 32x145, 128x129 and
+300x50 on register file macros. Each sees random pushes and pops at full
+rate, full and empty phases, a push and a pop together at every fill level,
+resets under traffic and an access in the first cycle after each reset, and
+the flags, count and head are compared in every cycle. The ``fifo_order``
+proof (see ``dv/formal/README.rst``) covers order and count for all time.
+
 Reset
 -----
 

@@ -317,11 +317,13 @@ module fv_mem
     end
   end
 
-  // Reach a delivered read burst, a delivered write response and the credit limit
+  // Reach a delivered read burst, a delivered write response, a full W order queue and the
+  // credit limit
   always @(posedge i_clk) begin
     if (i_rst_n && !init_r && !FILL_FIRST) begin
       cover (r_taken_r && r_last_r);
       cover (b_taken_r);
+      cover (u_mem.u_wr.order_full);
     end
     if (i_rst_n && !init_r && FILL_FIRST) cover (rd_total == COUNT_W'(MAX_READS_IN_FLIGHT));
   end
