@@ -825,9 +825,9 @@ The 128 beats and 32 requests of the pv_dbf write buffer, the depth of 4 of the
 W order and of the descriptor queue, and the 32 entries of the ring writer
 queues are unchanged. Outside the cycles in which the testbench holds the bus
 back, ``make test-cabac`` counts 1,321 cycles of element work held by a full
-record FIFO, against 1,482 with the earlier FIFO. While the bus is held back,
-the coder now stops at the full record FIFO instead of further down the path,
-so the total rises from 2,184 to 6,208 cycles. The coder rate is unchanged.
+record FIFO, against 1,482 with the earlier FIFO. Counting the cycles in
+which the bus is held back, the total is 6,208 against 2,184. The coder rate
+of 1.000 bins per cycle is unchanged.
 
 ``make test-fifo`` runs seven shapes against a reference queue: 5x8 and 1x65
 in flops, 4x16 and 9x16 on the RAM wrapper in flops, and 32x145, 128x129 and
