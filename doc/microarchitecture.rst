@@ -500,7 +500,7 @@ are empty goes straight into the output buffer and can be popped in the next
 cycle.
 
 The CABAC coder codes one bin per cycle. ``make test-cabac`` measures 1.000
-bins per cycle (150,832 bins in as many cycles) over the cycles in which the
+bins per cycle (151,250 bins in as many cycles) over the cycles in which the
 coder holds element, block or coefficient tokens and the packer does not hold
 it back, and fails on any such cycle without a bin. Two tokens have no bin of
 their own and are taken together with a neighbour:
@@ -913,6 +913,73 @@ both schedules inside the S3 budget.
    * - Cells, flops
      - 219,815 and 17,207 (``make synth UNIT=pv_xfm_blk8 BUILD=build/area
        SYN_ABC_AREA=1``, area-optimized trial without a timing sign-off)
+
+Shared FIFO
+-----------
+
+pv_fifo is the queue of the coder's records in pv_cabac_coder, of the beats,
+bursts and NAL units in pv_cabac_ring, of the requests and beats in
+pv_dbf_wbuf, of the W order in pv_mem_wr and of the descriptors in pv_ctl. It
+takes one push and gives one pop in every cycle at any depth and width.
+
+An array of up to 4,096 bits (``DEPTH * WIDTH``) is kept in flops. A copy of
+the head is kept in its own register and reloaded from the array at each pop,
+so ``o_data`` leaves a flop and ``i_pop`` only selects what that register
+loads. A larger array sits in
+the RAM wrapper ``pv_ram_1r1w`` (see the RAMs section of ``syn/README.rst``),
+behind three registered skid entries that hide its read cycle. The RAM is read
+whenever it holds an entry and the skid entries have room, counting the read in
+flight, so the read enable depends on registered state only and ``i_pop`` never
+reaches a macro pin. A push goes straight into the skid entries while the RAM
+holds nothing and they have room, and into the RAM otherwise. The skid entries
+then stay at least two entries ahead of the RAM, so a pop never waits for a
+read. ``o_data`` is selected from the three skid registers by a registered
+pointer. A read and a write of one RAM address never fall in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal or event
+     - Behaviour
+   * - push into an empty FIFO
+     - the entry is on ``o_data`` and ``o_empty`` is low in the next cycle
+   * - ``o_count``
+     - registered, counts every entry from the cycle after its push to the
+       cycle of its pop
+   * - ``o_empty``
+     - exactly ``o_count == 0``, so ``o_data`` holds the head whenever an
+       entry is stored
+   * - ``o_full``
+     - exactly ``o_count == DEPTH``. A pop in a full cycle does not make room
+       for a push in the same cycle
+   * - push while full, pop while empty
+     - ignored by the FIFO and flagged by an assertion, so the users must never
+       do either
+   * - reset
+     - synchronous, empties the FIFO without clearing the array. A push in the
+       first cycle after reset is taken
+
+The earlier pv_fifo gave one entry every second cycle. No user was sized or
+scheduled around that rate, and none was changed for the new one. The record
+FIFO of pv_cabac_coder now hands a record to the put stage in every cycle, the
+W order of pv_mem_wr lets the first beat of a burst be taken in the cycle after
+the last beat of the burst before, and the
+beat FIFOs of pv_dbf_wbuf and pv_cabac_ring can send a W beat in every cycle.
+The 128 beats and 32 requests of the pv_dbf write buffer, the depth of 4 of the
+W order and of the descriptor queue, and the 32 entries of the ring writer
+queues are unchanged. Outside the cycles in which the testbench holds the bus
+back, ``make test-cabac`` counts 1,321 cycles of element work held by a full
+record FIFO, against 1,482 with the earlier FIFO. Counting the cycles in
+which the bus is held back, the total is 6,208 against 2,184. The coder rate
+of 1.000 bins per cycle is unchanged.
+
+``make test-fifo`` runs seven shapes against a reference queue: 5x8 and 1x65
+in flops, 4x16 and 9x16 on the RAM wrapper in flops, and 32x145, 128x129 and
+300x50 on register file macros. Each sees random pushes and pops at full
+rate, full and empty phases, a push and a pop together at every fill level,
+resets under traffic and an access in the first cycle after each reset, and
+the flags, count and head are compared in every cycle. The ``fifo_order``
+proof (see ``dv/formal/README.rst``) covers order and count for all time.
 
 Reset
 -----
