@@ -647,8 +647,10 @@ class Picture:
             writer.ue(25 + intra_offset)
             writer.align_zero()
             for plane in rec['recon']:
-                for sample in plane.ravel():
-                    writer.put(int(sample), 8)
+                samples = np.asarray(plane).ravel()
+                if samples.min() < 0 or samples.max() > 255:
+                    raise ValueError('I_PCM sample outside 0 to 255')
+                writer.put_bytes(samples.astype(np.uint8).tobytes())
             return
 
         # Write the macroblock header

@@ -41,11 +41,39 @@ def _clip1(values):
 
 
 def _tap_rows(area, count):
-    return sum(tap * area[k:k + count] for k, tap in enumerate(TAPS))
+    return sum(tap * area[..., k:k + count, :] for k, tap in enumerate(TAPS))
 
 
 def _tap_cols(area, count):
-    return sum(tap * area[:, k:k + count] for k, tap in enumerate(TAPS))
+    return sum(tap * area[..., k:k + count] for k, tap in enumerate(TAPS))
+
+
+def _area_planes(area, width, height):
+    """All 16 quarter-sample positions from (..., height + 5, width + 5) areas, which start two
+    samples above and left of the block. Returns (..., 4, 4, height, width)."""
+    b1 = _tap_cols(area, width)
+    h1 = _tap_rows(area, height)
+    j1 = _tap_rows(b1, height)
+    full = area[..., 2:2 + height, 2:2 + width]
+    right = area[..., 2:2 + height, 3:3 + width]
+    below = area[..., 3:3 + height, 2:2 + width]
+    b = _clip1((b1[..., 2:2 + height, :] + 16) >> 5)
+    s = _clip1((b1[..., 3:3 + height, :] + 16) >> 5)
+    h = _clip1((h1[..., 2:2 + width] + 16) >> 5)
+    m = _clip1((h1[..., 3:3 + width] + 16) >> 5)
+    j = _clip1((j1 + 512) >> 10)
+
+    # Average into quarter samples
+    def average(p, q):
+        return (p + q + 1) >> 1
+
+    rows = [
+        [full, average(full, b), b, average(right, b)],
+        [average(full, h), average(b, h), average(b, j), average(b, m)],
+        [h, average(h, j), j, average(j, m)],
+        [average(below, h), average(h, s), average(j, s), average(m, s)],
+    ]
+    return np.stack([np.stack(row, axis=-3) for row in rows], axis=-4)
 
 
 def fraction_planes(picture, x, y, width, height):
@@ -53,31 +81,14 @@ def fraction_planes(picture, x, y, width, height):
 
     Entry [yf, xf, r, c] is the prediction of the sample at (x + c + xf / 4, y + r + yf / 4).
     """
-    area = clamped_area(picture, x - 2, y - 2, width + 5, height + 5)
+    return _area_planes(clamped_area(picture, x - 2, y - 2, width + 5, height + 5), width, height)
 
-    # Filter half samples
-    b1 = _tap_cols(area, width)
-    h1 = _tap_rows(area, height)
-    j1 = _tap_rows(b1, height)
-    full = area[2:2 + height, 2:2 + width]
-    right = area[2:2 + height, 3:3 + width]
-    below = area[3:3 + height, 2:2 + width]
-    b = _clip1((b1[2:2 + height] + 16) >> 5)
-    s = _clip1((b1[3:3 + height] + 16) >> 5)
-    h = _clip1((h1[:, 2:2 + width] + 16) >> 5)
-    m = _clip1((h1[:, 3:3 + width] + 16) >> 5)
-    j = _clip1((j1 + 512) >> 10)
 
-    # Average into quarter samples
-    def average(p, q):
-        return (p + q + 1) >> 1
-
-    return np.stack([
-        np.stack([full, average(full, b), b, average(right, b)]),
-        np.stack([average(full, h), average(b, h), average(b, j), average(b, m)]),
-        np.stack([h, average(h, j), j, average(j, m)]),
-        np.stack([average(below, h), average(h, s), average(j, s), average(m, s)]),
-    ])
+def clamped_areas(picture, xs, ys, width, height):
+    """clamped_area of every (x, y) in the sequences xs and ys, stacked"""
+    rows = np.clip(np.asarray(ys)[:, np.newaxis] + np.arange(height), 0, picture.shape[0] - 1)
+    cols = np.clip(np.asarray(xs)[:, np.newaxis] + np.arange(width), 0, picture.shape[1] - 1)
+    return np.asarray(picture, dtype=np.int64)[rows[:, :, np.newaxis], cols[:, np.newaxis, :]]
 
 
 def interpolate_luma(picture, x, y, mv, width=4, height=4):
@@ -86,14 +97,31 @@ def interpolate_luma(picture, x, y, mv, width=4, height=4):
     return planes[mv[1] & 3, mv[0] & 3]
 
 
+def _uniform(refs, mvs):
+    return len(set(refs)) == 1 and len({tuple(mv) for mv in mvs}) == 1
+
+
 def predict_luma(references, col, row, refs, mvs):
     """16x16 luma prediction from the quadrant references and the 16 block vectors"""
+    if _uniform(refs, mvs):
+        return interpolate_luma(references[refs[0]], 16 * col, 16 * row, mvs[0], 16, 16)
+
+    # Interpolate every block at once, per reference
     prediction = np.zeros((16, 16), dtype=np.int64)
-    for block in range(16):
-        bx, by = 4 * (block % 4), 4 * (block // 4)
-        quadrant = 2 * (by // 8) + bx // 8
-        prediction[by:by + 4, bx:bx + 4] = interpolate_luma(
-            references[refs[quadrant]], 16 * col + bx, 16 * row + by, mvs[block])
+    blocks = np.arange(16)
+    block_x = 4 * (blocks % 4)
+    block_y = 4 * (blocks // 4)
+    block_refs = np.array([refs[2 * (y // 8) + x // 8] for x, y in zip(block_x, block_y)])
+    mv_x = np.array([int(mv[0]) for mv in mvs])
+    mv_y = np.array([int(mv[1]) for mv in mvs])
+    for ref in sorted(set(block_refs.tolist())):
+        members = blocks[block_refs == ref]
+        areas = clamped_areas(references[ref], 16 * col + block_x[members] + (mv_x[members] >> 2) - 2,
+                              16 * row + block_y[members] + (mv_y[members] >> 2) - 2, 9, 9)
+        planes = _area_planes(areas, 4, 4)
+        samples = planes[np.arange(len(members)), mv_y[members] & 3, mv_x[members] & 3]
+        for block, values in zip(members, samples):
+            prediction[block_y[block]:block_y[block] + 4, block_x[block]:block_x[block] + 4] = values
     return prediction
 
 
@@ -110,15 +138,34 @@ def predict_chroma(references, col, row, refs, mvs):
 
     references holds one (Cb, Cr) pair per reference index.
     """
+    if _uniform(refs, mvs):
+        return [interpolate_chroma(references[refs[0]][component], 8 * col, 8 * row,
+                                   (int(mvs[0][0]), int(mvs[0][1])), 8, 8)
+                for component in range(2)]
+
+    # Interpolate every 2x2 block at once, per reference
+    blocks = np.arange(16)
+    block_x = 2 * (blocks % 4)
+    block_y = 2 * (blocks // 4)
+    block_refs = np.array([refs[2 * (y // 4) + x // 4] for x, y in zip(block_x, block_y)])
+    mv_x = np.array([int(mv[0]) for mv in mvs])
+    mv_y = np.array([int(mv[1]) for mv in mvs])
+    x_frac = (mv_x & 7)[:, np.newaxis, np.newaxis]
+    y_frac = (mv_y & 7)[:, np.newaxis, np.newaxis]
     predictions = []
     for component in range(2):
         prediction = np.zeros((8, 8), dtype=np.int64)
-        for block in range(16):
-            bx, by = 2 * (block % 4), 2 * (block // 4)
-            quadrant = 2 * (by // 4) + bx // 4
-            plane = references[refs[quadrant]][component]
-            prediction[by:by + 2, bx:bx + 2] = interpolate_chroma(
-                plane, 8 * col + bx, 8 * row + by, mvs[block])
+        for ref in sorted(set(block_refs.tolist())):
+            members = blocks[block_refs == ref]
+            area = clamped_areas(references[ref][component],
+                                 8 * col + block_x[members] + (mv_x[members] >> 3),
+                                 8 * row + block_y[members] + (mv_y[members] >> 3), 3, 3)
+            xf, yf = x_frac[members], y_frac[members]
+            samples = ((8 - xf) * (8 - yf) * area[:, :-1, :-1] + xf * (8 - yf) * area[:, :-1, 1:]
+                       + (8 - xf) * yf * area[:, 1:, :-1] + xf * yf * area[:, 1:, 1:] + 32) >> 6
+            for block, values in zip(members, samples):
+                prediction[block_y[block]:block_y[block] + 2,
+                           block_x[block]:block_x[block] + 2] = values
         predictions.append(prediction)
     return predictions
 
@@ -199,6 +246,71 @@ def refine_partition(picture, source, col, row, part, vector, mvp, lam):
     return _Refiner(picture, source, col, row).refine(part, vector, mvp, lam)
 
 
+def _partition_entries():
+    """Partition and 4x4 block of every (partition, block) pair, partitions in order"""
+    parts, blocks, starts = [], [], []
+    for part, (px, py, width, height) in enumerate(PARTITIONS):
+        starts.append(len(parts))
+        for y in range(py, py + height, 4):
+            for x in range(px, px + width, 4):
+                parts.append(part)
+                blocks.append(4 * (y // 4) + x // 4)
+    return np.array(parts), np.array(blocks), np.array(starts)
+
+
+_ENTRY_PARTS, _ENTRY_BLOCKS, _PART_STARTS = _partition_entries()
+_ENTRY_X = 4 * (_ENTRY_BLOCKS % 4)
+_ENTRY_Y = 4 * (_ENTRY_BLOCKS // 4)
+_STEP_X = np.array([i for j in (-1, 0, 1) for i in (-1, 0, 1)])
+_STEP_Y = np.array([j for j in (-1, 0, 1) for i in (-1, 0, 1)])
+_BLOCK_OFFSETS = np.arange(4)
+
+
+def _refine_reference(picture, source_blocks, col, row, vectors, mvp, lam):
+    """Half and quarter steps of all 41 partitions on one reference at once
+
+    vectors holds the integer result of each partition in whole samples. The prediction of a
+    candidate is gathered 4x4 block by 4x4 block from the quarter-sample planes of its
+    partition's integer vector, and the SATD of a partition is the sum over its blocks, so
+    every cost and every first minimum is that of _Refiner.refine.
+    """
+    distinct = sorted(set(vectors))
+    plane_of = np.array([distinct.index(vector) for vector in vectors])
+    areas = clamped_areas(picture, [16 * col + x - 3 for x, _ in distinct],
+                          [16 * row + y - 3 for _, y in distinct], 22, 22)
+    planes = _area_planes(areas, 17, 17)
+
+    integer_x = np.array([x for x, _ in vectors])
+    integer_y = np.array([y for _, y in vectors])
+    best_x = 4 * integer_x
+    best_y = 4 * integer_y
+    entry_planes = plane_of[_ENTRY_PARTS]
+    entry_vx = integer_x[_ENTRY_PARTS]
+    entry_vy = integer_y[_ENTRY_PARTS]
+    sources = source_blocks[_ENTRY_BLOCKS]
+    for step in (2, 1):
+        # Candidates (9, 41) in the order of _candidates
+        cand_x = best_x[np.newaxis, :] + step * _STEP_X[:, np.newaxis]
+        cand_y = best_y[np.newaxis, :] + step * _STEP_Y[:, np.newaxis]
+        entry_x = cand_x[:, _ENTRY_PARTS]
+        entry_y = cand_y[:, _ENTRY_PARTS]
+        rows = _ENTRY_Y + (entry_y >> 2) - entry_vy + 1
+        cols = _ENTRY_X + (entry_x >> 2) - entry_vx + 1
+        predictions = planes[entry_planes[np.newaxis, :, np.newaxis, np.newaxis],
+                             (entry_y & 3)[:, :, np.newaxis, np.newaxis],
+                             (entry_x & 3)[:, :, np.newaxis, np.newaxis],
+                             rows[:, :, np.newaxis, np.newaxis] + _BLOCK_OFFSETS[:, np.newaxis],
+                             cols[:, :, np.newaxis, np.newaxis] + _BLOCK_OFFSETS]
+        satd = np.add.reduceat(satd4(sources - predictions), _PART_STARTS, axis=1)
+        costs = satd + lam * (mv_bits(cand_x - mvp[0]) + mv_bits(cand_y - mvp[1]))
+        index = np.argmin(costs, axis=0)
+        parts = np.arange(len(PARTITIONS))
+        best_x = cand_x[index, parts]
+        best_y = cand_y[index, parts]
+        best_cost = costs[index, parts]
+    return [[int(x), int(y), int(cost)] for x, y, cost in zip(best_x, best_y, best_cost)]
+
+
 def refine_macroblock(pictures, source, col, row, searches, lam):
     """Refine all 41 partitions on every active reference
 
@@ -206,14 +318,13 @@ def refine_macroblock(pictures, source, col, row, searches, lam):
     {'mvp': (x, y), 'parts': 41 entries [x, y, cost]}. Returns per reference a list
     of 41 entries [fx, fy, cost].
     """
+    source = np.asarray(source, dtype=np.int64)
+    source_blocks = source.reshape(4, 4, 4, 4).swapaxes(1, 2).reshape(16, 4, 4)
     refined = []
     for picture, search in zip(pictures, searches):
-        refiner = _Refiner(picture, source, col, row)
-        parts = []
-        for part in range(41):
-            vector, cost = refiner.refine(part, search['parts'][part][:2], search['mvp'], lam)
-            parts.append([vector[0], vector[1], cost])
-        refined.append(parts)
+        vectors = [(int(part[0]), int(part[1])) for part in search['parts']]
+        refined.append(_refine_reference(picture, source_blocks, col, row, vectors,
+                                         search['mvp'], lam))
     return refined
 
 
