@@ -3,6 +3,7 @@
 import numpy as np
 
 from pv_tables import ALPHA, BETA, TC0, chroma_qp
+from pv_xform import clip
 
 INTRA_KINDS = ('I4', 'I8', 'I16', 'PCM')
 
@@ -28,12 +29,12 @@ def _filter_lines(p, q, strength, index_a, index_b, chroma):
             tc = tc0 + 1
         else:
             tc = tc0 + (ap < beta) + (aq < beta)
-        delta = np.clip((((q0 - p0) << 2) + (p1 - q1) + 4) >> 3, -tc, tc)
-        p[normal, 0] = np.clip(p0 + delta, 0, 255)[normal]
-        q[normal, 0] = np.clip(q0 - delta, 0, 255)[normal]
+        delta = clip((((q0 - p0) << 2) + (p1 - q1) + 4) >> 3, -tc, tc)
+        p[normal, 0] = clip(p0 + delta, 0, 255)[normal]
+        q[normal, 0] = clip(q0 - delta, 0, 255)[normal]
         if not chroma:
-            p1_new = p1 + np.clip((p2 + ((p0 + q0 + 1) >> 1) - (p1 << 1)) >> 1, -tc0, tc0)
-            q1_new = q1 + np.clip((q2 + ((p0 + q0 + 1) >> 1) - (q1 << 1)) >> 1, -tc0, tc0)
+            p1_new = p1 + clip((p2 + ((p0 + q0 + 1) >> 1) - (p1 << 1)) >> 1, -tc0, tc0)
+            q1_new = q1 + clip((q2 + ((p0 + q0 + 1) >> 1) - (q1 << 1)) >> 1, -tc0, tc0)
             p_side = normal & (ap < beta)
             q_side = normal & (aq < beta)
             p[p_side, 1] = p1_new[p_side]

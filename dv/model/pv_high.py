@@ -103,7 +103,7 @@ def code_inter8(luma, chroma, luma_pred, chroma_pred, qp, qpc, deadzone):
     levels8, decoded = pv_xform.code_luma8(residual, qp, deadzone)
     c_dc, c_ac, c_recon, cbp_chroma = pv_macroblock.code_chroma(chroma, chroma_pred, qpc,
                                                                 deadzone)
-    rec = {'recon': (np.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1])}
+    rec = {'recon': (pv_xform.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1])}
     return _finish(rec, levels8, c_dc, c_ac, cbp_chroma)
 
 

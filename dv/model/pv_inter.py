@@ -3,6 +3,7 @@
 import numpy as np
 
 from pv_search import mv_bits
+from pv_xform import clip
 
 # Partition rectangles (x, y, width, height) in the order of the integer search result
 PARTITIONS = (
@@ -31,13 +32,13 @@ HADAMARD = np.array([[1, 1, 1, 1], [1, 1, -1, -1], [1, -1, -1, 1], [1, -1, 1, -1
 
 def clamped_area(picture, x, y, width, height):
     """Samples of picture from (x, y) with every coordinate clamped into the picture"""
-    rows = np.clip(np.arange(y, y + height), 0, picture.shape[0] - 1)
-    cols = np.clip(np.arange(x, x + width), 0, picture.shape[1] - 1)
+    rows = clip(np.arange(y, y + height), 0, picture.shape[0] - 1)
+    cols = clip(np.arange(x, x + width), 0, picture.shape[1] - 1)
     return np.asarray(picture, dtype=np.int64)[np.ix_(rows, cols)]
 
 
 def _clip1(values):
-    return np.clip(values, 0, 255)
+    return clip(values, 0, 255)
 
 
 def _tap_rows(area, count):
@@ -86,8 +87,8 @@ def fraction_planes(picture, x, y, width, height):
 
 def clamped_areas(picture, xs, ys, width, height):
     """clamped_area of every (x, y) in the sequences xs and ys, stacked"""
-    rows = np.clip(np.asarray(ys)[:, np.newaxis] + np.arange(height), 0, picture.shape[0] - 1)
-    cols = np.clip(np.asarray(xs)[:, np.newaxis] + np.arange(width), 0, picture.shape[1] - 1)
+    rows = clip(np.asarray(ys)[:, np.newaxis] + np.arange(height), 0, picture.shape[0] - 1)
+    cols = clip(np.asarray(xs)[:, np.newaxis] + np.arange(width), 0, picture.shape[1] - 1)
     return np.asarray(picture, dtype=np.int64)[rows[:, :, np.newaxis], cols[:, np.newaxis, :]]
 
 

@@ -5,7 +5,7 @@ import numpy as np
 import pv_macroblock
 import pv_refresh
 from pv_tables import LAMBDA, LUMA_CODING_ORDER
-from pv_xform import forward, inverse, quantize, scale
+from pv_xform import clip, forward, inverse, quantize, scale
 
 I16_VERTICAL, I16_HORIZONTAL, I16_DC, I16_PLANE = range(4)
 CHROMA_DC, CHROMA_HORIZONTAL, CHROMA_VERTICAL, CHROMA_PLANE = range(4)
@@ -13,7 +13,7 @@ INTRA_LAMBDA = 8
 
 
 def _clip1(values):
-    return np.clip(values, 0, 255)
+    return clip(values, 0, 255)
 
 
 def _plane(top, left, corner, size):
@@ -165,123 +165,160 @@ def i4_availability(raster, left_mb, up_mb, up_right_mb, up_left_mb):
             inside(bx - 1, by - 1))
 
 
+# Edge sample index of the tables: p[-1, 0..3] at 0 to 3, p[-1, -1] at 4, p[0..7, -1] at 5
+# to 12
+_I4_LEFT = 0
+_I4_CORNER = 4
+_I4_TOP = 5
+
+
+def _i4_tables():
+    """Taps of every directional mode and sample as edge indices (a, b, c), with c None for
+    the two-tap average (a + b + 1) >> 1 and a = b for a copied sample"""
+    taps = [[[None] * 4 for _ in range(4)] for _ in range(I4_MODES)]
+
+    def two(a, b):
+        return (a, b, None)
+
+    def three(a, b, c):
+        return (a, b, c)
+
+    t = [_I4_TOP + index for index in range(8)]
+    for row in range(4):
+        for col in range(4):
+            taps[I4_VERTICAL][row][col] = two(t[col], t[col])
+            taps[I4_HORIZONTAL][row][col] = two(_I4_LEFT + row, _I4_LEFT + row)
+
+            s = min(col + row, 5)
+            taps[I4_DIAGONAL_DOWN_LEFT][row][col] = three(t[s], t[s + 1], t[s + 2])
+            k = col + (row >> 1)
+            if row % 2 == 0:
+                taps[I4_VERTICAL_LEFT][row][col] = two(t[k], t[k + 1])
+            else:
+                taps[I4_VERTICAL_LEFT][row][col] = three(t[k], t[k + 1], t[k + 2])
+    taps[I4_DIAGONAL_DOWN_LEFT][3][3] = three(t[6], t[7], t[7])
+
+    ll = [_I4_LEFT + index for index in range(4)] + [_I4_LEFT + 3] * 3
+    for row in range(4):
+        for col in range(4):
+            z = col + 2 * row
+            k = row + (col >> 1)
+            if z > 5:
+                taps[I4_HORIZONTAL_UP][row][col] = two(ll[3], ll[3])
+            elif z == 5:
+                taps[I4_HORIZONTAL_UP][row][col] = three(ll[2], ll[3], ll[3])
+            elif z % 2 == 0:
+                taps[I4_HORIZONTAL_UP][row][col] = two(ll[k], ll[k + 1])
+            else:
+                taps[I4_HORIZONTAL_UP][row][col] = three(ll[k], ll[k + 1], ll[k + 2])
+
+    # Index the edge as p[-1, 3] .. p[-1, -1], p[0, -1] .. p[3, -1]
+    edge = [_I4_LEFT + 3, _I4_LEFT + 2, _I4_LEFT + 1, _I4_LEFT, _I4_CORNER] + t[:4]
+
+    def top_at(i):
+        return edge[5 + i]
+
+    def left_at(j):
+        return edge[3 - j]
+
+    for row in range(4):
+        for col in range(4):
+            if col > row:
+                ddr = three(top_at(col - row - 2), top_at(col - row - 1), top_at(col - row))
+            elif col < row:
+                ddr = three(left_at(row - col - 2), left_at(row - col - 1), left_at(row - col))
+            else:
+                ddr = three(top_at(0), top_at(-1), left_at(0))
+            taps[I4_DIAGONAL_DOWN_RIGHT][row][col] = ddr
+
+            z = 2 * col - row
+            k = col - (row >> 1)
+            if z >= 0 and z % 2 == 0:
+                vr = two(top_at(k - 1), top_at(k))
+            elif z >= 0:
+                vr = three(top_at(k - 2), top_at(k - 1), top_at(k))
+            elif z == -1:
+                vr = three(left_at(0), top_at(-1), top_at(0))
+            else:
+                vr = three(left_at(row - 1), left_at(row - 2), left_at(row - 3))
+            taps[I4_VERTICAL_RIGHT][row][col] = vr
+
+            z = 2 * row - col
+            k = row - (col >> 1)
+            if z >= 0 and z % 2 == 0:
+                hd = two(left_at(k - 1), left_at(k))
+            elif z >= 0:
+                hd = three(left_at(k - 2), left_at(k - 1), left_at(k))
+            elif z == -1:
+                hd = three(left_at(0), left_at(-1), top_at(0))
+            else:
+                hd = three(top_at(col - 1), top_at(col - 2), top_at(col - 3))
+            taps[I4_HORIZONTAL_DOWN][row][col] = hd
+
+    # Give the DC entry any valid taps, its prediction is formed on its own
+    for row in range(4):
+        for col in range(4):
+            taps[I4_DC][row][col] = two(0, 0)
+    first = np.array([[[tap[0] for tap in line] for line in mode] for mode in taps])
+    second = np.array([[[tap[1] for tap in line] for line in mode] for mode in taps])
+    third = np.array([[[tap[0] if tap[2] is None else tap[2] for tap in line] for line in mode]
+                      for mode in taps])
+    three_tap = np.array([[[tap[2] is not None for tap in line] for line in mode]
+                          for mode in taps])
+    return first, second, third, three_tap
+
+
+_I4_FIRST, _I4_SECOND, _I4_THIRD, _I4_THREE_TAP = _i4_tables()
+
+
 def i4_predictions(top, top_right, left, corner):
     """Return {mode: 4x4 prediction} for every mode the edges allow
 
     top, top_right and left hold four samples and corner one, each None when not available.
     A missing top_right repeats the last top sample (clause 8.3.1.2).
     """
-    preds = {}
-    t = None
-    if top is not None:
-        right = top_right if top_right is not None else [top[3]] * 4
-        t = [int(value) for value in top] + [int(value) for value in right]
-    l_edge = [int(value) for value in left] if left is not None else None
-    x = np.arange(4)[np.newaxis, :]
-    y = np.arange(4)[:, np.newaxis]
+    edge = np.zeros(13, dtype=np.int64)
+    have_top = top is not None
+    have_left = left is not None
+    if have_top:
+        edge[_I4_TOP:_I4_TOP + 4] = [int(value) for value in top]
+        edge[_I4_TOP + 4:] = ([int(value) for value in top_right] if top_right is not None
+                              else int(edge[_I4_TOP + 3]))
+    if have_left:
+        edge[_I4_LEFT:_I4_LEFT + 4] = [int(value) for value in left]
+    if corner is not None:
+        edge[_I4_CORNER] = int(corner)
 
-    if t is not None:
-        preds[I4_VERTICAL] = np.tile(np.array(t[:4], dtype=np.int64), (4, 1))
-    if l_edge is not None:
-        preds[I4_HORIZONTAL] = np.tile(np.array(l_edge, dtype=np.int64)[:, np.newaxis], (1, 4))
+    # Form every directional mode at once from the edge taps
+    first, second, third = edge[_I4_FIRST], edge[_I4_SECOND], edge[_I4_THIRD]
+    every = np.where(_I4_THREE_TAP, (first + 2 * second + third + 2) >> 2,
+                     (first + second + 1) >> 1)
 
     # Take the mean of the available edges
-    if t is not None and l_edge is not None:
-        dc = (sum(t[:4]) + sum(l_edge) + 4) >> 3
-    elif l_edge is not None:
-        dc = (sum(l_edge) + 2) >> 2
-    elif t is not None:
-        dc = (sum(t[:4]) + 2) >> 2
+    if have_top and have_left:
+        dc = (int(edge[_I4_TOP:_I4_TOP + 4].sum()) + int(edge[:4].sum()) + 4) >> 3
+    elif have_left:
+        dc = (int(edge[:4].sum()) + 2) >> 2
+    elif have_top:
+        dc = (int(edge[_I4_TOP:_I4_TOP + 4].sum()) + 2) >> 2
     else:
         dc = 128
-    preds[I4_DC] = np.full((4, 4), dc, dtype=np.int64)
+    every[I4_DC] = dc
 
-    if t is not None:
-        tt = np.array(t, dtype=np.int64)
-        s = np.minimum(x + y, 5)
-        ddl = (tt[s] + 2 * tt[s + 1] + tt[s + 2] + 2) >> 2
-        ddl[3, 3] = (tt[6] + 3 * tt[7] + 2) >> 2
-        preds[I4_DIAGONAL_DOWN_LEFT] = ddl
-
-        vl = np.zeros((4, 4), dtype=np.int64)
-        for row in range(4):
-            for col in range(4):
-                k = col + (row >> 1)
-                if row % 2 == 0:
-                    vl[row, col] = (tt[k] + tt[k + 1] + 1) >> 1
-                else:
-                    vl[row, col] = (tt[k] + 2 * tt[k + 1] + tt[k + 2] + 2) >> 2
-        preds[I4_VERTICAL_LEFT] = vl
-
-    if l_edge is not None:
-        ll = l_edge + [l_edge[3]] * 3
-        hu = np.zeros((4, 4), dtype=np.int64)
-        for row in range(4):
-            for col in range(4):
-                z = col + 2 * row
-                k = row + (col >> 1)
-                if z > 5:
-                    hu[row, col] = ll[3]
-                elif z == 5:
-                    hu[row, col] = (ll[2] + 3 * ll[3] + 2) >> 2
-                elif z % 2 == 0:
-                    hu[row, col] = (ll[k] + ll[k + 1] + 1) >> 1
-                else:
-                    hu[row, col] = (ll[k] + 2 * ll[k + 1] + ll[k + 2] + 2) >> 2
-        preds[I4_HORIZONTAL_UP] = hu
-
-    if t is not None and l_edge is not None and corner is not None:
-        # Index the edge as p[-1, 3] .. p[-1, -1], p[0, -1] .. p[3, -1]
-        edge = l_edge[::-1] + [int(corner)] + t[:4]
-
-        def top_at(i):
-            return edge[5 + i]
-
-        def left_at(j):
-            return edge[3 - j]
-
-        def three(a, b, c):
-            return (a + 2 * b + c + 2) >> 2
-
-        ddr = np.zeros((4, 4), dtype=np.int64)
-        vr = np.zeros((4, 4), dtype=np.int64)
-        hd = np.zeros((4, 4), dtype=np.int64)
-        for row in range(4):
-            for col in range(4):
-                if col > row:
-                    ddr[row, col] = three(top_at(col - row - 2), top_at(col - row - 1),
-                                          top_at(col - row))
-                elif col < row:
-                    ddr[row, col] = three(left_at(row - col - 2), left_at(row - col - 1),
-                                          left_at(row - col))
-                else:
-                    ddr[row, col] = three(top_at(0), top_at(-1), left_at(0))
-
-                z = 2 * col - row
-                k = col - (row >> 1)
-                if z >= 0 and z % 2 == 0:
-                    vr[row, col] = (top_at(k - 1) + top_at(k) + 1) >> 1
-                elif z >= 0:
-                    vr[row, col] = three(top_at(k - 2), top_at(k - 1), top_at(k))
-                elif z == -1:
-                    vr[row, col] = three(left_at(0), top_at(-1), top_at(0))
-                else:
-                    vr[row, col] = three(left_at(row - 1), left_at(row - 2), left_at(row - 3))
-
-                z = 2 * row - col
-                k = row - (col >> 1)
-                if z >= 0 and z % 2 == 0:
-                    hd[row, col] = (left_at(k - 1) + left_at(k) + 1) >> 1
-                elif z >= 0:
-                    hd[row, col] = three(left_at(k - 2), left_at(k - 1), left_at(k))
-                elif z == -1:
-                    hd[row, col] = three(left_at(0), left_at(-1), top_at(0))
-                else:
-                    hd[row, col] = three(top_at(col - 1), top_at(col - 2), top_at(col - 3))
-        preds[I4_DIAGONAL_DOWN_RIGHT] = ddr
-        preds[I4_VERTICAL_RIGHT] = vr
-        preds[I4_HORIZONTAL_DOWN] = hd
-    return preds
+    # Keep the modes the edges allow, in mode-family order
+    modes = []
+    if have_top:
+        modes.append(I4_VERTICAL)
+    if have_left:
+        modes.append(I4_HORIZONTAL)
+    modes.append(I4_DC)
+    if have_top:
+        modes += [I4_DIAGONAL_DOWN_LEFT, I4_VERTICAL_LEFT]
+    if have_left:
+        modes.append(I4_HORIZONTAL_UP)
+    if have_top and have_left and corner is not None:
+        modes += [I4_DIAGONAL_DOWN_RIGHT, I4_VERTICAL_RIGHT, I4_HORIZONTAL_DOWN]
+    return {mode: every[mode] for mode in modes}
 
 
 def i4_predicted_mode(mode_a, mode_b):
@@ -379,7 +416,7 @@ def i4_macroblock(luma, work, neighbours, left_modes, up_modes, qp, deadzone, ch
         block_levels = quantize(forward(source - preds[mode]), qp, deadzone)
         decoded = inverse(scale(block_levels, qp))
         levels[raster] = block_levels
-        work[1 + 4 * by:5 + 4 * by, 1 + 4 * bx:5 + 4 * bx] = np.clip(preds[mode] + decoded, 0, 255)
+        work[1 + 4 * by:5 + 4 * by, 1 + 4 * bx:5 + 4 * bx] = clip(preds[mode] + decoded, 0, 255)
     return {'i4_modes': modes, 'i4_predicted': predicted, 'luma_levels': levels,
             'luma_recon': work[1:17, 1:17].copy()}
 
@@ -468,10 +505,11 @@ I4_LAMBDA_MACROBLOCK = 24
 
 def i4_block_costs(preds, source, predicted, lam):
     """J_b(m) = SAD_b(m) + L * (1 for the predicted mode, else 4) of every tried mode"""
-    source = np.asarray(source, dtype=np.int64)
-    return {mode: int(np.abs(source - pred).sum())
-            + lam * (I4_LAMBDA_PREDICTED if mode == predicted else I4_LAMBDA_OTHER)
-            for mode, pred in preds.items()}
+    modes = list(preds)
+    sads = np.abs(np.asarray(source, dtype=np.int64)
+                  - np.stack([preds[mode] for mode in modes])).sum(axis=(1, 2))
+    return {mode: int(sad) + lam * (I4_LAMBDA_PREDICTED if mode == predicted else I4_LAMBDA_OTHER)
+            for mode, sad in zip(modes, sads.tolist())}
 
 
 def i4_choose(costs):

@@ -53,7 +53,7 @@ def code_chroma(chroma, preds, qpc, deadzone):
         dc, ac, decoded = pv_xform.code_chroma(residual, qpc, deadzone)
         dc_levels.append(dc)
         ac_levels.append(ac)
-        recon.append(np.clip(preds[component] + decoded, 0, 255))
+        recon.append(pv_xform.clip(preds[component] + decoded, 0, 255))
     if any(np.any(ac) for ac in ac_levels):
         cbp_chroma = 2
     elif any(np.any(dc) for dc in dc_levels):
@@ -76,7 +76,7 @@ def code_intra16(luma, chroma, luma_pred, chroma_pred, qp, qpc, deadzone):
             'luma_dc': dc_levels, 'luma_ac': ac_levels, 'chroma_dc': c_dc, 'chroma_ac': c_ac,
             'luma_nz': nonzero_counts(ac_levels),
             'chroma_nz': nonzero_counts(c_ac[0]) + nonzero_counts(c_ac[1]),
-            'recon': (np.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1])}
+            'recon': (pv_xform.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1])}
 
 
 def code_inter(luma, chroma, luma_pred, chroma_pred, qp, qpc, deadzone):
@@ -94,7 +94,7 @@ def code_inter(luma, chroma, luma_pred, chroma_pred, qp, qpc, deadzone):
             'luma_levels': levels, 'chroma_dc': c_dc, 'chroma_ac': c_ac,
             'luma_nz': nonzero_counts(levels),
             'chroma_nz': nonzero_counts(c_ac[0]) + nonzero_counts(c_ac[1]),
-            'recon': (np.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1])}
+            'recon': (pv_xform.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1])}
 
 
 def code_skip(luma_pred, chroma_pred):

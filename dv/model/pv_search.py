@@ -66,8 +66,13 @@ def coarse_search(reference, source_decimated, col, row, search_x, search_y):
     x0 = DEC_PAD + 8 * col - range_x
     y0 = DEC_PAD + 8 * row - range_y
     area = reference.decimated[y0:y0 + 2 * range_y + 8, x0:x0 + 2 * range_x + 8]
-    windows = sliding_window_view(area, (8, 8))
-    costs = np.abs(windows - source_decimated).sum(axis=(-2, -1))
+
+    # Accumulate one source sample at a time over every offset
+    rows, cols = 2 * range_y + 1, 2 * range_x + 1
+    costs = np.zeros((rows, cols), dtype=area.dtype)
+    for y, line in enumerate(np.asarray(source_decimated, dtype=area.dtype)):
+        for x, sample in enumerate(line):
+            costs += np.abs(area[y:y + rows, x:x + cols] - sample)
 
     # Rank by cost, then dy, then dx. A stable sort of the raster order gives exactly that.
     order = np.argsort(costs.ravel(), kind='stable')[:2]

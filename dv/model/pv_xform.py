@@ -27,15 +27,32 @@ def forward(blocks):
     return CORE @ blocks.astype(np.int64) @ CORE.T
 
 
+
+
+def _position_table(values):
+    table = np.array(values, dtype=np.int64)[_CLASS]
+    table.setflags(write=False)
+    return table
+
+
+# Multipliers and scales of each position by QP mod 6
+_MULTIPLIERS = tuple(_position_table(QUANT_MF[rem]) for rem in range(6))
+_SCALES = tuple(_position_table(DEQUANT_V[rem]) for rem in range(6))
+
+
 def quant_params(qp, deadzone):
     qbits = 15 + qp // 6
     offset = (deadzone << qbits) >> 10
-    multiplier = np.array(QUANT_MF[qp % 6], dtype=np.int64)[_CLASS]
-    return qbits, offset, multiplier
+    return qbits, offset, _MULTIPLIERS[qp % 6]
+
+
+def clip(values, low, high):
+    """np.clip without its call overhead, for the small arrays of one macroblock"""
+    return np.minimum(np.maximum(values, low), high)
 
 
 def _clip(levels):
-    return np.clip(levels, -LEVEL_LIMIT, LEVEL_LIMIT)
+    return clip(levels, -LEVEL_LIMIT, LEVEL_LIMIT)
 
 
 def quantize(coeffs, qp, deadzone):
@@ -61,8 +78,7 @@ def chroma_dc_forward(dc_grid):
 
 def scale(levels, qp):
     """Scale 4x4 levels, (..., 4, 4)"""
-    v = np.array(DEQUANT_V[qp % 6], dtype=np.int64)[_CLASS]
-    return (levels.astype(np.int64) * v) << (qp // 6)
+    return (levels.astype(np.int64) * _SCALES[qp % 6]) << (qp // 6)
 
 
 def luma_dc_inverse(levels, qp):
@@ -79,23 +95,20 @@ def chroma_dc_inverse(levels, qp):
     return ((f * scale0) << (qp // 6)) >> 5
 
 
+# The inverse core transform of one row or column as d @ INVERSE_FULL + (d >> 1) @ INVERSE_HALF
+INVERSE_FULL = np.array([[1, 1, 1, 1], [1, 0, 0, -1], [1, -1, -1, 1], [0, -1, 1, 0]],
+                        dtype=np.int64)
+INVERSE_HALF = np.array([[0, 0, 0, 0], [0, 1, -1, 0], [0, 0, 0, 0], [1, 0, 0, -1]],
+                        dtype=np.int64)
+
+
 def inverse(coeffs):
     """Inverse core transform of (..., 4, 4) scaled coefficients, rows first"""
     d = coeffs.astype(np.int64)
 
-    # Transform the rows
-    e0 = d[..., :, 0] + d[..., :, 2]
-    e1 = d[..., :, 0] - d[..., :, 2]
-    e2 = (d[..., :, 1] >> 1) - d[..., :, 3]
-    e3 = d[..., :, 1] + (d[..., :, 3] >> 1)
-    f = np.stack([e0 + e3, e1 + e2, e1 - e2, e0 - e3], axis=-1)
-
-    # Transform the columns
-    g0 = f[..., 0, :] + f[..., 2, :]
-    g1 = f[..., 0, :] - f[..., 2, :]
-    g2 = (f[..., 1, :] >> 1) - f[..., 3, :]
-    g3 = f[..., 1, :] + (f[..., 3, :] >> 1)
-    h = np.stack([g0 + g3, g1 + g2, g1 - g2, g0 - g3], axis=-2)
+    # Transform the rows, then the columns
+    f = d @ INVERSE_FULL + (d >> 1) @ INVERSE_HALF
+    h = INVERSE_FULL.T @ f + INVERSE_HALF.T @ (f >> 1)
     return (h + 32) >> 6
 
 
