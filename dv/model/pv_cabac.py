@@ -213,18 +213,26 @@ class Engine:
         self.out.extend([last_two >> 1, last_two & 1])
 
 
+_INITIAL_CONTEXTS = {}
+
+
 def initial_contexts(slice_qp, cabac_init_idc, i_slice):
     """[pStateIdx, valMPS] of every ctxIdx (clause 9.3.1.1)"""
     qp = min(max(slice_qp, 0), 51)
-    contexts = []
-    for pair in tables.context_init(i_slice, cabac_init_idc):
-        if pair is None:
-            contexts.append([63, 0] if len(contexts) == tables.CTX_END_OF_SLICE else None)
-            continue
-        m, n = pair
-        pre = min(max(((m * qp) >> 4) + n, 1), 126)
-        contexts.append([63 - pre, 0] if pre <= 63 else [pre - 64, 1])
-    return contexts
+    key = (qp, cabac_init_idc, bool(i_slice))
+    if key not in _INITIAL_CONTEXTS:
+        contexts = []
+        for pair in tables.context_init(i_slice, cabac_init_idc):
+            if pair is None:
+                contexts.append((63, 0) if len(contexts) == tables.CTX_END_OF_SLICE else None)
+                continue
+            m, n = pair
+            pre = min(max(((m * qp) >> 4) + n, 1), 126)
+            contexts.append((63 - pre, 0) if pre <= 63 else (pre - 64, 1))
+        _INITIAL_CONTEXTS[key] = tuple(contexts)
+
+    # Hand out fresh lists, which the coder changes as it goes
+    return [None if context is None else list(context) for context in _INITIAL_CONTEXTS[key]]
 
 
 class Coder:
@@ -594,6 +602,27 @@ class Coder:
                 greater += 1
             else:
                 equal += 1
+
+
+class BinCounter(Coder):
+    """A coder that checks and binarizes the tokens like Coder but only counts the bins
+
+    The bins of a token list do not depend on the arithmetic coder's state, so stats holds
+    the same decision, bypass and terminate counts as Coder's, and units stay empty of bits.
+    """
+
+    def _decision(self, ctx_idx, bin_value):
+        if self.contexts[ctx_idx] is None:
+            raise TokenError('ctxIdx %d has no initial value in this slice type' % ctx_idx)
+        self.stats['decision_bins'] += 1
+
+    def _bypass(self, bin_value):
+        self.stats['bypass_bins'] += 1
+
+    def _terminate(self, bin_value):
+        self.stats['terminate_%d' % bin_value] += 1
+        if bin_value:
+            self.engine = None
 
 
 def code_tokens(tokens, trace=False):

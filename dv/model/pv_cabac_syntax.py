@@ -457,7 +457,7 @@ def encode_slices(picture, stop_mb=None):
 def macroblock_bins(tokens, i_slice):
     """Bins of one macroblock's tokens, regular, bypass and terminate, end_of_slice_flag
     included. The count does not depend on the coder state, so a fresh coder serves."""
-    coder = cabac.Coder()
+    coder = cabac.BinCounter()
     coder.feed(cabac.nal_start(3, 5 if i_slice else 1))
     coder.feed(cabac.cabac_init(26, CABAC_INIT_IDC, i_slice))
     for token in tokens:

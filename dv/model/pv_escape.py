@@ -22,7 +22,7 @@ def check_watermark(regs):
 
 def count_bins(tokens, i_slice):
     """Bins of one macroblock's tokens, counted by a coder of their own"""
-    coder = cabac.Coder()
+    coder = cabac.BinCounter()
     coder.feed(cabac.nal_start(3, 5 if i_slice else 1))
     coder.feed(cabac.cabac_init(26, 0, i_slice))
     for token in tokens:

@@ -160,10 +160,11 @@ I8_LAMBDA_MACROBLOCK = 6
 
 def i8_block_costs(preds, source, predicted, lam):
     """J8_b(m) = SAD8_b(m) + L * (1 for the predicted mode, else 4) of every tried mode"""
-    source = np.asarray(source, dtype=np.int64)
-    return {mode: int(np.abs(source - pred).sum())
-            + lam * (I8_LAMBDA_PREDICTED if mode == predicted else I8_LAMBDA_OTHER)
-            for mode, pred in preds.items()}
+    modes = list(preds)
+    sads = np.abs(np.asarray(source, dtype=np.int64)
+                  - np.stack([preds[mode] for mode in modes])).sum(axis=(1, 2))
+    return {mode: int(sad) + lam * (I8_LAMBDA_PREDICTED if mode == predicted else I8_LAMBDA_OTHER)
+            for mode, sad in zip(modes, sads.tolist())}
 
 
 def cost_chooser(lam, block_costs):

@@ -84,10 +84,27 @@ def filter_references(top, top_right, left, corner):
     return ft, fl, fc
 
 
-def i8_predictions(top, top_right, left, corner):
-    """Return {mode: 8x8 prediction} for every mode the edges allow (clause 8.3.2.2)"""
-    t, l_edge, c = filter_references(top, top_right, left, corner)
-    preds = {}
+# Filtered edge index of the tables: p'[-1, 0..7] at 0 to 7, p'[-1, -1] at 8, p'[0..15, -1]
+# at 9 to 24
+_I8_LEFT = 0
+_I8_CORNER = 8
+_I8_TOP = 9
+
+
+def _i8_tables():
+    """Taps of every directional mode and sample as filtered edge indices (a, b, c), with c
+    None for the two-tap average (a + b + 1) >> 1 and a = b for a copied sample"""
+    taps = [[[None] * 8 for _ in range(8)] for _ in range(I8_MODES)]
+
+    def two(a, b):
+        return (a, b, None)
+
+    def three(a, b, d):
+        return (a, b, d)
+
+    t = [_I8_TOP + index for index in range(16)]
+    l_edge = [_I8_LEFT + index for index in range(8)]
+    c = _I8_CORNER
 
     def p_top(x):
         return c if x < 0 else t[x]
@@ -95,10 +112,92 @@ def i8_predictions(top, top_right, left, corner):
     def p_left(y):
         return c if y < 0 else l_edge[y]
 
+    for y in range(8):
+        for x in range(8):
+            taps[I8_VERTICAL][y][x] = two(t[x], t[x])
+            taps[I8_HORIZONTAL][y][x] = two(l_edge[y], l_edge[y])
+            taps[I8_DC][y][x] = two(0, 0)
+
+            if x == 7 and y == 7:
+                taps[I8_DIAGONAL_DOWN_LEFT][y][x] = three(t[14], t[15], t[15])
+            else:
+                taps[I8_DIAGONAL_DOWN_LEFT][y][x] = three(t[x + y], t[x + y + 1], t[x + y + 2])
+            k = x + (y >> 1)
+            if y % 2 == 0:
+                taps[I8_VERTICAL_LEFT][y][x] = two(t[k], t[k + 1])
+            else:
+                taps[I8_VERTICAL_LEFT][y][x] = three(t[k], t[k + 1], t[k + 2])
+
+            z = x + 2 * y
+            k = y + (x >> 1)
+            if z > 13:
+                taps[I8_HORIZONTAL_UP][y][x] = two(l_edge[7], l_edge[7])
+            elif z == 13:
+                taps[I8_HORIZONTAL_UP][y][x] = three(l_edge[6], l_edge[7], l_edge[7])
+            elif z % 2 == 0:
+                taps[I8_HORIZONTAL_UP][y][x] = two(l_edge[k], l_edge[k + 1])
+            else:
+                taps[I8_HORIZONTAL_UP][y][x] = three(l_edge[k], l_edge[k + 1], l_edge[k + 2])
+
+            if x > y:
+                ddr = three(p_top(x - y - 2), p_top(x - y - 1), p_top(x - y))
+            elif x < y:
+                ddr = three(p_left(y - x - 2), p_left(y - x - 1), p_left(y - x))
+            else:
+                ddr = three(p_top(0), c, p_left(0))
+            taps[I8_DIAGONAL_DOWN_RIGHT][y][x] = ddr
+
+            z = 2 * x - y
+            k = x - (y >> 1)
+            if z >= 0 and z % 2 == 0:
+                vr = two(p_top(k - 1), p_top(k))
+            elif z > 0:
+                vr = three(p_top(k - 2), p_top(k - 1), p_top(k))
+            elif z == -1:
+                vr = three(p_left(0), c, p_top(0))
+            else:
+                vr = three(p_left(y - 2 * x - 1), p_left(y - 2 * x - 2), p_left(y - 2 * x - 3))
+            taps[I8_VERTICAL_RIGHT][y][x] = vr
+
+            z = 2 * y - x
+            k = y - (x >> 1)
+            if z >= 0 and z % 2 == 0:
+                hd = two(p_left(k - 1), p_left(k))
+            elif z > 0:
+                hd = three(p_left(k - 2), p_left(k - 1), p_left(k))
+            elif z == -1:
+                hd = three(p_left(0), c, p_top(0))
+            else:
+                hd = three(p_top(x - 2 * y - 1), p_top(x - 2 * y - 2), p_top(x - 2 * y - 3))
+            taps[I8_HORIZONTAL_DOWN][y][x] = hd
+
+    first = np.array([[[tap[0] for tap in line] for line in mode] for mode in taps])
+    second = np.array([[[tap[1] for tap in line] for line in mode] for mode in taps])
+    third = np.array([[[tap[0] if tap[2] is None else tap[2] for tap in line] for line in mode]
+                      for mode in taps])
+    three_tap = np.array([[[tap[2] is not None for tap in line] for line in mode]
+                          for mode in taps])
+    return first, second, third, three_tap
+
+
+_I8_FIRST, _I8_SECOND, _I8_THIRD, _I8_THREE_TAP = _i8_tables()
+
+
+def i8_predictions(top, top_right, left, corner):
+    """Return {mode: 8x8 prediction} for every mode the edges allow (clause 8.3.2.2)"""
+    t, l_edge, c = filter_references(top, top_right, left, corner)
+    edge = np.zeros(25, dtype=np.int64)
     if t is not None:
-        preds[I8_VERTICAL] = np.tile(np.array(t[:8], dtype=np.int64), (8, 1))
+        edge[_I8_TOP:] = t
     if l_edge is not None:
-        preds[I8_HORIZONTAL] = np.tile(np.array(l_edge, dtype=np.int64)[:, np.newaxis], (1, 8))
+        edge[_I8_LEFT:_I8_LEFT + 8] = l_edge
+    if c is not None:
+        edge[_I8_CORNER] = c
+
+    # Form every directional mode at once from the edge taps
+    first, second, third = edge[_I8_FIRST], edge[_I8_SECOND], edge[_I8_THIRD]
+    every = np.where(_I8_THREE_TAP, (first + 2 * second + third + 2) >> 2,
+                     (first + second + 1) >> 1)
 
     # Take the mean of the available edges
     if t is not None and l_edge is not None:
@@ -109,84 +208,22 @@ def i8_predictions(top, top_right, left, corner):
         dc = (sum(t[:8]) + 4) >> 3
     else:
         dc = 128
-    preds[I8_DC] = np.full((8, 8), dc, dtype=np.int64)
+    every[I8_DC] = dc
 
+    # Keep the modes the edges allow, in mode-family order
+    modes = []
     if t is not None:
-        ddl = np.zeros((8, 8), dtype=np.int64)
-        vl = np.zeros((8, 8), dtype=np.int64)
-        for y in range(8):
-            for x in range(8):
-                if x == 7 and y == 7:
-                    ddl[y, x] = (t[14] + 3 * t[15] + 2) >> 2
-                else:
-                    ddl[y, x] = (t[x + y] + 2 * t[x + y + 1] + t[x + y + 2] + 2) >> 2
-                k = x + (y >> 1)
-                if y % 2 == 0:
-                    vl[y, x] = (t[k] + t[k + 1] + 1) >> 1
-                else:
-                    vl[y, x] = (t[k] + 2 * t[k + 1] + t[k + 2] + 2) >> 2
-        preds[I8_DIAGONAL_DOWN_LEFT] = ddl
-        preds[I8_VERTICAL_LEFT] = vl
-
+        modes.append(I8_VERTICAL)
     if l_edge is not None:
-        hu = np.zeros((8, 8), dtype=np.int64)
-        for y in range(8):
-            for x in range(8):
-                z = x + 2 * y
-                k = y + (x >> 1)
-                if z > 13:
-                    hu[y, x] = l_edge[7]
-                elif z == 13:
-                    hu[y, x] = (l_edge[6] + 3 * l_edge[7] + 2) >> 2
-                elif z % 2 == 0:
-                    hu[y, x] = (l_edge[k] + l_edge[k + 1] + 1) >> 1
-                else:
-                    hu[y, x] = (l_edge[k] + 2 * l_edge[k + 1] + l_edge[k + 2] + 2) >> 2
-        preds[I8_HORIZONTAL_UP] = hu
-
+        modes.append(I8_HORIZONTAL)
+    modes.append(I8_DC)
+    if t is not None:
+        modes += [I8_DIAGONAL_DOWN_LEFT, I8_VERTICAL_LEFT]
+    if l_edge is not None:
+        modes.append(I8_HORIZONTAL_UP)
     if t is not None and l_edge is not None and c is not None:
-        def three(a, b, d):
-            return (a + 2 * b + d + 2) >> 2
-
-        ddr = np.zeros((8, 8), dtype=np.int64)
-        vr = np.zeros((8, 8), dtype=np.int64)
-        hd = np.zeros((8, 8), dtype=np.int64)
-        for y in range(8):
-            for x in range(8):
-                if x > y:
-                    ddr[y, x] = three(p_top(x - y - 2), p_top(x - y - 1), p_top(x - y))
-                elif x < y:
-                    ddr[y, x] = three(p_left(y - x - 2), p_left(y - x - 1), p_left(y - x))
-                else:
-                    ddr[y, x] = three(p_top(0), c, p_left(0))
-
-                z = 2 * x - y
-                k = x - (y >> 1)
-                if z >= 0 and z % 2 == 0:
-                    vr[y, x] = (p_top(k - 1) + p_top(k) + 1) >> 1
-                elif z > 0:
-                    vr[y, x] = three(p_top(k - 2), p_top(k - 1), p_top(k))
-                elif z == -1:
-                    vr[y, x] = three(p_left(0), c, p_top(0))
-                else:
-                    vr[y, x] = three(p_left(y - 2 * x - 1), p_left(y - 2 * x - 2),
-                                     p_left(y - 2 * x - 3))
-
-                z = 2 * y - x
-                k = y - (x >> 1)
-                if z >= 0 and z % 2 == 0:
-                    hd[y, x] = (p_left(k - 1) + p_left(k) + 1) >> 1
-                elif z > 0:
-                    hd[y, x] = three(p_left(k - 2), p_left(k - 1), p_left(k))
-                elif z == -1:
-                    hd[y, x] = three(p_left(0), c, p_top(0))
-                else:
-                    hd[y, x] = three(p_top(x - 2 * y - 1), p_top(x - 2 * y - 2),
-                                     p_top(x - 2 * y - 3))
-        preds[I8_DIAGONAL_DOWN_RIGHT] = ddr
-        preds[I8_VERTICAL_RIGHT] = vr
-        preds[I8_HORIZONTAL_DOWN] = hd
-    return preds
+        modes += [I8_DIAGONAL_DOWN_RIGHT, I8_VERTICAL_RIGHT, I8_HORIZONTAL_DOWN]
+    return {mode: every[mode] for mode in modes}
 
 
 def neighbour_mode(rec, b8, side):
