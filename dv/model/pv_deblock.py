@@ -7,13 +7,16 @@ from pv_xform import clip
 
 INTRA_KINDS = ('I4', 'I8', 'I16', 'PCM')
 
+# tC0 by indexA and bS, 0 for bS 0 and 4
+_TC0_BY_STRENGTH = np.array([(0,) + row + (0,) for row in TC0], dtype=np.int64)
+
 
 def _filter_lines(p, q, strength, index_a, index_b, chroma):
     """Filter the lines of one edge in place, with p[:, 0] as p0 and q[:, 0] as q0"""
     alpha = ALPHA[index_a]
     beta = BETA[index_b]
-    p0, p1, p2, p3 = (p[:, k].copy() for k in range(4))
-    q0, q1, q2, q3 = (q[:, k].copy() for k in range(4))
+    p0, p1, p2, p3 = p.T.copy()
+    q0, q1, q2, q3 = q.T.copy()
     active = ((strength > 0) & (np.abs(p0 - q0) < alpha) & (np.abs(p1 - p0) < beta)
               & (np.abs(q1 - q0) < beta))
     if not active.any():
@@ -24,7 +27,7 @@ def _filter_lines(p, q, strength, index_a, index_b, chroma):
     # Apply the normal filter
     normal = active & (strength < 4)
     if normal.any():
-        tc0 = np.array([TC0[index_a][s - 1] if 0 < s < 4 else 0 for s in strength])
+        tc0 = _TC0_BY_STRENGTH[index_a][strength]
         if chroma:
             tc = tc0 + 1
         else:
@@ -81,9 +84,11 @@ def _edge(plane, x0, y0, length, vertical, strength, index_a, index_b, chroma, s
         cols = slice(x0, x0 + length)
         p = plane[y0 - 4:y0, cols][::-1, :].T.copy()
         q = plane[y0:y0 + 4, cols].T.copy()
-    p_before, q_before = p.copy(), q.copy()
-    _filter_lines(p, q, strength, index_a, index_b, chroma)
-    if stats is not None:
+    if stats is None:
+        _filter_lines(p, q, strength, index_a, index_b, chroma)
+    else:
+        p_before, q_before = p.copy(), q.copy()
+        _filter_lines(p, q, strength, index_a, index_b, chroma)
         _count_lines(stats, p_before, q_before, p, q, strength, chroma)
     if vertical:
         plane[rows, x0 - 4:x0] = p[:, ::-1]

@@ -94,31 +94,32 @@ def fine_search(reference, source, col, row, centers, mvp, qp, search_x, search_
     limit_y = search_y - FINE_RANGE
     right_x = limit_x if refresh_limit is None else min(limit_x, refresh_limit - FINE_RANGE)
     span = 2 * FINE_RANGE + 1
-    costs = []
-    vectors = []
     clamped = []
+    areas = []
     for center_x, center_y in centers:
         center_x = min(max(center_x, -limit_x), right_x)
         center_y = min(max(center_y, -limit_y), limit_y)
         clamped.append((center_x, center_y))
         x0 = 16 * col + center_x - FINE_RANGE
         y0 = 16 * row + center_y - FINE_RANGE
-        area = reference.block(x0, y0, 16 + 2 * FINE_RANGE, 16 + 2 * FINE_RANGE)
-        windows = sliding_window_view(area, (16, 16))
-        diff = np.abs(windows - source)
-        grid = diff.reshape(span, span, 4, 4, 4, 4).sum(axis=(-3, -1))
-        sads = _partition_sums(grid)
+        areas.append(reference.block(x0, y0, 16 + 2 * FINE_RANGE, 16 + 2 * FINE_RANGE))
 
-        offsets = np.arange(-FINE_RANGE, FINE_RANGE + 1)
-        vx = center_x + offsets[np.newaxis, :]
-        vy = center_y + offsets[:, np.newaxis]
-        rate = mv_bits(4 * vx - mvp[0]) + mv_bits(4 * vy - mvp[1])
-        costs.append(sads + lam * rate[..., np.newaxis])
-        vectors.append(np.stack(np.broadcast_arrays(vx, vy), axis=-1))
+    # Take the 4x4 SADs of every center and offset at once
+    windows = sliding_window_view(np.stack(areas), (16, 16), axis=(-2, -1))
+    diff = np.abs(windows - source)
+    grid = diff.reshape(len(centers), span, span, 4, 4, 4, 4).sum(axis=(-3, -1))
+    sads = _partition_sums(grid)
+
+    offsets = np.arange(-FINE_RANGE, FINE_RANGE + 1)
+    center_x = np.array([x for x, _ in clamped])[:, np.newaxis, np.newaxis]
+    center_y = np.array([y for _, y in clamped])[:, np.newaxis, np.newaxis]
+    vx = np.broadcast_to(center_x + offsets[np.newaxis, np.newaxis, :], (len(centers), span, span))
+    vy = np.broadcast_to(center_y + offsets[np.newaxis, :, np.newaxis], (len(centers), span, span))
+    rate = mv_bits(4 * vx - mvp[0]) + mv_bits(4 * vy - mvp[1])
 
     # Flatten in key order (center, j, i)
-    cost_table = np.stack(costs).reshape(len(centers) * span * span, 41)
-    vector_table = np.stack(vectors).reshape(len(centers) * span * span, 2)
+    cost_table = (sads + lam * rate[..., np.newaxis]).reshape(len(centers) * span * span, 41)
+    vector_table = np.stack([vx, vy], axis=-1).reshape(len(centers) * span * span, 2)
     best = np.argmin(cost_table, axis=0)
     results = []
     for part in range(41):
