@@ -48,6 +48,10 @@ NAL_END_FRAME = 2
 I_PCM_TYPE_I = 25
 I_PCM_TYPE_P = 30
 
+# Bits of a byte, most significant first, and the text of a bit list as bytes
+_BYTE_BITS = tuple(tuple((byte >> shift) & 1 for shift in range(7, -1, -1)) for byte in range(256))
+_BIT_TEXT = b'0' + b'1' * 255
+
 Token = namedtuple('Token', 'kind nbits value aux')
 Token.__new__.__defaults__ = (0, 0, 0)
 
@@ -313,7 +317,10 @@ class Coder:
             if not 1 <= token.nbits <= 32:
                 raise TokenError('TOK_RAW of %d bits' % token.nbits)
             value = token.value & ((1 << token.nbits) - 1)
-            self.bits.extend((value >> shift) & 1 for shift in range(token.nbits - 1, -1, -1))
+            if token.nbits == 8:
+                self.bits.extend(_BYTE_BITS[value])
+            else:
+                self.bits.extend(map(int, format(value, '0%db' % token.nbits)))
             if self.trace is not None:
                 self.trace.append(('raw', token.nbits, value))
         elif kind == TOK_PCM_ALIGN:
@@ -369,7 +376,7 @@ class Coder:
             if self.trace is not None:
                 self.trace.append(('raw', 1, 1))
         self._align(0)
-        text = ''.join('1' if bit else '0' for bit in self.bits)
+        text = bytes(self.bits).translate(_BIT_TEXT).decode()
         rbsp = int(text, 2).to_bytes(len(text) // 8, 'big') if text else b''
         self.units.append(Unit(self.unit_header[0], self.unit_header[1], rbsp, text,
                                bool(token.value >> NAL_END_SLICE & 1),

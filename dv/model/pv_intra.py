@@ -1,5 +1,7 @@
 """Intra 16x16, Intra 4x4 and chroma prediction"""
 
+import functools
+
 import numpy as np
 
 import pv_macroblock
@@ -141,6 +143,7 @@ def i4_block_position(raster):
     return raster % 4, raster // 4
 
 
+@functools.lru_cache(maxsize=None, typed=True)
 def i4_availability(raster, left_mb, up_mb, up_right_mb, up_left_mb):
     """(top, top_right, left, corner) availability of one block from its macroblock neighbours
 
@@ -259,16 +262,30 @@ def _i4_tables():
     for row in range(4):
         for col in range(4):
             taps[I4_DC][row][col] = two(0, 0)
-    first = np.array([[[tap[0] for tap in line] for line in mode] for mode in taps])
-    second = np.array([[[tap[1] for tap in line] for line in mode] for mode in taps])
-    third = np.array([[[tap[0] if tap[2] is None else tap[2] for tap in line] for line in mode]
-                      for mode in taps])
-    three_tap = np.array([[[tap[2] is not None for tap in line] for line in mode]
-                          for mode in taps])
-    return first, second, third, three_tap
+    return tap_weights(taps, 13)
 
 
-_I4_FIRST, _I4_SECOND, _I4_THIRD, _I4_THREE_TAP = _i4_tables()
+def tap_weights(taps, edge_size):
+    """Weights (modes * rows * columns, edge_size), rounding terms and shifts that form every
+    sample of the tap table as (weights @ edge + rounding) >> shift"""
+    flat = [tap for mode in taps for line in mode for tap in line]
+    weights = np.zeros((len(flat), edge_size), dtype=np.int64)
+    rounding = np.zeros(len(flat), dtype=np.int64)
+    shift = np.zeros(len(flat), dtype=np.int64)
+    for index, (a, b, c) in enumerate(flat):
+        if c is None:
+            weights[index, a] += 1
+            weights[index, b] += 1
+            rounding[index], shift[index] = 1, 1
+        else:
+            weights[index, a] += 1
+            weights[index, b] += 2
+            weights[index, c] += 1
+            rounding[index], shift[index] = 2, 2
+    return weights, rounding, shift
+
+
+_I4_WEIGHTS, _I4_ROUNDING, _I4_SHIFT = _i4_tables()
 
 
 def i4_predictions(top, top_right, left, corner):
@@ -277,30 +294,28 @@ def i4_predictions(top, top_right, left, corner):
     top, top_right and left hold four samples and corner one, each None when not available.
     A missing top_right repeats the last top sample (clause 8.3.1.2).
     """
-    edge = np.zeros(13, dtype=np.int64)
     have_top = top is not None
     have_left = left is not None
+    t = l_edge = [0] * 4
+    right = [0] * 4
     if have_top:
-        edge[_I4_TOP:_I4_TOP + 4] = [int(value) for value in top]
-        edge[_I4_TOP + 4:] = ([int(value) for value in top_right] if top_right is not None
-                              else int(edge[_I4_TOP + 3]))
+        t = list(map(int, top))
+        right = list(map(int, top_right)) if top_right is not None else [t[3]] * 4
     if have_left:
-        edge[_I4_LEFT:_I4_LEFT + 4] = [int(value) for value in left]
-    if corner is not None:
-        edge[_I4_CORNER] = int(corner)
+        l_edge = list(map(int, left))
+    edge = np.array(l_edge + [int(corner) if corner is not None else 0] + t + right,
+                    dtype=np.int64)
 
     # Form every directional mode at once from the edge taps
-    first, second, third = edge[_I4_FIRST], edge[_I4_SECOND], edge[_I4_THIRD]
-    every = np.where(_I4_THREE_TAP, (first + 2 * second + third + 2) >> 2,
-                     (first + second + 1) >> 1)
+    every = ((_I4_WEIGHTS @ edge + _I4_ROUNDING) >> _I4_SHIFT).reshape(I4_MODES, 4, 4)
 
     # Take the mean of the available edges
     if have_top and have_left:
-        dc = (int(edge[_I4_TOP:_I4_TOP + 4].sum()) + int(edge[:4].sum()) + 4) >> 3
+        dc = (sum(t) + sum(l_edge) + 4) >> 3
     elif have_left:
-        dc = (int(edge[:4].sum()) + 2) >> 2
+        dc = (sum(l_edge) + 2) >> 2
     elif have_top:
-        dc = (int(edge[_I4_TOP:_I4_TOP + 4].sum()) + 2) >> 2
+        dc = (sum(t) + 2) >> 2
     else:
         dc = 128
     every[I4_DC] = dc

@@ -2,6 +2,7 @@
 
 import numpy as np
 
+import pv_intra
 import pv_xform
 
 I8_VERTICAL, I8_HORIZONTAL, I8_DC, I8_DIAGONAL_DOWN_LEFT, I8_DIAGONAL_DOWN_RIGHT = range(5)
@@ -171,33 +172,20 @@ def _i8_tables():
                 hd = three(p_top(x - 2 * y - 1), p_top(x - 2 * y - 2), p_top(x - 2 * y - 3))
             taps[I8_HORIZONTAL_DOWN][y][x] = hd
 
-    first = np.array([[[tap[0] for tap in line] for line in mode] for mode in taps])
-    second = np.array([[[tap[1] for tap in line] for line in mode] for mode in taps])
-    third = np.array([[[tap[0] if tap[2] is None else tap[2] for tap in line] for line in mode]
-                      for mode in taps])
-    three_tap = np.array([[[tap[2] is not None for tap in line] for line in mode]
-                          for mode in taps])
-    return first, second, third, three_tap
+    return pv_intra.tap_weights(taps, 25)
 
 
-_I8_FIRST, _I8_SECOND, _I8_THIRD, _I8_THREE_TAP = _i8_tables()
+_I8_WEIGHTS, _I8_ROUNDING, _I8_SHIFT = _i8_tables()
 
 
 def i8_predictions(top, top_right, left, corner):
     """Return {mode: 8x8 prediction} for every mode the edges allow (clause 8.3.2.2)"""
     t, l_edge, c = filter_references(top, top_right, left, corner)
-    edge = np.zeros(25, dtype=np.int64)
-    if t is not None:
-        edge[_I8_TOP:] = t
-    if l_edge is not None:
-        edge[_I8_LEFT:_I8_LEFT + 8] = l_edge
-    if c is not None:
-        edge[_I8_CORNER] = c
+    edge = np.array((l_edge if l_edge is not None else [0] * 8) + [c if c is not None else 0]
+                    + (t if t is not None else [0] * 16), dtype=np.int64)
 
     # Form every directional mode at once from the edge taps
-    first, second, third = edge[_I8_FIRST], edge[_I8_SECOND], edge[_I8_THIRD]
-    every = np.where(_I8_THREE_TAP, (first + 2 * second + third + 2) >> 2,
-                     (first + second + 1) >> 1)
+    every = ((_I8_WEIGHTS @ edge + _I8_ROUNDING) >> _I8_SHIFT).reshape(I8_MODES, 8, 8)
 
     # Take the mean of the available edges
     if t is not None and l_edge is not None:
