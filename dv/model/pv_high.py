@@ -160,11 +160,8 @@ I8_LAMBDA_MACROBLOCK = 6
 
 def i8_block_costs(preds, source, predicted, lam):
     """J8_b(m) = SAD8_b(m) + L * (1 for the predicted mode, else 4) of every tried mode"""
-    modes = list(preds)
-    sads = np.abs(np.asarray(source, dtype=np.int64)
-                  - np.stack([preds[mode] for mode in modes])).sum(axis=(1, 2))
-    return {mode: int(sad) + lam * (I8_LAMBDA_PREDICTED if mode == predicted else I8_LAMBDA_OTHER)
-            for mode, sad in zip(modes, sads.tolist())}
+    return {mode: sad + lam * (I8_LAMBDA_PREDICTED if mode == predicted else I8_LAMBDA_OTHER)
+            for mode, sad in zip(preds, pv_intra.mode_sads(preds, source))}
 
 
 def cost_chooser(lam, block_costs):

@@ -264,7 +264,7 @@ _ENTRY_X = 4 * (_ENTRY_BLOCKS % 4)
 _ENTRY_Y = 4 * (_ENTRY_BLOCKS // 4)
 _STEP_X = np.array([i for j in (-1, 0, 1) for i in (-1, 0, 1)])
 _STEP_Y = np.array([j for j in (-1, 0, 1) for i in (-1, 0, 1)])
-_BLOCK_OFFSETS = np.arange(4)
+_BLOCK_FLAT = (17 * np.arange(4)[:, np.newaxis] + np.arange(4)).ravel()
 
 
 def _refine_reference(picture, source_blocks, col, row, vectors, mvp, lam):
@@ -279,7 +279,7 @@ def _refine_reference(picture, source_blocks, col, row, vectors, mvp, lam):
     plane_of = np.array([distinct.index(vector) for vector in vectors])
     areas = clamped_areas(picture, [16 * col + x - 3 for x, _ in distinct],
                           [16 * row + y - 3 for _, y in distinct], 22, 22)
-    planes = _area_planes(areas, 17, 17)
+    flat_planes = np.ascontiguousarray(_area_planes(areas, 17, 17)).reshape(-1)
 
     integer_x = np.array([x for x, _ in vectors])
     integer_y = np.array([y for _, y in vectors])
@@ -297,11 +297,12 @@ def _refine_reference(picture, source_blocks, col, row, vectors, mvp, lam):
         entry_y = cand_y[:, _ENTRY_PARTS]
         rows = _ENTRY_Y + (entry_y >> 2) - entry_vy + 1
         cols = _ENTRY_X + (entry_x >> 2) - entry_vx + 1
-        predictions = planes[entry_planes[np.newaxis, :, np.newaxis, np.newaxis],
-                             (entry_y & 3)[:, :, np.newaxis, np.newaxis],
-                             (entry_x & 3)[:, :, np.newaxis, np.newaxis],
-                             rows[:, :, np.newaxis, np.newaxis] + _BLOCK_OFFSETS[:, np.newaxis],
-                             cols[:, :, np.newaxis, np.newaxis] + _BLOCK_OFFSETS]
+
+        # Gather through flat indices into planes (vectors, 4, 4, 17, 17)
+        corner = ((((entry_planes * 4 + (entry_y & 3)) * 4 + (entry_x & 3)) * 17 + rows) * 17
+                  + cols)
+        predictions = flat_planes[corner[:, :, np.newaxis] + _BLOCK_FLAT].reshape(
+            corner.shape + (4, 4))
         satd = np.add.reduceat(satd4(sources - predictions), _PART_STARTS, axis=1)
         costs = satd + lam * (mv_bits(cand_x - mvp[0]) + mv_bits(cand_y - mvp[1]))
         index = np.argmin(costs, axis=0)

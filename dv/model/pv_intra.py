@@ -333,7 +333,30 @@ def i4_predictions(top, top_right, left, corner):
         modes.append(I4_HORIZONTAL_UP)
     if have_top and have_left and corner is not None:
         modes += [I4_DIAGONAL_DOWN_RIGHT, I4_VERTICAL_RIGHT, I4_HORIZONTAL_DOWN]
-    return {mode: every[mode] for mode in modes}
+    return Predictions(every, modes)
+
+
+class Predictions(dict):
+    """Predictions by mode that also keeps the array holding every mode
+
+    mode_sads takes the SADs of all modes in one pass while every entry is still the row of
+    that array it started as, and one by one otherwise.
+    """
+
+    def __init__(self, every, modes):
+        super().__init__((mode, every[mode]) for mode in modes)
+        self.every = every
+        self.rows = dict(self)
+
+
+def mode_sads(preds, source):
+    """SAD of source against every prediction of preds, in the order of preds"""
+    source = np.asarray(source, dtype=np.int64)
+    rows = getattr(preds, 'rows', None)
+    if rows is not None and all(preds[mode] is rows.get(mode) for mode in preds):
+        sads = np.abs(source - preds.every).sum(axis=(1, 2)).tolist()
+        return [sads[mode] for mode in preds]
+    return [int(np.abs(source - pred).sum()) for pred in preds.values()]
 
 
 def i4_predicted_mode(mode_a, mode_b):
@@ -520,11 +543,8 @@ I4_LAMBDA_MACROBLOCK = 24
 
 def i4_block_costs(preds, source, predicted, lam):
     """J_b(m) = SAD_b(m) + L * (1 for the predicted mode, else 4) of every tried mode"""
-    modes = list(preds)
-    sads = np.abs(np.asarray(source, dtype=np.int64)
-                  - np.stack([preds[mode] for mode in modes])).sum(axis=(1, 2))
-    return {mode: int(sad) + lam * (I4_LAMBDA_PREDICTED if mode == predicted else I4_LAMBDA_OTHER)
-            for mode, sad in zip(modes, sads.tolist())}
+    return {mode: sad + lam * (I4_LAMBDA_PREDICTED if mode == predicted else I4_LAMBDA_OTHER)
+            for mode, sad in zip(preds, mode_sads(preds, source))}
 
 
 def i4_choose(costs):

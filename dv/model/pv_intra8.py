@@ -211,7 +211,7 @@ def i8_predictions(top, top_right, left, corner):
         modes.append(I8_HORIZONTAL_UP)
     if t is not None and l_edge is not None and c is not None:
         modes += [I8_DIAGONAL_DOWN_RIGHT, I8_VERTICAL_RIGHT, I8_HORIZONTAL_DOWN]
-    return {mode: every[mode] for mode in modes}
+    return pv_intra.Predictions(every, modes)
 
 
 def neighbour_mode(rec, b8, side):
