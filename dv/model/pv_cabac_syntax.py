@@ -447,8 +447,9 @@ def encode_slices(picture, stop_mb=None):
             written = len(writer.tokens)
             pv_escape.code_macroblock(picture, writer, col, row, end)
             if picture.rate is not None:
-                picture.rate.macroblock_coded(picture, first + col,
-                                              macroblock_count(picture, writer.tokens[written:]))
+                count = macroblock_count(picture, writer.tokens[written:],
+                                         picture.trace[-1]['bins'])
+                picture.rate.macroblock_coded(picture, first + col, count)
         if last_row or cut:
             tokens += writer.close(row == picture.rows - 1 or cut)
     return tokens
@@ -467,9 +468,13 @@ def macroblock_bins(tokens, i_slice):
             + stats['terminate_1'])
 
 
-def macroblock_count(picture, tokens):
-    """Rate control count M(m) of a Main-profile macroblock from its tokens"""
-    bins = macroblock_bins(tokens, bool(picture.idr))
+def macroblock_count(picture, tokens, bins=None):
+    """Rate control count M(m) of a Main-profile macroblock from its tokens
+
+    bins is the bin count of the same tokens when the coder backlog has taken it already.
+    """
+    if bins is None:
+        bins = macroblock_bins(tokens, bool(picture.idr))
     pcm = any(token.kind == cabac.TOK_PCM_ALIGN for token in tokens)
     return ((7 * bins) >> 3) + (3072 if pcm else 0)
 

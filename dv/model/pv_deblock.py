@@ -76,26 +76,34 @@ def _count_lines(stats, p_before, q_before, p, q, strength, chroma):
 
 
 def _edge(plane, x0, y0, length, vertical, strength, index_a, index_b, chroma, stats):
+    _edges((plane,), x0, y0, length, vertical, strength, index_a, index_b, chroma, stats)
+
+
+def _edges(planes, x0, y0, length, vertical, strength, index_a, index_b, chroma, stats):
+    """Filter the same edge of several planes, whose lines are independent, in one pass"""
     if vertical:
         rows = slice(y0, y0 + length)
-        p = plane[rows, x0 - 4:x0][:, ::-1].copy()
-        q = plane[rows, x0:x0 + 4].copy()
+        p = np.concatenate([plane[rows, x0 - 4:x0][:, ::-1] for plane in planes])
+        q = np.concatenate([plane[rows, x0:x0 + 4] for plane in planes])
     else:
         cols = slice(x0, x0 + length)
-        p = plane[y0 - 4:y0, cols][::-1, :].T.copy()
-        q = plane[y0:y0 + 4, cols].T.copy()
+        p = np.concatenate([plane[y0 - 4:y0, cols][::-1, :].T for plane in planes])
+        q = np.concatenate([plane[y0:y0 + 4, cols].T for plane in planes])
+    strength = np.tile(strength, len(planes))
     if stats is None:
         _filter_lines(p, q, strength, index_a, index_b, chroma)
     else:
         p_before, q_before = p.copy(), q.copy()
         _filter_lines(p, q, strength, index_a, index_b, chroma)
         _count_lines(stats, p_before, q_before, p, q, strength, chroma)
-    if vertical:
-        plane[rows, x0 - 4:x0] = p[:, ::-1]
-        plane[rows, x0:x0 + 4] = q
-    else:
-        plane[y0 - 4:y0, cols] = p.T[::-1, :]
-        plane[y0:y0 + 4, cols] = q.T
+    for index, plane in enumerate(planes):
+        lines = slice(index * length, (index + 1) * length)
+        if vertical:
+            plane[rows, x0 - 4:x0] = p[lines, ::-1]
+            plane[rows, x0:x0 + 4] = q[lines]
+        else:
+            plane[y0 - 4:y0, cols] = p[lines].T[::-1, :]
+            plane[y0:y0 + 4, cols] = q[lines].T
 
 
 def _motion(rec, block):
@@ -189,6 +197,5 @@ def deblock_picture(planes, records, slice_of_row, idc, offset_a, offset_b, chro
                     chroma_strength = strength[::2]
                     cx0 = 8 * col + (2 * edge if vertical else 0)
                     cy0 = 8 * row + (0 if vertical else 2 * edge)
-                    for plane in (cb, cr):
-                        _edge(plane, cx0, cy0, 8, vertical, chroma_strength, index_a, index_b,
-                              True, stats)
+                    _edges((cb, cr), cx0, cy0, 8, vertical, chroma_strength, index_a, index_b,
+                           True, stats)

@@ -92,10 +92,48 @@ def clamped_areas(picture, xs, ys, width, height):
     return np.asarray(picture, dtype=np.int64)[rows[:, :, np.newaxis], cols[:, np.newaxis, :]]
 
 
+# The samples each quarter-sample position of _area_planes averages, by [yf][xf]
+QUARTER_SOURCES = (
+    (('G',), ('G', 'b'), ('b',), ('right', 'b')),
+    (('G', 'h'), ('b', 'h'), ('b', 'j'), ('b', 'm')),
+    (('h',), ('h', 'j'), ('j',), ('j', 'm')),
+    (('below', 'h'), ('h', 's'), ('j', 's'), ('m', 's')),
+)
+
+
+def _quarter_plane(area, width, height, yf, xf):
+    """Position [yf, xf] of _area_planes, with only the samples that position needs"""
+    names = QUARTER_SOURCES[yf][xf]
+    b1 = _tap_cols(area, width) if {'b', 's', 'j'} & set(names) else None
+    h1 = _tap_rows(area, height) if {'h', 'm'} & set(names) else None
+    values = []
+    for name in names:
+        if name == 'G':
+            values.append(area[..., 2:2 + height, 2:2 + width])
+        elif name == 'right':
+            values.append(area[..., 2:2 + height, 3:3 + width])
+        elif name == 'below':
+            values.append(area[..., 3:3 + height, 2:2 + width])
+        elif name == 'b':
+            values.append(_clip1((b1[..., 2:2 + height, :] + 16) >> 5))
+        elif name == 's':
+            values.append(_clip1((b1[..., 3:3 + height, :] + 16) >> 5))
+        elif name == 'h':
+            values.append(_clip1((h1[..., 2:2 + width] + 16) >> 5))
+        elif name == 'm':
+            values.append(_clip1((h1[..., 3:3 + width] + 16) >> 5))
+        else:
+            values.append(_clip1((_tap_rows(b1, height) + 512) >> 10))
+    if len(values) == 1:
+        return values[0]
+    return (values[0] + values[1] + 1) >> 1
+
+
 def interpolate_luma(picture, x, y, mv, width=4, height=4):
     """Luma prediction of the block whose top-left sample is (x, y), vector mv in quarter samples"""
-    planes = fraction_planes(picture, x + (mv[0] >> 2), y + (mv[1] >> 2), width, height)
-    return planes[mv[1] & 3, mv[0] & 3]
+    area = clamped_area(picture, x + (mv[0] >> 2) - 2, y + (mv[1] >> 2) - 2, width + 5,
+                        height + 5)
+    return _quarter_plane(area, width, height, mv[1] & 3, mv[0] & 3)
 
 
 def _uniform(refs, mvs):

@@ -344,9 +344,9 @@ class Predictions(dict):
     """
 
     def __init__(self, every, modes):
-        super().__init__((mode, every[mode]) for mode in modes)
+        self.rows = {mode: every[mode] for mode in modes}
+        super().__init__(self.rows)
         self.every = every
-        self.rows = dict(self)
 
 
 def mode_sads(preds, source):

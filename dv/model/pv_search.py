@@ -74,8 +74,12 @@ def coarse_search(reference, source_decimated, col, row, search_x, search_y):
         for x, sample in enumerate(line):
             costs += np.abs(area[y:y + rows, x:x + cols] - sample)
 
-    # Rank by cost, then dy, then dx. A stable sort of the raster order gives exactly that.
-    order = np.argsort(costs.ravel(), kind='stable')[:2]
+    # Rank by cost, then dy, then dx. The first minimum of the raster order gives exactly that.
+    flat = costs.ravel()
+    first = int(np.argmin(flat))
+    rest = flat.astype(np.int64)
+    rest[first] = np.iinfo(np.int64).max
+    order = [first, int(np.argmin(rest))]
     points = []
     for index in order:
         dy, dx = divmod(int(index), 2 * range_x + 1)
