@@ -181,7 +181,8 @@ class Engine:
             context[0] = tables.TRANS_LPS[state]
         else:
             context[0] = tables.TRANS_MPS[state]
-        self.renorm()
+        if self.range < 256:
+            self.renorm()
         self.bypass_run = 0
 
     def bypass(self, bin_value):

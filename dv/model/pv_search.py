@@ -38,26 +38,46 @@ class Reference:
         return self.full[PAD + y:PAD + y + height, PAD + x:PAD + x + width]
 
 
-def _partition_sums(grid):
-    """Sum 4x4 SADs (..., 4, 4) into the 41 partitions (..., 41)"""
-    rows = grid.shape[:-2]
-    eights = grid.reshape(rows + (2, 2, 2, 2)).sum(axis=(-3, -1))
-    parts = [grid.sum(axis=(-2, -1))]
-    parts += [eights[..., 0, :].sum(axis=-1), eights[..., 1, :].sum(axis=-1)]
-    parts += [eights[..., :, 0].sum(axis=-1), eights[..., :, 1].sum(axis=-1)]
-    parts += [eights[..., qy, qx] for qy in range(2) for qx in range(2)]
+def _partition_matrix():
+    """(16, 41) matrix with a 1 where a 4x4 block in raster order lies in a partition, the
+    partitions in the order of the search result"""
+    matrix = np.zeros((16, 41), dtype=np.int64)
+    part = 0
+    for width, height, count_x, count_y in ((16, 16, 1, 1), (16, 8, 1, 2), (8, 16, 2, 1)):
+        for py in range(count_y):
+            for px in range(count_x):
+                matrix[[4 * (by + py * height // 4) + bx + px * width // 4
+                        for by in range(height // 4) for bx in range(width // 4)], part] = 1
+                part += 1
+    for qy in range(2):
+        for qx in range(2):
+            matrix[[4 * (2 * qy + by) + 2 * qx + bx for by in range(2) for bx in range(2)],
+                   part] = 1
+            part += 1
     for qy in range(2):
         for qx in range(2):
             for half in range(2):
                 by = 2 * qy + half
-                parts.append(grid[..., by, 2 * qx] + grid[..., by, 2 * qx + 1])
+                matrix[[4 * by + 2 * qx, 4 * by + 2 * qx + 1], part] = 1
+                part += 1
     for qy in range(2):
         for qx in range(2):
             for half in range(2):
                 bx = 2 * qx + half
-                parts.append(grid[..., 2 * qy, bx] + grid[..., 2 * qy + 1, bx])
-    parts += [grid[..., by, bx] for by in range(4) for bx in range(4)]
-    return np.stack(parts, axis=-1)
+                matrix[[4 * 2 * qy + bx, 4 * (2 * qy + 1) + bx], part] = 1
+                part += 1
+    for block in range(16):
+        matrix[block, part] = 1
+        part += 1
+    return matrix
+
+
+PARTITION_MATRIX = _partition_matrix()
+
+
+def _partition_sums(grid):
+    """Sum 4x4 SADs (..., 4, 4) into the 41 partitions (..., 41)"""
+    return grid.reshape(grid.shape[:-2] + (16,)) @ PARTITION_MATRIX
 
 
 def coarse_search(reference, source_decimated, col, row, search_x, search_y):
