@@ -164,6 +164,11 @@ coverage:
 model-check:
 	$(PYTHON) dv/model/selftest.py --build $(BUILD)/model --jobs $(TEST_PAR)
 
+# Processor time of the model encodes of a set of top-level cases, SPEED_CASES or the default set
+.PHONY: model-speed
+model-speed:
+	$(PYTHON) dv/model/speed.py --build $(BUILD)/model-speed --jobs $(TEST_PAR) $(SPEED_CASES)
+
 test: test-unit model-check test-top
 
 # Synthesis on ASAP7 and slow-corner timing of the netlist, one unit with UNIT=<module>

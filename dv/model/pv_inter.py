@@ -155,12 +155,14 @@ def predict_luma(references, col, row, refs, mvs):
     mv_y = np.array([int(mv[1]) for mv in mvs])
     for ref in sorted(set(block_refs.tolist())):
         members = blocks[block_refs == ref]
-        areas = clamped_areas(references[ref], 16 * col + block_x[members] + (mv_x[members] >> 2) - 2,
+        areas = clamped_areas(references[ref],
+                              16 * col + block_x[members] + (mv_x[members] >> 2) - 2,
                               16 * row + block_y[members] + (mv_y[members] >> 2) - 2, 9, 9)
         planes = _area_planes(areas, 4, 4)
         samples = planes[np.arange(len(members)), mv_y[members] & 3, mv_x[members] & 3]
         for block, values in zip(members, samples):
-            prediction[block_y[block]:block_y[block] + 4, block_x[block]:block_x[block] + 4] = values
+            x, y = block_x[block], block_y[block]
+            prediction[y:y + 4, x:x + 4] = values
     return prediction
 
 

@@ -293,7 +293,8 @@ def i8_macroblock(luma, work, neighbours, left_rec, up_rec, qp, deadzone, choose
         # Transform, quantize and reconstruct this block before the next one
         block_levels, decoded = pv_xform.code_block8(source - preds[mode], qp, deadzone)
         levels[b8] = block_levels
-        work[1 + 8 * by:9 + 8 * by, 1 + 8 * bx:9 + 8 * bx] = pv_xform.clip(preds[mode] + decoded, 0, 255)
+        work[1 + 8 * by:9 + 8 * by, 1 + 8 * bx:9 + 8 * bx] = pv_xform.clip(preds[mode] + decoded,
+                                                                           0, 255)
     return {'i8_modes': modes, 'i8_predicted': predicted, 'levels8': levels,
             'luma_recon': work[1:17, 1:17].copy()}
 
