@@ -12,9 +12,10 @@ the RTL wrote to memory are equal. The same run checks that every macroblock
 spends exactly one slot in each stage and that each slice is committed within
 the row latency limit. With PROFILE 1 or 2 the final bins and coder cycles of every
 macroblock, as S3 reports them to the escape, must also equal those that the
-model's own coder counts. This comparison is skipped in runs with a cut,
-dropped or changed picture, so ``cabac_err_src_late`` and
-``cabac_err_src_slverr_row_wait`` are not compared. In every Main and High case
+model's own coder counts. This comparison is skipped in runs with a cut or
+dropped picture, so ``cabac_err_src_late`` and
+``cabac_err_src_slverr_row_wait`` are not compared. The ``mode_`` cases,
+whose registers change, are compared against the sequence model's trace. In every Main and High case
 the runner also recomputes the coder cost, virtual backlog and escape decision
 of each macroblock from the model trace, and any disagreement fails the case.
 
@@ -213,6 +214,18 @@ Top-level cases
        low for the scene after the cut, so the model must force P_Skip and
        reach QP_MAX. ``cabac_cbr_guard_cut_176`` is a known failure, because
        the decoder buffer underflows by 128 bits at frame 3
+   * - ``high_cbr_moving_176``
+     - the moving scene of ``cbr_moving_176`` from its own seed, under the
+       High profile with TRANSFORM_8X8, 32 frames, QP_MIN 10. The model must
+       code Intra 8x8 in the IDR picture and the 8x8 transform on an inter
+       macroblock. Its worst 30-picture window in ``make test-top`` is -3.36%
+   * - ``cbr_refresh_moving_176``
+     - the same scene from another seed, Baseline profile with REFRESH_EN and
+       REFRESH_COLS 4, 32 frames, QP_MIN 10. The model trace must show the
+       column moving and a completed sweep. Known failure, because the model
+       run's worst 30-picture window is -7.79%. No IDR picture follows the
+       first one, so the rate control spends below RC_TARGET in every later
+       window while it refills the buffer. The stream matches the model
    * - ``i4_tiles_qp30``
      - 176x144, 3 frames of 16-sample tiles of oriented stripes, edges and
        flat grey, about half of them redrawn in every picture, QP 30. The model
@@ -270,6 +283,46 @@ Top-level cases
      - 176x144, 7 frames with 9,000 cycles between ISP rows: the IDR period
        changes to intra refresh at frame 3, and intra refresh to an IDR
        period of 2 at frame 4, while rows are still arriving
+   * - ``repair_stripes_176``
+     - 176x144, 3 frames, QP_I 12 and QP_P 28, built for the skip repair. Each
+       of six flat macroblocks has textured upper and upper-right neighbours
+       that move by 1 and 4 samples, and a left neighbour of vertical stripes
+       whose halves are found 3 samples left and 2 samples right in the noisy
+       reference. S2 codes the striped macroblock with two vectors and takes
+       the flat one as P_Skip, S3 codes the striped one Intra16x16, so the
+       exact skip vector differs. The model trace must show a skip repair
+       whose left neighbour holds several partitions in S2
+   * - ``mode_slot_1000_search``
+     - 176x144, 5 frames panning by (30, 15) samples a frame, two
+       references, SLOT_CYCLES 1,000 for the whole run. SEARCH_X and
+       SEARCH_Y are 4 and 4 up to frame 1, then 93 and 45 from frame 2, 4
+       and 45 from frame 3, and 93 and 4 from frame 4. The model must press
+       a vector against every smallest range and go beyond 46 and 22 samples
+       in every largest one
+   * - ``mode_slot_refs_slices_deblock``
+     - 176x144, 7 frames of 40 sprites, every third one shown only in even
+       frames, with a 64 KB ring. From frame 2: SLOT_CYCLES 1,000, one
+       reference, two-row slices, deblocking idc 1. From frame 4:
+       SLOT_CYCLES 800, two references, one-row slices, idc 0 with offsets 6
+       and -6. From frame 6: four-row slices, idc 2 with offsets -6 and 6.
+       The model must search one reference in frame 2 and use reference 1
+       in frame 4
+   * - ``mode_cqp_cbr_cqp``
+     - 176x144, 6 frames of a moving scene at constant QP, then constant bit
+       rate at 10,000 bits a frame from frame 2 (frame 3 forced IDR), then
+       constant QP_P 34 from frame 5, with a 64 KB ring. The model must vary
+       the QP inside the rate-controlled pictures, code an IDR picture in
+       the run and return to one QP per picture
+   * - ``mode_strip_slot_search_slices``
+     - 1920x32 strip, 4 frames, two references, 100,000 cycles between ISP
+       rows. From frame 2: SLOT_CYCLES 1,000, SEARCH_X and SEARCH_Y 4, one
+       slice. From frame 3: SLOT_CYCLES 800, search 93 and 45, one-row
+       slices
+   * - ``cabac_mode_slot_escape``
+     - Main profile, 176x144, 5 frames of moving shapes, two references,
+       ESCAPE 900, 64 KB ring. From frame 2: SLOT_CYCLES 1,000 and search 4
+       and 4. From frame 4: SLOT_CYCLES 800 and search 93 and 45. The model
+       must escape to I_PCM at both slot lengths
 
 Read errors and mode changes
 ----------------------------
@@ -301,6 +354,19 @@ cut in the failed frame, must pass the four stages exactly one slot apart.
 Every committed slice, the cut one included, must meet the row latency limit,
 counted from the last macroblock it holds.
 
+The ``mode_`` cases change shadowed registers between pictures. Before each
+change the testbench holds the next descriptor until the frame before it has
+started, and then writes only the registers whose values change, while that
+frame's rows are still arriving. One run can hold several changes. The
+expected stream and reconstructions come from ``pv_sequence.py`` with each
+frame's own registers, and the model's targets are checked per frame with the
+registers in force. The timing check takes the SLOT_CYCLES of each frame for
+the stage transitions, the five priming slots, the slot length and the row
+latency limit of 6 slots plus 4,000 cycles. Slots before the first frame starts
+belong to no frame, so their length is not checked. These cases also check
+the row credit as described below, and the Main-profile one compares the
+bins and recomputes the backlog of each frame with its own SLOT_CYCLES.
+
 The size-change cases are coded by the same module with each frame's own
 registers. ffmpeg decodes the whole stream at each picture's own size
 (``-noautoscale``). Both cases also check the row credit. A frame must start
@@ -318,15 +384,27 @@ least one slice must be committed in the cycle of a clear, which shows that
 the bit stayed set. In the last ``make test-top`` run, 19 slices were
 committed in that phase, 9 of them in the cycle of a clear.
 
+``make test-ctl`` checks the same rule for all eight causes at the ports of
+pv_ctl. For each cause it first counts the cycles from the event to ``o_irq``
+without a clear, then sets the bit and writes 1 to it with the next event one
+cycle before, in and one cycle after the cycle of the write. The bit must be
+clear after the first and set after the other two, and ``o_irq`` must not fall
+when the event meets the write. The event of RING_NEAR_FULL is a write pointer
+that moves from below the threshold to it. In the last ``make test-ctl`` run
+``o_irq`` rose two cycles after the event for the seven causes that pv_ctl
+receives as events, and four cycles after the pointer moved for
+RING_NEAR_FULL.
+
 Constant bit rate and the escape
 --------------------------------
 
-Every ``cbr_`` case also runs under the Main profile as its ``cabac_``
-version, with a 64 KB ring. Unless its row says otherwise, a rate case codes
-176x144 at RC_TARGET 10,000 (300 kb/s at 30 frames a second) with GAIN_SHIFT
-11, QP_I 30, QP_P 28, QP_MIN 24 and QP_MAX 46. RC_CPB holds 16 times
-RC_TARGET, RC_INIT is half of RC_CPB, and MB_TARGET is 16 times RC_TARGET
-divided by the number of macroblocks in a picture.
+Every ``cbr_`` case except ``cbr_refresh_moving_176`` also runs under the Main
+profile as its ``cabac_`` version. Every rate case has a 64 KB ring. Unless
+its row says otherwise, a rate case codes 176x144 at RC_TARGET 10,000 (300
+kb/s at 30 frames a second) with GAIN_SHIFT 11, QP_I 30, QP_P 28, QP_MIN 24
+and QP_MAX 46. RC_CPB holds 16 times RC_TARGET, RC_INIT is half of RC_CPB, and
+MB_TARGET is 16 times RC_TARGET divided by the number of macroblocks in a
+picture.
 
 The runner splits the RTL stream into pictures and replays a decoder buffer
 that starts at RC_CPB minus RC_INIT, gains RC_TARGET per picture and loses
@@ -349,8 +427,8 @@ Features
 
 Each feature of this release is listed with the tests that check it and the
 cover points that show the top-level runs reached it. Cover point names are
-those of ``dv/coverage/pv_cover_top.sv``. CABAC, the escape and the rate
-control have no cover points of their own.
+those of ``dv/coverage/pv_cover_top.sv``. CABAC and the escape have no
+cover points of their own.
 
 .. list-table::
    :header-rows: 1
@@ -361,7 +439,9 @@ control have no cover points of their own.
      - Cover points
    * - Baseline profile, CAVLC, Annex B stream into the ring
      - every top-level case. ``make test-syn`` checks CAVLC syntax against
-       its model and decodes the stream with ffmpeg. ``make test-nal`` checks
+       its model and decodes the stream with ffmpeg. Its stimulus must code
+       every mb_qp_delta from -26 to 25, under CAVLC and CABAC, and wrap
+       QP_Y past 51 and below 0. ``make test-nal`` checks
        start codes, emulation prevention and ring commits
      - ``c_row_done``, ``c_frame_done``, ``c_ring_wrap``
    * - IDR and P pictures, one or two references, IDR period, forced IDR
@@ -376,8 +456,11 @@ control have no cover points of their own.
        ``c_chroma_vertical``, ``c_chroma_plane``, ``c_mb_i16_in_p``
    * - P_L0_16x16 and P_Skip, skip repair and promotion
      - ``make test-fme`` (decisions and ties), ``make test-intra`` (skip
-       repairs and promotions are required in its vectors), top-level P frames
-     - ``c_mb_skip``, ``c_mb_p16x16``, ``c_mb_p16x16_no_residual``
+       repairs and promotions are required in its vectors), top-level P
+       frames, and ``repair_stripes_176`` for a repair after a partitioned
+       left neighbour
+     - ``c_mb_skip``, ``c_mb_p16x16``, ``c_mb_p16x16_no_residual``,
+       ``c_empty_p16x16_after_intra``
    * - Integer search, coarse and fine, 41 partitions on both references
      - ``make test-ime`` against its model, ``make test-win`` (window and
        edge clamping), top-level P frames
@@ -412,12 +495,24 @@ control have no cover points of their own.
    * - Exact slots, whole-slot waits for source rows, fixed priming
      - ``make test-slot``, the timing check of every top-level case
      - ``c_row_wait``, ``c_row_toggle``, ``c_slot_not_800``
+   * - Run-time mode changes through shadowed registers: SLOT_CYCLES,
+       SEARCH_X and SEARCH_Y at their limits, NUM_REFS, SLICE_ROWS, the
+       deblocking controls, constant QP and constant bit rate
+     - top-level ``mode_slot_1000_search``,
+       ``mode_slot_refs_slices_deblock``, ``mode_cqp_cbr_cqp``,
+       ``mode_strip_slot_search_slices`` and ``cabac_mode_slot_escape``
+     - ``c_slot_above_800``, ``c_slot_change_up``, ``c_slot_change_down``,
+       ``c_search_smallest``, ``c_search_largest``, ``c_search_x_change``,
+       ``c_search_y_change``, ``c_refs_two_to_one``, ``c_refs_one_to_two``,
+       ``c_slice_rows_change``, ``c_deblock_idc_change``,
+       ``c_deblock_offsets_change``, ``c_cqp_to_cbr``, ``c_cbr_to_cqp``
    * - AXI4 manager with 16 reads in flight, deadline order, quiet period
      - ``make test-mem`` (grant order, throughput, reset in mid-traffic),
        every top-level case
      - ``c_reset_in_frame``
    * - APB registers, shadow copies, descriptor queue, row credit, interrupts
-     - ``make test-ctl``, top-level ``mid_reset``, ``irq_causes``,
+     - ``make test-ctl`` (every cause with a W1C clear in the cycle of its
+       event), top-level ``mid_reset``, ``irq_causes``,
        ``resize_176x144_to_1920x32`` and ``resize_1920x32_to_160x96``
      - ``c_irq``, ``c_apb_pslverr``
    * - Error handling (read errors and late reads, reconstruction and
@@ -480,8 +575,8 @@ control have no cover points of their own.
        near overflow, filler near underflow
      - ``make test-slot_rc`` (QP, forced skips, filler and picture sizes
        against the model with random bubbles and delayed commits), the
-       top-level ``cbr_`` and ``cabac_cbr_`` cases
-     - none
+       top-level ``cbr_``, ``cabac_cbr_`` and ``high_cbr_`` cases
+     - ``c_cbr_high``, ``c_cbr_refresh``
 
 Design review rows
 ------------------
@@ -539,9 +634,11 @@ checks its fix.
      - none
    * - Skip repair covered only an intra left neighbour
      - ``make test-intra`` (repairs and promotions against the model, also
-       after an escaped left neighbour), and the forced skip in top-level
-       ``cbr_guard_cut_176`` and ``cabac_cbr_guard_cut_176``
-     - ``c_mb_i16_in_p``
+       after an escaped left neighbour), the forced skip in top-level
+       ``cbr_guard_cut_176`` and ``cabac_cbr_guard_cut_176``, and top-level
+       ``repair_stripes_176`` (a left neighbour partitioned in S2 and coded
+       intra in S3)
+     - ``c_mb_i16_in_p``, ``c_empty_p16x16_after_intra``
    * - Source bursts cross 4 KB with a 176-byte stride
      - ``make test-ctl`` (alignment check), the 4 KB assertion of every AXI
        model
@@ -595,10 +692,15 @@ that no top-level case reaches are checked by unit tests:
    * - ``c_config_error``, ``c_apb_pslverr``
      - ``make test-ctl`` (configuration checks, unmapped addresses)
    * - ``c_slot_not_800``
-     - ``make test-slot`` (1,000-cycle slots). Every top-level case uses
-       800-cycle slots
+     - ``make test-slot`` (1,000-cycle slots). The ``mode_`` cases, added
+       after that run, code 1,000-cycle slots at the top level and hit it in
+       a build with the cover points alone (see ``dv/coverage/README.rst``)
 
-No top-level case combines rolling intra refresh with constant bit rate, so
-the forced skip under the refresh limit is checked by an assertion in pv_fme
-only. The column-edge rule of Intra 8x8 block 1 is reached by one macroblock
+The cover points ``c_cbr_high``, ``c_cbr_refresh`` and
+``c_empty_p16x16_after_intra`` were added after that run and have not been
+through ``make coverage`` yet.
+
+Only ``cbr_refresh_moving_176`` combines rolling intra refresh with constant
+bit rate, and its model run forces no skip, so the forced skip under the
+refresh limit is checked by an assertion in pv_fme only. The column-edge rule of Intra 8x8 block 1 is reached by one macroblock
 of ``make test-intra``.
