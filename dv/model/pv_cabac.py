@@ -48,6 +48,10 @@ NAL_END_FRAME = 2
 I_PCM_TYPE_I = 25
 I_PCM_TYPE_P = 30
 
+# Bits of a byte, most significant first, and the text of a bit list as bytes
+_BYTE_BITS = tuple(tuple((byte >> shift) & 1 for shift in range(7, -1, -1)) for byte in range(256))
+_BIT_TEXT = b'0' + b'1' * 255
+
 Token = namedtuple('Token', 'kind nbits value aux')
 Token.__new__.__defaults__ = (0, 0, 0)
 
@@ -177,7 +181,8 @@ class Engine:
             context[0] = tables.TRANS_LPS[state]
         else:
             context[0] = tables.TRANS_MPS[state]
-        self.renorm()
+        if self.range < 256:
+            self.renorm()
         self.bypass_run = 0
 
     def bypass(self, bin_value):
@@ -213,18 +218,26 @@ class Engine:
         self.out.extend([last_two >> 1, last_two & 1])
 
 
+_INITIAL_CONTEXTS = {}
+
+
 def initial_contexts(slice_qp, cabac_init_idc, i_slice):
     """[pStateIdx, valMPS] of every ctxIdx (clause 9.3.1.1)"""
     qp = min(max(slice_qp, 0), 51)
-    contexts = []
-    for pair in tables.context_init(i_slice, cabac_init_idc):
-        if pair is None:
-            contexts.append([63, 0] if len(contexts) == tables.CTX_END_OF_SLICE else None)
-            continue
-        m, n = pair
-        pre = min(max(((m * qp) >> 4) + n, 1), 126)
-        contexts.append([63 - pre, 0] if pre <= 63 else [pre - 64, 1])
-    return contexts
+    key = (qp, cabac_init_idc, bool(i_slice))
+    if key not in _INITIAL_CONTEXTS:
+        contexts = []
+        for pair in tables.context_init(i_slice, cabac_init_idc):
+            if pair is None:
+                contexts.append((63, 0) if len(contexts) == tables.CTX_END_OF_SLICE else None)
+                continue
+            m, n = pair
+            pre = min(max(((m * qp) >> 4) + n, 1), 126)
+            contexts.append((63 - pre, 0) if pre <= 63 else (pre - 64, 1))
+        _INITIAL_CONTEXTS[key] = tuple(contexts)
+
+    # Hand out fresh lists, which the coder changes as it goes
+    return [None if context is None else list(context) for context in _INITIAL_CONTEXTS[key]]
 
 
 class Coder:
@@ -305,7 +318,10 @@ class Coder:
             if not 1 <= token.nbits <= 32:
                 raise TokenError('TOK_RAW of %d bits' % token.nbits)
             value = token.value & ((1 << token.nbits) - 1)
-            self.bits.extend((value >> shift) & 1 for shift in range(token.nbits - 1, -1, -1))
+            if token.nbits == 8:
+                self.bits.extend(_BYTE_BITS[value])
+            else:
+                self.bits.extend(map(int, format(value, '0%db' % token.nbits)))
             if self.trace is not None:
                 self.trace.append(('raw', token.nbits, value))
         elif kind == TOK_PCM_ALIGN:
@@ -361,7 +377,7 @@ class Coder:
             if self.trace is not None:
                 self.trace.append(('raw', 1, 1))
         self._align(0)
-        text = ''.join('1' if bit else '0' for bit in self.bits)
+        text = bytes(self.bits).translate(_BIT_TEXT).decode()
         rbsp = int(text, 2).to_bytes(len(text) // 8, 'big') if text else b''
         self.units.append(Unit(self.unit_header[0], self.unit_header[1], rbsp, text,
                                bool(token.value >> NAL_END_SLICE & 1),
@@ -594,6 +610,27 @@ class Coder:
                 greater += 1
             else:
                 equal += 1
+
+
+class BinCounter(Coder):
+    """A coder that checks and binarizes the tokens like Coder but only counts the bins
+
+    The bins of a token list do not depend on the arithmetic coder's state, so stats holds
+    the same decision, bypass and terminate counts as Coder's, and units stay empty of bits.
+    """
+
+    def _decision(self, ctx_idx, bin_value):
+        if self.contexts[ctx_idx] is None:
+            raise TokenError('ctxIdx %d has no initial value in this slice type' % ctx_idx)
+        self.stats['decision_bins'] += 1
+
+    def _bypass(self, bin_value):
+        self.stats['bypass_bins'] += 1
+
+    def _terminate(self, bin_value):
+        self.stats['terminate_%d' % bin_value] += 1
+        if bin_value:
+            self.engine = None
 
 
 def code_tokens(tokens, trace=False):

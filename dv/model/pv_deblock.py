@@ -3,16 +3,20 @@
 import numpy as np
 
 from pv_tables import ALPHA, BETA, TC0, chroma_qp
+from pv_xform import clip
 
 INTRA_KINDS = ('I4', 'I8', 'I16', 'PCM')
+
+# tC0 by indexA and bS, 0 for bS 0 and 4
+_TC0_BY_STRENGTH = np.array([(0,) + row + (0,) for row in TC0], dtype=np.int64)
 
 
 def _filter_lines(p, q, strength, index_a, index_b, chroma):
     """Filter the lines of one edge in place, with p[:, 0] as p0 and q[:, 0] as q0"""
     alpha = ALPHA[index_a]
     beta = BETA[index_b]
-    p0, p1, p2, p3 = (p[:, k].copy() for k in range(4))
-    q0, q1, q2, q3 = (q[:, k].copy() for k in range(4))
+    p0, p1, p2, p3 = p.T.copy()
+    q0, q1, q2, q3 = q.T.copy()
     active = ((strength > 0) & (np.abs(p0 - q0) < alpha) & (np.abs(p1 - p0) < beta)
               & (np.abs(q1 - q0) < beta))
     if not active.any():
@@ -23,17 +27,17 @@ def _filter_lines(p, q, strength, index_a, index_b, chroma):
     # Apply the normal filter
     normal = active & (strength < 4)
     if normal.any():
-        tc0 = np.array([TC0[index_a][s - 1] if 0 < s < 4 else 0 for s in strength])
+        tc0 = _TC0_BY_STRENGTH[index_a][strength]
         if chroma:
             tc = tc0 + 1
         else:
             tc = tc0 + (ap < beta) + (aq < beta)
-        delta = np.clip((((q0 - p0) << 2) + (p1 - q1) + 4) >> 3, -tc, tc)
-        p[normal, 0] = np.clip(p0 + delta, 0, 255)[normal]
-        q[normal, 0] = np.clip(q0 - delta, 0, 255)[normal]
+        delta = clip((((q0 - p0) << 2) + (p1 - q1) + 4) >> 3, -tc, tc)
+        p[normal, 0] = clip(p0 + delta, 0, 255)[normal]
+        q[normal, 0] = clip(q0 - delta, 0, 255)[normal]
         if not chroma:
-            p1_new = p1 + np.clip((p2 + ((p0 + q0 + 1) >> 1) - (p1 << 1)) >> 1, -tc0, tc0)
-            q1_new = q1 + np.clip((q2 + ((p0 + q0 + 1) >> 1) - (q1 << 1)) >> 1, -tc0, tc0)
+            p1_new = p1 + clip((p2 + ((p0 + q0 + 1) >> 1) - (p1 << 1)) >> 1, -tc0, tc0)
+            q1_new = q1 + clip((q2 + ((p0 + q0 + 1) >> 1) - (q1 << 1)) >> 1, -tc0, tc0)
             p_side = normal & (ap < beta)
             q_side = normal & (aq < beta)
             p[p_side, 1] = p1_new[p_side]
@@ -72,24 +76,34 @@ def _count_lines(stats, p_before, q_before, p, q, strength, chroma):
 
 
 def _edge(plane, x0, y0, length, vertical, strength, index_a, index_b, chroma, stats):
+    _edges((plane,), x0, y0, length, vertical, strength, index_a, index_b, chroma, stats)
+
+
+def _edges(planes, x0, y0, length, vertical, strength, index_a, index_b, chroma, stats):
+    """Filter the same edge of several planes, whose lines are independent, in one pass"""
     if vertical:
         rows = slice(y0, y0 + length)
-        p = plane[rows, x0 - 4:x0][:, ::-1].copy()
-        q = plane[rows, x0:x0 + 4].copy()
+        p = np.concatenate([plane[rows, x0 - 4:x0][:, ::-1] for plane in planes])
+        q = np.concatenate([plane[rows, x0:x0 + 4] for plane in planes])
     else:
         cols = slice(x0, x0 + length)
-        p = plane[y0 - 4:y0, cols][::-1, :].T.copy()
-        q = plane[y0:y0 + 4, cols].T.copy()
-    p_before, q_before = p.copy(), q.copy()
-    _filter_lines(p, q, strength, index_a, index_b, chroma)
-    if stats is not None:
-        _count_lines(stats, p_before, q_before, p, q, strength, chroma)
-    if vertical:
-        plane[rows, x0 - 4:x0] = p[:, ::-1]
-        plane[rows, x0:x0 + 4] = q
+        p = np.concatenate([plane[y0 - 4:y0, cols][::-1, :].T for plane in planes])
+        q = np.concatenate([plane[y0:y0 + 4, cols].T for plane in planes])
+    strength = np.tile(strength, len(planes))
+    if stats is None:
+        _filter_lines(p, q, strength, index_a, index_b, chroma)
     else:
-        plane[y0 - 4:y0, cols] = p.T[::-1, :]
-        plane[y0:y0 + 4, cols] = q.T
+        p_before, q_before = p.copy(), q.copy()
+        _filter_lines(p, q, strength, index_a, index_b, chroma)
+        _count_lines(stats, p_before, q_before, p, q, strength, chroma)
+    for index, plane in enumerate(planes):
+        lines = slice(index * length, (index + 1) * length)
+        if vertical:
+            plane[rows, x0 - 4:x0] = p[lines, ::-1]
+            plane[rows, x0:x0 + 4] = q[lines]
+        else:
+            plane[y0 - 4:y0, cols] = p[lines].T[::-1, :]
+            plane[y0:y0 + 4, cols] = q[lines].T
 
 
 def _motion(rec, block):
@@ -183,6 +197,5 @@ def deblock_picture(planes, records, slice_of_row, idc, offset_a, offset_b, chro
                     chroma_strength = strength[::2]
                     cx0 = 8 * col + (2 * edge if vertical else 0)
                     cy0 = 8 * row + (0 if vertical else 2 * edge)
-                    for plane in (cb, cr):
-                        _edge(plane, cx0, cy0, 8, vertical, chroma_strength, index_a, index_b,
-                              True, stats)
+                    _edges((cb, cr), cx0, cy0, 8, vertical, chroma_strength, index_a, index_b,
+                           True, stats)

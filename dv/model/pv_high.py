@@ -103,7 +103,7 @@ def code_inter8(luma, chroma, luma_pred, chroma_pred, qp, qpc, deadzone):
     levels8, decoded = pv_xform.code_luma8(residual, qp, deadzone)
     c_dc, c_ac, c_recon, cbp_chroma = pv_macroblock.code_chroma(chroma, chroma_pred, qpc,
                                                                 deadzone)
-    rec = {'recon': (np.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1])}
+    rec = {'recon': (pv_xform.clip(luma_pred + decoded, 0, 255), c_recon[0], c_recon[1])}
     return _finish(rec, levels8, c_dc, c_ac, cbp_chroma)
 
 
@@ -160,10 +160,8 @@ I8_LAMBDA_MACROBLOCK = 6
 
 def i8_block_costs(preds, source, predicted, lam):
     """J8_b(m) = SAD8_b(m) + L * (1 for the predicted mode, else 4) of every tried mode"""
-    source = np.asarray(source, dtype=np.int64)
-    return {mode: int(np.abs(source - pred).sum())
-            + lam * (I8_LAMBDA_PREDICTED if mode == predicted else I8_LAMBDA_OTHER)
-            for mode, pred in preds.items()}
+    return {mode: sad + lam * (I8_LAMBDA_PREDICTED if mode == predicted else I8_LAMBDA_OTHER)
+            for mode, sad in zip(preds, pv_intra.mode_sads(preds, source))}
 
 
 def cost_chooser(lam, block_costs):

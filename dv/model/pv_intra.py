@@ -1,11 +1,13 @@
 """Intra 16x16, Intra 4x4 and chroma prediction"""
 
+import functools
+
 import numpy as np
 
 import pv_macroblock
 import pv_refresh
 from pv_tables import LAMBDA, LUMA_CODING_ORDER
-from pv_xform import forward, inverse, quantize, scale
+from pv_xform import clip, forward, inverse, quantize, scale
 
 I16_VERTICAL, I16_HORIZONTAL, I16_DC, I16_PLANE = range(4)
 CHROMA_DC, CHROMA_HORIZONTAL, CHROMA_VERTICAL, CHROMA_PLANE = range(4)
@@ -13,7 +15,7 @@ INTRA_LAMBDA = 8
 
 
 def _clip1(values):
-    return np.clip(values, 0, 255)
+    return clip(values, 0, 255)
 
 
 def _plane(top, left, corner, size):
@@ -141,6 +143,7 @@ def i4_block_position(raster):
     return raster % 4, raster // 4
 
 
+@functools.lru_cache(maxsize=None, typed=True)
 def i4_availability(raster, left_mb, up_mb, up_right_mb, up_left_mb):
     """(top, top_right, left, corner) availability of one block from its macroblock neighbours
 
@@ -165,123 +168,195 @@ def i4_availability(raster, left_mb, up_mb, up_right_mb, up_left_mb):
             inside(bx - 1, by - 1))
 
 
+# Edge sample index of the tables: p[-1, 0..3] at 0 to 3, p[-1, -1] at 4, p[0..7, -1] at 5
+# to 12
+_I4_LEFT = 0
+_I4_CORNER = 4
+_I4_TOP = 5
+
+
+def _i4_tables():
+    """Taps of every directional mode and sample as edge indices (a, b, c), with c None for
+    the two-tap average (a + b + 1) >> 1 and a = b for a copied sample"""
+    taps = [[[None] * 4 for _ in range(4)] for _ in range(I4_MODES)]
+
+    def two(a, b):
+        return (a, b, None)
+
+    def three(a, b, c):
+        return (a, b, c)
+
+    t = [_I4_TOP + index for index in range(8)]
+    for row in range(4):
+        for col in range(4):
+            taps[I4_VERTICAL][row][col] = two(t[col], t[col])
+            taps[I4_HORIZONTAL][row][col] = two(_I4_LEFT + row, _I4_LEFT + row)
+
+            s = min(col + row, 5)
+            taps[I4_DIAGONAL_DOWN_LEFT][row][col] = three(t[s], t[s + 1], t[s + 2])
+            k = col + (row >> 1)
+            if row % 2 == 0:
+                taps[I4_VERTICAL_LEFT][row][col] = two(t[k], t[k + 1])
+            else:
+                taps[I4_VERTICAL_LEFT][row][col] = three(t[k], t[k + 1], t[k + 2])
+    taps[I4_DIAGONAL_DOWN_LEFT][3][3] = three(t[6], t[7], t[7])
+
+    ll = [_I4_LEFT + index for index in range(4)] + [_I4_LEFT + 3] * 3
+    for row in range(4):
+        for col in range(4):
+            z = col + 2 * row
+            k = row + (col >> 1)
+            if z > 5:
+                taps[I4_HORIZONTAL_UP][row][col] = two(ll[3], ll[3])
+            elif z == 5:
+                taps[I4_HORIZONTAL_UP][row][col] = three(ll[2], ll[3], ll[3])
+            elif z % 2 == 0:
+                taps[I4_HORIZONTAL_UP][row][col] = two(ll[k], ll[k + 1])
+            else:
+                taps[I4_HORIZONTAL_UP][row][col] = three(ll[k], ll[k + 1], ll[k + 2])
+
+    # Index the edge as p[-1, 3] .. p[-1, -1], p[0, -1] .. p[3, -1]
+    edge = [_I4_LEFT + 3, _I4_LEFT + 2, _I4_LEFT + 1, _I4_LEFT, _I4_CORNER] + t[:4]
+
+    def top_at(i):
+        return edge[5 + i]
+
+    def left_at(j):
+        return edge[3 - j]
+
+    for row in range(4):
+        for col in range(4):
+            if col > row:
+                ddr = three(top_at(col - row - 2), top_at(col - row - 1), top_at(col - row))
+            elif col < row:
+                ddr = three(left_at(row - col - 2), left_at(row - col - 1), left_at(row - col))
+            else:
+                ddr = three(top_at(0), top_at(-1), left_at(0))
+            taps[I4_DIAGONAL_DOWN_RIGHT][row][col] = ddr
+
+            z = 2 * col - row
+            k = col - (row >> 1)
+            if z >= 0 and z % 2 == 0:
+                vr = two(top_at(k - 1), top_at(k))
+            elif z >= 0:
+                vr = three(top_at(k - 2), top_at(k - 1), top_at(k))
+            elif z == -1:
+                vr = three(left_at(0), top_at(-1), top_at(0))
+            else:
+                vr = three(left_at(row - 1), left_at(row - 2), left_at(row - 3))
+            taps[I4_VERTICAL_RIGHT][row][col] = vr
+
+            z = 2 * row - col
+            k = row - (col >> 1)
+            if z >= 0 and z % 2 == 0:
+                hd = two(left_at(k - 1), left_at(k))
+            elif z >= 0:
+                hd = three(left_at(k - 2), left_at(k - 1), left_at(k))
+            elif z == -1:
+                hd = three(left_at(0), left_at(-1), top_at(0))
+            else:
+                hd = three(top_at(col - 1), top_at(col - 2), top_at(col - 3))
+            taps[I4_HORIZONTAL_DOWN][row][col] = hd
+
+    # Give the DC entry any valid taps, its prediction is formed on its own
+    for row in range(4):
+        for col in range(4):
+            taps[I4_DC][row][col] = two(0, 0)
+    return tap_weights(taps, 13)
+
+
+def tap_weights(taps, edge_size):
+    """Weights (modes * rows * columns, edge_size), rounding terms and shifts that form every
+    sample of the tap table as (weights @ edge + rounding) >> shift"""
+    flat = [tap for mode in taps for line in mode for tap in line]
+    weights = np.zeros((len(flat), edge_size), dtype=np.int64)
+    rounding = np.zeros(len(flat), dtype=np.int64)
+    shift = np.zeros(len(flat), dtype=np.int64)
+    for index, (a, b, c) in enumerate(flat):
+        if c is None:
+            weights[index, a] += 1
+            weights[index, b] += 1
+            rounding[index], shift[index] = 1, 1
+        else:
+            weights[index, a] += 1
+            weights[index, b] += 2
+            weights[index, c] += 1
+            rounding[index], shift[index] = 2, 2
+    return weights, rounding, shift
+
+
+_I4_WEIGHTS, _I4_ROUNDING, _I4_SHIFT = _i4_tables()
+
+
 def i4_predictions(top, top_right, left, corner):
     """Return {mode: 4x4 prediction} for every mode the edges allow
 
     top, top_right and left hold four samples and corner one, each None when not available.
     A missing top_right repeats the last top sample (clause 8.3.1.2).
     """
-    preds = {}
-    t = None
-    if top is not None:
-        right = top_right if top_right is not None else [top[3]] * 4
-        t = [int(value) for value in top] + [int(value) for value in right]
-    l_edge = [int(value) for value in left] if left is not None else None
-    x = np.arange(4)[np.newaxis, :]
-    y = np.arange(4)[:, np.newaxis]
+    have_top = top is not None
+    have_left = left is not None
+    t = l_edge = [0] * 4
+    right = [0] * 4
+    if have_top:
+        t = list(map(int, top))
+        right = list(map(int, top_right)) if top_right is not None else [t[3]] * 4
+    if have_left:
+        l_edge = list(map(int, left))
+    edge = np.array(l_edge + [int(corner) if corner is not None else 0] + t + right,
+                    dtype=np.int64)
 
-    if t is not None:
-        preds[I4_VERTICAL] = np.tile(np.array(t[:4], dtype=np.int64), (4, 1))
-    if l_edge is not None:
-        preds[I4_HORIZONTAL] = np.tile(np.array(l_edge, dtype=np.int64)[:, np.newaxis], (1, 4))
+    # Form every directional mode at once from the edge taps
+    every = ((_I4_WEIGHTS @ edge + _I4_ROUNDING) >> _I4_SHIFT).reshape(I4_MODES, 4, 4)
 
     # Take the mean of the available edges
-    if t is not None and l_edge is not None:
-        dc = (sum(t[:4]) + sum(l_edge) + 4) >> 3
-    elif l_edge is not None:
+    if have_top and have_left:
+        dc = (sum(t) + sum(l_edge) + 4) >> 3
+    elif have_left:
         dc = (sum(l_edge) + 2) >> 2
-    elif t is not None:
-        dc = (sum(t[:4]) + 2) >> 2
+    elif have_top:
+        dc = (sum(t) + 2) >> 2
     else:
         dc = 128
-    preds[I4_DC] = np.full((4, 4), dc, dtype=np.int64)
+    every[I4_DC] = dc
 
-    if t is not None:
-        tt = np.array(t, dtype=np.int64)
-        s = np.minimum(x + y, 5)
-        ddl = (tt[s] + 2 * tt[s + 1] + tt[s + 2] + 2) >> 2
-        ddl[3, 3] = (tt[6] + 3 * tt[7] + 2) >> 2
-        preds[I4_DIAGONAL_DOWN_LEFT] = ddl
+    # Keep the modes the edges allow, in mode-family order
+    modes = []
+    if have_top:
+        modes.append(I4_VERTICAL)
+    if have_left:
+        modes.append(I4_HORIZONTAL)
+    modes.append(I4_DC)
+    if have_top:
+        modes += [I4_DIAGONAL_DOWN_LEFT, I4_VERTICAL_LEFT]
+    if have_left:
+        modes.append(I4_HORIZONTAL_UP)
+    if have_top and have_left and corner is not None:
+        modes += [I4_DIAGONAL_DOWN_RIGHT, I4_VERTICAL_RIGHT, I4_HORIZONTAL_DOWN]
+    return Predictions(every, modes)
 
-        vl = np.zeros((4, 4), dtype=np.int64)
-        for row in range(4):
-            for col in range(4):
-                k = col + (row >> 1)
-                if row % 2 == 0:
-                    vl[row, col] = (tt[k] + tt[k + 1] + 1) >> 1
-                else:
-                    vl[row, col] = (tt[k] + 2 * tt[k + 1] + tt[k + 2] + 2) >> 2
-        preds[I4_VERTICAL_LEFT] = vl
 
-    if l_edge is not None:
-        ll = l_edge + [l_edge[3]] * 3
-        hu = np.zeros((4, 4), dtype=np.int64)
-        for row in range(4):
-            for col in range(4):
-                z = col + 2 * row
-                k = row + (col >> 1)
-                if z > 5:
-                    hu[row, col] = ll[3]
-                elif z == 5:
-                    hu[row, col] = (ll[2] + 3 * ll[3] + 2) >> 2
-                elif z % 2 == 0:
-                    hu[row, col] = (ll[k] + ll[k + 1] + 1) >> 1
-                else:
-                    hu[row, col] = (ll[k] + 2 * ll[k + 1] + ll[k + 2] + 2) >> 2
-        preds[I4_HORIZONTAL_UP] = hu
+class Predictions(dict):
+    """Predictions by mode that also keeps the array holding every mode
 
-    if t is not None and l_edge is not None and corner is not None:
-        # Index the edge as p[-1, 3] .. p[-1, -1], p[0, -1] .. p[3, -1]
-        edge = l_edge[::-1] + [int(corner)] + t[:4]
+    mode_sads takes the SADs of all modes in one pass while every entry is still the row of
+    that array it started as, and one by one otherwise.
+    """
 
-        def top_at(i):
-            return edge[5 + i]
+    def __init__(self, every, modes):
+        self.rows = {mode: every[mode] for mode in modes}
+        super().__init__(self.rows)
+        self.every = every
 
-        def left_at(j):
-            return edge[3 - j]
 
-        def three(a, b, c):
-            return (a + 2 * b + c + 2) >> 2
-
-        ddr = np.zeros((4, 4), dtype=np.int64)
-        vr = np.zeros((4, 4), dtype=np.int64)
-        hd = np.zeros((4, 4), dtype=np.int64)
-        for row in range(4):
-            for col in range(4):
-                if col > row:
-                    ddr[row, col] = three(top_at(col - row - 2), top_at(col - row - 1),
-                                          top_at(col - row))
-                elif col < row:
-                    ddr[row, col] = three(left_at(row - col - 2), left_at(row - col - 1),
-                                          left_at(row - col))
-                else:
-                    ddr[row, col] = three(top_at(0), top_at(-1), left_at(0))
-
-                z = 2 * col - row
-                k = col - (row >> 1)
-                if z >= 0 and z % 2 == 0:
-                    vr[row, col] = (top_at(k - 1) + top_at(k) + 1) >> 1
-                elif z >= 0:
-                    vr[row, col] = three(top_at(k - 2), top_at(k - 1), top_at(k))
-                elif z == -1:
-                    vr[row, col] = three(left_at(0), top_at(-1), top_at(0))
-                else:
-                    vr[row, col] = three(left_at(row - 1), left_at(row - 2), left_at(row - 3))
-
-                z = 2 * row - col
-                k = row - (col >> 1)
-                if z >= 0 and z % 2 == 0:
-                    hd[row, col] = (left_at(k - 1) + left_at(k) + 1) >> 1
-                elif z >= 0:
-                    hd[row, col] = three(left_at(k - 2), left_at(k - 1), left_at(k))
-                elif z == -1:
-                    hd[row, col] = three(left_at(0), left_at(-1), top_at(0))
-                else:
-                    hd[row, col] = three(top_at(col - 1), top_at(col - 2), top_at(col - 3))
-        preds[I4_DIAGONAL_DOWN_RIGHT] = ddr
-        preds[I4_VERTICAL_RIGHT] = vr
-        preds[I4_HORIZONTAL_DOWN] = hd
-    return preds
+def mode_sads(preds, source):
+    """SAD of source against every prediction of preds, in the order of preds"""
+    source = np.asarray(source, dtype=np.int64)
+    rows = getattr(preds, 'rows', None)
+    if rows is not None and all(preds[mode] is rows.get(mode) for mode in preds):
+        sads = np.abs(source - preds.every).sum(axis=(1, 2)).tolist()
+        return [sads[mode] for mode in preds]
+    return [int(np.abs(source - pred).sum()) for pred in preds.values()]
 
 
 def i4_predicted_mode(mode_a, mode_b):
@@ -379,7 +454,7 @@ def i4_macroblock(luma, work, neighbours, left_modes, up_modes, qp, deadzone, ch
         block_levels = quantize(forward(source - preds[mode]), qp, deadzone)
         decoded = inverse(scale(block_levels, qp))
         levels[raster] = block_levels
-        work[1 + 4 * by:5 + 4 * by, 1 + 4 * bx:5 + 4 * bx] = np.clip(preds[mode] + decoded, 0, 255)
+        work[1 + 4 * by:5 + 4 * by, 1 + 4 * bx:5 + 4 * bx] = clip(preds[mode] + decoded, 0, 255)
     return {'i4_modes': modes, 'i4_predicted': predicted, 'luma_levels': levels,
             'luma_recon': work[1:17, 1:17].copy()}
 
@@ -468,10 +543,8 @@ I4_LAMBDA_MACROBLOCK = 24
 
 def i4_block_costs(preds, source, predicted, lam):
     """J_b(m) = SAD_b(m) + L * (1 for the predicted mode, else 4) of every tried mode"""
-    source = np.asarray(source, dtype=np.int64)
-    return {mode: int(np.abs(source - pred).sum())
-            + lam * (I4_LAMBDA_PREDICTED if mode == predicted else I4_LAMBDA_OTHER)
-            for mode, pred in preds.items()}
+    return {mode: sad + lam * (I4_LAMBDA_PREDICTED if mode == predicted else I4_LAMBDA_OTHER)
+            for mode, sad in zip(preds, mode_sads(preds, source))}
 
 
 def i4_choose(costs):

@@ -38,26 +38,46 @@ class Reference:
         return self.full[PAD + y:PAD + y + height, PAD + x:PAD + x + width]
 
 
-def _partition_sums(grid):
-    """Sum 4x4 SADs (..., 4, 4) into the 41 partitions (..., 41)"""
-    rows = grid.shape[:-2]
-    eights = grid.reshape(rows + (2, 2, 2, 2)).sum(axis=(-3, -1))
-    parts = [grid.sum(axis=(-2, -1))]
-    parts += [eights[..., 0, :].sum(axis=-1), eights[..., 1, :].sum(axis=-1)]
-    parts += [eights[..., :, 0].sum(axis=-1), eights[..., :, 1].sum(axis=-1)]
-    parts += [eights[..., qy, qx] for qy in range(2) for qx in range(2)]
+def _partition_matrix():
+    """(16, 41) matrix with a 1 where a 4x4 block in raster order lies in a partition, the
+    partitions in the order of the search result"""
+    matrix = np.zeros((16, 41), dtype=np.int64)
+    part = 0
+    for width, height, count_x, count_y in ((16, 16, 1, 1), (16, 8, 1, 2), (8, 16, 2, 1)):
+        for py in range(count_y):
+            for px in range(count_x):
+                matrix[[4 * (by + py * height // 4) + bx + px * width // 4
+                        for by in range(height // 4) for bx in range(width // 4)], part] = 1
+                part += 1
+    for qy in range(2):
+        for qx in range(2):
+            matrix[[4 * (2 * qy + by) + 2 * qx + bx for by in range(2) for bx in range(2)],
+                   part] = 1
+            part += 1
     for qy in range(2):
         for qx in range(2):
             for half in range(2):
                 by = 2 * qy + half
-                parts.append(grid[..., by, 2 * qx] + grid[..., by, 2 * qx + 1])
+                matrix[[4 * by + 2 * qx, 4 * by + 2 * qx + 1], part] = 1
+                part += 1
     for qy in range(2):
         for qx in range(2):
             for half in range(2):
                 bx = 2 * qx + half
-                parts.append(grid[..., 2 * qy, bx] + grid[..., 2 * qy + 1, bx])
-    parts += [grid[..., by, bx] for by in range(4) for bx in range(4)]
-    return np.stack(parts, axis=-1)
+                matrix[[4 * 2 * qy + bx, 4 * (2 * qy + 1) + bx], part] = 1
+                part += 1
+    for block in range(16):
+        matrix[block, part] = 1
+        part += 1
+    return matrix
+
+
+PARTITION_MATRIX = _partition_matrix()
+
+
+def _partition_sums(grid):
+    """Sum 4x4 SADs (..., 4, 4) into the 41 partitions (..., 41)"""
+    return grid.reshape(grid.shape[:-2] + (16,)) @ PARTITION_MATRIX
 
 
 def coarse_search(reference, source_decimated, col, row, search_x, search_y):
@@ -66,11 +86,20 @@ def coarse_search(reference, source_decimated, col, row, search_x, search_y):
     x0 = DEC_PAD + 8 * col - range_x
     y0 = DEC_PAD + 8 * row - range_y
     area = reference.decimated[y0:y0 + 2 * range_y + 8, x0:x0 + 2 * range_x + 8]
-    windows = sliding_window_view(area, (8, 8))
-    costs = np.abs(windows - source_decimated).sum(axis=(-2, -1))
 
-    # Rank by cost, then dy, then dx. A stable sort of the raster order gives exactly that.
-    order = np.argsort(costs.ravel(), kind='stable')[:2]
+    # Accumulate one source sample at a time over every offset
+    rows, cols = 2 * range_y + 1, 2 * range_x + 1
+    costs = np.zeros((rows, cols), dtype=area.dtype)
+    for y, line in enumerate(np.asarray(source_decimated, dtype=area.dtype)):
+        for x, sample in enumerate(line):
+            costs += np.abs(area[y:y + rows, x:x + cols] - sample)
+
+    # Rank by cost, then dy, then dx. The first minimum of the raster order gives exactly that.
+    flat = costs.ravel()
+    first = int(np.argmin(flat))
+    rest = flat.astype(np.int64)
+    rest[first] = np.iinfo(np.int64).max
+    order = [first, int(np.argmin(rest))]
     points = []
     for index in order:
         dy, dx = divmod(int(index), 2 * range_x + 1)
@@ -89,31 +118,32 @@ def fine_search(reference, source, col, row, centers, mvp, qp, search_x, search_
     limit_y = search_y - FINE_RANGE
     right_x = limit_x if refresh_limit is None else min(limit_x, refresh_limit - FINE_RANGE)
     span = 2 * FINE_RANGE + 1
-    costs = []
-    vectors = []
     clamped = []
+    areas = []
     for center_x, center_y in centers:
         center_x = min(max(center_x, -limit_x), right_x)
         center_y = min(max(center_y, -limit_y), limit_y)
         clamped.append((center_x, center_y))
         x0 = 16 * col + center_x - FINE_RANGE
         y0 = 16 * row + center_y - FINE_RANGE
-        area = reference.block(x0, y0, 16 + 2 * FINE_RANGE, 16 + 2 * FINE_RANGE)
-        windows = sliding_window_view(area, (16, 16))
-        diff = np.abs(windows - source)
-        grid = diff.reshape(span, span, 4, 4, 4, 4).sum(axis=(-3, -1))
-        sads = _partition_sums(grid)
+        areas.append(reference.block(x0, y0, 16 + 2 * FINE_RANGE, 16 + 2 * FINE_RANGE))
 
-        offsets = np.arange(-FINE_RANGE, FINE_RANGE + 1)
-        vx = center_x + offsets[np.newaxis, :]
-        vy = center_y + offsets[:, np.newaxis]
-        rate = mv_bits(4 * vx - mvp[0]) + mv_bits(4 * vy - mvp[1])
-        costs.append(sads + lam * rate[..., np.newaxis])
-        vectors.append(np.stack(np.broadcast_arrays(vx, vy), axis=-1))
+    # Take the 4x4 SADs of every center and offset at once
+    windows = sliding_window_view(np.stack(areas), (16, 16), axis=(-2, -1))
+    diff = np.abs(windows - source)
+    grid = diff.reshape(len(centers), span, span, 4, 4, 4, 4).sum(axis=(-3, -1))
+    sads = _partition_sums(grid)
+
+    offsets = np.arange(-FINE_RANGE, FINE_RANGE + 1)
+    center_x = np.array([x for x, _ in clamped])[:, np.newaxis, np.newaxis]
+    center_y = np.array([y for _, y in clamped])[:, np.newaxis, np.newaxis]
+    vx = np.broadcast_to(center_x + offsets[np.newaxis, np.newaxis, :], (len(centers), span, span))
+    vy = np.broadcast_to(center_y + offsets[np.newaxis, :, np.newaxis], (len(centers), span, span))
+    rate = mv_bits(4 * vx - mvp[0]) + mv_bits(4 * vy - mvp[1])
 
     # Flatten in key order (center, j, i)
-    cost_table = np.stack(costs).reshape(len(centers) * span * span, 41)
-    vector_table = np.stack(vectors).reshape(len(centers) * span * span, 2)
+    cost_table = (sads + lam * rate[..., np.newaxis]).reshape(len(centers) * span * span, 41)
+    vector_table = np.stack([vx, vy], axis=-1).reshape(len(centers) * span * span, 2)
     best = np.argmin(cost_table, axis=0)
     results = []
     for part in range(41):
