@@ -161,3 +161,72 @@ Second review
        and ``high_refresh_pan_176``, which remove one slice after the sweep
        starts and require every picture after the next whole sweep to decode
        equal to the complete stream
+
+S3 schedule review
+------------------
+
+The S3 schedule with the shared transform engines was reviewed against the
+algorithm specification and the microarchitecture document alone, after the
+Intra 4x4 and Intra 8x8 loops moved onto the engines of pv_xfm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The code request was bounded only by cycle 600, but the 8x8 pass
+       writes its last level 45 cycles after the request and the bin counter
+       takes levels only up to cycle 627. A request at cycle 590 puts the
+       levels of 8x8 block 3 at cycles 632 to 635, so the bin count and the
+       escape decision miss them
+     - medium
+     - pv_intra asserts that the code request leaves at cycle 580. pv_xfm
+       asserts that it comes no later than cycle 582 and that no level
+       reaches the coefficient buffer after cycle 627
+     - ``make test-intra`` and every top-level case (assertions), with the
+       8x8 pass in ``high_i8_stripes_qp40`` and ``high_escape_w900``
+   * - The 4x4 and 8x8 loops share the request and response fields and miss
+       each other by one cycle (4x4 block 3 returns at cycle 217, the first
+       8x8 beat at 218). With the 8x8 latency bounded only from above, a
+       20-cycle engine would overwrite the 4x4 reconstruction at cycles 217,
+       325, 433 and 541 and no check would fail
+     - medium
+     - pv_intra_i8 asserts that every reconstruction beat returns exactly 21
+       cycles after its input beat, and pv_xfm that ``loop4_valid`` and
+       ``loop8_valid`` are never both high on the request or on the
+       response. The stand-in engine of the Intra 8x8 testbench returns
+       after 21 cycles
+     - ``make test-intra``, ``make test-intra8``, ``make test-xfm8`` (engine
+       latency), and the top-level case ``high_i8_stripes_qp40``
+   * - The end of the Intra 8x8 loop was given as both cycle 542 and cycle
+       545
+     - low
+     - The loop ends at cycle 546, after the last reconstruction beat of
+       block 3 at cycle 545, and pv_intra asserts it. The check at cycle 542
+       covers the 4x4 loop and the 8x8 cost read by the choice
+     - ``make test-intra``, top-level case ``high_i8_stripes_qp40``
+   * - The coding pass was described as using an 8x8 engine of its own,
+       against the single instance in pv_xfm
+     - low
+     - The document names the shared pv_xfm_blk8
+     - document only (``rtl/pv_xfm_engine8.sv`` holds the only instance)
+   * - The prediction rows of the S3 schedule listed Intra16x16 rows and the
+       kept Intra 4x4 prediction only
+     - low
+     - The row lists the kept Intra 8x8 prediction as well
+     - document only. Top-level case ``high_i8_stripes_qp40`` codes Intra
+       8x8 from the kept prediction, bit-exact against the model
+   * - Checks that held: the 4x4 loop timing, the 8x8 mode windows and parity
+       buffers, the 8x8 engine against the loop period (3 cycles of margin),
+       the cost timing, the loop and pass windows, the 8x8 pass levels (2
+       cycles inside cycle 627) and reconstruction, the coefficient buffer,
+       the QP, the recoding equal to the loop, the I_PCM escape, the budget
+       (record at cycle 690 against 780), the store sizes and the engine
+       width of 16 samples per cycle
+     - none
+     - none
+     - the assertions and tests listed under "S3 schedule" and "Transform
+       engines" in the microarchitecture document

@@ -573,16 +573,18 @@ in every configuration.
    * - 110 to 541
      - Intra 4x4 loop, 16 blocks of 27 cycles, each reconstructed by the
        4x4 engine of pv_xfm
-   * - 110 to 541
+   * - 110 to 545
      - Intra 8x8 loop, 4 blocks of 108 cycles, in the generator cycles that
        the Intra 4x4 loop leaves free, each reconstructed by the 8x8 engine
-       of pv_xfm (PROFILE 2 with TRANSFORM_8X8 only)
+       of pv_xfm, the last block returning at 542 to 545 (PROFILE 2 with
+       TRANSFORM_8X8 only)
    * - 542, 543
      - Intra 4x4 against Intra16x16 (and Intra 8x8 against both), then intra
        against the S2 inter cost
    * - 550 to 573
      - prediction rows to pv_xfm: 16 luma rows (Intra16x16 rows from the
-       generator or the kept Intra 4x4 prediction) and 8 chroma rows
+       generator, or the kept Intra 4x4 or Intra 8x8 prediction) and 8 chroma
+       rows
    * - 580 to 685
      - pv_xfm codes the macroblock (106 cycles)
    * - 690
@@ -654,22 +656,31 @@ apart from that of the upper and left ones, and the refresh column-edge flag
 upper-right macroblock is available. Under constrained intra prediction the
 availability inputs must be the constrained ones, as for the Intra 4x4 loop.
 
-The engine may take up to 24 cycles a beat before the next block gathers its
-reference at step 7, and pv_intra_i8 asserts that the reconstruction of every
-block is back by then. Because the three windows of a period lie in the steps
-the 4x4 loop never uses, the generator never has two clients, which pv_intra
-also asserts. The loop ends at cycle 542 like the 4x4 loop, and ``J_I8`` is
-complete from cycle 521.
+Every reconstruction beat returns exactly 21 cycles after its input beat,
+and pv_intra_i8 asserts that latency. The block period alone would allow up
+to 24 cycles before the next block gathers its reference at step 7. The
+response fields are shared with the 4x4 loop, though, whose blocks 3, 7, 11
+and 15 return at cycles 217, 325, 433 and 541, one cycle before the first
+beat of each 8x8 block. A shorter latency would overwrite them. Because the
+three windows of a period lie in the steps the 4x4 loop never uses, the
+generator never has two clients, which pv_intra also asserts.
+
+``J_I8`` is complete from cycle 521, and the modes and ``J_I8`` are read by
+the choice at cycle 542, together with ``J_I4``. The loop itself ends at
+cycle 546, after the last reconstruction beat of block 3 at cycle 545.
 
 pv_xfm codes Intra 4x4 luma like inter luma (all 16 coefficients per block,
 no DC transform) with DEADZONE.INTRA, and Intra 8x8 luma with the 8x8
 transform and DEADZONE.INTRA.
 
-The units assert the schedule: pv_intra checks that the loop ends at cycle
-542 and that the record comes before ``STAGE_DONE_CYCLE``, and pv_xfm checks
-that the code request comes no later than cycle 600. The unit testbench
-checks that the record and both done pulses come once per macroblock, inside
-the slot (``make test-intra``).
+The units assert the schedule. pv_intra checks that the Intra 4x4 loop ends
+at cycle 542, that no reconstruction beat of the Intra 8x8 loop comes after
+cycle 545, that the code request leaves at cycle 580 and that the record
+comes before ``STAGE_DONE_CYCLE``. pv_xfm checks that the code request comes
+no later than cycle 582 and that no level reaches the coefficient buffer
+after cycle 627, the last cycle in which the bin counter takes levels. The
+unit testbench checks that the record and both done pulses come once per
+macroblock, inside the slot (``make test-intra``).
 
 Transform engines
 -----------------
@@ -777,10 +788,12 @@ enters either engine while the coding pass runs (from the code request to
 the summary), no result of a loop block leaves either engine in that time,
 and the engines hold no block at the code request. It also asserts that the
 loop requests come between cycles ``I4_START_CYCLE`` and
-``INTRA_PRED_CYCLE``. pv_intra_i4 asserts that every reconstruction returns
-at step 26, and pv_intra_i8 that it returns before the next block gathers
-its reference. pv_xfm asserts that ``o_done`` and pv_intra that the record
-come before ``STAGE_DONE_CYCLE`` (780 of ``SLOT_CYCLES`` 800).
+``INTRA_PRED_CYCLE``, and that ``loop4_valid`` and ``loop8_valid`` are never
+both high, on the request or on the response. pv_intra_i4 asserts that every
+reconstruction returns at step 26, and pv_intra_i8 that every beat returns
+exactly 21 cycles after its input beat. pv_xfm asserts that ``o_done`` and
+pv_intra that the record come before ``STAGE_DONE_CYCLE`` (780 of
+``SLOT_CYCLES`` 800).
 
 Coding pass with the 8x8 transform
 ----------------------------------
@@ -800,7 +813,7 @@ macroblocks. A macroblock that ends as P_Skip or I_PCM carries 0.
 
 The pass keeps its 106 cycles. Chroma runs first, on the steps of the 4x4
 pass moved 16 cycles earlier, and the luma 8x8 blocks follow through the
-pass's own pv_xfm_blk8. The inverse 4x4 pass leaves out the luma blocks. With
+shared pv_xfm_blk8. The inverse 4x4 pass leaves out the luma blocks. With
 the code request at cycle 580 the steps are:
 
 .. list-table::
@@ -826,8 +839,10 @@ the code request at cycle 580 the steps are:
      - chroma inverse pass, the I_PCM decision and the rest of the pass as
        with the 4x4 transform, ``o_done`` at cycle 686
 
-The last level write comes at cycle 625, inside the window in which the bin
-counter takes levels (up to cycle 627). pv_xfm asserts that the 8x8 path never shares
+The last level write comes at cycle 625, 45 cycles after the code request
+and inside the window in which the bin counter takes levels (up to cycle
+627). A request after cycle 582 would therefore leave levels of block 3
+uncounted. pv_xfm asserts that the 8x8 path never shares
 a cycle of the coefficient or reconstruction writes, or of the row reads,
 with the 4x4 path.
 

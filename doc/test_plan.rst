@@ -537,7 +537,7 @@ cover points of their own.
        pv_intra_pred against an independent Python model of clauses 8.3.2.1
        and 8.3.2.2, checked against the reference model's own Intra 8x8
        functions. The testbench stands in for the 8x8 engine of pv_xfm and
-       returns each beat 24 cycles late, the longest the schedule allows
+       returns each beat 21 cycles late, the latency of the engine
      - none yet
    * - One 4x4 and one 8x8 transform engine in pv_xfm, shared by the Intra
        4x4 and Intra 8x8 loops and the coding pass in fixed windows

@@ -643,14 +643,25 @@ module pv_intra
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i8_gen_valid |-> !i4_gen_valid && !pred_gen_r && !sad_issue_r);
 
-  a_i8_done_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i8_done |-> i_slot_cycle == slot_cycle_t'(I4_END_CYCLE));
-
   // The 4x4 loop ends at its fixed cycle, before the choice reads its cost
   a_i4_done_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i4_done |-> i_slot_cycle == slot_cycle_t'(I4_END_CYCLE));
+
+  // The 8x8 cost and modes are final when the choice reads them
+  a_i8_cost_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i8_done |-> i_slot_cycle == slot_cycle_t'(I4_CHOOSE_CYCLE));
+
+  // The 8x8 loop ends after the last beat of block 3, long before the coding pass
+  a_i8_recon_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s3_rsp.loop8_valid |-> i_slot_cycle < slot_cycle_t'(I8_END_CYCLE));
+
+  // pv_intra_bins counts the levels of a pass that starts at this cycle
+  a_code_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s3_req.code_valid |-> i_slot_cycle == slot_cycle_t'(INTRA_CODE_CYCLE));
 
   // The early decode relies on the start pulse at cycle 0 only
   a_start_at_zero :

@@ -38,7 +38,7 @@ module pv_intra_bins
   // Schedule inside the slot
   localparam int unsigned MVP_START_CYCLE = INTRA_CODE_CYCLE + 10;
   localparam int unsigned MVD_SUM_CYCLE = MVP_START_CYCLE + MAX_PARTS + 8;
-  localparam int unsigned LEVEL_END_CYCLE = INTRA_CODE_CYCLE + 48;
+  localparam int unsigned LEVEL_END_CYCLE = LEVEL_LAST_CYCLE + 1;
   localparam int unsigned GROUP_CYCLE = LEVEL_END_CYCLE + 4;
   localparam int unsigned RESIDUAL_CYCLE = GROUP_CYCLE + 1;
   localparam int unsigned TERMS_CYCLE = RESIDUAL_CYCLE + 1;

@@ -495,6 +495,26 @@ module pv_intra_i8
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     running_r && phase_r == PHASE_W'(GATHER_PHASE) |-> !recon_pending_r);
 
+  // Every beat returns at the exact engine latency. The 4x4 loop's last
+  // reconstruction comes one cycle before the first 8x8 beat, on the same
+  // response fields, so an early beat would overwrite it.
+  logic [BLK8_RECON_LATENCY-1:0]      sent_r;
+  logic [BLK8_RECON_LATENCY-1:0][1:0] sent_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sent_r <= '0;
+    else sent_r <= {sent_r[BLK8_RECON_LATENCY-2:0], o_code_valid};
+    sent_beat_r <= {sent_beat_r[BLK8_RECON_LATENCY-2:0], o_code_beat};
+  end
+
+  a_recon_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_recon_valid == sent_r[BLK8_RECON_LATENCY-1]);
+
+  a_recon_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_recon_valid |-> i_recon_beat == sent_beat_r[BLK8_RECON_LATENCY-1]);
+
   // DC, or horizontal at the refresh column edge, is always allowed, so every block finds a mode
   a_mode_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) best_final |-> best_found_r);

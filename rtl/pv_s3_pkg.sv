@@ -117,6 +117,12 @@ package pv_s3_pkg;
   localparam int unsigned I8_WINDOW_STEP_1 = 17;
   localparam int unsigned I8_WINDOW_STEP_2 = 21;
 
+  // Block 3 returns its reconstruction in the four cycles after the loop period
+  localparam int unsigned I8_END_CYCLE = I4_END_CYCLE + I8_QUARTERS;
+
+  // Cycles from an input beat of the 8x8 engine to its reconstruction beat
+  localparam int unsigned BLK8_RECON_LATENCY = 21;
+
   // End of Intra 8x8 additions
 
   // Slot cycles of the S3 schedule
@@ -125,9 +131,13 @@ package pv_s3_pkg;
   localparam int unsigned INTRA_CODE_CYCLE = INTRA_PRED_CYCLE + 30;
   localparam int unsigned INTRA_RECORD_CYCLE = INTRA_CODE_CYCLE + 110;
 
-  // Cycles from code_valid to the summary, and the last cycle pv_intra may raise it
+  // Last cycle in which the bin counter takes a level
+  localparam int unsigned LEVEL_LAST_CYCLE = INTRA_CODE_CYCLE + 47;
+
+  // Cycles from code_valid to the summary, and the last cycle code_valid may
+  // come. The 8x8 pass writes its last level 45 cycles after the request.
   localparam int unsigned XFM_CODE_CYCLES = 106;
-  localparam int unsigned XFM_CODE_LATEST = 600;
+  localparam int unsigned XFM_CODE_LATEST = LEVEL_LAST_CYCLE - 45;
 
   // Tag of a loop block on the 4x4 engine
   localparam logic [4:0] XFM_LOOP_TAG = 5'd31;

@@ -668,9 +668,15 @@ module pv_xfm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s3_req.code_valid |-> !running_r && !fetch_busy && !mc_busy);
 
+  // Every level reaches the coefficient buffer while the bin counter takes levels
   a_code_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s3_req.code_valid |-> i_slot_cycle <= slot_cycle_t'(XFM_CODE_LATEST));
+
+  // A level is written one cycle after it leaves its engine
+  a_levels_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    quant_valid || blk8_level_valid |-> i_slot_cycle < slot_cycle_t'(LEVEL_LAST_CYCLE));
 
   // Prediction rows and chroma compensation never meet on the local store
   a_local_single_writer :
@@ -721,6 +727,11 @@ module pv_xfm
   // The two loops share the source and prediction fields of the request
   a_loop_fields_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(loop4_enter && loop8_enter));
+
+  // The two loops share the recon field of the response
+  a_loop_recon_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_s3_rsp.loop4_valid && o_s3_rsp.loop8_valid));
 
   a_loop_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

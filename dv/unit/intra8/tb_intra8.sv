@@ -17,8 +17,8 @@ module tb_intra8;
   localparam int COST_WORD = 840;
   localparam int QP_WORD = 841;
 
-  // The longest reconstruction latency the block period allows
-  localparam int ENGINE_LATENCY = 24;
+  // Latency of the 8x8 engine from an input beat to its reconstruction beat
+  localparam int ENGINE_LATENCY = 21;
 
   logic clk = 1'b0;
   logic rst_n;
