@@ -31,6 +31,7 @@ UNIT_TESTS = {
     "pv_syn": "test-syn",
     "pv_cabac": "test-nal",
     "pv_dbf": "test-dbf",
+    "pv_fifo": "test-fifo",
 }
 
 # Files whose own unit test is not the unit's default
@@ -42,10 +43,12 @@ FILE_TESTS = {
     "pv_cabac_fifo": "test-cabac",
     "pv_cabac_put": "test-cabac",
     "pv_intra_bins": "test-bins",
+    "pv_intra_i8": "test-intra8",
     "pv_slot_rc": "test-slot_rc",
+    "pv_xfm_blk8": "test-xfm8",
 }
 
-EXCLUDED_FILES = re.compile(r"^pv_(ram_\w+|sync|fifo|top)\.sv$|_pkg\.sv$")
+EXCLUDED_FILES = re.compile(r"^pv_(ram_\w+|sync|top)\.sv$|_pkg\.sv$")
 
 DECLARATION = re.compile(
     r"^(logic|wire|reg|bit|byte|int|integer|shortint|longint|input|output|inout|localparam|parameter"
