@@ -28,6 +28,10 @@ module tb_xfm;
   localparam int WATCHDOG = (NUM_SLOTS + 4) * SLOT;
   localparam int CWIN_READS = 48;
   localparam int CWIN_FIRST = MC_CYCLE + 3;
+  // Luma rows of the 8x8 pass leave at cycles 617 and 627 of the S3 schedule, 37 and 47
+  // cycles after the code request at 580
+  localparam int BLK8_ROWS_FIRST = 37;
+  localparam int BLK8_ROWS_SECOND = 47;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -219,6 +223,7 @@ module tb_xfm;
   logic got_coef_seen[32];
   logic [7:0] got_recon[24][16];
   logic got_recon_seen[24];
+  int recon_cycle[24];
   int done_count;
   int done_cycle;
   pv_s3_rsp_t got_summary;
@@ -226,7 +231,10 @@ module tb_xfm;
 
   function automatic void clear_slot();
     for (int e = 0; e < 32; e++) got_coef_seen[e] = 1'b0;
-    for (int r = 0; r < 24; r++) got_recon_seen[r] = 1'b0;
+    for (int r = 0; r < 24; r++) begin
+      got_recon_seen[r] = 1'b0;
+      recon_cycle[r] = -1;
+    end
     done_count  = 0;
     done_cycle  = -1;
     got_summary = '0;
@@ -293,6 +301,30 @@ module tb_xfm;
         end
       end
     end
+
+    // Check the order of the rows and the 8x8 row schedule
+    for (int r = 1; r < 24; r++) begin
+      if (got_recon_seen[r] && got_recon_seen[r-1] && recon_cycle[r] <= recon_cycle[r-1]) begin
+        errors++;
+        if (errors < 6)
+          $display("  case %0d: reconstruction row %0d first written at cycle %0d, row %0d at %0d",
+                   index, r, recon_cycle[r], r - 1, recon_cycle[r-1]);
+      end
+    end
+    if (word(index, PARAM_BASE + 10) != 0
+        && res_mode_e'(word(index, PARAM_BASE)) inside {RES_INTER, RES_INTRA4}) begin
+      for (int r = 0; r < 16; r++) begin
+        int expected;
+        expected = CODE_CYCLE + (r < 8 ? BLK8_ROWS_FIRST + r : BLK8_ROWS_SECOND + r - 8);
+        if (recon_cycle[r] != expected) begin
+          errors++;
+          if (errors < 6)
+            $display("  case %0d: 8x8 reconstruction row %0d first written at cycle %0d, expected %0d",
+                     index, r, recon_cycle[r], expected);
+        end
+      end
+    end
+
     if (res_mode_e'(word(
             index, PARAM_BASE
         )) inside {RES_INTRA16, RES_INTRA4} ? cwin_count != 0 : cwin_count != CWIN_READS ||
@@ -400,6 +432,7 @@ module tb_xfm;
         for (int k = 0; k < 16; k++) got_coef[coef_wr.blk][k] = coef_wr.level[k];
       end
       if (recon_wr.valid) begin
+        if (!got_recon_seen[recon_wr.row]) recon_cycle[recon_wr.row] = cyc_r;
         got_recon_seen[recon_wr.row] = 1'b1;
         for (int k = 0; k < 16; k++) got_recon[recon_wr.row][k] = recon_wr.pix[k];
         if (s3_rsp.recon_valid != 1'b1 || s3_rsp.recon != recon_wr.pix) begin

@@ -1,0 +1,8 @@
+rtl/pv_pkg.sv
+rtl/pv_s3_pkg.sv
+rtl/sim/fakeregfile_128x64.sv
+rtl/sim/fakeregfile_64x64.sv
+rtl/sim/fakeregfile_32x46.sv
+rtl/pv_ram_1r1w.sv
+rtl/pv_intra_nbr.sv
+dv/mutants/tests/nbr_ready/tb_nbr_ready.sv
