@@ -479,7 +479,9 @@ cover points of their own.
        (position ``4 * yFrac + xFrac``)
    * - Transform, quantization with dead zones, I_PCM fallback
      - ``make test-xfm`` (I_PCM, clipped levels and empty macroblocks are
-       required in its vectors), top-level ``testsrc2_force_idr_slices``
+       required in its vectors, reconstruction rows in ascending order and
+       the luma rows of the 8x8 pass on the cycles of the S3 schedule),
+       top-level ``testsrc2_force_idr_slices``
      - ``c_cbp_zero``, ``c_cbp_chroma_ac``, ``c_cbp_all_luma``,
        ``c_mb_pcm``
    * - Deblocking with idc 0, 1 and 2 and filter offsets
