@@ -86,7 +86,7 @@ describe each flow in full.
 | P_Skip and every P partition down to 4x4 (16x16, 16x8, 8x16, and 8x8 with 8x4, 4x8 and 4x4 sub-partitions), a reference per 8x8 quadrant, quarter-sample vectors, the MaxMvsPer2Mb limit, skip repair and promotion | built |
 | Integer search: coarse search over the decimated window and fine search of all 41 partitions on both references, sharing one set of 1,024 difference units | built |
 | Half- then quarter-sample refinement of all 41 partitions on both references: nine SATD units fed by one shared 6-tap interpolator, one 4x4 block per cycle, Lagrangian mode choice | built |
-| Transform, quantization with dead zones, I_PCM fallback | built |
+| Transform, quantization with dead zones, I_PCM fallback | built; pv_xfm holds one 4x4 and one 8x8 engine, which the Intra 4x4 and Intra 8x8 loops of pv_intra and the coding pass share in fixed windows of the slot |
 | Deblocking with idc 0, 1 and 2 and filter offsets | built |
 | Slices of a programmed height, frame cropping | built |
 | Exact slots, whole-slot waits for source rows, fixed priming | built |
@@ -98,6 +98,7 @@ describe each flow in full.
 | High profile (PROFILE 2, CABAC): High SPS and PPS, Intra 8x8 with reference sample filtering, the 8x8 transform for Intra 8x8 and for inter macroblocks without sub-8x8 partitions, transform_size_8x8_flag, 8x8 CABAC residual blocks, deblocking without the internal 4-sample edges | built, in the `high_*` top-level cases and `make test-xfm8`, `test-intra8`, `test-bins`; all three intra families are evaluated for every macroblock |
 | Constant bit rate: a leaky bucket of the coded picture buffer, a QP per macroblock, forced P_Skip and QP_MAX near overflow, filler data near underflow | built; the QP of macroblock `n` follows the counts of macroblocks up to `n-2` and the exact sizes of pictures up to two back |
 | I_PCM escape on coder backlog under CABAC | built; every Main- and High-profile top-level case whose pictures are complete compares the final bins and coder cycles of each macroblock with the model |
+| Run-time mode changes between pictures while rows arrive: slot length, search range, reference count, slice height, deblocking controls, constant QP and constant bit rate, picture size, profile, intra refresh | built, in the `mode_*`, `cabac_mode_*`, `resize_*` and `refresh_mode_change_*` top-level cases |
 | Rolling intra refresh: a column of REFRESH_COLS intra macroblock columns moving one step per picture, constrained_intra_pred_flag, horizontal vector limits that keep refreshed macroblocks inside the refreshed area of each reference | built; `refresh_pan_176` and `cabac_refresh_pan_176` remove a slice after the sweep starts and check that every picture after the next sweep decodes equal to the complete stream |
 
 The interface document (`doc/interface.rst`) specifies the ports, registers,
@@ -108,18 +109,19 @@ memory formats, timing and error outcomes. The algorithm specification
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Stage time per macroblock | exactly SLOT_CYCLES (800) | exactly 800 cycles for every macroblock and stage, in every top-level case, at 0 to 300 cycles of read latency with 40% of bus cycles withheld | `make test-top` |
-| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,324 cycles in the Baseline cases (`cbr_swing_cut_176`) and 4,607 cycles in the Main-profile cases (`cabac_zero_words_noise`), with the I_PCM escape at its reset watermark; `cabac_strip_1920x32_rows` takes 3,298 cycles; the High-profile cases take at most 3,403 cycles (`high_inter8_pan_2ref`) and the refresh cases at most 3,386 (`cabac_refresh_pan_176`) | `make test-top` |
+| Stage time per macroblock | exactly SLOT_CYCLES | exactly the slot in force (800, or 1,000 in the `mode_*` cases, also when it changes between pictures) for every macroblock and stage, in every top-level case, at 0 to 300 cycles of read latency with 40% of bus cycles withheld | `make test-top` |
+| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,324 cycles in the Baseline cases (`cbr_swing_cut_176`) and 4,607 cycles in the Main-profile cases (`cabac_zero_words_noise`), with the I_PCM escape at its reset watermark; `cabac_strip_1920x32_rows` takes 3,298 cycles; the High-profile cases take at most 3,403 cycles (`high_inter8_pan_2ref`) and the refresh cases at most 3,386 (`cabac_refresh_pan_176`); the mode-change cases take at most 4,109 cycles against 8,800 at SLOT_CYCLES 800 and 10,000 at 1,000 | `make test-top` |
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 83 of 87 cover points hit | `make coverage` |
 | Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +427 ps (pv_cabac) to +1,374 ps (pv_xfm_mc) for the units and sub-units in `syn/README.rst`, with the settings of each row there | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured, because ABC ran out of memory at 16.9 GB on the flat netlist (see `syn/README.rst`) | `make synth BUILD=build/area SYN_ABC_AREA=1 SYN_MEMORY_MAX_BITS=8192` |
-| CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (150,832 bins in 150,832 cycles) | `make test-cabac` |
+| CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (151,250 bins in 151,250 cycles) | `make test-cabac` |
+| Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
-| Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | worst 30-picture window +1.57% in `cbr_still_176`, -1.61% in `cabac_cbr_still_176`, -4.17% in `cbr_moving_176`, -3.14% in `cabac_cbr_moving_176`, -4.64% in `cbr_cut_176` and -3.55% in `cabac_cbr_cut_176`, so every 32-frame case meets the target | `make test-top` |
-| Coded picture buffer at constant bit rate | no overflow or underflow | none in the twelve `cbr_*` and `cabac_cbr_*` cases, checked by an independent bucket fed from the NAL sizes of the RTL stream; the lowest decoder-buffer level is 2,824 bits (`cabac_cbr_guard_cut_176`) | `make test-top` |
+| Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | worst 30-picture window +1.57% in `cbr_still_176`, -1.61% in `cabac_cbr_still_176`, -4.17% in `cbr_moving_176`, -3.14% in `cabac_cbr_moving_176`, -4.64% in `cbr_cut_176`, -3.55% in `cabac_cbr_cut_176` and -3.36% in `high_cbr_moving_176`; `cbr_refresh_moving_176` misses the target at -7.79% (see known issues) | `make test-top` |
+| Coded picture buffer at constant bit rate | no overflow or underflow | none in the fourteen constant-bit-rate cases, checked by an independent bucket fed from the NAL sizes of the RTL stream; the lowest decoder-buffer level is 2,824 bits (`cabac_cbr_guard_cut_176`) | `make test-top` |
 
 The QP, forced skip, filler and picture sizes of the rate control also match the reference model in `make test-slot_rc`. The whole block
 has not been synthesized to the end, and the layout (`make pnr`) has not been
@@ -130,25 +132,27 @@ run.
 | Item | Reason |
 |---|---|
 | QP_MIN target of `cbr_cut_176` | the case expects the model run to reach QP_MIN 24 in its 12 still pictures, but the lowest QP is 25, so the case is listed as failed. Its stream equals the model and its windows are inside 5% (-4.64%, the closest of the six 32-frame cases to the limit, together with -4.17% in `cbr_moving_176`). The margin left comes from the size of the first IDR picture, coded at the configured starting QP, against the IDR picture at frame 30 |
-| Rate control | pv_slot_rc has not been synthesized, so its 37-bit level arithmetic (one add or compare per register stage) has no timing figure. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` drives PROFILE 0 only, so the CABAC count is checked at the top level alone, and no top-level case runs constant bit rate under PROFILE 2 or with rolling intra refresh |
+| Rate control | pv_slot_rc has not been synthesized, so its 37-bit level arithmetic (one add or compare per register stage) has no timing figure. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` drives PROFILE 0 only, so the CABAC count is checked at the top level alone |
 | Bin count comparison | the top-level runner compares the bin count of every macroblock only in Main- and High-profile cases whose pictures are not cut, dropped or changed, so `cabac_err_src_late` and `cabac_err_src_slverr_row_wait` are not compared. The bin count of a coded macroblock, its mb_qp_delta bins included, is checked only at the top level, because the pv_intra testbench checks the bin count of I_PCM macroblocks alone |
+| Window of `cbr_refresh_moving_176` | the stream equals the model, but the model run's worst 30-picture window is -7.79% (frames 2 to 31), outside 5%. With intra refresh no IDR picture follows the first one, so every later window spends below RC_TARGET while the rate control refills the buffer that the first IDR picture emptied. The rate control of the algorithm specification has no rule that holds the first IDR picture of such a run near its share of the bits |
 | Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed. The same strip at QP 39 (`cabac_rate60_strip_1920x32_qp39`) reaches the target and passes with a worst row latency of 3,320 cycles |
-| Mutant 14 | survives (pv_intra); it is equivalent under the slot schedule by the argument in `dv/known_failures.txt`, but no sequential proof exists yet, so it is listed rather than waived |
-| Mutation table | rows 35 to 44 were drawn on `pv_fme_choice`, `pv_fme_satd`, `pv_fme_skip`, `pv_cabac_arith`, `pv_cabac_ctx`, `pv_cabac_put`, `pv_syn_mvp` and `pv_syn_nb` (nine killed, row 41 proved equivalent with eqy). No row has been drawn on `pv_fme_interp`, `pv_fme_best`, `pv_syn_pack`, `pv_cabac_bin`, `pv_cabac_coder`, `pv_cabac_fifo`, or on the modules of the escape, the rate control, Intra 4x4 and Intra 8x8 (`pv_intra_bins`, `pv_intra_pcm`, `pv_intra_i4`, `pv_intra_i8`, `pv_intra_skip`, `pv_intra_sad`, `pv_xfm_blk`, `pv_xfm_blk8`, `pv_slot_escape`, `pv_slot_rc`) |
-| Formal proofs | the NAL packer and CABAC engine proofs are unbounded; the proofs on pv_slot (depth 37 and 38), pv_mem (depth 12 and 24) and the ring commit (depth 24) are bounded. The carry and first-bit rules of the CABAC engine are checked in simulation only |
+| Mutant 14 | survives (pv_intra_nbr). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but not that no reader takes the column in those cycles, so it is listed rather than waived |
+| Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules. Every row is killed or proved equivalent except row 14, and one row is waived |
+| Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit and ring_commit are proved by k-induction. mem_route stays a bounded proof of 12 steps, because its induction step did not finish within 5 minutes, so the wrap of the 4-bit request tag and 16 outstanding writes are outside it (`dv/formal/README.rst`). The carry and first-bit rules of the CABAC engine are checked in simulation only |
 | Synthesis | Several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros. The whole block has not been synthesized to the end in two attempts: a flat run ran out of memory in ABC at 16.9 GB, and a hierarchical run (`SYNTH_HIERARCHICAL=1`) was still mapping module by module after 73 minutes when it was stopped, so no whole-block cell count, area or slack exists. No layout, hold check or gate-level simulation has been run. |
 | Token FIFO | order and fill level are checked in simulation only, by an assertion against a reference queue in every run that contains pv_cabac and by a small banked FIFO checked against a queue in `make test-cabac`. `abc pdr` did not decide an order proof on a 16-entry shape within 20 minutes, so no formal proof exists |
 | cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
 | pv_fme synthesis | its four sub-units meet 400 MHz (`make synth UNIT=pv_fme_interp` and the others, see `syn/README.rst`), but pv_fme as a whole timed out in technology mapping after 30 minutes, so its top-level muxes have no timing figure; the pv_xfm figure predates the per-block chroma compensation |
 | pv_syn code table | Yosys infers the 512-entry CAVLC code table as a 5,632-bit ROM, over the flow's 4,096-bit limit, so a whole-block run needs `SYN_MEMORY_MAX_BITS=8192` |
-| Skip repair | the repair of a P_Skip whose left neighbour holds several partitions is modelled and unit-tested (`make test-intra`) but no top-level case reaches it |
 | New modules without synthesis | `pv_intra_i4`, `pv_xfm_blk`, `pv_intra_bins`, `pv_intra_pcm`, `pv_slot_escape` and `pv_slot_rc` have not been synthesized, so the escape, the rate control and the Intra 4x4 loop have no timing or area figure. `pv_xfm_blk` is a second copy of the transform, quantizer and inverse datapath for the 4x4 loop rather than a shared one, and about 5,000 flops hold the luma source rows, prediction rows and block edges of the loop |
-| 8x8 transform engine | `pv_xfm_blk8` takes one 8x8 block every 4 cycles and is instantiated twice (the Intra 8x8 loop and the pv_xfm coding pass). A trial area synthesis (`make synth UNIT=pv_xfm_blk8 BUILD=build/area SYN_ABC_AREA=1`) gives 219,815 cells and 17,207 flops per instance with +1,101 ps of setup slack at 400 MHz; the speed synthesis timed out after 20 minutes in technology mapping, so no sign-off figure exists. About 2,560 of its flops delay the prediction and the inverse path is 32 bits wide; no narrowing or sharing of the two instances has been tried |
-| pv_intra size | `rtl/pv_intra.sv` holds about 900 lines with Intra 8x8 and the refresh rules, past the split point of about 600 lines of logic, and its synthesis figure in `syn/README.rst` predates Intra 8x8 |
+| 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 627). Its trial area synthesis (`make synth UNIT=pv_xfm_blk8 BUILD=build/area SYN_ABC_AREA=1`) gives 219,815 cells and 17,207 flops; about 2,560 of them delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
 | Intra 8x8 with intra refresh | the column-edge rule of Intra 8x8 block 1 (modes 1, 6 and 8 only) is reached by one macroblock of `make test-intra`; `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require that rule to be reached |
-| pv_fifo | the shared FIFO wrapper gives at most one entry every second cycle. The token FIFO of pv_cabac has its own banked FIFO now, but the coder's record FIFO and the other users of `pv_fifo` keep this limit |
+| Chroma in the Intra 4x4 loop | the 4x4 engine is busy in 8 of every 27 loop cycles, and the free cycles carry no chroma work. Chroma is coded in the pass, whose steps are fixed to the bin counter and the escape exchange, and the pass also codes Intra 4x4 and Intra 8x8 luma again instead of taking the loop's levels, which costs no cycles but keeps the pass at its full length |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Row wait before an error | `cabac_err_src_slverr_row_wait` checks that a whole-slot wait happens in the frame before the failed burst, but not that the last good macroblock had already left S4 before the wait |
 | CI time | `make ci` took 2,720 s on 8 cores but needs about 18,000 s of processor time (measured, see "Building and testing"), so on a machine with two cores it would take about two and a half hours, over CI's limit of 120 minutes. The coverage build simulates about twice as slowly as the plain one, and the six 32-frame rate-control cases take about a third of the test time. Moving them to the plain build (`dv/coverage/plain_cases.txt`) waits for the `COVER_ALL=1` check of `dv/coverage/README.rst`, which has not been run |
+| Interrupt clear in the top-level case | the same-cycle event and W1C clear of every cause is checked in `make test-ctl`; the top-level `irq_causes` case still clears only ROW_DONE in the same cycle as its event |
+| Mode changes not run | changes of QP_MIN, QP_MAX, ESCAPE and the dead zones between pictures, mode changes under PROFILE 2, and a register write in the cycle of a frame start have no top-level case |
+| Record FIFO stalls | with the full-rate pv_fifo, `make test-cabac` counts 1,321 cycles of element work held by a full record FIFO outside the cycles in which the testbench holds the bus back (1,482 before), but 6,208 against 2,184 when those cycles are counted, and the cause has not been found. The coder rate is unchanged |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
