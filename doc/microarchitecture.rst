@@ -834,7 +834,8 @@ the code request at cycle 580 the steps are:
      - luma levels written to entries 0 to 15, as listed under "Double
        buffers"
    * - 617 to 624, 627 to 634
-     - luma reconstruction rows 0 to 7, then 8 to 15
+     - luma reconstruction rows 0 to 7, then 8 to 15, one row a cycle in
+       ascending order
    * - 633 onwards
      - chroma inverse pass, the I_PCM decision and the rest of the pass as
        with the 4x4 transform, ``o_done`` at cycle 686
