@@ -160,6 +160,17 @@ coverage:
 	  --model-cache $(BUILD)/model-cache --sim-flags "$(subst -j $(JOBS),-j 2,$(SIM_FLAGS))" \
 	  $(if $(filter 1,$(COVER_ALL)),--cover-all)
 
+# Check top-level cases for the plain-build list against the coverage data of the other runs,
+# running only the runs without data from the present sources (dv/coverage/README.rst)
+PLAIN_CHECK     ?=
+PLAIN_REFERENCE ?=
+.PHONY: coverage-check
+coverage-check:
+	@test -n "$(PLAIN_CHECK)" || { echo "coverage-check: name the cases in PLAIN_CHECK"; exit 1; }
+	$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage --jobs $(TEST_PAR) \
+	  --model-cache $(BUILD)/model-cache --sim-flags "$(subst -j $(JOBS),-j 2,$(SIM_FLAGS))" \
+	  --check-plain $(PLAIN_CHECK) $(if $(PLAIN_REFERENCE),--reference $(PLAIN_REFERENCE))
+
 # Reference model decoded by ffmpeg against its own reconstruction
 model-check:
 	$(PYTHON) dv/model/selftest.py --build $(BUILD)/model --jobs $(TEST_PAR)

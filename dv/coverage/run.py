@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import hashlib
 import json
 import os
 import re
@@ -21,6 +22,11 @@ COVER_FILES = ["dv/coverage/pv_cover_top.sv"]
 PLAIN_LIST = os.path.join(ROOT, "dv", "coverage", "plain_cases.txt")
 GOAL = 90.0
 
+# Sources whose change can move the coverage of a run. The plain-build check takes a data file
+# of an earlier run only when it was written from exactly these sources and flags.
+STAMP_SOURCES = ["rtl", "dv/top", "dv/unit", "dv/tests/cases", "dv/model", "dv/coverage/pv_cover_top.sv"]
+STAMP_SKIP = (".rst", ".md")
+
 
 def log(message):
     print(f"coverage: {message}", flush=True)
@@ -32,6 +38,36 @@ def measured(cmd, out, cwd=ROOT):
     _, status, usage = os.wait4(process.pid, 0)
     process.returncode = os.waitstatus_to_exitcode(status)
     return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+def source_stamp(sim_flags):
+    """Hash of the sources and flags that a coverage run depends on"""
+    digest = hashlib.sha256(" ".join(sim_flags + COVER_FLAGS).encode())
+    paths = []
+    for entry in STAMP_SOURCES:
+        if os.path.isfile(os.path.join(ROOT, entry)):
+            paths.append(os.path.join(ROOT, entry))
+        for folder, dirs, names in os.walk(os.path.join(ROOT, entry)):
+            dirs[:] = [name for name in dirs if name != "__pycache__"]
+            paths += [os.path.join(folder, name) for name in names if not name.endswith(STAMP_SKIP)]
+    for path in sorted(paths):
+        digest.update(os.path.relpath(path, ROOT).encode())
+        with open(path, "rb") as f:
+            digest.update(hashlib.sha256(f.read()).digest())
+    return digest.hexdigest()[:32]
+
+
+def stamp_data(data, stamp):
+    with open(data + ".stamp", "w") as f:
+        f.write(stamp + "\n")
+
+
+def current_data(data, stamp):
+    """The data file when it was written from the present sources, else None"""
+    path = data + ".stamp"
+    if os.path.exists(data) and os.path.exists(path) and open(path).read().strip() == stamp:
+        return data
+    return None
 
 
 def build(sim_flags, mdir, file_lists, top, extra_files, build_log, cover=True):
@@ -361,6 +397,148 @@ def check_plain_cases(args, files, rules, results, plain):
     return True
 
 
+def run_tests(args, units, cover_names, plain_names, top_flags, plain_flags):
+    """Build what the selected runs need and run them, the longest first
+
+    Returns the result of every run as (name, passed, data, reason, processor) and the
+    processor time of every build.
+    """
+    results = []
+    processor = {}
+    unit_times = os.path.join(args.build, "unit_durations.json")
+    units = unit_order(units, unit_times)
+    simdir = os.path.join(args.build, "top", "obj")
+    plain_simdir = os.path.join(args.build, "plain", "obj")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # Build the top-level testbench first, with and without coverage as needed
+        builds = {}
+        if cover_names:
+            log("top: building with the cover points")
+            builds[pool.submit(build, top_flags, simdir, ["dv/top/files.f"], "tb_top", COVER_FILES,
+                               os.path.join(args.build, "top", "build.log"))] = ("top", simdir, True)
+        if plain_names:
+            log(f"top: building without coverage for the {len(plain_names)} cases of "
+                f"{os.path.basename(PLAIN_LIST)}")
+            builds[pool.submit(build, plain_flags, plain_simdir, ["dv/top/files.f"], "tb_top", [],
+                               os.path.join(args.build, "plain", "build.log"),
+                               False)] = ("plain", plain_simdir, False)
+        unit_jobs = [pool.submit(timed, run_unit, name, args) for name in units]
+        cases = [run_top.case_name(case) for case in run_top.longest_first(
+            [case for case in run_top.CASES
+             if run_top.case_name(case) in set(cover_names) | set(plain_names)],
+            os.path.join(args.build, "top", "durations.json"))]
+
+        # Start the cases of each build as soon as it is ready
+        top_jobs = []
+        for job in as_completed(builds):
+            label, directory, cover = builds[job]
+            built, seconds = job.result()
+            processor[f"build {label}"] = seconds
+            if not built:
+                log(f"{label}: build failed")
+                results.append((f"{label} build", False, None, "build failed", seconds))
+                continue
+            log(f"{label}: built, processor {seconds:.0f} s")
+            selected = [name for name in cases if (name in cover_names) == cover]
+            top_jobs += [pool.submit(run_top_case, name, args, directory, cover)
+                         for name in selected]
+        results += [job.result() for job in top_jobs]
+        unit_results = [job.result() for job in unit_jobs]
+        results = [result for result, _ in unit_results] + results
+        recorded = json.load(open(unit_times)) if os.path.exists(unit_times) else {}
+        recorded.update({result[0]: round(seconds, 1) for result, seconds in unit_results})
+        with open(unit_times, "w") as f:
+            json.dump(recorded, f, indent=1, sort_keys=True)
+
+    # Mark the data of each run with the sources it came from
+    for entry in results:
+        if entry[2]:
+            stamp_data(entry[2], args.stamp)
+    return results, processor
+
+
+def write_processor(args, processor, results):
+    """Keep the processor time of every build and run"""
+    processor = dict(processor)
+    processor.update({entry[0]: entry[4] for entry in results})
+    with open(os.path.join(args.build, "processor.tsv"), "w") as f:
+        for name, seconds in sorted(processor.items(), key=lambda item: -item[1]):
+            f.write(f"{name}\t{seconds:.0f}\n")
+    log(f"processor time of the builds and runs: {sum(processor.values()):.0f} s "
+        f"(each in {args.build}/processor.tsv)")
+
+
+def data_path(args, name):
+    """Data file of a unit (its folder name) or of a top-level case (top/NAME)"""
+    if name.startswith("top/"):
+        return os.path.join(args.build, "top", name[4:] + ".dat")
+    return os.path.join(args.build, "unit", name, "coverage.dat")
+
+
+def check_candidates(args, files, rules, candidates, reference, top_flags, plain):
+    """Check that the candidates reach no point that the other runs miss
+
+    A candidate or reference run whose data was written from the present sources is taken
+    as it is, and the others are run now. Every other run with such data joins the reference,
+    except the cases of the plain-build list, because CI measures nothing in them. Checking
+    against a part of the other runs is sound, since a point that a part reaches, all reach.
+    """
+    all_units = sorted(os.listdir(os.path.join(ROOT, "dv", "unit")))
+    all_cases = [run_top.case_name(case) for case in run_top.CASES]
+    unknown = sorted(set(candidates) - set(all_cases)) + sorted(
+        set(reference) - set(all_cases) - set(all_units))
+    if unknown:
+        log(f"FAILED: unknown names: {', '.join(unknown)}")
+        return 1
+    wanted = ["top/" + name for name in candidates] + [
+        name if name in all_units else "top/" + name for name in reference]
+    missing = [name for name in wanted if not current_data(data_path(args, name), args.stamp)]
+    reused = [name for name in wanted if name not in missing]
+    if reused:
+        log(f"taking the data of {len(reused)} runs from the present sources: {', '.join(reused)}")
+    results, processor = [], {}
+    if missing:
+        log(f"running {len(missing)} runs with coverage: {', '.join(missing)}")
+        results, processor = run_tests(
+            args, [name for name in missing if not name.startswith("top/")],
+            [name[4:] for name in missing if name.startswith("top/")], [], top_flags, None)
+        write_processor(args, processor, results)
+    failed = [entry for entry in results if not entry[1]]
+    for name, _, _, reason, _ in failed:
+        log(f"run failed: {name}: {reason}")
+
+    # Gather the candidates and every other run with data from the present sources
+    candidate_data = [current_data(data_path(args, "top/" + name), args.stamp) for name in candidates]
+    others = [name for name in all_units if name not in candidates] + [
+        "top/" + name for name in all_cases if name not in candidates and name not in plain]
+    other_data = [path for path in (current_data(data_path(args, name), args.stamp)
+                                    for name in others) if path]
+    if None in candidate_data or not other_data:
+        log("FAILED: a candidate or the reference has no coverage data")
+        return 1
+    log(f"checking {len(candidates)} candidates against {len(other_data)} of the "
+        f"{len(others)} other runs")
+    for prefix, sources in (("candidates", candidate_data), ("reference", other_data)):
+        subprocess.run(["verilator_coverage", "--write", os.path.join(args.build, f"{prefix}.dat")]
+                       + sources, check=True, stdout=subprocess.DEVNULL)
+    only = sorted(reached(os.path.join(args.build, "candidates.dat"), files, rules)
+                  - reached(os.path.join(args.build, "reference.dat"), files, rules))
+    with open(os.path.join(args.build, "plain_only.txt"), "w") as f:
+        for point in only:
+            f.write(" ".join(str(field) for field in point) + "\n")
+    if failed:
+        log(f"FAILED: {len(failed)} runs failed")
+        return 1
+    if only:
+        log(f"FAILED: {len(only)} points are reached by the candidates alone "
+            f"(list in {args.build}/plain_only.txt), first {only[0]}")
+        return 1
+    log(f"every point that {', '.join(candidates)} reach is reached by the reference too, "
+        f"so they may be listed in {os.path.basename(PLAIN_LIST)}")
+    log("passed")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/h_cov")
@@ -374,19 +552,37 @@ def main():
     parser.add_argument("--cover-all", action="store_true",
                         help="run the plain-build cases with coverage too, and check that they "
                         "reach nothing the other runs miss")
+    parser.add_argument("--check-plain", nargs="+", metavar="CASE",
+                        help="check that these top-level cases reach nothing the other runs miss, "
+                        "running only the runs that have no data from the present sources")
+    parser.add_argument("--reference", nargs="*", default=[], metavar="RUN",
+                        help="units and top-level cases to run for the check when their data is "
+                        "missing or stale")
+    parser.add_argument("--plain-flags", default="",
+                        help="Verilator flags of the build without coverage, the coverage ones by "
+                        "default")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     args.sim_flags = args.sim_flags.split()
     if args.sim_flags and args.sim_flags[-1] == "--Mdir":
         args.sim_flags = args.sim_flags[:-1]
     args.sim_flags = args.sim_flags + ["--Mdir"]
+    plain_flags = args.plain_flags.split() or list(args.sim_flags)
+    if plain_flags[-1] != "--Mdir":
+        plain_flags.append("--Mdir")
+
+    # Leave the job count and the compiler options out of the stamp, since neither moves a point
+    skip = {i + 1 for i, flag in enumerate(args.sim_flags) if flag in ("-j", "-MAKEFLAGS", "-CFLAGS")}
+    args.stamp = source_stamp([flag for i, flag in enumerate(args.sim_flags)
+                               if i not in skip and flag not in ("-j", "-MAKEFLAGS", "-CFLAGS")])
 
     # Compile the top-level testbench with one job per worker, because every top-level case
     # waits for it while the unit runs keep the other workers busy
     top_flags = list(args.sim_flags)
-    for i, flag in enumerate(top_flags[:-1]):
-        if flag == "-j":
-            top_flags[i + 1] = str(max(2, args.jobs))
+    for flags in (top_flags, plain_flags):
+        for i, flag in enumerate(flags[:-1]):
+            if flag == "-j":
+                flags[i + 1] = str(max(2, args.jobs))
     os.makedirs(os.path.join(args.build, "top"), exist_ok=True)
     os.makedirs(os.path.join(args.build, "plain"), exist_ok=True)
     files = [line.strip() for line in open(os.path.join(ROOT, "rtl", "pv_top.f")) if line.strip()]
@@ -399,6 +595,9 @@ def main():
     if unknown:
         log(f"FAILED: {PLAIN_LIST} names unknown cases: {', '.join(unknown)}")
         return 1
+    if args.check_plain:
+        return check_candidates(args, files, rules, args.check_plain, args.reference, top_flags,
+                                plain)
     plain_run = [] if args.cover_all else [name for name in plain
                                            if not args.only or name in args.only]
 
@@ -410,61 +609,16 @@ def main():
             if os.path.exists(os.path.join(args.build, name)):
                 os.remove(os.path.join(args.build, name))
 
-        # Build the top-level testbench first, with and without coverage, then run the units
-        # and the top-level cases, the longest first
-        unit_times = os.path.join(args.build, "unit_durations.json")
-        units = unit_order(sorted(name for name in os.listdir(os.path.join(ROOT, "dv", "unit"))
-                                  if not args.only or name in args.only), unit_times)
-        simdir = os.path.join(args.build, "top", "obj")
-        plain_simdir = os.path.join(args.build, "plain", "obj")
-        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            log("top: building with the cover points")
-            top_build = pool.submit(build, top_flags, simdir, ["dv/top/files.f"], "tb_top",
-                                    COVER_FILES, os.path.join(args.build, "top", "build.log"))
-            plain_build = None
-            if plain_run:
-                log(f"top: building without coverage for the {len(plain_run)} cases of "
-                    f"{os.path.basename(PLAIN_LIST)}")
-                plain_build = pool.submit(build, top_flags, plain_simdir, ["dv/top/files.f"],
-                                          "tb_top", [], os.path.join(args.build, "plain", "build.log"),
-                                          False)
-            unit_jobs = [pool.submit(timed, run_unit, name, args) for name in units]
-            cases = run_top.longest_first([case for case in run_top.CASES if not args.only
-                                           or run_top.case_name(case) in args.only],
-                                          os.path.join(args.build, "top", "durations.json"))
-            # Start the cases of each build as soon as it is ready
-            builds = {top_build: ("top", simdir, True)}
-            if plain_build:
-                builds[plain_build] = ("plain", plain_simdir, False)
-            top_jobs = []
-            for job in as_completed(builds):
-                label, directory, cover = builds[job]
-                built, seconds = job.result()
-                processor[f"build {label}"] = seconds
-                if not built:
-                    log(f"{label}: build failed")
-                    results.append((f"{label} build", False, None, "build failed", seconds))
-                    continue
-                log(f"{label}: built, processor {seconds:.0f} s")
-                selected = [run_top.case_name(case) for case in cases
-                            if (run_top.case_name(case) in plain_run) != cover]
-                top_jobs += [pool.submit(run_top_case, name, args, directory, cover)
-                             for name in selected]
-            results += [job.result() for job in top_jobs]
-            unit_results = [job.result() for job in unit_jobs]
-            results = [result for result, _ in unit_results] + results
-            recorded = json.load(open(unit_times)) if os.path.exists(unit_times) else {}
-            recorded.update({result[0]: round(seconds, 1) for result, seconds in unit_results})
-            with open(unit_times, "w") as f:
-                json.dump(recorded, f, indent=1, sort_keys=True)
-
-        # Keep the processor time of every build and run
-        processor.update({entry[0]: entry[4] for entry in results})
-        with open(os.path.join(args.build, "processor.tsv"), "w") as f:
-            for name, seconds in sorted(processor.items(), key=lambda item: -item[1]):
-                f.write(f"{name}\t{seconds:.0f}\n")
-        log(f"processor time of the builds and runs: {sum(processor.values()):.0f} s "
-            f"(each in {args.build}/processor.tsv)")
+        # Run the units and the top-level cases, each case in its own build
+        units = sorted(name for name in os.listdir(os.path.join(ROOT, "dv", "unit"))
+                       if not args.only or name in args.only)
+        cases = [run_top.case_name(case) for case in run_top.CASES
+                 if not args.only or run_top.case_name(case) in args.only]
+        results, processor = run_tests(args, units,
+                                       [name for name in cases if name not in plain_run],
+                                       [name for name in cases if name in plain_run],
+                                       top_flags, plain_flags)
+        write_processor(args, processor, results)
 
         # Merge the data of every run, and of the top-level runs alone
         data = [entry[2] for entry in results if entry[2]]
