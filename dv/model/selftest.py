@@ -31,7 +31,47 @@ from pv_cabac_cases import main_cases
 from pv_rate_cases import missing_qp_features, rate_cases
 from refresh_cases import missing as refresh_missing
 from refresh_cases import model_cases as refresh_model_cases
-from run_top import model_encode
+from run_top import GENERATOR, model_encode
+from gen_cases import make_case
+
+# Cases that a top-level case also encodes, from the same input with the same registers, and
+# the frames of that case. Each is cut to those frames, so that the top-level runner and the
+# self-check share one encode through the model cache. The decode of such a case is left out,
+# because the runner decodes the RTL stream, which must equal the model's, and compares it with
+# the same reconstruction. The cross-check and the targets still run on every one of them.
+TOP_LEVEL_FRAMES = {
+    'gradient_qp28': 2,
+    'shapes_2ref_qp24': 3,
+    'edges_slices_idc2': 3,
+    'pan_2ref_qp30': 4,
+    'testsrc2_idc1_idr3': 4,
+    'testsrc2_force_idr_slices': 4,
+    'shapes_cropped_176x136': 3,
+    'strip_1920x32_pan': 2,
+    'zoom_quarter_qp24': 4,
+    'sprites_2ref_qp20': 5,
+    'zoom_out_edges_2ref': 4,
+    'shuffle_level31_mv_limit': 3,
+    'sprites_level30_2ref': 4,
+    'cabac_gradient_qp28': 3,
+    'cabac_shapes_2ref_slices': 4,
+    'cabac_strip_1920x32_rows': 3,
+    'cabac_noise_qp10_pcm': 2,
+    'cabac_edges_slices_idc2': 3,
+    'cabac_sprites_2ref_qp20': 4,
+    'main_zero_words_noise': 3,
+    'i4_tiles_qp30': 3,
+    'i4_tiles_slices': 3,
+    'cabac_i4_tiles_slices': 3,
+    'high_i8_stripes_qp40': 3,
+    'high_inter8_pan_2ref': 4,
+    'high_slices_mid_stripes': 3,
+    'refresh_pan_176': 8,
+    'cabac_refresh_pan_176': 8,
+    'high_refresh_pan_176': 8,
+    'refresh_strip_1920x32': 10,
+    'refresh_idr_period_176': 7,
+}
 
 
 def wait_for_ffmpeg(seconds):
@@ -76,6 +116,40 @@ def first_difference(decoded, expected, width, height):
     return None
 
 
+def decode_check(stream, recon, decoded, width, height, coded_width, coded_height, frames):
+    """Why ffmpeg's decode of the stream differs from the model's reconstruction, or None"""
+    result = subprocess.run(['ffmpeg', '-nostdin', '-v', 'error', '-y', '-i', stream,
+                             '-fps_mode', 'passthrough', '-f', 'rawvideo', '-pix_fmt', 'yuv420p',
+                             decoded], capture_output=True, text=True)
+    if result.returncode or result.stderr.strip():
+        lines = result.stderr.strip().splitlines() or ['exit status %d' % result.returncode]
+        return 'ffmpeg: ' + lines[0]
+    expected = visible_planes(np.fromfile(recon, dtype=np.uint8), width, height, coded_width,
+                              coded_height, frames)
+    got = open(decoded, 'rb').read()
+    frame_size = width * height * 3 // 2
+    if len(got) != frame_size * frames:
+        return 'ffmpeg gave %d frames, expected %d' % (len(got) // frame_size, frames)
+    for index in range(frames):
+        difference = first_difference(got[index * frame_size:(index + 1) * frame_size],
+                                      expected[index], width, height)
+        if difference:
+            return 'frame %d: %s' % (index, difference)
+    return None
+
+
+def share_with_top_level(case, casedir):
+    """Cut a case to the frames of the top-level case that encodes the same input"""
+    frames = TOP_LEVEL_FRAMES[case['name']]
+    generator = os.path.splitext(os.path.basename(case['input']))[0]
+    _, size, _, source, regs, force_idr = GENERATOR[generator]
+    topdir = os.path.join(casedir, 'top_level')
+    os.makedirs(topdir, exist_ok=True)
+    made = make_case(topdir, case['name'], size, frames, source, regs, force_idr)
+    case.update(frames=frames, input=os.path.join('top_level', made['input']), top_level=True,
+                force_idr=[index for index in case['force_idr'] if index < frames])
+
+
 def run_case(case, casedir, workdir, stride, cache):
     name = case['name']
     width, height, frames = case['width'], case['height'], case['frames']
@@ -106,26 +180,12 @@ def run_case(case, casedir, workdir, stride, cache):
     if error:
         return error, None
 
-    # Decode with ffmpeg and treat any message as a failure
-    result = subprocess.run(['ffmpeg', '-nostdin', '-v', 'error', '-y', '-i', stream,
-                             '-fps_mode', 'passthrough', '-f', 'rawvideo', '-pix_fmt', 'yuv420p',
-                             decoded], capture_output=True, text=True)
-    if result.returncode or result.stderr.strip():
-        lines = result.stderr.strip().splitlines() or ['exit status %d' % result.returncode]
-        return 'ffmpeg: ' + lines[0], None
-
-    # Compare frame by frame
-    expected = visible_planes(np.fromfile(recon, dtype=np.uint8), width, height, coded_width,
-                              coded_height, frames)
-    got = open(decoded, 'rb').read()
-    frame_size = width * height * 3 // 2
-    if len(got) != frame_size * frames:
-        return 'ffmpeg gave %d frames, expected %d' % (len(got) // frame_size, frames), None
-    for index in range(frames):
-        difference = first_difference(got[index * frame_size:(index + 1) * frame_size],
-                                      expected[index], width, height)
-        if difference:
-            return 'frame %d: %s' % (index, difference), None
+    # Decode with ffmpeg, treat any message as a failure, and compare frame by frame
+    if not case.get('top_level'):
+        error = decode_check(stream, recon, decoded, width, height, coded_width, coded_height,
+                             frames)
+        if error:
+            return error, None
 
     # Repeat the searches and inter decisions with the scalar cross-check
     counts, errors = crosscheck(os.path.join(casedir, case['regs']),
@@ -165,12 +225,14 @@ def run_case(case, casedir, workdir, stride, cache):
         if problems:
             return 'slice loss: %s' % '; '.join(problems), None
         recovery = ', ' + summary
-    return None, ('%(source)s, bit-exact, cross-checked %(searches)d searches, %(refinements)d refinements, '
+    return None, ('%(source)s, %(decode)s, cross-checked %(searches)d searches, %(refinements)d refinements, '
                   '%(choices)d inter choices, %(residuals)d residuals (%(residuals8)d with the 8x8 '
                   'transform), %(intra)d intra choices, %(intra4)d Intra 4x4 and %(intra8)d Intra '
                   '8x8 predictions, %(intra8_not_recomputed)d Intra 8x8 candidates that fell '
                   'back to I_PCM not recomputed'
-                  % dict(counts, source='cached encode' if reused else 'encoded')
+                  % dict(counts, source='cached encode' if reused else 'encoded',
+                         decode='decoded by the top-level runner' if case.get('top_level')
+                         else 'bit-exact')
                   + recovery)
 
 
@@ -222,12 +284,19 @@ def main():
     cases += intra4_model_cases(cases, casedir)
     cases += high_model_cases(cases, casedir)
     cases += refresh_model_cases(cases, casedir)
+    unknown = set(TOP_LEVEL_FRAMES) - {case['name'] for case in cases}
+    if unknown:
+        print('selftest: TOP_LEVEL_FRAMES names unknown cases %s' % ', '.join(sorted(unknown)))
+        return 1
     if args.cases:
         unknown = set(args.cases) - {case['name'] for case in cases}
         if unknown:
             print('selftest: unknown cases %s' % ', '.join(sorted(unknown)))
             return 1
         cases = [case for case in cases if case['name'] in args.cases]
+    for case in cases:
+        if case['name'] in TOP_LEVEL_FRAMES:
+            share_with_top_level(case, casedir)
 
     # Check the CABAC coder against its own bin decoder
     passed = failed = 0
