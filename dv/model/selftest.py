@@ -71,6 +71,19 @@ TOP_LEVEL_FRAMES = {
     'high_refresh_pan_176': 8,
     'refresh_strip_1920x32': 10,
     'refresh_idr_period_176': 7,
+    'main_escape_shapes_w900': 3,
+}
+
+# Cases on the input of shapes_2ref_qp24 that need no more than its first three frames (an IDR
+# picture and two P pictures, the second with both references) to reach their targets. They
+# keep their decode, because no top-level case codes them.
+SHORT_FRAMES = {
+    'main_shapes_2ref_qp24': 3,
+    'i4_forced_shapes_2ref': 3,
+    'main_i4_forced_shapes_slices': 3,
+    'high_i8_forced_shapes_slices': 3,
+    'high_no_transform8_shapes': 3,
+    'cip_forced_shapes_2ref': 3,
 }
 
 
@@ -138,15 +151,14 @@ def decode_check(stream, recon, decoded, width, height, coded_width, coded_heigh
     return None
 
 
-def share_with_top_level(case, casedir):
-    """Cut a case to the frames of the top-level case that encodes the same input"""
-    frames = TOP_LEVEL_FRAMES[case['name']]
+def cut_case(case, casedir, frames, folder):
+    """Cut a case to its first frames, with an input of that length made as the runner makes it"""
     generator = os.path.splitext(os.path.basename(case['input']))[0]
     _, size, _, source, regs, force_idr = GENERATOR[generator]
-    topdir = os.path.join(casedir, 'top_level')
-    os.makedirs(topdir, exist_ok=True)
-    made = make_case(topdir, case['name'], size, frames, source, regs, force_idr)
-    case.update(frames=frames, input=os.path.join('top_level', made['input']), top_level=True,
+    os.makedirs(os.path.join(casedir, folder), exist_ok=True)
+    made = make_case(os.path.join(casedir, folder), case['name'], size, frames, source, regs,
+                     force_idr)
+    case.update(frames=frames, input=os.path.join(folder, made['input']),
                 force_idr=[index for index in case['force_idr'] if index < frames])
 
 
@@ -284,9 +296,9 @@ def main():
     cases += intra4_model_cases(cases, casedir)
     cases += high_model_cases(cases, casedir)
     cases += refresh_model_cases(cases, casedir)
-    unknown = set(TOP_LEVEL_FRAMES) - {case['name'] for case in cases}
+    unknown = (set(TOP_LEVEL_FRAMES) | set(SHORT_FRAMES)) - {case['name'] for case in cases}
     if unknown:
-        print('selftest: TOP_LEVEL_FRAMES names unknown cases %s' % ', '.join(sorted(unknown)))
+        print('selftest: unknown cases in the frame tables: %s' % ', '.join(sorted(unknown)))
         return 1
     if args.cases:
         unknown = set(args.cases) - {case['name'] for case in cases}
@@ -296,7 +308,10 @@ def main():
         cases = [case for case in cases if case['name'] in args.cases]
     for case in cases:
         if case['name'] in TOP_LEVEL_FRAMES:
-            share_with_top_level(case, casedir)
+            cut_case(case, casedir, TOP_LEVEL_FRAMES[case['name']], 'top_level')
+            case['top_level'] = True
+        elif case['name'] in SHORT_FRAMES:
+            cut_case(case, casedir, SHORT_FRAMES[case['name']], 'short')
 
     # Check the CABAC coder against its own bin decoder
     passed = failed = 0
