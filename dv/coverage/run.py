@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import glob
 import hashlib
 import json
 import os
@@ -24,7 +25,8 @@ GOAL = 90.0
 
 # Sources whose change can move the coverage of a run. The plain-build check takes a data file
 # of an earlier run only when it was written from exactly these sources and flags.
-STAMP_SOURCES = ["rtl", "dv/top", "dv/unit", "dv/tests/cases", "dv/model", "dv/coverage/pv_cover_top.sv"]
+STAMP_SOURCES = ["rtl", "dv/top", "dv/unit", "dv/tests/cases", "dv/model/pv_*.py",
+                 "dv/coverage/pv_cover_top.sv"]
 STAMP_SKIP = (".rst", ".md")
 
 
@@ -45,8 +47,7 @@ def source_stamp(sim_flags):
     digest = hashlib.sha256(" ".join(sim_flags + COVER_FLAGS).encode())
     paths = []
     for entry in STAMP_SOURCES:
-        if os.path.isfile(os.path.join(ROOT, entry)):
-            paths.append(os.path.join(ROOT, entry))
+        paths += [path for path in glob.glob(os.path.join(ROOT, entry)) if os.path.isfile(path)]
         for folder, dirs, names in os.walk(os.path.join(ROOT, entry)):
             dirs[:] = [name for name in dirs if name != "__pycache__"]
             paths += [os.path.join(folder, name) for name in names if not name.endswith(STAMP_SKIP)]
@@ -119,6 +120,8 @@ def run_unit(name, args):
                                      if line.startswith("TEST FAILED")), "no result line")
     log(f"unit {name}: {'passed' if passed else 'FAILED ' + reason} in {time.time() - start:.0f} s, "
         f"processor {processor:.0f} s")
+    if os.path.exists(data):
+        stamp_data(data, args.stamp)
     return name, passed, data if os.path.exists(data) else None, reason, processor
 
 
@@ -150,6 +153,8 @@ def run_top_case(name, args, simdir, cover=True):
     reason = "" if passed else next((line for line in lines if "FAIL" in line), "no result line")
     state = "passed" if passed and not known else known if passed else "FAILED " + reason
     log(f"top {name}: {state} in {time.time() - start:.0f} s, processor {processor:.0f} s")
+    if os.path.exists(data):
+        stamp_data(data, args.stamp)
     return "top/" + name, passed, data if os.path.exists(data) else None, reason, processor
 
 
@@ -449,11 +454,6 @@ def run_tests(args, units, cover_names, plain_names, top_flags, plain_flags):
         recorded.update({result[0]: round(seconds, 1) for result, seconds in unit_results})
         with open(unit_times, "w") as f:
             json.dump(recorded, f, indent=1, sort_keys=True)
-
-    # Mark the data of each run with the sources it came from
-    for entry in results:
-        if entry[2]:
-            stamp_data(entry[2], args.stamp)
     return results, processor
 
 
@@ -533,8 +533,8 @@ def check_candidates(args, files, rules, candidates, reference, top_flags, plain
         log(f"FAILED: {len(only)} points are reached by the candidates alone "
             f"(list in {args.build}/plain_only.txt), first {only[0]}")
         return 1
-    log(f"every point that {', '.join(candidates)} reach is reached by the reference too, "
-        f"so they may be listed in {os.path.basename(PLAIN_LIST)}")
+    log(f"every point that the candidates reach is reached by the reference too, so "
+        f"{', '.join(candidates)} may be listed in {os.path.basename(PLAIN_LIST)}")
     log("passed")
     return 0
 
