@@ -32,13 +32,13 @@ FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
 all: lint elab test
 
-# Runs side by side in make ci, from the core count (8 cores give 5 test, 2 mutant and 2 model
-# workers, 2 cores give 2 test workers and one of each other kind). The tests need several times
-# the processor time of the mutants, whose builds mostly come from the compiler cache, so the test
-# stream gets most of the cores. On 2 cores it still gets two workers, because its processor time
-# alone is longer than CI allows on one core.
+# Runs side by side in make ci, from the core count (8 cores give 6 test, 2 mutant and 2 model
+# workers, 2 cores give 2 test workers and one of each other kind). The test stream sets the length
+# of the run, so it gets three quarters of the cores and the machine stays full once the shorter
+# streams have ended. On 2 cores it still gets two workers, because its processor time alone is
+# longer than CI allows on one core.
 CORES         := $(shell nproc)
-CI_TEST_PAR   ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) * 5 / 8 : 2 )))
+CI_TEST_PAR   ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) * 3 / 4 : 2 )))
 CI_MUTANT_PAR ?= $(shell echo $$(( $(CORES) > 7 ? $(CORES) / 4 : 1 )))
 CI_MODEL_PAR  ?= $(shell echo $$(( $(CORES) > 7 ? $(CORES) / 4 : 1 )))
 CI_TIMES      := $(BUILD)/ci_times.txt
