@@ -44,7 +44,11 @@ def measured(cmd, out, cwd=ROOT):
 
 def source_stamp(sim_flags):
     """Hash of the sources and flags that a coverage run depends on"""
-    digest = hashlib.sha256(" ".join(sim_flags + COVER_FLAGS).encode())
+    # Leave the job count and the compiler options out, since neither moves a point
+    options = ("-j", "-MAKEFLAGS", "-CFLAGS")
+    kept = [flag for i, flag in enumerate(sim_flags)
+            if flag not in options and (i == 0 or sim_flags[i - 1] not in options)]
+    digest = hashlib.sha256(" ".join(kept + COVER_FLAGS).encode())
     paths = []
     for entry in STAMP_SOURCES:
         paths += [path for path in glob.glob(os.path.join(ROOT, entry)) if os.path.isfile(path)]
@@ -71,16 +75,31 @@ def current_data(data, stamp):
     return None
 
 
-def build(sim_flags, mdir, file_lists, top, extra_files, build_log, cover=True):
+def build(sim_flags, mdir, file_lists, top, extra_files, build_log, cover=True, stamp=None):
     cmd = ["verilator"] + sim_flags + [mdir] + (COVER_FLAGS if cover else [])
     for path in file_lists:
         cmd += ["-f", path]
     cmd += extra_files + ["--top-module", top, "-o", "sim"]
+
+    # Keep a build made from the present sources with the same command and Verilator
+    flags = [flag for i, flag in enumerate(cmd) if flag != "-j" and (i == 0 or cmd[i - 1] != "-j")]
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
+    key = hashlib.sha256(" ".join([stamp or "", version] + flags).encode()).hexdigest()[:32]
+    key_path = os.path.join(mdir, "build.stamp")
+    if (stamp and os.path.exists(os.path.join(mdir, "sim")) and os.path.exists(key_path)
+            and open(key_path).read().strip() == key):
+        log(f"{top}: kept the build in {mdir}, made from the present sources")
+        return True, 0.0
+    if os.path.exists(key_path):
+        os.remove(key_path)
     with open(build_log, "w") as out:
         status, seconds = measured(cmd, out)
     if status != 0:
         with open(build_log) as out:
             print("".join(out.readlines()[-20:]), end="")
+    elif stamp:
+        with open(key_path, "w") as f:
+            f.write(key + "\n")
     return status == 0, seconds
 
 
@@ -104,7 +123,7 @@ def run_unit(name, args):
     # Build and run as the unit target does
     log(f"unit {name}: building")
     built, seconds = build(args.sim_flags, os.path.join(work, "obj"), [f"dv/unit/{name}/files.f"],
-                           f"tb_{name}", [], os.path.join(work, "build.log"))
+                           f"tb_{name}", [], os.path.join(work, "build.log"), stamp=args.stamp)
     processor += seconds
     if not built:
         return name, False, None, "build failed", processor
@@ -420,13 +439,14 @@ def run_tests(args, units, cover_names, plain_names, top_flags, plain_flags):
         if cover_names:
             log("top: building with the cover points")
             builds[pool.submit(build, top_flags, simdir, ["dv/top/files.f"], "tb_top", COVER_FILES,
-                               os.path.join(args.build, "top", "build.log"))] = ("top", simdir, True)
+                               os.path.join(args.build, "top", "build.log"), True,
+                               args.stamp)] = ("top", simdir, True)
         if plain_names:
             log(f"top: building without coverage for the {len(plain_names)} cases of "
                 f"{os.path.basename(PLAIN_LIST)}")
             builds[pool.submit(build, plain_flags, plain_simdir, ["dv/top/files.f"], "tb_top", [],
-                               os.path.join(args.build, "plain", "build.log"),
-                               False)] = ("plain", plain_simdir, False)
+                               os.path.join(args.build, "plain", "build.log"), False,
+                               args.stamp)] = ("plain", plain_simdir, False)
         unit_jobs = [pool.submit(timed, run_unit, name, args) for name in units]
         cases = [run_top.case_name(case) for case in run_top.longest_first(
             [case for case in run_top.CASES
@@ -490,6 +510,7 @@ def check_candidates(args, files, rules, candidates, reference, top_flags, plain
     if unknown:
         log(f"FAILED: unknown names: {', '.join(unknown)}")
         return 1
+    log(f"data counts as present when its stamp is {args.stamp}")
     wanted = ["top/" + name for name in candidates] + [
         name if name in all_units else "top/" + name for name in reference]
     missing = [name for name in wanted if not current_data(data_path(args, name), args.stamp)]
@@ -570,11 +591,7 @@ def main():
     plain_flags = args.plain_flags.split() or list(args.sim_flags)
     if plain_flags[-1] != "--Mdir":
         plain_flags.append("--Mdir")
-
-    # Leave the job count and the compiler options out of the stamp, since neither moves a point
-    skip = {i + 1 for i, flag in enumerate(args.sim_flags) if flag in ("-j", "-MAKEFLAGS", "-CFLAGS")}
-    args.stamp = source_stamp([flag for i, flag in enumerate(args.sim_flags)
-                               if i not in skip and flag not in ("-j", "-MAKEFLAGS", "-CFLAGS")])
+    args.stamp = source_stamp(args.sim_flags)
 
     # Compile the top-level testbench with one job per worker, because every top-level case
     # waits for it while the unit runs keep the other workers busy
