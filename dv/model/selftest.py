@@ -74,6 +74,10 @@ TOP_LEVEL_FRAMES = {
     'main_escape_shapes_w900': 3,
 }
 
+# Shared cases whose top-level case changes the registers partway, so that the runner compares
+# only the pictures before the change with this encode. They keep their decode.
+CHANGED_AT_TOP_LEVEL = {'pan_2ref_qp30', 'refresh_idr_period_176'}
+
 # Cases on the input of shapes_2ref_qp24 that need no more than its first three frames (an IDR
 # picture and two P pictures, the second with both references) to reach their targets. They
 # keep their decode, because no top-level case codes them.
@@ -296,7 +300,8 @@ def main():
     cases += intra4_model_cases(cases, casedir)
     cases += high_model_cases(cases, casedir)
     cases += refresh_model_cases(cases, casedir)
-    unknown = (set(TOP_LEVEL_FRAMES) | set(SHORT_FRAMES)) - {case['name'] for case in cases}
+    unknown = ((set(TOP_LEVEL_FRAMES) | set(SHORT_FRAMES) | CHANGED_AT_TOP_LEVEL)
+               - {case['name'] for case in cases})
     if unknown:
         print('selftest: unknown cases in the frame tables: %s' % ', '.join(sorted(unknown)))
         return 1
@@ -309,7 +314,7 @@ def main():
     for case in cases:
         if case['name'] in TOP_LEVEL_FRAMES:
             cut_case(case, casedir, TOP_LEVEL_FRAMES[case['name']], 'top_level')
-            case['top_level'] = True
+            case['top_level'] = case['name'] not in CHANGED_AT_TOP_LEVEL
         elif case['name'] in SHORT_FRAMES:
             cut_case(case, casedir, SHORT_FRAMES[case['name']], 'short')
 
