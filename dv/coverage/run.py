@@ -3,6 +3,8 @@
 
 import argparse
 import fnmatch
+import glob
+import hashlib
 import json
 import os
 import re
@@ -21,6 +23,12 @@ COVER_FILES = ["dv/coverage/pv_cover_top.sv"]
 PLAIN_LIST = os.path.join(ROOT, "dv", "coverage", "plain_cases.txt")
 GOAL = 90.0
 
+# Sources whose change can move the coverage of a run. The plain-build check takes a data file
+# of an earlier run only when it was written from exactly these sources and flags.
+STAMP_SOURCES = ["rtl", "dv/top", "dv/unit", "dv/tests/cases", "dv/model/pv_*.py",
+                 "dv/coverage/pv_cover_top.sv"]
+STAMP_SKIP = (".rst", ".md")
+
 
 def log(message):
     print(f"coverage: {message}", flush=True)
@@ -34,16 +42,64 @@ def measured(cmd, out, cwd=ROOT):
     return process.returncode, usage.ru_utime + usage.ru_stime
 
 
-def build(sim_flags, mdir, file_lists, top, extra_files, build_log, cover=True):
+def source_stamp(sim_flags):
+    """Hash of the sources and flags that a coverage run depends on"""
+    # Leave the job count and the compiler options out, since neither moves a point
+    options = ("-j", "-MAKEFLAGS", "-CFLAGS")
+    kept = [flag for i, flag in enumerate(sim_flags)
+            if flag not in options and (i == 0 or sim_flags[i - 1] not in options)]
+    digest = hashlib.sha256(" ".join(kept + COVER_FLAGS).encode())
+    paths = []
+    for entry in STAMP_SOURCES:
+        paths += [path for path in glob.glob(os.path.join(ROOT, entry)) if os.path.isfile(path)]
+        for folder, dirs, names in os.walk(os.path.join(ROOT, entry)):
+            dirs[:] = [name for name in dirs if name != "__pycache__"]
+            paths += [os.path.join(folder, name) for name in names if not name.endswith(STAMP_SKIP)]
+    for path in sorted(paths):
+        digest.update(os.path.relpath(path, ROOT).encode())
+        with open(path, "rb") as f:
+            digest.update(hashlib.sha256(f.read()).digest())
+    return digest.hexdigest()[:32]
+
+
+def stamp_data(data, stamp):
+    with open(data + ".stamp", "w") as f:
+        f.write(stamp + "\n")
+
+
+def current_data(data, stamp):
+    """The data file when it was written from the present sources, else None"""
+    path = data + ".stamp"
+    if os.path.exists(data) and os.path.exists(path) and open(path).read().strip() == stamp:
+        return data
+    return None
+
+
+def build(sim_flags, mdir, file_lists, top, extra_files, build_log, cover=True, stamp=None):
     cmd = ["verilator"] + sim_flags + [mdir] + (COVER_FLAGS if cover else [])
     for path in file_lists:
         cmd += ["-f", path]
     cmd += extra_files + ["--top-module", top, "-o", "sim"]
+
+    # Keep a build made from the present sources with the same command and Verilator
+    flags = [flag for i, flag in enumerate(cmd) if flag != "-j" and (i == 0 or cmd[i - 1] != "-j")]
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
+    key = hashlib.sha256(" ".join([stamp or "", version] + flags).encode()).hexdigest()[:32]
+    key_path = os.path.join(mdir, "build.stamp")
+    if (stamp and os.path.exists(os.path.join(mdir, "sim")) and os.path.exists(key_path)
+            and open(key_path).read().strip() == key):
+        log(f"{top}: kept the build in {mdir}, made from the present sources")
+        return True, 0.0
+    if os.path.exists(key_path):
+        os.remove(key_path)
     with open(build_log, "w") as out:
         status, seconds = measured(cmd, out)
     if status != 0:
         with open(build_log) as out:
             print("".join(out.readlines()[-20:]), end="")
+    elif stamp:
+        with open(key_path, "w") as f:
+            f.write(key + "\n")
     return status == 0, seconds
 
 
@@ -67,7 +123,7 @@ def run_unit(name, args):
     # Build and run as the unit target does
     log(f"unit {name}: building")
     built, seconds = build(args.sim_flags, os.path.join(work, "obj"), [f"dv/unit/{name}/files.f"],
-                           f"tb_{name}", [], os.path.join(work, "build.log"))
+                           f"tb_{name}", [], os.path.join(work, "build.log"), stamp=args.stamp)
     processor += seconds
     if not built:
         return name, False, None, "build failed", processor
@@ -83,6 +139,8 @@ def run_unit(name, args):
                                      if line.startswith("TEST FAILED")), "no result line")
     log(f"unit {name}: {'passed' if passed else 'FAILED ' + reason} in {time.time() - start:.0f} s, "
         f"processor {processor:.0f} s")
+    if os.path.exists(data):
+        stamp_data(data, args.stamp)
     return name, passed, data if os.path.exists(data) else None, reason, processor
 
 
@@ -114,6 +172,8 @@ def run_top_case(name, args, simdir, cover=True):
     reason = "" if passed else next((line for line in lines if "FAIL" in line), "no result line")
     state = "passed" if passed and not known else known if passed else "FAILED " + reason
     log(f"top {name}: {state} in {time.time() - start:.0f} s, processor {processor:.0f} s")
+    if os.path.exists(data):
+        stamp_data(data, args.stamp)
     return "top/" + name, passed, data if os.path.exists(data) else None, reason, processor
 
 
@@ -361,6 +421,145 @@ def check_plain_cases(args, files, rules, results, plain):
     return True
 
 
+def run_tests(args, units, cover_names, plain_names, top_flags, plain_flags):
+    """Build what the selected runs need and run them, the longest first
+
+    Returns the result of every run as (name, passed, data, reason, processor) and the
+    processor time of every build.
+    """
+    results = []
+    processor = {}
+    unit_times = os.path.join(args.build, "unit_durations.json")
+    units = unit_order(units, unit_times)
+    simdir = os.path.join(args.build, "top", "obj")
+    plain_simdir = os.path.join(args.build, "plain", "obj")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # Build the top-level testbench first, with and without coverage as needed
+        builds = {}
+        if cover_names:
+            log("top: building with the cover points")
+            builds[pool.submit(build, top_flags, simdir, ["dv/top/files.f"], "tb_top", COVER_FILES,
+                               os.path.join(args.build, "top", "build.log"), True,
+                               args.stamp)] = ("top", simdir, True)
+        if plain_names:
+            log(f"top: building without coverage for the {len(plain_names)} cases of "
+                f"{os.path.basename(PLAIN_LIST)}")
+            builds[pool.submit(build, plain_flags, plain_simdir, ["dv/top/files.f"], "tb_top", [],
+                               os.path.join(args.build, "plain", "build.log"), False,
+                               args.stamp)] = ("plain", plain_simdir, False)
+        unit_jobs = [pool.submit(timed, run_unit, name, args) for name in units]
+        cases = [run_top.case_name(case) for case in run_top.longest_first(
+            [case for case in run_top.CASES
+             if run_top.case_name(case) in set(cover_names) | set(plain_names)],
+            os.path.join(args.build, "top", "durations.json"))]
+
+        # Start the cases of each build as soon as it is ready
+        top_jobs = []
+        for job in as_completed(builds):
+            label, directory, cover = builds[job]
+            built, seconds = job.result()
+            processor[f"build {label}"] = seconds
+            if not built:
+                log(f"{label}: build failed")
+                results.append((f"{label} build", False, None, "build failed", seconds))
+                continue
+            log(f"{label}: built, processor {seconds:.0f} s")
+            selected = [name for name in cases if (name in cover_names) == cover]
+            top_jobs += [pool.submit(run_top_case, name, args, directory, cover)
+                         for name in selected]
+        results += [job.result() for job in top_jobs]
+        unit_results = [job.result() for job in unit_jobs]
+        results = [result for result, _ in unit_results] + results
+        recorded = json.load(open(unit_times)) if os.path.exists(unit_times) else {}
+        recorded.update({result[0]: round(seconds, 1) for result, seconds in unit_results})
+        with open(unit_times, "w") as f:
+            json.dump(recorded, f, indent=1, sort_keys=True)
+    return results, processor
+
+
+def write_processor(args, processor, results):
+    """Keep the processor time of every build and run"""
+    processor = dict(processor)
+    processor.update({entry[0]: entry[4] for entry in results})
+    with open(os.path.join(args.build, "processor.tsv"), "w") as f:
+        for name, seconds in sorted(processor.items(), key=lambda item: -item[1]):
+            f.write(f"{name}\t{seconds:.0f}\n")
+    log(f"processor time of the builds and runs: {sum(processor.values()):.0f} s "
+        f"(each in {args.build}/processor.tsv)")
+
+
+def data_path(args, name):
+    """Data file of a unit (its folder name) or of a top-level case (top/NAME)"""
+    if name.startswith("top/"):
+        return os.path.join(args.build, "top", name[4:] + ".dat")
+    return os.path.join(args.build, "unit", name, "coverage.dat")
+
+
+def check_candidates(args, files, rules, candidates, reference, top_flags, plain):
+    """Check that the candidates reach no point that the other runs miss
+
+    A candidate or reference run whose data was written from the present sources is taken
+    as it is, and the others are run now. Every other run with such data joins the reference,
+    except the cases of the plain-build list, because CI measures nothing in them. Checking
+    against a part of the other runs is sound, since a point that a part reaches, all reach.
+    """
+    all_units = sorted(os.listdir(os.path.join(ROOT, "dv", "unit")))
+    all_cases = [run_top.case_name(case) for case in run_top.CASES]
+    unknown = sorted(set(candidates) - set(all_cases)) + sorted(
+        set(reference) - set(all_cases) - set(all_units))
+    if unknown:
+        log(f"FAILED: unknown names: {', '.join(unknown)}")
+        return 1
+    log(f"data counts as present when its stamp is {args.stamp}")
+    wanted = ["top/" + name for name in candidates] + [
+        name if name in all_units else "top/" + name for name in reference]
+    missing = [name for name in wanted if not current_data(data_path(args, name), args.stamp)]
+    reused = [name for name in wanted if name not in missing]
+    if reused:
+        log(f"taking the data of {len(reused)} runs from the present sources: {', '.join(reused)}")
+    results, processor = [], {}
+    if missing:
+        log(f"running {len(missing)} runs with coverage: {', '.join(missing)}")
+        results, processor = run_tests(
+            args, [name for name in missing if not name.startswith("top/")],
+            [name[4:] for name in missing if name.startswith("top/")], [], top_flags, None)
+        write_processor(args, processor, results)
+    failed = [entry for entry in results if not entry[1]]
+    for name, _, _, reason, _ in failed:
+        log(f"run failed: {name}: {reason}")
+
+    # Gather the candidates and every other run with data from the present sources
+    candidate_data = [current_data(data_path(args, "top/" + name), args.stamp) for name in candidates]
+    others = [name for name in all_units if name not in candidates] + [
+        "top/" + name for name in all_cases if name not in candidates and name not in plain]
+    other_data = [path for path in (current_data(data_path(args, name), args.stamp)
+                                    for name in others) if path]
+    if None in candidate_data or not other_data:
+        log("FAILED: a candidate or the reference has no coverage data")
+        return 1
+    log(f"checking {len(candidates)} candidates against {len(other_data)} of the "
+        f"{len(others)} other runs")
+    for prefix, sources in (("candidates", candidate_data), ("reference", other_data)):
+        subprocess.run(["verilator_coverage", "--write", os.path.join(args.build, f"{prefix}.dat")]
+                       + sources, check=True, stdout=subprocess.DEVNULL)
+    only = sorted(reached(os.path.join(args.build, "candidates.dat"), files, rules)
+                  - reached(os.path.join(args.build, "reference.dat"), files, rules))
+    with open(os.path.join(args.build, "plain_only.txt"), "w") as f:
+        for point in only:
+            f.write(" ".join(str(field) for field in point) + "\n")
+    if failed:
+        log(f"FAILED: {len(failed)} runs failed")
+        return 1
+    if only:
+        log(f"FAILED: {len(only)} points are reached by the candidates alone "
+            f"(list in {args.build}/plain_only.txt), first {only[0]}")
+        return 1
+    log(f"every point that the candidates reach is reached by the reference too, so "
+        f"{', '.join(candidates)} may be listed in {os.path.basename(PLAIN_LIST)}")
+    log("passed")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/h_cov")
@@ -374,19 +573,33 @@ def main():
     parser.add_argument("--cover-all", action="store_true",
                         help="run the plain-build cases with coverage too, and check that they "
                         "reach nothing the other runs miss")
+    parser.add_argument("--check-plain", nargs="+", metavar="CASE",
+                        help="check that these top-level cases reach nothing the other runs miss, "
+                        "running only the runs that have no data from the present sources")
+    parser.add_argument("--reference", nargs="*", default=[], metavar="RUN",
+                        help="units and top-level cases to run for the check when their data is "
+                        "missing or stale")
+    parser.add_argument("--plain-flags", default="",
+                        help="Verilator flags of the build without coverage, the coverage ones by "
+                        "default")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     args.sim_flags = args.sim_flags.split()
     if args.sim_flags and args.sim_flags[-1] == "--Mdir":
         args.sim_flags = args.sim_flags[:-1]
     args.sim_flags = args.sim_flags + ["--Mdir"]
+    plain_flags = args.plain_flags.split() or list(args.sim_flags)
+    if plain_flags[-1] != "--Mdir":
+        plain_flags.append("--Mdir")
+    args.stamp = source_stamp(args.sim_flags)
 
     # Compile the top-level testbench with one job per worker, because every top-level case
     # waits for it while the unit runs keep the other workers busy
     top_flags = list(args.sim_flags)
-    for i, flag in enumerate(top_flags[:-1]):
-        if flag == "-j":
-            top_flags[i + 1] = str(max(2, args.jobs))
+    for flags in (top_flags, plain_flags):
+        for i, flag in enumerate(flags[:-1]):
+            if flag == "-j":
+                flags[i + 1] = str(max(2, args.jobs))
     os.makedirs(os.path.join(args.build, "top"), exist_ok=True)
     os.makedirs(os.path.join(args.build, "plain"), exist_ok=True)
     files = [line.strip() for line in open(os.path.join(ROOT, "rtl", "pv_top.f")) if line.strip()]
@@ -399,6 +612,9 @@ def main():
     if unknown:
         log(f"FAILED: {PLAIN_LIST} names unknown cases: {', '.join(unknown)}")
         return 1
+    if args.check_plain:
+        return check_candidates(args, files, rules, args.check_plain, args.reference, top_flags,
+                                plain)
     plain_run = [] if args.cover_all else [name for name in plain
                                            if not args.only or name in args.only]
 
@@ -410,61 +626,16 @@ def main():
             if os.path.exists(os.path.join(args.build, name)):
                 os.remove(os.path.join(args.build, name))
 
-        # Build the top-level testbench first, with and without coverage, then run the units
-        # and the top-level cases, the longest first
-        unit_times = os.path.join(args.build, "unit_durations.json")
-        units = unit_order(sorted(name for name in os.listdir(os.path.join(ROOT, "dv", "unit"))
-                                  if not args.only or name in args.only), unit_times)
-        simdir = os.path.join(args.build, "top", "obj")
-        plain_simdir = os.path.join(args.build, "plain", "obj")
-        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            log("top: building with the cover points")
-            top_build = pool.submit(build, top_flags, simdir, ["dv/top/files.f"], "tb_top",
-                                    COVER_FILES, os.path.join(args.build, "top", "build.log"))
-            plain_build = None
-            if plain_run:
-                log(f"top: building without coverage for the {len(plain_run)} cases of "
-                    f"{os.path.basename(PLAIN_LIST)}")
-                plain_build = pool.submit(build, top_flags, plain_simdir, ["dv/top/files.f"],
-                                          "tb_top", [], os.path.join(args.build, "plain", "build.log"),
-                                          False)
-            unit_jobs = [pool.submit(timed, run_unit, name, args) for name in units]
-            cases = run_top.longest_first([case for case in run_top.CASES if not args.only
-                                           or run_top.case_name(case) in args.only],
-                                          os.path.join(args.build, "top", "durations.json"))
-            # Start the cases of each build as soon as it is ready
-            builds = {top_build: ("top", simdir, True)}
-            if plain_build:
-                builds[plain_build] = ("plain", plain_simdir, False)
-            top_jobs = []
-            for job in as_completed(builds):
-                label, directory, cover = builds[job]
-                built, seconds = job.result()
-                processor[f"build {label}"] = seconds
-                if not built:
-                    log(f"{label}: build failed")
-                    results.append((f"{label} build", False, None, "build failed", seconds))
-                    continue
-                log(f"{label}: built, processor {seconds:.0f} s")
-                selected = [run_top.case_name(case) for case in cases
-                            if (run_top.case_name(case) in plain_run) != cover]
-                top_jobs += [pool.submit(run_top_case, name, args, directory, cover)
-                             for name in selected]
-            results += [job.result() for job in top_jobs]
-            unit_results = [job.result() for job in unit_jobs]
-            results = [result for result, _ in unit_results] + results
-            recorded = json.load(open(unit_times)) if os.path.exists(unit_times) else {}
-            recorded.update({result[0]: round(seconds, 1) for result, seconds in unit_results})
-            with open(unit_times, "w") as f:
-                json.dump(recorded, f, indent=1, sort_keys=True)
-
-        # Keep the processor time of every build and run
-        processor.update({entry[0]: entry[4] for entry in results})
-        with open(os.path.join(args.build, "processor.tsv"), "w") as f:
-            for name, seconds in sorted(processor.items(), key=lambda item: -item[1]):
-                f.write(f"{name}\t{seconds:.0f}\n")
-        log(f"processor time of the builds and runs: {sum(processor.values()):.0f} s "
-            f"(each in {args.build}/processor.tsv)")
+        # Run the units and the top-level cases, each case in its own build
+        units = sorted(name for name in os.listdir(os.path.join(ROOT, "dv", "unit"))
+                       if not args.only or name in args.only)
+        cases = [run_top.case_name(case) for case in run_top.CASES
+                 if not args.only or run_top.case_name(case) in args.only]
+        results, processor = run_tests(args, units,
+                                       [name for name in cases if name not in plain_run],
+                                       [name for name in cases if name in plain_run],
+                                       top_flags, plain_flags)
+        write_processor(args, processor, results)
 
         # Merge the data of every run, and of the top-level runs alone
         data = [entry[2] for entry in results if entry[2]]
