@@ -174,19 +174,99 @@ SYN_WORK  := $(CURDIR)/$(BUILD)/syn/$(UNIT)$(SYN_TRIAL)
 SYN_FLOW  := $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) UNIT=$(UNIT) \
              NUM_CORES=$(SYN_CORES)
+SYN_LIBS   = $$($(SYN_FLOW) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')
+# Largest first, so that two runs side by side finish close together
+SYN_UNITS := pv_ime pv_xfm pv_win pv_fme pv_dbf pv_cabac pv_intra pv_syn pv_mem pv_ctl pv_slot
+SYN_GLUE  := $(CURDIR)/$(BUILD)/syn/pv_top-glue
+SYN_BLOCK := $(CURDIR)/$(BUILD)/syn/pv_top
 
-.PHONY: synth
-synth:
+.PHONY: synth synth-unit synth-units synth-block
+ifeq ($(UNIT),$(TOP))
+synth: synth-block
+else
+synth: synth-unit
+endif
+
+synth-unit:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_WORK)
 	@echo "synth: $(UNIT) on ASAP7 into $(SYN_WORK)"
 	@if [ -n "$(SYN_TRIAL)" ]; then echo "synth: trial run ($(SYN_TRIAL)), not a sign-off setting"; fi
-	TMPDIR=/tmp $(SYN_FLOW) synth
+	@rm -f $(SYN_WORK)/timing.rpt
+	TMPDIR=/tmp TERM=xterm $(SYN_FLOW) synth
 	@echo "synth: timing $(UNIT) at the slow corner"
-	TMPDIR=/tmp SYN_TOP=$(UNIT) SYN_WORK=$(SYN_WORK) \
-	  SYN_LIBS="$$($(SYN_FLOW) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
-	  sta -no_splash -exit syn/timing.tcl 2>&1 | tee $(SYN_WORK)/timing.rpt
-	@grep -q "^worst setup slack" $(SYN_WORK)/timing.rpt
+	TMPDIR=/tmp TERM=xterm SYN_TOP=$(UNIT) SYN_WORK=$(SYN_WORK) SYN_LIBS="$(SYN_LIBS)" \
+	  sta -no_splash -exit syn/timing.tcl 2>&1 | tee $(SYN_WORK)/timing.log
+	@grep -q "^worst setup slack" $(SYN_WORK)/timing.log
+	@mv $(SYN_WORK)/timing.log $(SYN_WORK)/timing.rpt
+
+# Whole block: every unit as its own run, two side by side, then the top glue, then the join.
+# A finished unit run is reused, so run make synth UNIT=<unit> again after changing that unit.
+synth-units:
+	@test -z "$(SYN_TRIAL)$(SYN_ABC_AREA)" || { echo "synth: the whole block takes sign-off settings only"; exit 1; }
+	@mkdir -p $(BUILD)/syn
+	$(MAKE) --no-print-directory -k -j2 $(SYN_UNITS:%=$(BUILD)/syn/%/timing.rpt) $(SYN_GLUE)/pv_top.v
+
+$(BUILD)/syn/%/timing.rpt:
+	@echo "synth: $* started, log in $(BUILD)/syn/$*.log"
+	@$(MAKE) --no-print-directory synth-unit UNIT=$* > $(BUILD)/syn/$*.log 2>&1 \
+	  || { echo "synth: $* failed, see $(BUILD)/syn/$*.log"; exit 1; }
+	@echo "synth: $* finished"
+
+$(SYN_GLUE)/pv_top.v:
+	@echo "synth: pv_top glue with the units as black boxes, log in $(BUILD)/syn/pv_top-glue.log"
+	@mkdir -p $(SYN_GLUE)
+	@TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -C $(SYN_GLUE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_GLUE) UNIT=$(TOP) SYN_GLUE=1 \
+	  NUM_CORES=$(SYN_CORES) synth > $(BUILD)/syn/pv_top-glue.log 2>&1 \
+	  || { echo "synth: glue failed, see $(BUILD)/syn/pv_top-glue.log"; exit 1; }
+	cp $(SYN_GLUE)/results/asap7/$(TOP)/base/1_2_yosys.v $@
+
+synth-block: synth-units
+	@mkdir -p $(SYN_BLOCK)
+	@echo "synth: joining the unit netlists under $(TOP)"
+	cat $(SYN_GLUE)/pv_top.v \
+	  $(foreach unit,$(SYN_UNITS),$(BUILD)/syn/$(unit)/results/asap7/$(unit)/base/1_2_yosys.v) \
+	  > $(SYN_BLOCK)/pv_top.v
+	@echo "synth: timing the whole block at the slow corner"
+	TMPDIR=/tmp SYN_WORK=$(SYN_BLOCK) SYN_UNITS="$(SYN_UNITS)" SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	  SYN_LIBS="$(SYN_LIBS)" sta -no_splash -exit syn/block.tcl 2>&1 | tee $(SYN_BLOCK)/block.log
+	@grep -q "^block worst setup slack" $(SYN_BLOCK)/block.log
+	@mv $(SYN_BLOCK)/block.log $(SYN_BLOCK)/block.rpt
+	$(PYTHON) syn/summary.py --build $(BUILD)/syn --units $(SYN_UNITS) | tee $(SYN_BLOCK)/summary.rpt
+
+# Layout of one unit with the stock flow, then the sign-off check at both corners
+PNR_WORK := $(CURDIR)/$(BUILD)/pnr/$(UNIT)
+PNR_FLOW := $(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) UNIT=$(UNIT) \
+            NUM_CORES=$(SYN_CORES)
+
+.PHONY: pnr
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test "$(UNIT)" != "$(TOP)" || { echo "pnr: give a unit with UNIT=<module>"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr: $(UNIT) on ASAP7 into $(PNR_WORK)"
+	TMPDIR=/tmp TERM=xterm $(PNR_FLOW) finish
+	TMPDIR=/tmp TERM=xterm $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl \
+	  RUN_LOG_NAME_STEM=pnr_timing > $(PNR_WORK)/pnr_timing.rpt 2>&1
+	$(PYTHON) syn/pnr_check.py --work $(PNR_WORK) --unit $(UNIT)
+
+# Reset check of the whole-block netlist in Icarus, outside CI
+GATE_NETLIST ?= $(SYN_BLOCK)/pv_top.v
+GATE_CELLS   := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: gate
+gate:
+	@test -f "$(GATE_NETLIST)" || { echo "gate: $(GATE_NETLIST) is missing, run make synth first"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	@echo "gate: compiling $(GATE_NETLIST)"
+	time iverilog -g2012 -o $(BUILD)/gate/sim -s tb_gate dv/gate/tb_gate.sv $(GATE_NETLIST) \
+	  $(GATE_CELLS) rtl/sim/fakeregfile_*.sv
+	@echo "gate: simulating"
+	time vvp -n $(BUILD)/gate/sim | tee $(BUILD)/gate/sim.log
+	@grep -q "^gate: passed" $(BUILD)/gate/sim.log
 
 clean:
 	rm -rf $(BUILD)

@@ -20,6 +20,16 @@ SYN_FILES ?= $(SYN_LIST) $(filter-out $(SYN_LIST),$(wildcard $(SYN_ROOT)/rtl/*.s
 endif
 
 export VERILOG_FILES = $(SYN_FILES)
+
+# Take the parameters that pv_top gives the unit
+ifeq ($(UNIT),pv_mem)
+export VERILOG_TOP_PARAMS = QUIET_CYCLES 1024
+endif
+
+# The top glue alone, for joining with the unit netlists
+ifeq ($(SYN_GLUE),1)
+export SYNTH_BLACKBOXES = pv_ctl pv_slot pv_mem pv_win pv_ime pv_fme pv_intra pv_xfm pv_syn pv_cabac pv_dbf
+endif
 export SDC_FILE      = $(SYN_ROOT)/syn/constraints.sdc
 
 # Front end and synthesis options

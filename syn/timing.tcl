@@ -26,18 +26,23 @@ if {[llength $reset_port] > 0} {
 }
 
 # Count cells
-set cells [get_cells *]
+set cells [get_cells -hierarchical *]
 set flops 0
 set macros 0
+set macro_types [dict create]
 foreach cell $cells {
   set ref [get_property $cell ref_name]
   if {[string match DFF* $ref]} {
     incr flops
   } elseif {[string match fake* $ref]} {
     incr macros
+    dict incr macro_types $ref
   }
 }
 puts "cells [llength $cells] (flops $flops, RAM macros $macros)"
+foreach ref [lsort [dict keys $macro_types]] {
+  puts "RAM macro $ref [dict get $macro_types $ref]"
+}
 
 # Count the difference units of pv_ime by the output bits kept in the netlist
 set netlist [open $results/1_2_yosys.v r]
@@ -70,56 +75,10 @@ if {$worst eq ""} {
 puts [format "worst setup slack %.0f ps" [get_property $worst slack]]
 report_tns -digits 0
 
-# Strip bit indices and mapped cell suffixes so a bus counts once
-proc register_group {pin} {
-  set name [get_full_name $pin]
-  regsub {/[A-Za-z0-9_]+$} $name {} name
-  regsub {\$_.*$} $name {} name
-  regsub -all {\[[0-9]+\]} $name {} name
-  return $name
-}
+source [file join [file dirname [info script]] paths.tcl]
 
-# Count the cells between launch and capture
-proc logic_depth {path_end} {
-  set depth 0
-  foreach point [get_property $path_end points] {
-    set pin [get_property $point pin]
-    if {![get_property $pin is_port] && [get_property $pin direction] eq "output"} {
-      incr depth
-    }
-  }
-  set start [get_property $path_end startpoint]
-  if {![get_property $start is_port]} {
-    incr depth -1
-  }
-  return $depth
-}
-
-# List the worst distinct paths
-proc report_groups {title args} {
-  set path_limit 3
-  puts "worst $path_limit $title paths by start and end group:"
-  puts [format "  %8s  %5s  %-48s  %s" slack depth start end]
-  set seen {}
-  set path_ends [find_timing_paths -path_delay max -group_path_count 2000 -endpoint_path_count 1 \
-    -sort_by_slack {*}$args]
-  foreach path_end $path_ends {
-    set start [register_group [get_property $path_end startpoint]]
-    set end [register_group [get_property $path_end endpoint]]
-    if {[lsearch -exact $seen "$start $end"] >= 0} {
-      continue
-    }
-    lappend seen "$start $end"
-    set slack [get_property $path_end slack]
-    puts [format "  %8.0f  %5d  %-48s  %s" $slack [logic_depth $path_end] $start $end]
-    if {[llength $seen] >= $path_limit} {
-      break
-    }
-  }
-}
-
-report_groups all
-report_groups register-to-register -from [all_registers -clock_pins] -to [all_registers -data_pins]
+report_groups 3 all
+report_groups 3 register-to-register -from [all_registers -clock_pins] -to [all_registers -data_pins]
 
 # Show the worst path in full
 report_checks -path_delay max -fields {fanout cap slew} -digits 0
