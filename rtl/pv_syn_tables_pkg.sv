@@ -1,4 +1,8 @@
 // CAVLC code tables, written by rtl/gen/pv_syn_tables.py
+
+// Every table is a case inside statement, which Yosys builds as logic. A
+// plain case of constants would be inferred as a ROM, and the coeff_token
+// table (512 entries) is over the 4,096-bit limit of the synthesis flow.
 package pv_syn_tables_pkg;
 
   typedef struct packed {
@@ -13,7 +17,7 @@ package pv_syn_tables_pkg;
     index  = {total, ones};
     result = '0;
     if (table_sel == 3'd4) begin
-      case (index)
+      case (index) inside
         7'd0: result = {5'd2, 16'd1};
         7'd4: result = {5'd6, 16'd7};
         7'd5: result = {5'd1, 16'd1};
@@ -33,7 +37,7 @@ package pv_syn_tables_pkg;
     end else begin
       case ({
         table_sel[1:0], index
-      })
+      }) inside
         {2'd0, 7'd0} : result = {5'd1, 16'd1};
         {2'd0, 7'd4} : result = {5'd6, 16'd5};
         {2'd0, 7'd5} : result = {5'd2, 16'd1};
@@ -298,7 +302,7 @@ package pv_syn_tables_pkg;
     if (chroma_dc) begin
       case ({
         total[1:0], zeros[1:0]
-      })
+      }) inside
         {2'd1, 2'd0} : result = {5'd1, 16'd1};
         {2'd1, 2'd1} : result = {5'd2, 16'd1};
         {2'd1, 2'd2} : result = {5'd3, 16'd1};
@@ -313,7 +317,7 @@ package pv_syn_tables_pkg;
     end else begin
       case ({
         total, zeros
-      })
+      }) inside
         {4'd1, 4'd0} : result = {5'd1, 16'd1};
         {4'd1, 4'd1} : result = {5'd3, 16'd3};
         {4'd1, 4'd2} : result = {5'd3, 16'd2};
@@ -462,7 +466,7 @@ package pv_syn_tables_pkg;
     result = '0;
     case ({
       row, run
-    })
+    }) inside
       {3'd0, 4'd0} : result = {5'd1, 16'd1};
       {3'd0, 4'd1} : result = {5'd1, 16'd0};
       {3'd1, 4'd0} : result = {5'd1, 16'd1};
@@ -512,7 +516,7 @@ package pv_syn_tables_pkg;
 
   function automatic logic [5:0] inter_cbp_code_num(input logic [5:0] cbp);
     logic [5:0] result;
-    case (cbp)
+    case (cbp) inside
       6'd0: result = 6'd0;
       6'd1: result = 6'd2;
       6'd2: result = 6'd3;

@@ -66,6 +66,10 @@ def code(length, value):
 
 def main():
     lines = ["// CAVLC code tables, written by rtl/gen/pv_syn_tables.py",
+             "",
+             "// Every table is a case inside statement, which Yosys builds as logic. A",
+             "// plain case of constants would be inferred as a ROM, and the coeff_token",
+             "// table (512 entries) is over the 4,096-bit limit of the synthesis flow.",
              "package pv_syn_tables_pkg;", "",
              "  typedef struct packed {", "    logic [4:0]  len;", "    logic [15:0] code;",
              "  } vlc_t;", ""]
@@ -74,12 +78,12 @@ def main():
               "                                     input logic [4:0] total,",
               "                                     input logic [1:0] ones);",
               "    logic [6:0] index;", "    vlc_t result;", "    index = {total, ones};",
-              "    result = '0;", "    if (table_sel == 3'd4) begin", "      case (index)"]
+              "    result = '0;", "    if (table_sel == 3'd4) begin", "      case (index) inside"]
     for i, (ln, cd) in enumerate(zip(CDC_LEN, CDC_CODE)):
         if ln:
             lines.append(f"        7'd{i}: result = {code(ln, cd)};")
     lines += ["        default: result = '0;", "      endcase", "    end else begin",
-              "      case ({table_sel[1:0], index})"]
+              "      case ({table_sel[1:0], index}) inside"]
     for t in range(4):
         for i, (ln, cd) in enumerate(zip(CT_LEN[t], CT_CODE[t])):
             if ln:
@@ -91,12 +95,12 @@ def main():
               "                                     input logic [3:0] total,",
               "                                     input logic [3:0] zeros);",
               "    vlc_t result;", "    result = '0;", "    if (chroma_dc) begin",
-              "      case ({total[1:0], zeros[1:0]})"]
+              "      case ({total[1:0], zeros[1:0]}) inside"]
     for t, (lr, cr) in enumerate(zip(CTZ_LEN, CTZ_CODE)):
         for z, (ln, cd) in enumerate(zip(lr, cr)):
             lines.append(f"        {{2'd{t + 1}, 2'd{z}}}: result = {code(ln, cd)};")
     lines += ["        default: result = '0;", "      endcase", "    end else begin",
-              "      case ({total, zeros})"]
+              "      case ({total, zeros}) inside"]
     for t, (lr, cr) in enumerate(zip(TZ_LEN, TZ_CODE)):
         for z, (ln, cd) in enumerate(zip(lr, cr)):
             lines.append(f"        {{4'd{t + 1}, 4'd{z}}}: result = {code(ln, cd)};")
@@ -107,7 +111,7 @@ def main():
               "                                    input logic [3:0] run);",
               "    logic [2:0] row;", "    vlc_t result;",
               "    row = (zeros_left > 4'd6) ? 3'd6 : 3'(zeros_left - 4'd1);", "    result = '0;",
-              "    case ({row, run})"]
+              "    case ({row, run}) inside"]
     for r, (lr, cr) in enumerate(zip(RB_LEN, RB_CODE)):
         for z, (ln, cd) in enumerate(zip(lr, cr)):
             lines.append(f"      {{3'd{r}, 4'd{z}}}: result = {code(ln, cd)};")
@@ -115,7 +119,7 @@ def main():
               ""]
 
     lines += ["  function automatic logic [5:0] inter_cbp_code_num(input logic [5:0] cbp);",
-              "    logic [5:0] result;", "    case (cbp)"]
+              "    logic [5:0] result;", "    case (cbp) inside"]
     for cbp in range(48):
         lines.append(f"      6'd{cbp}: result = 6'd{INTER_CBP_BY_CODE_NUM.index(cbp)};")
     lines += ["      default: result = '0;", "    endcase", "    return result;", "  endfunction",
