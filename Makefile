@@ -205,7 +205,7 @@ synth-unit:
 synth-units:
 	@test -z "$(SYN_TRIAL)$(SYN_ABC_AREA)" || { echo "synth: the whole block takes sign-off settings only"; exit 1; }
 	@mkdir -p $(BUILD)/syn
-	$(MAKE) --no-print-directory -k -j2 $(SYN_UNITS:%=$(BUILD)/syn/%/timing.rpt) $(SYN_GLUE)/pv_top.v
+	$(MAKE) --no-print-directory -k -j2 $(SYN_UNITS:%=$(BUILD)/syn/%/timing.rpt) $(BUILD)/syn/pv_top-glue/pv_top.v
 
 $(BUILD)/syn/%/timing.rpt:
 	@echo "synth: $* started, log in $(BUILD)/syn/$*.log"
@@ -213,14 +213,16 @@ $(BUILD)/syn/%/timing.rpt:
 	  || { echo "synth: $* failed, see $(BUILD)/syn/$*.log"; exit 1; }
 	@echo "synth: $* finished"
 
-$(SYN_GLUE)/pv_top.v:
+$(BUILD)/syn/pv_top-glue/pv_top.v:
 	@echo "synth: pv_top glue with the units as black boxes, log in $(BUILD)/syn/pv_top-glue.log"
 	@mkdir -p $(SYN_GLUE)
 	@TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -C $(SYN_GLUE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_GLUE) UNIT=$(TOP) SYN_GLUE=1 \
-	  NUM_CORES=$(SYN_CORES) synth > $(BUILD)/syn/pv_top-glue.log 2>&1 \
+	  NUM_CORES=$(SYN_CORES) $(SYN_GLUE)/results/asap7/$(TOP)/base/1_2_yosys.v \
+	  > $(BUILD)/syn/pv_top-glue.log 2>&1 \
 	  || { echo "synth: glue failed, see $(BUILD)/syn/pv_top-glue.log"; exit 1; }
-	cp $(SYN_GLUE)/results/asap7/$(TOP)/base/1_2_yosys.v $@
+	$(PYTHON) syn/glue.py --netlist $(SYN_GLUE)/results/asap7/$(TOP)/base/1_2_yosys.v --out $@ \
+	  --units $(SYN_UNITS) >> $(BUILD)/syn/pv_top-glue.log
 
 synth-block: synth-units
 	@mkdir -p $(SYN_BLOCK)
@@ -234,6 +236,19 @@ synth-block: synth-units
 	@grep -q "^block worst setup slack" $(SYN_BLOCK)/block.log
 	@mv $(SYN_BLOCK)/block.log $(SYN_BLOCK)/block.rpt
 	$(PYTHON) syn/summary.py --build $(BUILD)/syn --units $(SYN_UNITS) | tee $(SYN_BLOCK)/summary.rpt
+	$(MAKE) --no-print-directory synth-area
+
+# Split the cells of each finished unit run among its sub-modules
+.PHONY: synth-area
+synth-area:
+	@mkdir -p $(SYN_WORK)
+	@for unit in $(SYN_UNITS); do \
+	  netlist=$(BUILD)/syn/$$unit/results/asap7/$$unit/base/1_2_yosys.v; \
+	  if [ ! -f $$netlist ]; then echo "synth-area: $$unit has no netlist"; continue; fi; \
+	  echo "synth-area: $$unit"; \
+	  $(PYTHON) syn/cones.py --netlist $$netlist --libs $(SYN_LIBS) > $(BUILD)/syn/$$unit/cones.rpt \
+	    || exit 1; \
+	done
 
 # Layout of one unit with the stock flow, then the sign-off check at both corners
 PNR_WORK := $(CURDIR)/$(BUILD)/pnr/$(UNIT)

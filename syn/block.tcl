@@ -36,8 +36,13 @@ foreach unit $units {
   }
 }
 puts "block leaf cells $leaves"
-set glue [get_cells -quiet -filter "is_hierarchical == false" *]
-puts "glue cells [llength $glue]"
+set glue 0
+foreach cell [get_cells *] {
+  if {[lsearch -exact $units [get_property $cell ref_name]] < 0} {
+    incr glue
+  }
+}
+puts "glue cells $glue"
 
 # Report the whole block
 set worst [lindex [find_timing_paths -path_delay max -sort_by_slack] 0]

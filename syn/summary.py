@@ -9,13 +9,13 @@ UNIT_PATTERNS = {
     "cells": r"^cells (\d+) \(flops (\d+), RAM macros (\d+)\)",
     "area": r"^area (\d+) um2",
     "wns": r"^worst setup slack (-?\d+) ps",
-    "tns": r"^tns (-?[\d.]+)",
+    "tns": r"^tns(?: max)? (-?[\d.]+)",
 }
 BLOCK_PATTERNS = {
     "leaves": r"^block leaf cells (\d+)",
     "glue": r"^glue cells (\d+)",
     "wns": r"^block worst setup slack (-?\d+) ps",
-    "tns": r"^tns (-?[\d.]+)",
+    "tns": r"^tns(?: max)? (-?[\d.]+)",
     "cross_wns": r"^between units worst setup slack (-?\d+) ps",
     "cross_tns": r"^between units tns (-?[\d.]+) ps over (\d+) endpoints",
 }
