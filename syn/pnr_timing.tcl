@@ -32,13 +32,13 @@ puts "pnr nets $nets unrouted $unrouted"
 # Report the worst slack of each corner
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set path [lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack] 0]
+    set path [lindex [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack] 0]
     if {$path eq ""} {
       puts "pnr: no $check path at corner $corner"
       exit 1
     }
     puts [format "pnr %s %s worst slack %.1f ps" $corner $check [get_property $path slack]]
   }
-  report_checks -path_delay max -corner $corner -digits 1
-  report_checks -path_delay min -corner $corner -digits 1
+  report_checks -path_delay max -scenes $corner -digits 1
+  report_checks -path_delay min -scenes $corner -digits 1
 }
