@@ -235,21 +235,32 @@ synth-block: synth-units
 	@mv $(SYN_BLOCK)/block.log $(SYN_BLOCK)/block.rpt
 	$(PYTHON) syn/summary.py --build $(BUILD)/syn --units $(SYN_UNITS) | tee $(SYN_BLOCK)/summary.rpt
 
-# Layout of one unit with the stock flow, then the sign-off check at both corners
-PNR_WORK := $(CURDIR)/$(BUILD)/pnr/$(UNIT)
-PNR_FLOW := $(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
-            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) UNIT=$(UNIT) \
-            NUM_CORES=$(SYN_CORES)
+# Layout of one unit with the stock flow, then the sign-off check at both corners.
+# PNR_PARAMS overrides parameters of the unit for a run at reduced size (for example
+# PNR_PARAMS="DEPTH 16"), and such a run gets its own folder.
+PNR_PARAMS ?=
+empty      :=
+space      := $(empty) $(empty)
+PNR_TAG    := $(if $(PNR_PARAMS),-$(subst $(space),-,$(strip $(PNR_PARAMS))))
+PNR_WORK   := $(CURDIR)/$(BUILD)/pnr/$(UNIT)$(PNR_TAG)
+PNR_FLOW   := $(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) UNIT=$(UNIT) \
+              PNR_PARAMS="$(PNR_PARAMS)" NUM_CORES=$(SYN_CORES)
 
 .PHONY: pnr
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test "$(UNIT)" != "$(TOP)" || { echo "pnr: give a unit with UNIT=<module>"; exit 1; }
 	@mkdir -p $(PNR_WORK)
-	@echo "pnr: $(UNIT) on ASAP7 into $(PNR_WORK)"
-	TMPDIR=/tmp TERM=xterm $(PNR_FLOW) finish
+	@echo "pnr: $(UNIT)$(if $(PNR_PARAMS), with $(PNR_PARAMS)) on ASAP7 into $(PNR_WORK)"
+	@echo "pnr: flow log in $(PNR_WORK)/flow.log"
+	@rm -f $(PNR_WORK)/pnr_timing.rpt
+	TMPDIR=/tmp TERM=xterm $(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 \
+	  || { tail -30 $(PNR_WORK)/flow.log; echo "pnr: FAILED, the flow stopped"; exit 1; }
+	@echo "pnr: timing $(UNIT) at both corners"
 	TMPDIR=/tmp TERM=xterm $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl \
-	  RUN_LOG_NAME_STEM=pnr_timing > $(PNR_WORK)/pnr_timing.rpt 2>&1
+	  RUN_LOG_NAME_STEM=pnr_timing > $(PNR_WORK)/pnr_timing.rpt 2>&1 \
+	  || { tail -30 $(PNR_WORK)/pnr_timing.rpt; echo "pnr: FAILED, the timing script stopped"; exit 1; }
 	$(PYTHON) syn/pnr_check.py --work $(PNR_WORK) --unit $(UNIT)
 
 # Reset check of the whole-block netlist in Icarus, outside CI

@@ -26,6 +26,11 @@ ifeq ($(UNIT),pv_mem)
 export VERILOG_TOP_PARAMS = QUIET_CYCLES 1024
 endif
 
+# Reduced size for layout, later pairs override earlier ones
+ifneq ($(strip $(PNR_PARAMS)),)
+export VERILOG_TOP_PARAMS += $(PNR_PARAMS)
+endif
+
 # The top glue alone, for joining with the unit netlists
 ifeq ($(SYN_GLUE),1)
 export SYNTH_BLACKBOXES = pv_ctl pv_slot pv_mem pv_win pv_ime pv_fme pv_intra pv_xfm pv_syn pv_cabac pv_dbf
