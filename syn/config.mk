@@ -78,3 +78,7 @@ export ADDER_MAP_FILE :=
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+
+# Repair hold with 20 ps to spare. The flow repairs hold on global-route
+# estimates, and the extracted wires of the final layout take a few ps of it.
+export HOLD_SLACK_MARGIN = 20
