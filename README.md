@@ -115,37 +115,37 @@ memory formats, timing and error outcomes. The algorithm specification
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 83 of 87 cover points hit | `make coverage` |
-| Setup slack at 400 MHz, slow corner, after synthesis, per unit | 0 ps or more | +427 ps (pv_cabac) to +1,374 ps (pv_xfm_mc) for the units and sub-units in `syn/README.rst`, with the settings of each row there | `make synth UNIT=...` |
-| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured, because ABC ran out of memory at 16.9 GB on the flat netlist (see `syn/README.rst`) | `make synth BUILD=build/area SYN_ABC_AREA=1 SYN_MEMORY_MAX_BITS=8192` |
+| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +427 ps (pv_cabac), +492 ps (pv_slot), +536 ps (pv_ime), +887 ps (pv_syn), +1,061 ps (pv_mem), +1,199 ps (pv_ctl); pv_fme, pv_dbf, pv_win, pv_intra and pv_xfm have no sign-off figure yet (see `syn/README.rst`) | `make synth UNIT=...` |
+| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured. `make synth` synthesizes the units one by one, joins them under `pv_top` and times the joined netlist, but five unit runs had not finished | `make synth` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (151,250 bins in 151,250 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
+| Layout at 400 MHz: every net routed, no router violation, no negative slack at WC and BC | pass per unit | `pv_slot` (whole): 17,050 of 17,050 nets routed, no violation, WC setup +308 ps, but BC hold -2.6 ps at 11 endpoints, so it fails; no other unit has been laid out to the end | `make pnr UNIT=pv_slot` |
 | Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | worst 30-picture window +1.57% in `cbr_still_176`, -1.61% in `cabac_cbr_still_176`, -4.17% in `cbr_moving_176`, -3.14% in `cabac_cbr_moving_176`, -4.64% in `cbr_cut_176`, -3.55% in `cabac_cbr_cut_176` and -3.36% in `high_cbr_moving_176`; `cbr_refresh_moving_176` misses the target at -7.79% (see known issues) | `make test-top` |
 | Coded picture buffer at constant bit rate | no overflow or underflow | none in the fourteen constant-bit-rate cases, checked by an independent bucket fed from the NAL sizes of the RTL stream; the lowest decoder-buffer level is 2,824 bits (`cabac_cbr_guard_cut_176`) | `make test-top` |
 
 The QP, forced skip, filler and picture sizes of the rate control also match the reference model in `make test-slot_rc`. The whole block
-has not been synthesized to the end, and the layout (`make pnr`) has not been
-run.
+has not been synthesized to the end, and only `pv_slot` has been laid out.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | QP_MIN target of `cbr_cut_176` | the case expects the model run to reach QP_MIN 24 in its 12 still pictures, but the lowest QP is 25, so the case is listed as failed. Its stream equals the model and its windows are inside 5% (-4.64%, the closest of the six 32-frame cases to the limit, together with -4.17% in `cbr_moving_176`). The margin left comes from the size of the first IDR picture, coded at the configured starting QP, against the IDR picture at frame 30 |
-| Rate control | pv_slot_rc has not been synthesized, so its 37-bit level arithmetic (one add or compare per register stage) has no timing figure. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` drives PROFILE 0 only, so the CABAC count is checked at the top level alone |
+| Rate control | pv_slot_rc is synthesized only as part of pv_slot, whose worst path (+492 ps) runs from `i_ring_wrptr` to the picture sizes of the rate control. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` drives PROFILE 0 only, so the CABAC count is checked at the top level alone |
 | Bin count comparison | the top-level runner compares the bin count of every macroblock only in Main- and High-profile cases whose pictures are not cut, dropped or changed, so `cabac_err_src_late` and `cabac_err_src_slverr_row_wait` are not compared. The bin count of a coded macroblock, its mb_qp_delta bins included, is checked only at the top level, because the pv_intra testbench checks the bin count of I_PCM macroblocks alone |
 | Window of `cbr_refresh_moving_176` | the stream equals the model, but the model run's worst 30-picture window is -7.79% (frames 2 to 31), outside 5%. With intra refresh no IDR picture follows the first one, so every later window spends below RC_TARGET while the rate control refills the buffer that the first IDR picture emptied. The rate control of the algorithm specification has no rule that holds the first IDR picture of such a run near its share of the bits |
 | Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed. The same strip at QP 39 (`cabac_rate60_strip_1920x32_qp39`) reaches the target and passes with a worst row latency of 3,320 cycles |
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
 | Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows |
 | Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit and ring_commit are proved by k-induction. mem_route stays a bounded proof of 12 steps, because its induction step did not finish within 5 minutes, so the wrap of the 4-bit request tag and 16 outstanding writes are outside it (`dv/formal/README.rst`). The carry and first-bit rules of the CABAC engine are checked in simulation only |
-| Synthesis | Several unit figures were measured with arrays cut to one row (`SYN_MOCK_MEMORIES=1`) before the RAM wrappers mapped to macros. The whole block has not been synthesized to the end in two attempts: a flat run ran out of memory in ABC at 16.9 GB, and a hierarchical run (`SYNTH_HIERARCHICAL=1`) was still mapping module by module after 73 minutes when it was stopped, so no whole-block cell count, area or slack exists. No layout, hold check or gate-level simulation has been run. |
+| Synthesis | the whole block has no figure yet. `make synth` runs the eleven units as separate runs at sign-off settings, two side by side, then the `pv_top` glue and the join. Six units finished (pv_ime took 87 minutes on 2 cores); a first pv_xfm run was stopped after 39 minutes, and pv_fme, pv_dbf, pv_win, pv_intra and pv_xfm had not finished. The gate-level check (`make gate`) needs the joined netlist and has not been run |
 | Token FIFO | order and fill level are checked in simulation only, by an assertion against a reference queue in every run that contains pv_cabac and by a small banked FIFO checked against a queue in `make test-cabac`. `abc pdr` did not decide an order proof on a 16-entry shape within 20 minutes, so no formal proof exists |
 | cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
 | pv_fme synthesis | its four sub-units meet 400 MHz (`make synth UNIT=pv_fme_interp` and the others, see `syn/README.rst`), but pv_fme as a whole timed out in technology mapping after 30 minutes, so its top-level muxes have no timing figure; the pv_xfm figure predates the per-block chroma compensation |
-| pv_syn code table | Yosys infers the 512-entry CAVLC code table as a 5,632-bit ROM, over the flow's 4,096-bit limit, so a whole-block run needs `SYN_MEMORY_MAX_BITS=8192` |
-| New modules without synthesis | `pv_intra_i4`, `pv_xfm_blk`, `pv_intra_bins`, `pv_intra_pcm`, `pv_slot_escape` and `pv_slot_rc` have not been synthesized, so the escape, the rate control and the Intra 4x4 loop have no timing or area figure. `pv_xfm_blk` is a second copy of the transform, quantizer and inverse datapath for the 4x4 loop rather than a shared one, and about 5,000 flops hold the luma source rows, prediction rows and block edges of the loop |
+| Units without a sign-off synthesis | pv_fme, pv_dbf, pv_win, pv_intra and pv_xfm, so the Intra 4x4 and Intra 8x8 loops, the shared transform engines (`pv_xfm_engine8`, `pv_xfm_recon`), `pv_intra_bins`, `pv_intra_pcm`, `pv_intra_nbr` and `pv_intra_rec` have no sign-off timing or area figure. An area trial of the reworked pv_xfm (`make synth UNIT=pv_xfm BUILD=build/area SYN_ABC_AREA=1`) gives 410,311 cells, 40,817 flops and +897 ps |
+| Layout | `pv_slot` routes with no violation but misses hold at BC by 2.6 ps at 11 endpoints, measured before the 20 ps hold margin of `syn/config.mk` was set, and it has not been run again. `pv_ctl` stopped in clock tree synthesis when hold repair reached the flow's buffer limit (2,915 buffers, `irq_status_r[4]` at -67.3 ps). The 50 ps minimum input delay counts from the clock at the port while the flops are clocked 105 to 200 ps later, so short input paths need many hold buffers (2,637 of the 16,087 cells of pv_slot). The other units have not been laid out |
 | 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 627). Its trial area synthesis (`make synth UNIT=pv_xfm_blk8 BUILD=build/area SYN_ABC_AREA=1`) gives 219,815 cells and 17,207 flops; about 2,560 of them delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
 | Intra 8x8 with intra refresh | the column-edge rule of Intra 8x8 block 1 (modes 1, 6 and 8 only) is reached by one macroblock of `make test-intra`; `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require that rule to be reached |
 | Chroma in the Intra 4x4 loop | the 4x4 engine is busy in 8 of every 27 loop cycles, and the free cycles carry no chroma work. Chroma is coded in the pass, whose steps are fixed to the bin counter and the escape exchange, and the pass also codes Intra 4x4 and Intra 8x8 luma again instead of taking the loop's levels, which costs no cycles but keeps the pass at its full length |
