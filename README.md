@@ -151,7 +151,7 @@ has not been synthesized to the end, and only `pv_slot` has been laid out.
 | Chroma in the Intra 4x4 loop | the 4x4 engine is busy in 8 of every 27 loop cycles, and the free cycles carry no chroma work. Chroma is coded in the pass, whose steps are fixed to the bin counter and the escape exchange, and the pass also codes Intra 4x4 and Intra 8x8 luma again instead of taking the loop's levels, which costs no cycles but keeps the pass at its full length |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Row wait before an error | `cabac_err_src_slverr_row_wait` checks that a whole-slot wait happens in the frame before the failed burst, but not that the last good macroblock had already left S4 before the wait |
-| CI time | `make ci` took 2,720 s on 8 cores but needs about 18,000 s of processor time (measured, see "Building and testing"), so on a machine with two cores it would take about two and a half hours, over CI's limit of 120 minutes. The coverage build simulates about twice as slowly as the plain one, and the six 32-frame rate-control cases take about a third of the test time. Moving them to the plain build (`dv/coverage/plain_cases.txt`) waits for the `COVER_ALL=1` check of `dv/coverage/README.rst`, which has not been run |
+| CI time | a clean-clone `.ci/run` of this release passed in 3,055 s on 8 cores, with synthesis and layout runs of other work on the same machine for its first half, but its steps took 15,109 s of processor time (coverage 10,213 s, mutants 3,622 s, model-check 988 s, elab 143 s, formal 125 s, lint 18 s), against the aim of 10,000 s and half an hour. On two cores that is about two hours, at CI's limit of 120 minutes. The self-check no longer repeats top-level encodes, three 32-frame cases run in the plain build and the model is about three times faster, but the suite grew by eight top-level cases and 48 mutant rows. `dv/coverage/README.rst` ("CI time") lists the savings still open |
 | Interrupt clear in the top-level case | the same-cycle event and W1C clear of every cause is checked in `make test-ctl`; the top-level `irq_causes` case still clears only ROW_DONE in the same cycle as its event |
 | Mode changes not run | changes of QP_MIN, QP_MAX, ESCAPE and the dead zones between pictures, mode changes under PROFILE 2, and a register write in the cycle of a frame start have no top-level case |
 | Record FIFO stalls | with the full-rate pv_fifo, `make test-cabac` counts 1,321 cycles of element work held by a full record FIFO outside the cycles in which the testbench holds the bus back (1,482 before), but 6,208 against 2,184 when those cycles are counted, and the cause has not been found. The coder rate is unchanged |
