@@ -69,6 +69,11 @@ are in `dv/coverage/README.rst`.
 | `make coverage` | every unit test and top-level case once, with line, branch and cover-point coverage; fails when a run fails or a figure is below 90% |
 | `make mutants` | the mutation table `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the RTL) against the test that catches it |
 | `make synth UNIT=name` | ASAP7 synthesis and slow-corner timing of one unit (outside CI) |
+| `make synth` | every unit, the `pv_top` glue, the join and slow-corner timing of the whole block (outside CI) |
+| `make pnr UNIT=name` | layout of one unit with the stock flow and the sign-off check at both corners (outside CI) |
+| `make gate` | reset check of the whole-block netlist from X in Icarus (outside CI) |
+| `make coverage-check PLAIN_CHECK="..."` | checks that the named top-level cases reach nothing the other runs miss, before they move to the plain build |
+| `make model-speed` | processor time of the reference model's top-level encodes |
 
 A top-level case keeps the model's stream, reconstructions and trace in
 `build/model-cache`, under a key made from the model source, the input
@@ -114,9 +119,9 @@ memory formats, timing and error outcomes. The algorithm specification
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
-| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 83 of 87 cover points hit | `make coverage` |
-| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +427 ps (pv_cabac), +492 ps (pv_slot), +536 ps (pv_ime), +887 ps (pv_syn), +1,061 ps (pv_mem), +1,199 ps (pv_ctl); pv_fme, pv_dbf, pv_win, pv_intra and pv_xfm have no sign-off figure yet (see `syn/README.rst`) | `make synth UNIT=...` |
-| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured. `make synth` synthesizes the units one by one, joins them under `pv_top` and times the joined netlist, but five unit runs had not finished | `make synth` |
+| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 101 of 104 cover points hit | `make coverage` |
+| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +427 ps (pv_cabac), +492 ps (pv_slot), +536 ps (pv_ime), +587 ps (pv_fme), +887 ps (pv_syn), +1,061 ps (pv_mem), +1,199 ps (pv_ctl), measured before the shared S3 engines and the pv_fifo, pv_cabac_ring, pv_mem_rd and pv_slot changes of this release; pv_dbf, pv_win, pv_intra and pv_xfm have no sign-off figure yet (see `syn/README.rst`) | `make synth UNIT=...` |
+| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured. `make synth` synthesizes the units one by one, joins them under `pv_top` and times the joined netlist, but four unit runs had not finished | `make synth` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (151,250 bins in 151,250 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
@@ -139,12 +144,11 @@ has not been synthesized to the end, and only `pv_slot` has been laid out.
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
 | Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows |
 | Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit and ring_commit are proved by k-induction. mem_route stays a bounded proof of 12 steps, because its induction step did not finish within 5 minutes, so the wrap of the 4-bit request tag and 16 outstanding writes are outside it (`dv/formal/README.rst`). The carry and first-bit rules of the CABAC engine are checked in simulation only |
-| Synthesis | the whole block has no figure yet. `make synth` runs the eleven units as separate runs at sign-off settings, two side by side, then the `pv_top` glue and the join. Six units finished (pv_ime took 87 minutes on 2 cores); a first pv_xfm run was stopped after 39 minutes, and pv_fme, pv_dbf, pv_win, pv_intra and pv_xfm had not finished. The gate-level check (`make gate`) needs the joined netlist and has not been run |
+| Synthesis | the whole block has no figure yet. `make synth` runs the eleven units as separate runs at sign-off settings, two side by side, then the `pv_top` glue and the join. Seven units finished (pv_ime took 87 minutes on 2 cores), and pv_dbf, pv_win, pv_intra and pv_xfm had not. The unit figures predate the shared S3 engines and the pv_fifo, pv_cabac_ring, pv_mem_rd and pv_slot changes of this release. The gate-level check (`make gate`) needs the joined netlist and has not been run |
 | Token FIFO | order and fill level are checked in simulation only, by an assertion against a reference queue in every run that contains pv_cabac and by a small banked FIFO checked against a queue in `make test-cabac`. `abc pdr` did not decide an order proof on a 16-entry shape within 20 minutes, so no formal proof exists |
 | cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
-| pv_fme synthesis | its four sub-units meet 400 MHz (`make synth UNIT=pv_fme_interp` and the others, see `syn/README.rst`), but pv_fme as a whole timed out in technology mapping after 30 minutes, so its top-level muxes have no timing figure; the pv_xfm figure predates the per-block chroma compensation |
-| Units without a sign-off synthesis | pv_fme, pv_dbf, pv_win, pv_intra and pv_xfm, so the Intra 4x4 and Intra 8x8 loops, the shared transform engines (`pv_xfm_engine8`, `pv_xfm_recon`), `pv_intra_bins`, `pv_intra_pcm`, `pv_intra_nbr` and `pv_intra_rec` have no sign-off timing or area figure. An area trial of the reworked pv_xfm (`make synth UNIT=pv_xfm BUILD=build/area SYN_ABC_AREA=1`) gives 410,311 cells, 40,817 flops and +897 ps |
+| Units without a sign-off synthesis | pv_dbf, pv_win, pv_intra and pv_xfm, so the Intra 4x4 and Intra 8x8 loops, the shared transform engines (`pv_xfm_engine8`, `pv_xfm_recon`), `pv_intra_bins`, `pv_intra_pcm`, `pv_intra_nbr` and `pv_intra_rec` have no sign-off timing or area figure. An area trial of the reworked pv_xfm (`make synth UNIT=pv_xfm BUILD=build/area SYN_ABC_AREA=1`) gives 410,311 cells, 40,817 flops and +897 ps |
 | Layout | `pv_slot` routes with no violation but misses hold at BC by 2.6 ps at 11 endpoints, measured before the 20 ps hold margin of `syn/config.mk` was set, and it has not been run again. `pv_ctl` stopped in clock tree synthesis when hold repair reached the flow's buffer limit (2,915 buffers, `irq_status_r[4]` at -67.3 ps). The 50 ps minimum input delay counts from the clock at the port while the flops are clocked 105 to 200 ps later, so short input paths need many hold buffers (2,637 of the 16,087 cells of pv_slot). The other units have not been laid out |
 | 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 627). Its trial area synthesis (`make synth UNIT=pv_xfm_blk8 BUILD=build/area SYN_ABC_AREA=1`) gives 219,815 cells and 17,207 flops; about 2,560 of them delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
 | Intra 8x8 with intra refresh | the column-edge rule of Intra 8x8 block 1 (modes 1, 6 and 8 only) is reached by one macroblock of `make test-intra`; `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require that rule to be reached |
