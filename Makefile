@@ -185,6 +185,7 @@ test: test-unit model-check test-top
 # Synthesis on ASAP7 and slow-corner timing of the netlist, one unit with UNIT=<module>
 UNIT      ?= $(TOP)
 SYN_CORES ?= 2
+SYN_PAR   ?= 2
 SYN_TRIAL := $(if $(filter 1,$(SYN_MOCK_MEMORIES)),-mock)$(if $(SYN_MEMORY_MAX_BITS),-bits$(SYN_MEMORY_MAX_BITS))
 SYN_WORK  := $(CURDIR)/$(BUILD)/syn/$(UNIT)$(SYN_TRIAL)
 SYN_FLOW  := $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
@@ -216,12 +217,12 @@ synth-unit:
 	@grep -q "^worst setup slack" $(SYN_WORK)/timing.log
 	@mv $(SYN_WORK)/timing.log $(SYN_WORK)/timing.rpt
 
-# Whole block: every unit as its own run, two side by side, then the top glue, then the join.
+# Whole block: every unit as its own run, SYN_PAR side by side, then the top glue, then the join.
 # A finished unit run is reused, so run make synth UNIT=<unit> again after changing that unit.
 synth-units:
 	@test -z "$(SYN_TRIAL)$(SYN_ABC_AREA)" || { echo "synth: the whole block takes sign-off settings only"; exit 1; }
 	@mkdir -p $(BUILD)/syn
-	$(MAKE) --no-print-directory -k -j2 $(SYN_UNITS:%=$(BUILD)/syn/%/timing.rpt) $(BUILD)/syn/pv_top-glue/pv_top.v
+	$(MAKE) --no-print-directory -k -j$(SYN_PAR) $(SYN_UNITS:%=$(BUILD)/syn/%/timing.rpt) $(BUILD)/syn/pv_top-glue/pv_top.v
 
 $(BUILD)/syn/%/timing.rpt:
 	@echo "synth: $* started, log in $(BUILD)/syn/$*.log"
