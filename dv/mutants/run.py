@@ -26,6 +26,8 @@ SIM_PLUSARGS = ["+verilator+seed+1", "+verilator+rand+reset+2"]
 PASSED = ("killed", "equivalent", "waived")
 print_lock = threading.Lock()
 generated_processor = {}
+build_processor = {}
+simulation_processor = {}
 
 
 def say(text):
@@ -163,12 +165,14 @@ def run_job(job, args, flags):
     command = ["verilator"] + flags + [str(workdir / "obj"), "-f", str(workdir / "files.f"),
                                        "--top-module", f"tb_{job['test']}", "-o", "sim"]
     status, _, processor = run_logged(command, workdir, workdir / "build.log")
+    build_processor[job["id"]] = processor
     if status != 0:
         return "not built", "verilator failed, see build.log", time.time() - start, processor
 
     # Run
     command = [str(workdir / "obj" / "sim")] + SIM_PLUSARGS + [f"+builddir={workdir}", f"+srcdir={ROOT}"]
     status, timed_out, seconds = run_logged(command, workdir, workdir / "run.log", args.timeout)
+    simulation_processor[job["id"]] = seconds
     processor += seconds
     if not args.keep:
         shutil.rmtree(workdir / "obj", ignore_errors=True)
@@ -369,8 +373,12 @@ def main():
                 label = f"baseline test-{job['test']}"
                 for row_job in waiting.pop(job["test"], []):
                     submit(row_job)
-            say(f"mutants: [{done}/{total}] {label} {result} ({seconds:.0f} s, processor {used:.0f} s) "
-                f"{detail}")
+            split = ""
+            if job["id"] in simulation_processor:
+                split = (f", build {build_processor[job['id']]:.0f} s, "
+                         f"simulation {simulation_processor[job['id']]:.1f} s")
+            say(f"mutants: [{done}/{total}] {label} {result} ({seconds:.0f} s, processor {used:.0f} s"
+                f"{split}) {detail}")
 
     # A kill only counts when the unmutated test passes
     for job in jobs_list:
@@ -398,10 +406,14 @@ def main():
     # Summarize
     report = args.build / "results.tsv"
     with open(report, "w") as handle:
-        handle.write("\t".join(COLUMNS + ["result", "detail", "seconds"]) + "\n")
+        handle.write("\t".join(COLUMNS + ["result", "detail", "seconds", "build_processor",
+                                           "simulation_processor"]) + "\n")
         for row in rows:
             result, detail, seconds = results[row["id"]]
-            handle.write("\t".join([row[c] for c in COLUMNS] + [result, detail, f"{seconds:.0f}"]) + "\n")
+            times = [f"{build_processor.get(row['id'], 0.0):.1f}",
+                     f"{simulation_processor.get(row['id'], 0.0):.1f}"]
+            handle.write("\t".join([row[c] for c in COLUMNS] + [result, detail, f"{seconds:.0f}"] + times)
+                         + "\n")
     say("")
     say(f"{'id':>4} {'unit':9} {'class':8} {'operator':18} result")
     for row in sorted(rows, key=lambda r: int(r["id"])):
@@ -415,6 +427,9 @@ def main():
     say(f"mutants: survivors: {', '.join(survivors) if survivors else 'none'}")
     say(f"mutants: results in {report}, wall time {time.time() - began:.0f} s, processor time "
         f"{sum(processor.values()) + sum(generated_processor.values()):.0f} s")
+    say(f"mutants: processor time of the vectors {sum(generated_processor.values()):.0f} s, "
+        f"of the builds {sum(build_processor.values()):.0f} s, "
+        f"of the simulations {sum(simulation_processor.values()):.0f} s")
     say(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
