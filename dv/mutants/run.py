@@ -21,7 +21,8 @@ MAX_WAIVERS = 2
 # Same as SIM_FLAGS in the Makefile, used when make does not pass its own
 SIM_FLAGS = ("--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
              "--x-assign unique --x-initial unique -j 2 -CFLAGS -O1 --Mdir")
-SIM_PLUSARGS = ["+verilator+seed+1", "+verilator+rand+reset+2"]
+# A testbench ends at its first failed check on +stop_on_error, which only this runner passes
+SIM_PLUSARGS = ["+verilator+seed+1", "+verilator+rand+reset+2", "+stop_on_error"]
 
 PASSED = ("killed", "equivalent", "waived")
 print_lock = threading.Lock()

@@ -549,6 +549,18 @@ module tb_syn;
       failure = $sformatf("a macroblock finished at slot cycle %0d", finish_worst);
   endtask
 
+  // End the run after a failed set on +stop_on_error
+  bit stop_on_error;
+
+  initial stop_on_error = $test$plusargs("stop_on_error");
+
+  task automatic stop_after_failure();
+    if (stop_on_error && failure != "") begin
+      $display("TEST FAILED: %s (+stop_on_error)", failure);
+      $finish;
+    end
+  endtask
+
   initial begin
     string srcdir;
     if (!$value$plusargs("builddir=%s", builddir)) builddir = ".";
@@ -567,6 +579,7 @@ module tb_syn;
             {"test ! -s ", builddir, "/ffmpeg.log"}
         ) != 0))
       failure = "ffmpeg could not decode rtl.264 cleanly, see ffmpeg.log";
+    stop_after_failure();
 
     // Run the Main set and let the model compare its tokens and code them for ffmpeg
     tok_fd = $fopen({builddir, "/main/rtl_tokens.txt"}, "w");
@@ -578,6 +591,7 @@ module tb_syn;
             {"python3 ", srcdir, "/dv/unit/syn/syn_tokens.py --dir ", builddir, "/main"}
         ) != 0)
       failure = "Main-profile tokens differ from the model or ffmpeg could not decode them";
+    stop_after_failure();
 
     // Run the High set with the 8x8 transform in the same way
     tok_fd = $fopen({builddir, "/high/rtl_tokens.txt"}, "w");
@@ -596,6 +610,15 @@ module tb_syn;
           "TEST PASSED: Baseline NAL units and Main- and High-profile tokens match the model, ffmpeg decodes the complete pictures"
       );
     $finish;
+  end
+
+  // End at the first error on +stop_on_error
+  // Only the mutant runner passes it, since one failed check already kills a mutant.
+  always @(errors) begin
+    if (stop_on_error && errors != 0) begin
+      $display("TEST FAILED: stopped at the first error (+stop_on_error)");
+      $finish;
+    end
   end
 
 endmodule
