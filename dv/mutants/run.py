@@ -86,6 +86,8 @@ def copy_rtl(workdir, row=None):
 
 
 def write_file_list(workdir, directory):
+    # Name the copy relative to the run folder, where Verilator runs. The generated code then
+    # carries the same file names in every run, so an unchanged module hits the compiler cache.
     entries = []
     for line in (directory / "files.f").read_text().splitlines():
         entry = line.strip()
@@ -93,7 +95,6 @@ def write_file_list(workdir, directory):
             continue
         for prefix in ("", "+incdir+"):
             if entry.startswith(prefix + "rtl/") or entry == prefix + "rtl":
-                entry = prefix + str(workdir / entry[len(prefix):])
                 break
         else:
             if not entry.startswith(("-", "+", "/")):
