@@ -15,8 +15,10 @@ from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 import run_top  # noqa: E402
+import unit_vectors  # noqa: E402
 
 COVER_FLAGS = ["--coverage-line", "--coverage-user"]
 COVER_FILES = ["dv/coverage/pv_cover_top.sv"]
@@ -110,15 +112,18 @@ def run_unit(name, args):
     if os.path.exists(data):
         os.remove(data)
 
-    # Generate vectors
+    # Generate vectors, or take those the mutant runner made from the same sources
     start = time.time()
     processor = 0.0
     gen = os.path.join(ROOT, "dv", "unit", name, "gen.sh")
     if os.access(gen, os.X_OK):
-        with open(os.path.join(work, "gen.log"), "w") as out:
-            status, processor = measured([gen, work], out)
-        if status:
+        passed, processor, reused = unit_vectors.vectors(gen, name, work, args.vectors,
+                                                         args.vector_stamp,
+                                                         os.path.join(work, "gen.log"))
+        if not passed:
             return name, False, None, "gen.sh failed", processor
+        if reused:
+            log(f"unit {name}: vectors taken from {args.vectors}")
 
     # Build and run as the unit target does
     log(f"unit {name}: building")
@@ -566,6 +571,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--sim-flags", default="")
     parser.add_argument("--model-cache", help="folder that keeps the model's outputs per input")
+    parser.add_argument("--vectors", help="unit-test vectors shared with the mutant runner, "
+                        "vectors beside the build folder by default")
     parser.add_argument("--report-only", action="store_true",
                         help="report the merged data of the last run again")
     parser.add_argument("--only", nargs="*",
@@ -592,6 +599,9 @@ def main():
     if plain_flags[-1] != "--Mdir":
         plain_flags.append("--Mdir")
     args.stamp = source_stamp(args.sim_flags)
+    args.vectors = os.path.abspath(args.vectors or os.path.join(os.path.dirname(args.build),
+                                                                "vectors"))
+    args.vector_stamp = unit_vectors.source_stamp()
 
     # Compile the top-level testbench with one job per worker, because every top-level case
     # waits for it while the unit runs keep the other workers busy

@@ -15,6 +15,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+import unit_vectors  # noqa: E402
+
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 MAX_WAIVERS = 2
 
@@ -211,7 +215,8 @@ def run_proof(job, args):
     return "equivalent", "eqy proved the copy equivalent", time.time() - start, processor
 
 
-def generate(test, directory, args):
+def generate(test, directory, args, stamp):
+    # Take the vectors from the shared folder when the coverage runner already made them
     out = args.build / "gen" / test
     if out.exists():
         shutil.rmtree(out)
@@ -219,10 +224,13 @@ def generate(test, directory, args):
     script = directory / "gen.sh"
     if not script.exists():
         return True
-    say(f"mutants: generating vectors for test-{test}")
-    status, _, processor = run_logged([str(script), str(out)], ROOT, args.build / f"gen-{test}.log")
+    say(f"mutants: vectors for test-{test}")
+    passed, processor, reused = unit_vectors.vectors(script, test, out, args.vectors, stamp,
+                                                     args.build / f"gen-{test}.log")
     generated_processor[test] = processor
-    return status == 0
+    if reused:
+        say(f"mutants: vectors for test-{test} taken from {args.vectors}")
+    return passed
 
 
 def select(rows, args):
@@ -246,6 +254,9 @@ def main():
     parser.add_argument("--unit", action="append", help="run only this unit (repeatable)")
     parser.add_argument("--id", help="run only these ids, comma separated")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--vectors", type=Path,
+                        help="unit-test vectors shared with the coverage runner, "
+                        "vectors beside the build folder by default")
     parser.add_argument("-j", "--jobs", type=int, default=0, help="parallel runs (default nproc / build jobs)")
     parser.add_argument("--build-jobs", type=int, default=2, help="verilator jobs per build")
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit of one simulation, s")
@@ -256,6 +267,7 @@ def main():
     args = parser.parse_args()
     args.build = args.build.resolve()
     args.build.mkdir(parents=True, exist_ok=True)
+    args.vectors = (args.vectors or args.build.parent / "vectors").resolve()
     jobs = args.jobs or max(1, (os.cpu_count() or 1) // args.build_jobs)
     began = time.time()
 
@@ -319,8 +331,9 @@ def main():
 
     # Generate vectors once per test
     broken = set()
+    stamp = unit_vectors.source_stamp()
     for name, directory in sorted(tests.items()):
-        if not generate(name, directory, args):
+        if not generate(name, directory, args, stamp):
             broken.add(name)
             say(f"mutants: gen.sh of test-{name} failed")
     if not args.no_baseline:
