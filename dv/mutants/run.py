@@ -22,9 +22,18 @@ import unit_vectors  # noqa: E402
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 MAX_WAIVERS = 2
 
-# Same as SIM_FLAGS in the Makefile, used when make does not pass its own
+# Same as SIM_FLAGS and the compiler cache settings of the Makefile, used when make does not
+# pass its own
 SIM_FLAGS = ("--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
-             "--x-assign unique --x-initial unique -j 2 -CFLAGS -O1 --Mdir")
+             "--x-assign unique --x-initial unique -j 2 "
+             "-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 "
+             + ("-MAKEFLAGS OBJCACHE=ccache " if shutil.which("ccache") else "") + "--Mdir")
+CCACHE_SETTINGS = {
+    "CCACHE_DIR": str(ROOT / "build" / "ccache"),
+    "CCACHE_BASEDIR": str(ROOT),
+    "CCACHE_NOHASHDIR": "1",
+    "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+}
 # A testbench ends at its first failed check on +stop_on_error, which only this runner passes
 SIM_PLUSARGS = ["+verilator+seed+1", "+verilator+rand+reset+2", "+stop_on_error"]
 
@@ -265,6 +274,8 @@ def main():
     parser.add_argument("--no-baseline", action="store_true", help="skip the unmutated run of each test")
     parser.add_argument("--keep", action="store_true", help="keep the copies and objects")
     args = parser.parse_args()
+    for name, value in CCACHE_SETTINGS.items():
+        os.environ.setdefault(name, value)
     args.build = args.build.resolve()
     args.build.mkdir(parents=True, exist_ok=True)
     args.vectors = (args.vectors or args.build.parent / "vectors").resolve()
