@@ -124,9 +124,11 @@ $(BUILD)/top/obj/sim: $(shell cat $(RTL_F) $(SIM_MODELS)) $(wildcard dv/top/*.sv
 	$(VERILATOR) $(SIM_FLAGS) $(BUILD)/top/obj -f dv/top/files.f --top-module tb_top -o sim \
 	  > $(BUILD)/top/build.log 2>&1 || { tail -40 $(BUILD)/top/build.log; exit 1; }
 
+# Set CASES to run only the named top-level cases
+CASES ?=
 test-top: $(BUILD)/top/obj/sim
 	$(PYTHON) dv/top/run_top.py --build $(BUILD)/top --simdir $(BUILD)/top/obj --jobs $(TEST_PAR) \
-	  --model-cache $(BUILD)/model-cache
+	  --model-cache $(BUILD)/model-cache $(if $(CASES),--only $(CASES))
 
 # SymbiYosys proofs, one .sby file each under dv/formal; an undecided proof counts as failed
 formal:

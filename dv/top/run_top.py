@@ -25,6 +25,7 @@ import escape_cases  # noqa: E402
 import gen_cases  # noqa: E402
 import high_cases  # noqa: E402
 import intra4_cases  # noqa: E402
+import irq_cases  # noqa: E402
 import mode_cases  # noqa: E402
 import pv_bucket  # noqa: E402
 import pv_slice_loss  # noqa: E402
@@ -295,6 +296,14 @@ GENERATOR.update({entry[0]: entry for entry in repair_cases.CASES})
 # arrive, and the expected stream comes from the sequence model with the registers of each frame.
 CASES += mode_cases.TOP_CASES
 GENERATOR.update({entry[0]: entry for entry in mode_cases.CASES})
+
+# Interrupt clears in the cycle of an event, for every cause the top level can raise
+CASES += irq_cases.TOP_CASES
+GENERATOR.update({entry[0]: entry for entry in irq_cases.CASES})
+
+# Cycle of a timed write against the frame start the testbench logs. The start pulse comes in the
+# cycle after the frame is taken, so a write one cycle before the pulse meets the shadow copy.
+START_OFFSETS = {"start": -1, "before": -2}
 
 
 def check_targets(case, work, width, height, trace_name="model_trace.jsonl",
@@ -913,19 +922,34 @@ def frame_registers(regs, changes, count, width, height, ring_size):
 
 
 def write_changes(work, frame_values, changes, width, height, ring_size):
-    """Register writes of each change, only those whose value differs, and their list"""
+    """Register writes of each change, only those whose value differs, and their lists
+
+    A change timed against a frame start must come down to one register write.
+    """
     lines = []
+    starts = []
     for number, entry in enumerate(changes):
         at = entry["at"]
         before = dict(field_regs(frame_values[at - 1], width, height, ring_size)[2])
-        name = f"regs_change_{number}.txt"
+        writes = [(address, data) for address, data
+                  in field_regs(frame_values[at], width, height, ring_size)[2]
+                  if before.get(address) != data]
+        timed = entry.get("start")
+        name = f"regs_{'start' if timed else 'change'}_{number}.txt"
         with open(os.path.join(work, name), "w") as f:
-            for address, data in field_regs(frame_values[at], width, height, ring_size)[2]:
-                if before.get(address) != data:
-                    f.write(f"{address:03x} {data & 0xFFFFFFFF:08x}\n")
-        lines.append(f"{at} {name}\n")
+            for address, data in writes:
+                f.write(f"{address:03x} {data & 0xFFFFFFFF:08x}\n")
+        if timed:
+            if len(writes) != 1:
+                raise ValueError(f"the write at the start of frame {timed['frame']} covers "
+                                 f"{len(writes)} registers")
+            starts.append(f"{timed['frame']} {START_OFFSETS[timed['when']]} {name}\n")
+        else:
+            lines.append(f"{at} {name}\n")
     with open(os.path.join(work, "changes.txt"), "w") as f:
         f.writelines(lines)
+    with open(os.path.join(work, "starts.txt"), "w") as f:
+        f.writelines(starts)
 
 
 def frame_slices(values):
@@ -971,8 +995,11 @@ def run_case(case, args):
     if change:
         expected_regs.update(change["regs"])
 
-    # Registers of every frame of a case with several changes, which the sequence model codes
-    changes = case.get("changes", [])
+    # Registers of every frame of a case with several changes, which the sequence model codes. A
+    # write in the cycle of a frame start applies from the next frame, one before it from that one.
+    changes = list(case.get("changes", []))
+    changes += [{"at": entry["frame"] + (1 if entry["when"] == "start" else 0),
+                 "regs": entry["regs"], "start": entry} for entry in case.get("start_writes", [])]
     frame_values = [values] * count
     if changes:
         frame_values = frame_registers(regs, changes, count, width, height, ring_size)
@@ -1058,6 +1085,15 @@ def run_case(case, args):
         sim.append(f"+change_at={change['at']}")
     if changes:
         sim.append(f"+change_list={os.path.join(work, 'changes.txt')}")
+    if case.get("start_writes"):
+        sim += [f"+start_list={os.path.join(work, 'starts.txt')}",
+                f"+hold_from={case['hold_from']}"]
+    if case.get("meet"):
+        with open(os.path.join(work, "meet.txt"), "w") as f:
+            f.writelines(irq_cases.meet_lines(case, IRQ_CAUSES))
+        sim.append(f"+meet_list={os.path.join(work, 'meet.txt')}")
+    if case.get("bad_desc"):
+        sim.append("+bad_desc=1")
     if fault:
         sim += fault_plusargs(fault, values, stride, frame_bytes, pictures)
     sim += case.get("plusargs", [])
@@ -1075,6 +1111,30 @@ def run_case(case, args):
         return reasons, None
     if fault and "injected at" not in text and "held for" not in text:
         reasons.append("the memory model injected no fault")
+
+    # Clear windows: every cause under test had events, as many pulses, and one met a clear
+    if case.get("meet"):
+        problems, summary = irq_cases.meet_problems(case, text, IRQ_CAUSES)
+        reasons += ["interrupt clear: " + problem for problem in problems]
+        for bit, (events, pulses, met) in sorted(summary.items()):
+            print(f"[{name}] {IRQ_CAUSES[bit]}: {events} events, {pulses} o_irq pulses, "
+                  f"{met} in the cycle of a clear", flush=True)
+
+    # Writes timed against a frame start must be taken at their offset from the logged start
+    if case.get("start_writes"):
+        taken = {}
+        for line in open(os.path.join(work, "timing.txt")).read().splitlines():
+            parts = line.split()
+            if parts[0] == "STARTWRITE":
+                taken[int(parts[1])] = int(parts[2]) - int(parts[3])
+        for entry in case["start_writes"]:
+            offset = taken.get(entry["frame"])
+            if offset != START_OFFSETS[entry["when"]]:
+                reasons.append(f"frame {entry['frame']}: timed write taken at offset {offset} "
+                               f"from the frame start, {START_OFFSETS[entry['when']]} expected")
+            else:
+                print(f"[{name}] frame {entry['frame']}: write taken {-offset} cycle(s) before "
+                      f"the start pulse", flush=True)
 
     # Stream against the model, picture by picture
     rtl_stream = open(os.path.join(work, "stream.264"), "rb").read()

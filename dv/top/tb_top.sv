@@ -178,6 +178,18 @@ module tb_top;
   longint unsigned list_rec_bytes[$];
   int unsigned irq_check = 0;
   int unsigned ring_near_full = 0;
+  string meet_list = "";
+  int unsigned meet_frame[$];
+  int unsigned meet_cause[$];
+  int unsigned meet_cycles[$];
+  int unsigned meet_repeat[$];
+  int unsigned meet_phase[$];
+  int unsigned bad_desc = 0;
+  int unsigned hold_from = 0;
+  string start_list = "";
+  int unsigned start_frame[$];
+  int start_offset[$];
+  string start_file[$];
 
   longint unsigned cycle = 0;
   int unsigned pushed = 0;
@@ -261,6 +273,50 @@ module tb_top;
     end
     $fclose(fd);
     $display("tb: %0d register changes listed in %s", change_frames.size(), path);
+  endtask
+
+  // Read the clear windows, one a line: first frame, cause, cycles, windows and phase
+  task automatic read_meet_list(string path);
+    int fd;
+    int unsigned frame;
+    int unsigned cause;
+    int unsigned cycles;
+    int unsigned windows;
+    int unsigned phase;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: cannot open %s", path);
+      $finish;
+    end
+    while ($fscanf(fd, "%d %d %d %d %d\n", frame, cause, cycles, windows, phase) == 5) begin
+      meet_frame.push_back(frame);
+      meet_cause.push_back(cause);
+      meet_cycles.push_back(cycles);
+      meet_repeat.push_back(windows);
+      meet_phase.push_back(phase);
+    end
+    $fclose(fd);
+    $display("tb: %0d clear windows listed in %s", meet_frame.size(), path);
+  endtask
+
+  // Read the writes timed against a frame start: frame, cycle offset from the start and file
+  task automatic read_start_list(string path);
+    int fd;
+    int unsigned frame;
+    int offset;
+    string name;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: cannot open %s", path);
+      $finish;
+    end
+    while ($fscanf(fd, "%d %d %s\n", frame, offset, name) == 3) begin
+      start_frame.push_back(frame);
+      start_offset.push_back(offset);
+      start_file.push_back(name);
+    end
+    $fclose(fd);
+    $display("tb: %0d writes at a frame start listed in %s", start_frame.size(), path);
   endtask
 
   // APB transfers, driven on the falling edge
@@ -524,15 +580,263 @@ module tb_top;
     check(clears_survived > 0, "no ROW_DONE event fell in the cycle of a clear");
   endtask
 
+  // Follow the clears of the cause under test, and count o_irq pulses and clears an event survived
+  logic [31:0] meet_mask = '0;
+  logic meet_clear_after = 1'b0;
+  logic meet_clear_before = 1'b0;
+  logic meet_irq_seen = 1'b0;
+  int unsigned meet_active = 0;
+  int unsigned meet_rises = 0;
+  int unsigned meet_met = 0;
+  longint unsigned meet_first_rise = 0;
+  int unsigned meet_events[8];
+  int unsigned meet_pulses[8];
+  int unsigned meet_survived[8];
+  int unsigned meet_windows[8];
+
+  always @(posedge clk) begin
+    if (meet_active != 0 && irq && !meet_irq_seen) begin
+      meet_rises++;
+      if (meet_first_rise == 0) meet_first_rise = cycle;
+    end
+    if (meet_active != 0 && irq && meet_clear_before) meet_met++;
+    meet_irq_seen = irq;
+    meet_clear_before = meet_clear_after;
+    meet_clear_after = psel && penable && pready && pwrite && paddr == REG_IRQ_STATUS && (pwdata & meet_mask) != 0;
+  end
+
+  // Count the events of one cause from a source other than IRQ_STATUS
+  task automatic meet_count(int unsigned cause, output longint unsigned count);
+    logic [31:0] value;
+    case (cause)
+      IRQ_ROW_DONE: begin
+        apb_read(REG_ROW_DONE_COUNT, value);
+        count = value;
+      end
+      IRQ_FRAME_DONE, IRQ_CONFIG_ERROR: begin
+        apb_read(REG_FRAME_COUNT, value);
+        count = value;
+      end
+      IRQ_BUS_ERROR: count = u_mem.rd_failed + u_mem.wr_failed;
+      IRQ_FRAME_ABANDONED: count = u_mem.wr_failed;
+      default: count = 0;
+    endcase
+  endtask
+
+  // Write one to the given bits in every other cycle
+  task automatic irq_clear_burst(logic [31:0] bits, int unsigned cycles);
+    @(negedge clk);
+    pwrite = 1'b1;
+    paddr = REG_IRQ_STATUS;
+    pwdata = bits;
+    pstrb = 4'hF;
+    repeat (cycles / 2) begin
+      psel = 1'b1;
+      penable = 1'b0;
+      @(negedge clk);
+      penable = 1'b1;
+      @(negedge clk);
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Unmask one cause alone and clear it in every other cycle, then match its pulses to its events
+  task automatic irq_meet_window(int unsigned index, int stream_fd, ref logic [31:0] rdptr);
+    int unsigned cause;
+    longint unsigned previous;
+    longint unsigned opening;
+    longint unsigned closing;
+    longint unsigned expected;
+    logic [31:0] wrptr;
+    logic [31:0] used;
+    logic [31:0] info;
+    cause = meet_cause[index];
+    for (int unsigned window = 0; window < meet_repeat[index]; window++) begin
+      // Empty the ring, so the near-full threshold is crossed at most once in the window
+      apb_read(REG_RING_WRPTR, wrptr);
+      drain_ring(stream_fd, rdptr, wrptr);
+      apb_write(REG_RING_RDPTR, rdptr);
+
+      // Clear the cause and take its count, again if an event falls between the reads
+      do begin
+        meet_count(cause, previous);
+        apb_write(REG_IRQ_STATUS, 32'(1 << cause));
+        meet_count(cause, opening);
+      end while (previous != opening);
+      apb_read(REG_RING_WRPTR, wrptr);
+      used = (wrptr >= rdptr) ? wrptr - rdptr : wrptr + 32'(ring_size) - rdptr;
+      if (cause == IRQ_RING_NEAR_FULL) check(used < ring_near_full, $sformatf("ring holds %0d bytes as a clear window opens", used));
+
+      // Clear in every other cycle, from an even or odd cycle after the unmask
+      meet_mask = 32'(1 << cause);
+      meet_rises = 0;
+      meet_met = 0;
+      meet_first_rise = 0;
+      meet_active = 1;
+      apb_write(REG_IRQ_ENABLE, 32'(1 << cause));
+      repeat (meet_phase[index]) @(negedge clk);
+      irq_clear_burst(32'(1 << cause), meet_cycles[index]);
+
+      // Close the window and count what happened in it
+      meet_count(cause, closing);
+      apb_read(REG_RING_WRPTR, wrptr);
+      apb_write(REG_IRQ_ENABLE, 32'h0);
+      repeat (3) @(posedge clk);
+      meet_active = 0;
+      meet_mask = '0;
+      case (cause)
+        IRQ_RING_NEAR_FULL: begin
+          used = (wrptr >= rdptr) ? wrptr - rdptr : wrptr + 32'(ring_size) - rdptr;
+          expected = (used >= ring_near_full) ? 1 : 0;
+        end
+        IRQ_CONFIG_ERROR: expected = (bad_desc != 0 && opening <= num_frames && closing > num_frames) ? 1 : 0;
+        default: expected = closing - opening;
+      endcase
+
+      // Take the pulses as they come for a late read, whose deadline misses cannot be counted here
+      if (cause == IRQ_DEADLINE_MISS) expected = 0;
+      else
+        check(meet_rises == expected,
+              $sformatf("cause %0d: %0d o_irq pulses for %0d events in a clear window", cause, meet_rises, expected));
+      meet_events[cause] += 32'(expected);
+      meet_pulses[cause] += meet_rises;
+      meet_survived[cause] += meet_met;
+      meet_windows[cause]++;
+      $display("tb: cycle %0d cause %0d clear window %0d: %0d events, %0d o_irq pulses, %0d in the cycle of a clear",
+               cycle, cause, window, expected, meet_rises, meet_met);
+
+      // Log an error cause seen in the window, which the clears kept from the interrupt poll
+      if (cause >= IRQ_BUS_ERROR && meet_rises != 0) begin
+        apb_read(REG_ERROR_INFO, info);
+        apb_read(REG_FRAME_COUNT, wrptr);
+        $fwrite(events_fd, "IRQ %0d %h %h %0d\n", meet_first_rise, 32'(1 << cause), info, wrptr);
+      end
+    end
+    apb_write(REG_IRQ_ENABLE, irq_enable);
+  endtask
+
+  // Check that every cause under test had events and that one of them met a clear
+  task automatic irq_meet_finish();
+    for (int unsigned cause = 0; cause < 8; cause++) begin
+      if (meet_windows[cause] == 0) continue;
+      $display("tb: meet cause %0d: %0d events, %0d o_irq pulses, %0d in the cycle of a clear%s", cause,
+               meet_events[cause], meet_pulses[cause], meet_survived[cause],
+               (cause == IRQ_DEADLINE_MISS) ? ", events not counted" : "");
+      if (cause == IRQ_DEADLINE_MISS)
+        check(meet_pulses[cause] > 0, $sformatf("no o_irq pulse of cause %0d in its clear windows", cause));
+      else check(meet_events[cause] > 0, $sformatf("no event of cause %0d in its clear windows", cause));
+      check(meet_survived[cause] > 0, $sformatf("no event of cause %0d fell in the cycle of a clear", cause));
+    end
+  endtask
+
+  // Count frame starts, and catch the cycle in which a write timed against one is taken
+  int unsigned starts_seen = 0;
+  longint unsigned last_start = 0;
+  int unsigned released = 0;
+  int unsigned start_delay = 0;
+  logic start_armed = 1'b0;
+  logic [APB_ADDR_W-1:0] start_address = '0;
+  longint unsigned start_write_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.frame_start) begin
+      starts_seen++;
+      last_start = cycle;
+    end
+    if (start_armed && psel && penable && pready && pwrite && paddr == start_address) start_write_cycle = cycle;
+  end
+
+  // Toggle the first row of a held frame, which starts it, and time a write against that start
+  task automatic release_frame(int unsigned frame);
+    int index;
+    int fd;
+    int lead;
+    int unsigned seen;
+    longint unsigned toggled;
+    longint unsigned waited;
+    logic [31:0] address;
+    logic [31:0] data;
+    index = -1;
+    foreach (start_frame[k]) if (start_frame[k] == frame) index = k;
+
+    // Let the previous frame drain, so only the toggle holds this one back
+    repeat (4000) @(posedge clk);
+    lead = 0;
+    if (index >= 0) begin
+      fd = $fopen({case_dir, "/", start_file[index]}, "r");
+      if (fd == 0 || $fscanf(fd, "%h %h\n", address, data) != 2) begin
+        $display("TEST FAILED: cannot read %s", start_file[index]);
+        $finish;
+      end
+      $fclose(fd);
+      lead = int'(start_delay) + start_offset[index];
+      check(start_delay != 0, $sformatf("frame %0d: no start delay measured before the timed write", frame));
+      check(lead >= 2, $sformatf("frame %0d: the timed write would come %0d cycles after the toggle", frame, lead));
+    end
+    seen = starts_seen;
+
+    @(posedge clk);
+    row_toggle <= ~row_toggle;
+    toggled = cycle;
+    $fwrite(timing_fd, "TOGGLE %0d 0 %0d\n", frame, cycle);
+    released = frame + 1;
+
+    // Drive the write so that it is taken exactly lead cycles after the toggle
+    if (index >= 0 && lead >= 2) begin
+      start_address = APB_ADDR_W'(address);
+      start_write_cycle = 0;
+      start_armed = 1'b1;
+      repeat (lead - 2) @(posedge clk);
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b1;
+      paddr = APB_ADDR_W'(address);
+      pwdata = data;
+      pstrb = 4'hF;
+      @(negedge clk);
+      penable = 1'b1;
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+    end
+
+    // Wait for the start and compare its delay with the first held frame's
+    waited = 0;
+    while (starts_seen == seen && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(starts_seen != seen, $sformatf("frame %0d did not start after its first row", frame));
+    if (start_delay == 0) start_delay = 32'(last_start - toggled);
+    check(last_start - toggled == longint'(start_delay),
+          $sformatf("frame %0d started %0d cycles after its first row, %0d before", frame, last_start - toggled,
+                    start_delay));
+    $display("tb: cycle %0d frame %0d started %0d cycles after its first row", cycle, frame, last_start - toggled);
+    if (index >= 0) begin
+      start_armed = 1'b0;
+      check(start_write_cycle != 0 && longint'(start_write_cycle) - longint'(last_start) == longint'(start_offset[index]),
+            $sformatf("frame %0d: write taken at cycle %0d, start at %0d", frame, start_write_cycle, last_start));
+      $fwrite(timing_fd, "STARTWRITE %0d %0d %0d %h\n", frame, start_write_cycle, last_start, address);
+      $display("tb: cycle %0d write to %h taken at cycle %0d, frame %0d started at %0d", cycle, address,
+               start_write_cycle, frame, last_start);
+    end
+  endtask
+
   // ISP row announcements
   initial begin : isp
     int unsigned my_generation;
     forever begin
       wait (generation != 0);
       my_generation = generation;
-      for (int unsigned frame = 0; frame < num_frames + extra_frames && my_generation == generation; frame++) begin
+      for (int unsigned frame = 0; frame < num_frames + extra_frames + bad_desc && my_generation == generation; frame++) begin
         wait (pushed > frame || my_generation != generation);
         for (int unsigned row = 0; row < frame_rows(frame) && my_generation == generation; row++) begin
+          if (row == 0 && hold_from != 0 && frame >= hold_from) begin
+            wait (released > frame || my_generation != generation);
+            continue;
+          end
           repeat ((row_gap > 8) ? row_gap : 8) @(posedge clk);
           if (my_generation == generation) begin
             row_toggle <= ~row_toggle;
@@ -573,8 +877,11 @@ module tb_top;
     logic [31:0] last_frames_done;
     longint unsigned quiet;
     int unsigned total_frames;
+    int unsigned meet_next;
     total_frames = num_frames + extra_frames;
     completed = 1'b0;
+    meet_next = 0;
+    released = hold_from;
     if (irq_check != 0) begin
       apb_read(REG_IRQ_STATUS, value);
       check(value == 0, $sformatf("IRQ_STATUS %h after reset", value));
@@ -608,6 +915,16 @@ module tb_top;
           pushed++;
           $display("tb: cycle %0d queued frame %0d", cycle, pushed - 1);
         end
+      end else if (bad_desc != 0 && pushed == total_frames) begin
+        // Queue a last frame whose luma address is not a multiple of 128, which must be rejected
+        apb_read(REG_DESC_LEVEL, value);
+        if (value[2:0] < 3'd4) begin
+          apb_write(REG_DESC_LUMA, 32'(frame_luma(0)) + 32'd64);
+          apb_write(REG_DESC_CHROMA, 32'(frame_chroma(0)));
+          apb_write(REG_DESC_PUSH, 32'h0);
+          pushed++;
+          $display("tb: cycle %0d queued frame %0d with a misaligned luma address", cycle, pushed - 1);
+        end
       end
 
       // Drain committed bytes
@@ -623,6 +940,16 @@ module tb_top;
       end else begin
         poll_interrupts(frames_done);
       end
+
+      // Open the clear windows due from this frame on
+      while (meet_next < meet_frame.size() && frames_done >= meet_frame[meet_next]) begin
+        irq_meet_window(meet_next, stream_fd, rdptr);
+        meet_next++;
+      end
+
+      // Start the next held frame once its descriptor is queued and the frame before has ended
+      if (hold_from != 0 && released < total_frames && pushed > released && frames_done >= released)
+        release_frame(released);
       while (last_frames_done < frames_done) begin
         $display("tb: cycle %0d frame %0d done", cycle, last_frames_done);
         if (last_frames_done >= 1) begin
@@ -631,7 +958,7 @@ module tb_top;
         end
         last_frames_done++;
       end
-      if (frames_done >= total_frames) break;
+      if (frames_done >= total_frames + bad_desc) break;
       if (reset_at != 0 && cycle >= reset_at && generation == 1) return;
       if (hammer_active != 0) irq_hammer(4000);
       else repeat (200) @(posedge clk);
@@ -652,6 +979,9 @@ module tb_top;
     end else begin
       poll_interrupts(frames_done);
     end
+    check(meet_next == meet_frame.size(), $sformatf("run ended after %0d of %0d clear windows", meet_next,
+                                                    meet_frame.size()));
+    irq_meet_finish();
     dump_memory($sformatf("%s/rec_%0d.bin", out_dir, total_frames - 1), rec_base[(total_frames - 1) % 3],
                 frame_rec_bytes(total_frames - 1));
     completed = 1'b1;
@@ -691,8 +1021,14 @@ module tb_top;
     void'($value$plusargs("frame_list=%s", frame_list));
     void'($value$plusargs("irq_check=%d", irq_check));
     void'($value$plusargs("ring_near_full=%d", ring_near_full));
+    void'($value$plusargs("meet_list=%s", meet_list));
+    void'($value$plusargs("bad_desc=%d", bad_desc));
+    void'($value$plusargs("hold_from=%d", hold_from));
+    void'($value$plusargs("start_list=%s", start_list));
     if (frame_list != "") read_frame_list(frame_list);
     if (change_list != "") read_change_list(change_list);
+    if (meet_list != "") read_meet_list(meet_list);
+    if (start_list != "") read_start_list(start_list);
 
     timing_fd = $fopen({out_dir, "/timing.txt"}, "w");
     events_fd = $fopen({out_dir, "/events.txt"}, "w");
