@@ -401,6 +401,7 @@ class Picture:
         keeps QP_Y,PRED, so its deblocking QP is that value, or 0 for I_PCM.
         """
         kind = rec['kind']
+        self.qp_pred_before = self.qp_pred
         if kind == 'I16' or (kind not in ('P_SKIP', 'PCM') and rec['cbp']):
             rec['qp_delta'] = (rec['qp'] - self.qp_pred + 26) % 52 - 26
             self.qp_pred = rec['qp']

@@ -83,6 +83,9 @@ def make_pcm(picture, col, row):
               picture.source[1][8 * row:8 * row + 8, 8 * col:8 * col + 8],
               picture.source[2][8 * row:8 * row + 8, 8 * col:8 * col + 8])
     rec.update(pv_macroblock.pcm_fields(), kind='PCM', recon=source)
+
+    # An escaped macroblock codes no mb_qp_delta, so the next one predicts from the QP before it
+    picture.qp_pred = picture.qp_pred_before
     picture.recon[0][16 * row:16 * row + 16, 16 * col:16 * col + 16] = source[0]
     for component in range(2):
         chroma = picture.recon[1 + component]
