@@ -668,14 +668,14 @@ module tb_top;
       used = (wrptr >= rdptr) ? wrptr - rdptr : wrptr + 32'(ring_size) - rdptr;
       if (cause == IRQ_RING_NEAR_FULL) check(used < ring_near_full, $sformatf("ring holds %0d bytes as a clear window opens", used));
 
-      // Clear in every other cycle, from an even or odd cycle after the unmask
+      // Clear in every other cycle, on even or odd cycles of the run whatever came before
       meet_mask = 32'(1 << cause);
       meet_rises = 0;
       meet_met = 0;
       meet_first_rise = 0;
       meet_active = 1;
       apb_write(REG_IRQ_ENABLE, 32'(1 << cause));
-      repeat (meet_phase[index]) @(negedge clk);
+      while (cycle % 2 != longint'(meet_phase[index])) @(negedge clk);
       irq_clear_burst(32'(1 << cause), meet_cycles[index]);
 
       // Close the window and count what happened in it
@@ -720,9 +720,12 @@ module tb_top;
   task automatic irq_meet_finish();
     for (int unsigned cause = 0; cause < 8; cause++) begin
       if (meet_windows[cause] == 0) continue;
-      $display("tb: meet cause %0d: %0d events, %0d o_irq pulses, %0d in the cycle of a clear%s", cause,
-               meet_events[cause], meet_pulses[cause], meet_survived[cause],
-               (cause == IRQ_DEADLINE_MISS) ? ", events not counted" : "");
+      if (cause == IRQ_DEADLINE_MISS)
+        $display("tb: meet cause %0d: %0d events, %0d o_irq pulses, %0d in the cycle of a clear, events not counted",
+                 cause, meet_events[cause], meet_pulses[cause], meet_survived[cause]);
+      else
+        $display("tb: meet cause %0d: %0d events, %0d o_irq pulses, %0d in the cycle of a clear", cause,
+                 meet_events[cause], meet_pulses[cause], meet_survived[cause]);
       if (cause == IRQ_DEADLINE_MISS)
         check(meet_pulses[cause] > 0, $sformatf("no o_irq pulse of cause %0d in its clear windows", cause));
       else check(meet_events[cause] > 0, $sformatf("no event of cause %0d in its clear windows", cause));
@@ -940,16 +943,6 @@ module tb_top;
       end else begin
         poll_interrupts(frames_done);
       end
-
-      // Open the clear windows due from this frame on
-      while (meet_next < meet_frame.size() && frames_done >= meet_frame[meet_next]) begin
-        irq_meet_window(meet_next, stream_fd, rdptr);
-        meet_next++;
-      end
-
-      // Start the next held frame once its descriptor is queued and the frame before has ended
-      if (hold_from != 0 && released < total_frames && pushed > released && frames_done >= released)
-        release_frame(released);
       while (last_frames_done < frames_done) begin
         $display("tb: cycle %0d frame %0d done", cycle, last_frames_done);
         if (last_frames_done >= 1) begin
@@ -958,6 +951,16 @@ module tb_top;
         end
         last_frames_done++;
       end
+
+      // Open the clear windows due from this frame on, after the reconstructions are saved
+      while (meet_next < meet_frame.size() && frames_done >= meet_frame[meet_next]) begin
+        irq_meet_window(meet_next, stream_fd, rdptr);
+        meet_next++;
+      end
+
+      // Start the next held frame once its descriptor is queued and the frame before has ended
+      if (hold_from != 0 && released < total_frames && pushed > released && frames_done >= released)
+        release_frame(released);
       if (frames_done >= total_frames + bad_desc) break;
       if (reset_at != 0 && cycle >= reset_at && generation == 1) return;
       if (hammer_active != 0) irq_hammer(4000);

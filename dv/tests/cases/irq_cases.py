@@ -10,15 +10,17 @@ CASES = [
 
 # Top-level runs. In each window one cause alone is unmasked and written one to in every other
 # cycle, and the testbench matches its o_irq pulses to the events it counts elsewhere. The phase
-# shifts the clears by one cycle, so that a cause with a single event meets one.
+# puts the clears on even or odd cycles of the run, so that a cause with a single event meets one.
+# The software saves no reconstruction while a window is open, so the windows after frame 0 are
+# spread out to let it save each one before its buffer is written again.
 TOP_CASES = [
     {"name": "irq_pan_96x64", "test": "irq_meet_frame_ring_config", "frames": 4,
      "ring_size": 0x10000, "bad_desc": True, "causes": ["CONFIG_ERROR"],
      "plusargs": ["+ring_near_full=16"],
-     "meet": [{"frame": 0, "cause": "ROW_DONE", "cycles": 12000, "repeat": 1, "phase": 0},
-              {"frame": 0, "cause": "RING_NEAR_FULL", "cycles": 5000, "repeat": 6, "phase": 0},
-              {"frame": 1, "cause": "FRAME_DONE", "cycles": 45000, "repeat": 1, "phase": 0},
-              {"frame": 3, "cause": "CONFIG_ERROR", "cycles": 40000, "repeat": 1, "phase": 0}]},
+     "meet": [{"frame": 1, "cause": "ROW_DONE", "cycles": 20000, "repeat": 1, "phase": 0},
+              {"frame": 2, "cause": "RING_NEAR_FULL", "cycles": 5000, "repeat": 4, "phase": 0},
+              {"frame": 2, "cause": "FRAME_DONE", "cycles": 30000, "repeat": 1, "phase": 0},
+              {"frame": 3, "cause": "CONFIG_ERROR", "cycles": 20000, "repeat": 1, "phase": 1}]},
     {"name": "irq_pan_96x64", "test": "irq_meet_bus_error", "frames": 3,
      "fault": {"kind": "source", "frame": 1, "row": 2, "resp": 2},
      "causes": ["BUS_ERROR"], "info": {"client": 2, "kind": 1},

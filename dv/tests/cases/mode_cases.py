@@ -20,6 +20,21 @@ CASES = [
      {'PROFILE': 1, 'QP_I': 24, 'QP_P': 24, 'NUM_REFS_MINUS1': 1, 'ESCAPE': 900}, []),
 ]
 
+# Small pictures for the limit, dead zone and escape changes, and for the writes timed against a
+# frame start. The constant bit rate ones run at 8,000 bits a picture.
+SMALL = (128, 64)
+LIMIT_REGS = rc_cases.cbr_regs(SMALL, 8000, 8, {'QP_MIN': 20, 'QP_MAX': 44})
+CASES += [
+    ('mode_limits_moving_128x64', SMALL, 6, ('moving', 46, (3, 1)), dict(LIMIT_REGS), []),
+    ('high_limits_moving_128x64', SMALL, 5, ('moving', 47, (3, 1)),
+     dict(LIMIT_REGS, PROFILE=2, TRANSFORM_8X8=1), []),
+    ('high_mode_shapes_128x64', SMALL, 5, ('shapes', 48),
+     {'PROFILE': 2, 'TRANSFORM_8X8': 1, 'QP_I': 24, 'QP_P': 24, 'NUM_REFS_MINUS1': 1,
+      'ESCAPE': 900}, []),
+    ('mode_start_pan_96x64', (96, 64), 6, ('pan', 49, (4, 2)),
+     {'QP_I': 30, 'QP_P': 28}, []),
+]
+
 # Registers of the constant bit rate pictures, 300 kb/s at 30 frames a second
 CBR_REGS = rc_cases.cbr_regs(QCIF, 10000, 10, {'QP_MIN': 20, 'QP_MAX': 44})
 
@@ -53,6 +68,40 @@ TOP_CASES = [
      "row_gap": 9000, "ring_size": 0x10000,
      "changes": [{"at": 2, "regs": {"SLOT_CYCLES": 1000, "SEARCH_X": 4, "SEARCH_Y": 4}},
                  {"at": 4, "regs": {"SLOT_CYCLES": 800, "SEARCH_X": 93, "SEARCH_Y": 45}}]},
+]
+
+# Limit, dead zone and escape changes under PROFILE 0 and 2, and PROFILE 2 mode changes. The QP
+# of the moving scene lies between 29 and 40 at this rate, so the first change lifts it into 40 to
+# 42 and the second pulls it down into 20 to 26. Under PROFILE 0 ESCAPE is ignored, so a value
+# above the PROFILE 1 and 2 limit must not reject a frame.
+# The writes timed against a frame start hold the first row of every frame from frame 1 on, so
+# the row toggle starts each frame, and land in the cycle of the start or the cycle before it.
+TOP_CASES += [
+    {"name": "mode_limits_moving_128x64", "test": "mode_limits_deadzone_escape", "frames": 6,
+     "row_gap": 4000, "ring_size": 0x10000,
+     "changes": [{"at": 2, "regs": {"QP_MIN": 40, "QP_MAX": 42, "DEADZONE_INTRA": 600,
+                                    "DEADZONE_INTER": 20, "ESCAPE": 6000}},
+                 {"at": 4, "regs": {"QP_MIN": 20, "QP_MAX": 26, "DEADZONE_INTRA": 100,
+                                    "DEADZONE_INTER": 400, "ESCAPE": 0}}]},
+    {"name": "high_limits_moving_128x64", "test": "high_mode_limits_deadzone_escape", "frames": 5,
+     "row_gap": 4000, "ring_size": 0x10000,
+     "changes": [{"at": 2, "regs": {"QP_MIN": 40, "QP_MAX": 42, "DEADZONE_INTRA": 600,
+                                    "DEADZONE_INTER": 20, "ESCAPE": 2000}},
+                 {"at": 4, "regs": {"QP_MIN": 20, "QP_MAX": 26, "DEADZONE_INTRA": 100,
+                                    "DEADZONE_INTER": 400, "ESCAPE": 900}}]},
+    {"name": "high_mode_shapes_128x64", "test": "high_mode_slot_search_transform", "frames": 5,
+     "row_gap": 4000, "ring_size": 0x10000,
+     "changes": [{"at": 2, "regs": {"SLOT_CYCLES": 1000, "SEARCH_X": 4, "SEARCH_Y": 4,
+                                    "NUM_REFS_MINUS1": 0, "SLICE_ROWS": 1, "DEBLOCK_IDC": 1}},
+                 {"at": 3, "regs": {"TRANSFORM_8X8": 0, "ESCAPE": 2000}},
+                 {"at": 4, "regs": {"TRANSFORM_8X8": 1, "SLOT_CYCLES": 800, "SEARCH_X": 93,
+                                    "SEARCH_Y": 45, "NUM_REFS_MINUS1": 1, "SLICE_ROWS": 0,
+                                    "DEBLOCK_IDC": 2, "ALPHA_OFFSET_DIV2": 3,
+                                    "BETA_OFFSET_DIV2": -3}}]},
+    {"name": "mode_start_pan_96x64", "test": "mode_write_at_frame_start", "frames": 6,
+     "ring_size": 0x10000, "hold_from": 1,
+     "start_writes": [{"frame": 2, "when": "start", "regs": {"QP_P": 36}},
+                      {"frame": 4, "when": "before", "regs": {"QP_P": 22}}]},
 ]
 
 # Vector components beyond these are out of reach of any range below the largest
@@ -111,9 +160,28 @@ def frame_features(trace, frame_regs):
                 breaches.append('frame %d QPs %s after the return to constant QP %d'
                                 % (frame, sorted(qps), picture_qp))
 
-        # Escapes at each slot length
+        # Escapes at each slot length and watermark
         if any(entry['kind'] == 'PCM' and entry.get('escape') for entry in entries):
             features.add('escape_slot_%d' % regs['SLOT_CYCLES'])
+            features.add('escape_watermark_%d' % regs['ESCAPE'])
+
+        # QP limits of each constant bit rate picture after a change of them
+        if regs['RC_CBR']:
+            low, high = min(qps), max(qps)
+            if low < regs['QP_MIN'] or high > regs['QP_MAX']:
+                breaches.append('frame %d QPs %d to %d outside QP_MIN %d and QP_MAX %d'
+                                % (frame, low, high, regs['QP_MIN'], regs['QP_MAX']))
+            changed = frame > 0 and (regs['QP_MIN'], regs['QP_MAX']) != (
+                frame_regs[frame - 1]['QP_MIN'], frame_regs[frame - 1]['QP_MAX'])
+            if changed and low == regs['QP_MIN']:
+                features.add('qp_min_%d_reached' % regs['QP_MIN'])
+            if changed and high == regs['QP_MAX']:
+                features.add('qp_max_%d_reached' % regs['QP_MAX'])
+
+        # The 8x8 transform after it is switched back on
+        if (frame > 0 and regs['TRANSFORM_8X8'] and not frame_regs[frame - 1]['TRANSFORM_8X8']
+                and any(entry.get('transform_8x8') for entry in entries)):
+            features.add('transform_8x8_again')
     return features, breaches
 
 
@@ -125,6 +193,12 @@ TARGETS = {
     'mode_strip_slot_search_slices': ('search_x_4_reached', 'search_y_4_reached'),
     'cabac_mode_slot_escape': ('escape_slot_800', 'escape_slot_1000', 'search_x_4_reached',
                                'search_y_4_reached'),
+    'mode_limits_deadzone_escape': ('qp_min_40_reached', 'qp_max_42_reached', 'qp_min_20_reached',
+                                    'qp_max_26_reached'),
+    'high_mode_limits_deadzone_escape': ('qp_min_40_reached', 'qp_max_42_reached',
+                                         'qp_max_26_reached', 'escape_watermark_900'),
+    'high_mode_slot_search_transform': ('search_x_4_reached', 'search_y_4_reached',
+                                        'transform_8x8_again'),
 }
 
 
