@@ -158,6 +158,21 @@ Top-level cases
        RING_NEAR_FULL and BUS_ERROR are each checked masked, unmasked and
        cleared, then ROW_DONE is cleared in every other cycle while frames 2
        and 3 are coded
+   * - ``irq_meet_frame_ring_config``
+     - 96x64, 4 frames of a panning texture, one-row slices, RING_NEAR_FULL
+       at 16 bytes and a 64 KB ring, then a fifth descriptor whose luma
+       address is not a multiple of 128. A clear window for ROW_DONE (20,000
+       cycles) opens once frame 0 has ended, windows for RING_NEAR_FULL (four
+       of 5,000 cycles) and FRAME_DONE (30,000 cycles) once frame 1 has ended,
+       and one for CONFIG_ERROR (20,000 cycles) once frame 2 has ended. The
+       rejected frame must add nothing to the stream
+   * - ``irq_meet_bus_error``, ``irq_meet_deadline_miss``,
+       ``irq_meet_frame_abandoned``
+     - 96x64, 3 frames, with SLVERR on a source read in row 2, a source read
+       in row 2 held for 3,200 cycles, or DECERR on a bitstream write, all in
+       frame 1. One clear window for BUS_ERROR, DEADLINE_MISS or
+       FRAME_ABANDONED covers frame 1. The streams are checked as in the
+       ``err_`` cases
    * - ``cabac_escape_mid_slice``
      - ``shapes_2ref_qp24`` under the Main profile with ESCAPE 900 and a
        64 KB ring. The model must escape a macroblock inside a slice and one
@@ -323,6 +338,33 @@ Top-level cases
        ESCAPE 900, 64 KB ring. From frame 2: SLOT_CYCLES 1,000 and search 4
        and 4. From frame 4: SLOT_CYCLES 800 and search 93 and 45. The model
        must escape to I_PCM at both slot lengths
+   * - ``mode_limits_deadzone_escape``
+     - 128x64, 6 frames of a moving scene at constant bit rate (8,000 bits a
+       frame, GAIN_SHIFT 8), QP_MIN 20 and QP_MAX 44, 64 KB ring. From frame
+       2: QP_MIN 40, QP_MAX 42, dead zones 600 and 20, ESCAPE 6,000. From
+       frame 4: QP_MIN 20, QP_MAX 26, dead zones 100 and 400, ESCAPE 0. The
+       model must reach both limits after each change. ESCAPE is ignored
+       under PROFILE 0, so no frame may be rejected
+   * - ``high_mode_limits_deadzone_escape``
+     - the same scene and rate under PROFILE 2 with TRANSFORM_8X8, 5 frames,
+       with the same limits and dead zones, ESCAPE 2,000 from frame 2 and 900
+       from frame 4. The model must reach QP_MIN 40 and QP_MAX 42, then
+       QP_MAX 26, and escape to I_PCM at ESCAPE 900
+   * - ``high_mode_slot_search_transform``
+     - 128x64, 5 frames of moving shapes under PROFILE 2 with TRANSFORM_8X8,
+       two references, QP 24, ESCAPE 900. From frame 2: SLOT_CYCLES 1,000,
+       search 4 and 4, one reference, one-row slices, deblocking idc 1. From
+       frame 3: TRANSFORM_8X8 off (an IDR picture) and ESCAPE 2,000. From
+       frame 4: TRANSFORM_8X8 on again, SLOT_CYCLES 800, search 93 and 45,
+       two references, one slice, idc 2 with offsets 3 and -3. The model must
+       press a vector against both smallest ranges and use the 8x8 transform
+       after it is switched on again
+   * - ``mode_write_at_frame_start``
+     - 96x64, 6 frames, QP 30 and 28. Every frame from frame 1 on is started
+       by the toggle of its first row. QP_P 36 is written in the cycle
+       frame 2 starts, so it applies from frame 3, and QP_P 22 one cycle
+       before frame 4 starts, so it applies from frame 4. Known failure, see
+       below
 
 Read errors and mode changes
 ----------------------------
@@ -367,6 +409,29 @@ belong to no frame, so their length is not checked. These cases also check
 the row credit as described below, and the Main-profile one compares the
 bins and recomputes the backlog of each frame with its own SLOT_CYCLES.
 
+The limit, dead zone and escape cases change these registers in the same way,
+under PROFILE 0 and 2, and ``high_mode_slot_search_transform`` also switches
+the 8x8 transform off and on, which makes an IDR picture each time. The runner
+checks in the model trace that every QP of a constant-bit-rate picture lies
+within the QP_MIN and QP_MAX of that picture.
+
+The write at a frame start needs the exact start cycle. The testbench holds
+the first row of every frame from frame 1 on until the frame before has ended
+and 4,000 more cycles have passed, so the toggle of that row is the only
+condition left. It measures the cycles from the toggle to the start pulse on
+frame 1 (7 cycles in the last run) and expects the same delay for every later
+frame. For a timed frame it drives the write so that the access phase ends at
+the clock edge that opens the frame start pulse, which is the cycle in which
+the frame is accepted, or one cycle earlier. The testbench and the runner both
+check that the write was taken at that offset from the logged start, and the
+expected stream comes from the sequence model with the change applied from
+the next frame or from the timed one.
+
+``mode_write_at_frame_start`` fails on frame 4. The write taken one cycle
+before the frame is accepted does not reach the frame, which is coded with the
+old QP_P 36 (its stream equals the sequence model with the change applied from
+frame 5).
+
 The size-change cases are coded by the same module with each frame's own
 registers. ffmpeg decodes the whole stream at each picture's own size
 (``-noautoscale``). Both cases also check the row credit. A frame must start
@@ -383,6 +448,45 @@ phase, every ROW_DONE_COUNT step must give exactly one ``o_irq`` pulse, and at
 least one slice must be committed in the cycle of a clear, which shows that
 the bit stayed set. In the last ``make test-top`` run, 19 slices were
 committed in that phase, 9 of them in the cycle of a clear.
+
+The ``irq_meet_`` cases check the same rule at the top level for every cause
+that the block raises without a hardware fault. Each case lists clear windows,
+each opening once a given number of frames has ended. In a window the
+testbench empties the ring, clears the cause, unmasks it alone and writes 1 to
+its bit in every other cycle for a set number of cycles. When ``o_irq`` is
+high two cycles after a clear, an event met that clear and the bit stayed
+set. The number of ``o_irq`` pulses in the window must equal the number of
+events, which the testbench counts without IRQ_STATUS:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cause
+     - Events counted from
+   * - ROW_DONE
+     - ROW_DONE_COUNT
+   * - FRAME_DONE
+     - FRAME_COUNT
+   * - RING_NEAR_FULL
+     - one event when the ring, emptied as the window opens, holds
+       RING_NEAR_FULL bytes or more as it closes
+   * - BUS_ERROR, FRAME_ABANDONED
+     - the faults injected by the memory model
+   * - CONFIG_ERROR
+     - one event when the rejected frame ends inside the window
+   * - DEADLINE_MISS
+     - not counted, because the reads queued behind a late read can miss
+       their deadlines too. Every pulse is accepted
+
+Every cause of a case must have events (pulses for DEADLINE_MISS) and at least
+one event in the cycle of a clear. A window puts its clears on even or odd
+cycles of the run (``phase``), so that a cause with a single event meets one.
+The phases are set for the present design, and a change of timing that moves
+such an event off its clear fails the case. Error causes seen
+in a window are logged for the interrupt check as in the other cases.
+SLOT_OVERRUN indicates a hardware fault and has no top-level stimulus, so it
+is checked in ``make test-ctl`` alone.
 
 ``make test-ctl`` checks the same rule for all eight causes at the ports of
 pv_ctl. For each cause it first counts the cycles from the event to ``o_irq``
@@ -499,23 +603,32 @@ cover points of their own.
      - ``c_row_wait``, ``c_row_toggle``, ``c_slot_not_800``
    * - Run-time mode changes through shadowed registers: SLOT_CYCLES,
        SEARCH_X and SEARCH_Y at their limits, NUM_REFS, SLICE_ROWS, the
-       deblocking controls, constant QP and constant bit rate
+       deblocking controls, constant QP and constant bit rate, QP_MIN and
+       QP_MAX, the dead zones, ESCAPE, TRANSFORM_8X8, and a write in the
+       cycle a frame starts
      - top-level ``mode_slot_1000_search``,
        ``mode_slot_refs_slices_deblock``, ``mode_cqp_cbr_cqp``,
-       ``mode_strip_slot_search_slices`` and ``cabac_mode_slot_escape``
+       ``mode_strip_slot_search_slices``, ``cabac_mode_slot_escape``,
+       ``mode_limits_deadzone_escape``, ``high_mode_limits_deadzone_escape``,
+       ``high_mode_slot_search_transform`` and ``mode_write_at_frame_start``
      - ``c_slot_above_800``, ``c_slot_change_up``, ``c_slot_change_down``,
        ``c_search_smallest``, ``c_search_largest``, ``c_search_x_change``,
        ``c_search_y_change``, ``c_refs_two_to_one``, ``c_refs_one_to_two``,
        ``c_slice_rows_change``, ``c_deblock_idc_change``,
-       ``c_deblock_offsets_change``, ``c_cqp_to_cbr``, ``c_cbr_to_cqp``
+       ``c_deblock_offsets_change``, ``c_cqp_to_cbr``, ``c_cbr_to_cqp``,
+       ``c_qp_limits_change``, ``c_deadzone_change``, ``c_escape_change``,
+       ``c_high_slot_search_change``, ``c_transform_8x8_change``,
+       ``c_write_at_frame_start``
    * - AXI4 manager with 16 reads in flight, deadline order, quiet period
      - ``make test-mem`` (grant order, throughput, reset in mid-traffic),
        every top-level case
      - ``c_reset_in_frame``
    * - APB registers, shadow copies, descriptor queue, row credit, interrupts
      - ``make test-ctl`` (every cause with a W1C clear in the cycle of its
-       event), top-level ``mid_reset``, ``irq_causes``,
-       ``resize_176x144_to_1920x32`` and ``resize_1920x32_to_160x96``
+       event), top-level ``mid_reset``, ``irq_causes``, the ``irq_meet_``
+       cases (a W1C clear in the cycle of an event for every cause except
+       SLOT_OVERRUN), ``resize_176x144_to_1920x32`` and
+       ``resize_1920x32_to_160x96``
      - ``c_irq``, ``c_apb_pslverr``
    * - Error handling (read errors and late reads, reconstruction and
        bitstream write errors)
