@@ -5,6 +5,9 @@ module pv_cover_top
   input logic       i_clk,
   input logic       i_rst_n,
   input logic       i_isp_row_toggle,
+  input logic       i_apb_psel,
+  input logic       i_apb_penable,
+  input logic       i_apb_pwrite,
   input logic       o_apb_pready,
   input logic       o_apb_pslverr,
   input logic       o_irq,
@@ -416,6 +419,31 @@ module pv_cover_top
   c_cbr_to_cqp :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     frame_first_mb && previous_valid_r && previous_cfg_r.rc_cbr && !cfg.rc_cbr);
+  c_qp_limits_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && cfg.rc_cbr && previous_cfg_r.rc_cbr
+    && (cfg.qp_min != previous_cfg_r.qp_min || cfg.qp_max != previous_cfg_r.qp_max));
+  c_deadzone_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && (cfg.deadzone_intra != previous_cfg_r.deadzone_intra
+    || cfg.deadzone_inter != previous_cfg_r.deadzone_inter));
+  c_escape_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && cfg.profile != PROFILE_BASELINE
+    && cfg.escape_watermark != previous_cfg_r.escape_watermark);
+  c_high_slot_search_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && cfg.profile == PROFILE_HIGH
+    && previous_cfg_r.profile == PROFILE_HIGH && (cfg.slot_cycles != previous_cfg_r.slot_cycles
+    || cfg.search_x != previous_cfg_r.search_x || cfg.search_y != previous_cfg_r.search_y));
+  c_transform_8x8_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_first_mb && previous_valid_r && cfg.transform_8x8 != previous_cfg_r.transform_8x8);
+
+  // APB write taken at the edge where a frame is accepted, which opens the start pulse
+  c_write_at_frame_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_start && $past(i_apb_psel && i_apb_penable && i_apb_pwrite));
 
 endmodule
 
