@@ -53,18 +53,18 @@ module tb_cabac;
   );
 
   // Stimulus and expected NAL units from the model
-  logic  [ 3:0] tok_kind     [MAX_TOKENS];
-  logic  [ 5:0] tok_nbits    [MAX_TOKENS];
-  logic  [31:0] tok_value    [MAX_TOKENS];
-  logic  [ 7:0] tok_aux      [MAX_TOKENS];
+  logic  [ 3:0] tok_kind          [MAX_TOKENS];
+  logic  [ 5:0] tok_nbits         [MAX_TOKENS];
+  logic  [31:0] tok_value         [MAX_TOKENS];
+  logic  [ 7:0] tok_aux           [MAX_TOKENS];
   int           num_tokens;
-  int           nal_len      [  MAX_NALS];
-  byte          nal_data     [  MAX_NALS] [];
+  int           nal_len           [  MAX_NALS];
+  byte          nal_data          [  MAX_NALS] [];
   int           num_nals;
   int           model_bins;
 
   // Run state
-  byte          mem          [ RING_SIZE];
+  byte          mem               [ RING_SIZE];
   int           cycle;
   int           errors;
   int           next_token;
@@ -87,9 +87,14 @@ module tb_cabac;
   int           same_context;
   int           init_start;
   int           init_max;
-  logic  [31:0] aw_addr_q    [         $];
-  int           aw_len_q     [         $];
-  int           b_due_q      [         $];
+  int           held_cycles;
+  int           held_slow;
+  int           held_slow_element;
+  int           tokens_taken;
+  int           tokens_at_slow;
+  logic  [31:0] aw_addr_q         [         $];
+  int           aw_len_q          [         $];
+  int           b_due_q           [         $];
   int           beat_idx;
 
   function automatic int hex_nibble(byte c);
@@ -194,6 +199,11 @@ module tb_cabac;
     same_context = 0;
     init_max = 0;
     init_start = -1;
+    held_cycles = 0;
+    held_slow = 0;
+    held_slow_element = 0;
+    tokens_taken = 0;
+    tokens_at_slow = -1;
     load_files();
     trace_fd = $fopen({builddir, "/coder_out.txt"}, "w");
     cfg = '0;
@@ -333,6 +343,21 @@ module tb_cabac;
         init_start <= -1;
       end
       if (abort) aborts++;
+
+      // Count record FIFO holds at any waiting token, element or not
+      if ((u_dut.u_coder.u_bin.lvl_active_r || u_dut.u_coder.i_tok.valid) && !bin_now
+          && !u_dut.u_coder.room) begin
+        held_cycles++;
+        if (cycle >= SLOW_FROM && cycle < SLOW_TO) begin
+          held_slow++;
+          if (element_work) held_slow_element++;
+        end
+      end
+
+      // Note how far the coder has come when the bus is held back
+      if (u_dut.fifo_pop) tokens_taken++;
+      if (cycle == SLOW_FROM) tokens_at_slow = tokens_taken;
+
       if (cycle % 20000 == 0) begin
         $display("tb_cabac: cycle %0d, tokens %0d/%0d, bins %0d, NAL units %0d/%0d", cycle,
                  next_token, num_tokens, bin_count, exp_idx, num_nals);
@@ -454,6 +479,12 @@ module tb_cabac;
     $display("tb_cabac: %0d further cycles of element work were held by the record FIFO",
              stall_cycles);
     $display("tb_cabac: %0d of them outside the cycles in which the bus is held back", stall_fast);
+    $display("tb_cabac: the coder had taken %0d tokens when the bus was held back", tokens_at_slow);
+    $display("tb_cabac: the record FIFO held the coder at a waiting token in %0d cycles",
+             held_cycles);
+    $display(
+        "tb_cabac: %0d of them while the bus is held back, %0d at element work and %0d at other tokens",
+        held_slow, held_slow_element, held_slow - held_slow_element);
     $display("tb_cabac: %0d back-to-back bins on the same context", same_context);
     $display("tb_cabac: a context load holds the binarizer for %0d cycles", init_max);
     $display(
