@@ -983,11 +983,47 @@ the last beat of the burst before, and the
 beat FIFOs of pv_dbf_wbuf and pv_cabac_ring can send a W beat in every cycle.
 The 128 beats and 32 requests of the pv_dbf write buffer, the depth of 4 of the
 W order and of the descriptor queue, and the 32 entries of the ring writer
-queues are unchanged. Outside the cycles in which the testbench holds the bus
-back, ``make test-cabac`` counts 1,321 cycles of element work held by a full
-record FIFO, against 1,482 with the earlier FIFO. Counting the cycles in
-which the bus is held back, the total is 6,208 against 2,184. The coder rate
-of 1.000 bins per cycle is unchanged.
+queues are unchanged. The coder rate of 1.000 bins per cycle is unchanged.
+
+The stall count of ``make test-cabac`` takes a held cycle only when the token
+at the coder is an element token, and while the testbench holds the bus back
+the coder waits hundreds of cycles at each token where the packer stops it.
+With the earlier FIFO the put stage took a record every second cycle, which
+held the coder at runs of I_PCM samples (``TOK_RAW``) and left it 2,212 tokens
+further back when the bus was held back, where it then waited mostly at I_PCM
+samples that the count leaves out. The rise from 2,184 to 6,208 is therefore a
+change in where the coder waits and not a loss of throughput, and the cycles in
+which the record FIFO holds the coder at any waiting token fall from 59,289 to
+19,669 (the earlier figures were measured with the earlier pv_fifo in place of
+the current one).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make test-cabac``
+     - Earlier FIFO
+     - Full-rate FIFO
+   * - tokens taken by the coder when the bus is held back
+     - 9,314
+     - 11,526
+   * - cycles held at element work (stall count)
+     - 2,184
+     - 6,208
+   * - of them outside the cycles in which the bus is held back
+     - 1,482
+     - 1,321
+   * - cycles held at any waiting token
+     - 59,289
+     - 19,669
+   * - of them while the bus is held back
+     - 13,183
+     - 11,221
+   * - of these at element work
+     - 702
+     - 4,887
+   * - of these at other tokens
+     - 12,481
+     - 6,334
 
 ``make test-fifo`` runs seven shapes against a reference queue: 5x8 and 1x65
 in flops, 4x16 and 9x16 on the RAM wrapper in flops, and 32x145, 128x129 and
