@@ -158,5 +158,4 @@ has not been synthesized to the end, and only `pv_slot` has been laid out.
 | CI time | a clean-clone `.ci/run` of this release passed in 3,055 s on 8 cores, with synthesis and layout runs of other work on the same machine for its first half, but its steps took 15,109 s of processor time (coverage 10,213 s, mutants 3,622 s, model-check 988 s, elab 143 s, formal 125 s, lint 18 s), against the aim of 10,000 s and half an hour. On two cores that is about two hours, at CI's limit of 120 minutes. The self-check no longer repeats top-level encodes, three 32-frame cases run in the plain build and the model is about three times faster, but the suite grew by eight top-level cases and 48 mutant rows. `dv/coverage/README.rst` ("CI time") lists the savings still open |
 | Interrupt clear in the top-level case | the same-cycle event and W1C clear of every cause is checked in `make test-ctl`; the top-level `irq_causes` case still clears only ROW_DONE in the same cycle as its event |
 | Mode changes not run | changes of QP_MIN, QP_MAX, ESCAPE and the dead zones between pictures, mode changes under PROFILE 2, and a register write in the cycle of a frame start have no top-level case |
-| Record FIFO stalls | with the full-rate pv_fifo, `make test-cabac` counts 1,321 cycles of element work held by a full record FIFO outside the cycles in which the testbench holds the bus back (1,482 before), but 6,208 against 2,184 when those cycles are counted, and the cause has not been found. The coder rate is unchanged |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
