@@ -347,10 +347,10 @@ module pv_intra_i4
   assign o_cost  = cost_sum_r;
 
 `ifndef SYNTHESIS
-  // A reconstruction lands only in the last phase of its block
+  // Every block gets its reconstruction back in its last phase, and in no other cycle
   a_recon_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    recon_valid |-> running_r && phase_r == PHASE_W'(RECON_PHASE));
+    recon_valid == (running_r && phase_r == PHASE_W'(RECON_PHASE)));
 
   // DC is always allowed, so every block finds a mode
   a_mode_found :
