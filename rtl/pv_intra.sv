@@ -57,7 +57,6 @@ module pv_intra
     $error("mode decision does not fit before the prediction rows");
   end
 
-
   // Slot state
   logic      active_r;
   mb_idx_t   mb_idx_r;
@@ -627,7 +626,6 @@ module pv_intra
       .o_pcm_recon_wr(o_pcm_recon_wr)
   );
 
-
 `ifndef SYNTHESIS
   // The generator serves one client at a time
   a_generator_free :
@@ -643,15 +641,15 @@ module pv_intra
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i8_gen_valid |-> !i4_gen_valid && !pred_gen_r && !sad_issue_r);
 
-  // The 4x4 loop ends at its fixed cycle, before the choice reads its cost
+  // The 4x4 loop of every macroblock ends at its fixed cycle, before the choice reads its cost
   a_i4_done_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i4_done |-> i_slot_cycle == slot_cycle_t'(I4_END_CYCLE));
+    i4_done == (cycle_active && i_slot_cycle == slot_cycle_t'(I4_END_CYCLE)));
 
   // The 8x8 cost and modes are final when the choice reads them
   a_i8_cost_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i8_done |-> i_slot_cycle == slot_cycle_t'(I4_CHOOSE_CYCLE));
+    i8_done == (cycle_active && i8_on && i_slot_cycle == slot_cycle_t'(I4_CHOOSE_CYCLE)));
 
   // The 8x8 loop ends after the last beat of block 3, long before the coding pass
   a_i8_recon_end :
@@ -677,7 +675,6 @@ module pv_intra
   a_inter_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_inter.valid && !i_s3.start |-> !inter_next_r.valid);
-
 `endif
 
 endmodule
