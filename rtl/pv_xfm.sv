@@ -673,10 +673,12 @@ module pv_xfm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s3_req.code_valid |-> i_slot_cycle <= slot_cycle_t'(XFM_CODE_LATEST));
 
-  // A level is written one cycle after it leaves its engine
+  // A level is written one cycle after it leaves its engine, and the Cr DC
+  // levels one cycle after their step
   a_levels_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    quant_valid || blk8_level_valid |-> i_slot_cycle < slot_cycle_t'(LEVEL_LAST_CYCLE));
+    quant_valid || blk8_level_valid || (running_r && xstep == STEP_W'(CR_DC_STEP))
+        |-> i_slot_cycle < slot_cycle_t'(LEVEL_LAST_CYCLE));
 
   // Prediction rows and chroma compensation never meet on the local store
   a_local_single_writer :

@@ -81,6 +81,11 @@ module pv_xfm_recon
   // Rows of the 8x8 engine never meet those of the 4x4 blocks
   a_blk8_rows_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk8_valid |-> emit_count_r == '0);
+
+  // I_PCM rows take the lowest priority, so a collision would drop them
+  a_pcm_rows_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pcm_valid |-> emit_count_r == '0 && !i_blk8_valid);
 `endif
 
 endmodule
