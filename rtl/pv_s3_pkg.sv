@@ -92,8 +92,6 @@ package pv_s3_pkg;
   localparam int unsigned I4_START_CYCLE = 110;
   localparam int unsigned I4_END_CYCLE = I4_START_CYCLE + I4_BLOCKS * I4_PERIOD;
 
-  // Intra 8x8 additions
-
   // Filtered reference of one 8x8 block: p'[-1, 7] to p'[-1, 0], p'[-1, -1],
   // then p'[0, -1] to p'[15, -1], with the DC of the block alongside
   typedef struct packed {
@@ -122,8 +120,6 @@ package pv_s3_pkg;
 
   // Cycles from an input beat of the 8x8 engine to its reconstruction beat
   localparam int unsigned BLK8_RECON_LATENCY = 21;
-
-  // End of Intra 8x8 additions
 
   // Slot cycles of the S3 schedule
   localparam int unsigned INTRA_MC_CYCLE = 2;
