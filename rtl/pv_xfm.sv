@@ -735,6 +735,10 @@ module pv_xfm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_s3_rsp.loop4_valid && o_s3_rsp.loop8_valid));
 
+  a_loop_recon_not_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_recon_wr.valid && (recon_loop || blk8_recon_loop)));
+
   a_loop_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     loop4_enter || loop8_enter |-> i_slot_cycle >= slot_cycle_t'(I4_START_CYCLE)
