@@ -42,7 +42,7 @@ module pv_intra_nbr
 );
 
   localparam int unsigned LINE_BITS = 32 * PIX_W;
-  localparam int unsigned NEIGHBOUR_BITS = 4 + 2 * 2 * MV_W + 16;
+  localparam int unsigned NEIGHBOUR_BITS = $bits(intra_neighbour_t);
 
   typedef logic [15:0][PIX_W-1:0] row_t;
 
