@@ -230,3 +230,55 @@ Intra 4x4 and Intra 8x8 loops moved onto the engines of pv_xfm.
      - none
      - the assertions and tests listed under "S3 schedule" and "Transform
        engines" in the microarchitecture document
+
+S3 RTL read
+-----------
+
+The S3 modules built for the shared engines (pv_intra, pv_intra_nbr,
+pv_intra_rec, pv_intra_i4, pv_intra_i8, pv_xfm, pv_xfm_engine8 and
+pv_xfm_recon) and the formal invariants of pv_slot and pv_mem_rd were read
+line by line against the microarchitecture document by a reader who had not
+written them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Intra 8x8 took p[-1,-1] as missing whenever the upper or left
+       macroblock was hidden by constrained intra prediction, while clause
+       8.3.2.2 takes it from the upper-left macroblock alone. With REFRESH_EN,
+       an inter upper neighbour and an intra upper-left one, the reference
+       filter and so the prediction, levels and reconstruction differed from
+       the model and the decoder. The pv_intra vectors had the same rule as
+       the RTL
+     - high
+     - pv_intra_nbr gives the availability of the upper-left macroblock on
+       its own (``o_upper_left_intra_avail``) to the Intra 8x8 loop. The
+       Intra16x16, chroma and Intra 4x4 corner keeps needing both sides
+     - ``make test-intra``, whose vectors now take the model's rule and give
+       S2 no inter candidate where the two rules differ (4 Intra 8x8
+       macroblocks in the default seed, 5 mismatches with the earlier rule);
+       ``make test-intra8`` draws the corner with a side missing
+   * - The Intra 4x4 reconstruction check passed when a block's
+       reconstruction never came, and the done-cycle checks of the 4x4 loop
+       and the 8x8 cost passed when the done pulse never came
+     - medium
+     - The checks are equalities, so a missing response or pulse fails
+     - ``make test-intra`` and every top-level case (assertions)
+   * - The count of levels taken by the bin counter left out the Cr DC write,
+       I_PCM rows could be dropped on a clash without a check, and nothing
+       checked that a loop result and a pass row never share the
+       reconstruction field
+     - low
+     - pv_xfm and pv_xfm_recon assert all three
+     - ``make test-xfm``, ``make test-intra`` and every top-level case
+       (assertions)
+   * - Checks that held: the formal invariants of pv_slot and pv_mem_rd are
+       all asserted, with environment rules assumed only in the harnesses
+     - none
+     - none
+     - ``make formal``

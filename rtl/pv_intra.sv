@@ -130,6 +130,7 @@ module pv_intra
   logic                                    top_intra_avail;
   logic                                    left_intra_avail;
   logic                                    corner_intra_avail;
+  logic                                    upper_left_intra_avail;
   logic                                    right_intra_avail;
   logic                                    column_edge;
   pv_mb_rec_t                              record;
@@ -137,39 +138,40 @@ module pv_intra
   assign record_write = cycle_active && i_slot_cycle == slot_cycle_t'(INTRA_RECORD_CYCLE);
 
   pv_intra_nbr u_nbr (
-      .i_clk               (i_clk),
-      .i_cfg               (i_cfg),
-      .i_frame             (i_frame),
-      .i_s3                (i_s3),
-      .i_slot_cycle        (i_slot_cycle),
-      .i_cycle_active      (cycle_active),
-      .i_record_write      (record_write),
-      .i_mb_col            (mb_col_r),
-      .i_top_avail         (top_avail_r),
-      .i_left_avail        (left_avail_r),
-      .i_right_avail       (right_avail_r),
-      .i_s3_rsp            (i_s3_rsp),
-      .i_pcm_recon_wr      (o_pcm_recon_wr),
-      .i_record            (record),
-      .o_top_luma          (top_luma),
-      .o_top_cb            (top_cb),
-      .o_top_cr            (top_cr),
-      .o_top_right         (top_right),
-      .o_left_luma         (left_luma),
-      .o_left_cb           (left_cb),
-      .o_left_cr           (left_cr),
-      .o_corner            (corner),
-      .o_corner_cb         (corner_cb),
-      .o_corner_cr         (corner_cr),
-      .o_above             (above),
-      .o_above_right       (above_right),
-      .o_above_left        (above_left),
-      .o_left_rec          (left_rec),
-      .o_top_intra_avail   (top_intra_avail),
-      .o_left_intra_avail  (left_intra_avail),
-      .o_corner_intra_avail(corner_intra_avail),
-      .o_right_intra_avail (right_intra_avail),
-      .o_column_edge       (column_edge)
+      .i_clk                   (i_clk),
+      .i_cfg                   (i_cfg),
+      .i_frame                 (i_frame),
+      .i_s3                    (i_s3),
+      .i_slot_cycle            (i_slot_cycle),
+      .i_cycle_active          (cycle_active),
+      .i_record_write          (record_write),
+      .i_mb_col                (mb_col_r),
+      .i_top_avail             (top_avail_r),
+      .i_left_avail            (left_avail_r),
+      .i_right_avail           (right_avail_r),
+      .i_s3_rsp                (i_s3_rsp),
+      .i_pcm_recon_wr          (o_pcm_recon_wr),
+      .i_record                (record),
+      .o_top_luma              (top_luma),
+      .o_top_cb                (top_cb),
+      .o_top_cr                (top_cr),
+      .o_top_right             (top_right),
+      .o_left_luma             (left_luma),
+      .o_left_cb               (left_cb),
+      .o_left_cr               (left_cr),
+      .o_corner                (corner),
+      .o_corner_cb             (corner_cb),
+      .o_corner_cr             (corner_cr),
+      .o_above                 (above),
+      .o_above_right           (above_right),
+      .o_above_left            (above_left),
+      .o_left_rec              (left_rec),
+      .o_top_intra_avail       (top_intra_avail),
+      .o_left_intra_avail      (left_intra_avail),
+      .o_corner_intra_avail    (corner_intra_avail),
+      .o_upper_left_intra_avail(upper_left_intra_avail),
+      .o_right_intra_avail     (right_intra_avail),
+      .o_column_edge           (column_edge)
   );
 
   // Prediction generator
@@ -437,7 +439,7 @@ module pv_intra
       .i_top_avail  (top_intra_avail),
       .i_left_avail (left_intra_avail),
       .i_right_avail(right_intra_avail),
-      .i_corner_ok  (corner_intra_avail),
+      .i_corner_ok  (upper_left_intra_avail),
       .i_column_edge(column_edge),
       .i_top        (top_luma),
       .i_top_right  (top_right),

@@ -37,6 +37,7 @@ module pv_intra_nbr
     output logic                                    o_top_intra_avail,
     output logic                                    o_left_intra_avail,
     output logic                                    o_corner_intra_avail,
+    output logic                                    o_upper_left_intra_avail,
     output logic                                    o_right_intra_avail,
     output logic                                    o_column_edge
 );
@@ -179,6 +180,7 @@ module pv_intra_nbr
   logic top_intra_avail;
   logic left_intra_avail;
   logic corner_intra_avail;
+  logic upper_left_intra_avail;
   logic right_intra_avail;
   logic refresh_edge_r;
 
@@ -193,6 +195,11 @@ module pv_intra_nbr
   assign corner_intra_avail = top_intra_avail && left_intra_avail &&
                               !(i_cfg.refresh_en && above_left_r.inter);
   assign right_intra_avail = i_right_avail && !(i_cfg.refresh_en && above_right_r.inter);
+
+  // Take p[-1,-1] of Intra 8x8 from the upper-left macroblock alone, because its
+  // reference filter uses the corner even where the upper or left side is hidden
+  assign upper_left_intra_avail = i_top_avail && i_left_avail &&
+                                  !(i_cfg.refresh_en && above_left_r.inter);
 
   always_comb begin
     neighbour_wr               = '0;
@@ -209,24 +216,25 @@ module pv_intra_nbr
     if (i_record_write) left_rec_r <= i_record;
   end
 
-  assign o_top_luma           = top_luma;
-  assign o_top_cb             = top_cb;
-  assign o_top_cr             = top_cr;
-  assign o_top_right          = top_right_r;
-  assign o_left_luma          = left_luma_r;
-  assign o_left_cb            = left_cb_r;
-  assign o_left_cr            = left_cr_r;
-  assign o_corner             = corner_r;
-  assign o_corner_cb          = corner_cb_r;
-  assign o_corner_cr          = corner_cr_r;
-  assign o_above              = above_r;
-  assign o_above_right        = above_right_r;
-  assign o_above_left         = above_left_r;
-  assign o_left_rec           = left_rec_r;
-  assign o_top_intra_avail    = top_intra_avail;
-  assign o_left_intra_avail   = left_intra_avail;
-  assign o_corner_intra_avail = corner_intra_avail;
-  assign o_right_intra_avail  = right_intra_avail;
-  assign o_column_edge        = refresh_edge_r;
+  assign o_top_luma               = top_luma;
+  assign o_top_cb                 = top_cb;
+  assign o_top_cr                 = top_cr;
+  assign o_top_right              = top_right_r;
+  assign o_left_luma              = left_luma_r;
+  assign o_left_cb                = left_cb_r;
+  assign o_left_cr                = left_cr_r;
+  assign o_corner                 = corner_r;
+  assign o_corner_cb              = corner_cb_r;
+  assign o_corner_cr              = corner_cr_r;
+  assign o_above                  = above_r;
+  assign o_above_right            = above_right_r;
+  assign o_above_left             = above_left_r;
+  assign o_left_rec               = left_rec_r;
+  assign o_top_intra_avail        = top_intra_avail;
+  assign o_left_intra_avail       = left_intra_avail;
+  assign o_corner_intra_avail     = corner_intra_avail;
+  assign o_upper_left_intra_avail = upper_left_intra_avail;
+  assign o_right_intra_avail      = right_intra_avail;
+  assign o_column_edge            = refresh_edge_r;
 
 endmodule

@@ -183,7 +183,8 @@ def main():
                  upper_left_used=0, cost_ties=0, i4=0, i4_ties=0, luma_ties=0, chroma_ties=0, inter_pcm=0, no_candidate=0,
                  repaired_left_parts=0, skip_left_parts=0, kept_unpromoted=0, kinds={}, sub_kinds=[0] * 4,
                  i8=0, i8_ties=0, i8_vs_i4_ties=0, i8_modes=[0] * 9, inter8=0, i8_left_i4=0, i4_left_i8=0,
-                 constrained_hidden=0, column=0, column_edge=0, i8_refresh=0, i8_refresh_edge=0)
+                 constrained_hidden=0, column=0, column_edge=0, i8_refresh=0, i8_refresh_edge=0,
+                 i8_corner_alone=0)
     luma_modes = [0, 0, 0, 0]
     chroma_modes = [0, 0, 0, 0]
 
@@ -247,7 +248,8 @@ def main():
             top_i = intra_ok(top_ok, rec_above)
             left_i = intra_ok(left_ok, rec_left)
             right_i = intra_ok(right_ok, rec_above_right)
-            corner_i = intra_ok(top_ok and left_ok, rec_above_left) and top_i and left_i
+            corner8_i = intra_ok(top_ok and left_ok, rec_above_left)
+            corner_i = corner8_i and top_i and left_i
             column = refresh is not None and refresh[0] <= col < refresh[1]
             column_edge = refresh is not None and col == refresh[1] - 1 and refresh[1] < cols
             if refresh is not None:
@@ -296,17 +298,20 @@ def main():
             # Intra 8x8 with High, which wins only below both other families
             i8_wins = False
             if high:
-                work8 = pv_intra8.work_area(recon_y, 16 * col, 16 * row, *i4_neighbours)
+                # Intra 8x8 takes p[-1, -1] whenever the upper-left macroblock gives samples
+                i8_neighbours = (left_i, top_i, right_i, corner8_i)
+                work8 = pv_intra8.work_area(recon_y, 16 * col, 16 * row, *i8_neighbours)
                 excluded8 = None
                 if column_edge and right_i:
                     excluded8 = {pv_high.COLUMN_EDGE_BLOCK: pv_high.COLUMN_EDGE_MODES}
-                i8, j_i8, pred8_y = code_intra8(sy, work8, i4_neighbours,
+                i8, j_i8, pred8_y = code_intra8(sy, work8, i8_neighbours,
                                                 rec_left if left_i else None,
                                                 rec_above if top_i else None, qp, dz_intra, lam,
                                                 excluded8)
                 i8_wins = j_i8 < j_intra
                 stats["i8_refresh"] += int(i8_wins and refresh is not None)
                 stats["i8_refresh_edge"] += int(i8_wins and excluded8 is not None)
+                stats["i8_corner_alone"] += int(i8_wins and corner8_i != corner_i)
                 stats["i8_ties"] += int(j_i8 == j_intra)
                 stats["i8_vs_i4_ties"] += int(j_i8 == j_i4 and j_i4 < j_i16)
                 if i8_wins:
@@ -348,8 +353,9 @@ def main():
                     kind = ["P_16X16", "P_16X8", "P_8X16", "P_8X8", "P_8X8"][int(rng.integers(0, 5))]
                     sub_kinds, refs, mvs = random_motion(rng, kind, num_refs, small_vector)
 
-                # S2 gives a column macroblock no inter candidate
-                if column:
+                # S2 gives no inter candidate to a column macroblock, nor to one whose Intra 8x8
+                # corner is there while the upper or left side is hidden
+                if column or (high and corner8_i != corner_i):
                     kind = None
                 draw = rng.random()
                 if kind is None:
@@ -553,7 +559,8 @@ def main():
     print(f"intra model: rolling intra refresh: {stats['column']} column macroblocks, "
           f"{stats['constrained_hidden']} inter neighbours hidden, {stats['column_edge']} column "
           f"edges with an intra upper-right neighbour, Intra 8x8 {stats['i8_refresh']} under "
-          f"constrained intra prediction and {stats['i8_refresh_edge']} at the column edge")
+          f"constrained intra prediction, {stats['i8_corner_alone']} with the corner beside a hidden side "
+          f"and {stats['i8_refresh_edge']} at the column edge")
     needed = dict(skip=stats["skip"], repaired=stats["repaired"], promoted=stats["promoted"],
                   column=stats["column"], constrained_hidden=stats["constrained_hidden"],
                   column_edge=stats["column_edge"],
@@ -563,7 +570,7 @@ def main():
     needed.update({f"sub-type {k}": count for k, count in enumerate(stats["sub_kinds"])})
     needed.update(i8=stats["i8"], inter8=stats["inter8"], i8_left_i4=stats["i8_left_i4"],
                   i4_left_i8=stats["i4_left_i8"], i8_refresh=stats["i8_refresh"],
-                  i8_refresh_edge=stats["i8_refresh_edge"])
+                  i8_refresh_edge=stats["i8_refresh_edge"], i8_corner_alone=stats["i8_corner_alone"])
     needed.update({f"Intra 8x8 mode {k}": count for k, count in enumerate(stats["i8_modes"])})
     missing = [name for name, count in needed.items() if count == 0]
     if missing:

@@ -263,9 +263,13 @@ def make_case(rng, index):
     case = dict(top_avail=bool(flags & 1), left_avail=bool(flags & 2), right_avail=bool(flags & 4))
     if not case["top_avail"]:
         case["right_avail"] = False
-    # Under constrained intra prediction the corner can be missing with both sides there,
-    # and the refresh column edge refuses an available upper-right macroblock
-    case["corner_ok"] = case["top_avail"] and case["left_avail"] and rng.random() < 0.75
+    # Under constrained intra prediction the corner can be missing with both sides there, or
+    # there with a side hidden, and the refresh column edge refuses an available upper-right
+    # macroblock
+    if case["top_avail"] and case["left_avail"]:
+        case["corner_ok"] = rng.random() < 0.75
+    else:
+        case["corner_ok"] = rng.random() < 0.4
     case["column_edge"] = case["right_avail"] and rng.random() < 0.3
     case["qp"] = int(rng.integers(0, 52))
     case["deadzone"] = int(rng.choice([171, 341, 512]))
