@@ -329,7 +329,9 @@ You queue a frame by writing DESC_LUMA and DESC_CHROMA and then DESC_PUSH.
 The queue holds four descriptors. A frame starts when ENABLE is set, a
 descriptor is queued, the previous frame's last macroblock has left the
 pipeline at least two slots earlier, and the row credit is at least 1. At that
-point the shadowed registers are copied and checked. A frame whose
+point the shadowed registers are copied. The copy is checked in the next
+cycle, and the frame is accepted or rejected in the cycle after that, so the
+first slot of an accepted frame starts three cycles after the copy. A frame whose
 configuration is invalid is not coded: its descriptor is removed, its rows are
 subtracted from the credit, and CONFIG_ERROR and FRAME_DONE are set. The
 configuration is invalid when a field lies outside the range in the register
@@ -494,7 +496,9 @@ Concurrent requests
    * - Requests that meet
      - Outcome
    * - A register write in the cycle a frame starts
-     - The frame takes the value from before the write
+     - The frame takes the value from before the write. A write in one of the
+       next two cycles, while the copy is checked, applies from the next frame
+       too
    * - DESC_PUSH in the cycle a descriptor is taken by a starting frame
      - Both happen. The push succeeds when the queue is full before the take
        only if the take frees the entry first, which it does

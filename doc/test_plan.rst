@@ -363,8 +363,7 @@ Top-level cases
      - 96x64, 6 frames, QP 30 and 28. Every frame from frame 1 on is started
        by the toggle of its first row. QP_P 36 is written in the cycle
        frame 2 starts, so it applies from frame 3, and QP_P 22 one cycle
-       before frame 4 starts, so it applies from frame 4. Known failure, see
-       below
+       before frame 4 starts, so it applies from frame 4
 
 Read errors and mode changes
 ----------------------------
@@ -420,17 +419,12 @@ the first row of every frame from frame 1 on until the frame before has ended
 and 4,000 more cycles have passed, so the toggle of that row is the only
 condition left. It measures the cycles from the toggle to the start pulse on
 frame 1 (7 cycles in the last run) and expects the same delay for every later
-frame. For a timed frame it drives the write so that the access phase ends at
-the clock edge that opens the frame start pulse, which is the cycle in which
-the frame is accepted, or one cycle earlier. The testbench and the runner both
+frame. For a timed frame it drives the write so that it is taken in the cycle
+in which the frame starts and its shadowed registers are copied, three cycles
+before the start pulse, or one cycle earlier. The testbench and the runner both
 check that the write was taken at that offset from the logged start, and the
 expected stream comes from the sequence model with the change applied from
 the next frame or from the timed one.
-
-``mode_write_at_frame_start`` fails on frame 4. The write taken one cycle
-before the frame is accepted does not reach the frame, which is coded with the
-old QP_P 36 (its stream equals the sequence model with the change applied from
-frame 5).
 
 The size-change cases are coded by the same module with each frame's own
 registers. ffmpeg decodes the whole stream at each picture's own size

@@ -301,9 +301,9 @@ GENERATOR.update({entry[0]: entry for entry in mode_cases.CASES})
 CASES += irq_cases.TOP_CASES
 GENERATOR.update({entry[0]: entry for entry in irq_cases.CASES})
 
-# Cycle of a timed write against the frame start the testbench logs. The start pulse comes in the
-# cycle after the frame is taken, so a write one cycle before the pulse meets the shadow copy.
-START_OFFSETS = {"start": -1, "before": -2}
+# Cycle of a timed write against the start pulse the testbench logs. The shadowed registers are
+# copied when the frame starts, three cycles before the pulse (interface document, "Frames").
+START_OFFSETS = {"start": -3, "before": -4}
 
 
 def check_targets(case, work, width, height, trace_name="model_trace.jsonl",
