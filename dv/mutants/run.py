@@ -15,17 +15,33 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+import unit_vectors  # noqa: E402
+
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 MAX_WAIVERS = 2
 
-# Same as SIM_FLAGS in the Makefile, used when make does not pass its own
+# Same as SIM_FLAGS and the compiler cache settings of the Makefile, used when make does not
+# pass its own
 SIM_FLAGS = ("--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
-             "--x-assign unique --x-initial unique -j 2 -CFLAGS -O1 --Mdir")
-SIM_PLUSARGS = ["+verilator+seed+1", "+verilator+rand+reset+2"]
+             "--x-assign unique --x-initial unique -j 2 "
+             "-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 "
+             + ("-MAKEFLAGS OBJCACHE=ccache " if shutil.which("ccache") else "") + "--Mdir")
+CCACHE_SETTINGS = {
+    "CCACHE_DIR": str(ROOT / "build" / "ccache"),
+    "CCACHE_BASEDIR": str(ROOT),
+    "CCACHE_NOHASHDIR": "1",
+    "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+}
+# A testbench ends at its first failed check on +stop_on_error, which only this runner passes
+SIM_PLUSARGS = ["+verilator+seed+1", "+verilator+rand+reset+2", "+stop_on_error"]
 
 PASSED = ("killed", "equivalent", "waived")
 print_lock = threading.Lock()
 generated_processor = {}
+build_processor = {}
+simulation_processor = {}
 
 
 def say(text):
@@ -83,6 +99,8 @@ def copy_rtl(workdir, row=None):
 
 
 def write_file_list(workdir, directory):
+    # Name the copy relative to the run folder, where Verilator runs. The generated code then
+    # carries the same file names in every run, so an unchanged module hits the compiler cache.
     entries = []
     for line in (directory / "files.f").read_text().splitlines():
         entry = line.strip()
@@ -90,7 +108,6 @@ def write_file_list(workdir, directory):
             continue
         for prefix in ("", "+incdir+"):
             if entry.startswith(prefix + "rtl/") or entry == prefix + "rtl":
-                entry = prefix + str(workdir / entry[len(prefix):])
                 break
         else:
             if not entry.startswith(("-", "+", "/")):
@@ -163,12 +180,14 @@ def run_job(job, args, flags):
     command = ["verilator"] + flags + [str(workdir / "obj"), "-f", str(workdir / "files.f"),
                                        "--top-module", f"tb_{job['test']}", "-o", "sim"]
     status, _, processor = run_logged(command, workdir, workdir / "build.log")
+    build_processor[job["id"]] = processor
     if status != 0:
         return "not built", "verilator failed, see build.log", time.time() - start, processor
 
     # Run
     command = [str(workdir / "obj" / "sim")] + SIM_PLUSARGS + [f"+builddir={workdir}", f"+srcdir={ROOT}"]
     status, timed_out, seconds = run_logged(command, workdir, workdir / "run.log", args.timeout)
+    simulation_processor[job["id"]] = seconds
     processor += seconds
     if not args.keep:
         shutil.rmtree(workdir / "obj", ignore_errors=True)
@@ -205,7 +224,8 @@ def run_proof(job, args):
     return "equivalent", "eqy proved the copy equivalent", time.time() - start, processor
 
 
-def generate(test, directory, args):
+def generate(test, directory, args, stamp):
+    # Take the vectors from the shared folder when the coverage runner already made them
     out = args.build / "gen" / test
     if out.exists():
         shutil.rmtree(out)
@@ -213,10 +233,13 @@ def generate(test, directory, args):
     script = directory / "gen.sh"
     if not script.exists():
         return True
-    say(f"mutants: generating vectors for test-{test}")
-    status, _, processor = run_logged([str(script), str(out)], ROOT, args.build / f"gen-{test}.log")
+    say(f"mutants: vectors for test-{test}")
+    passed, processor, reused = unit_vectors.vectors(script, test, out, args.vectors, stamp,
+                                                     args.build / f"gen-{test}.log")
     generated_processor[test] = processor
-    return status == 0
+    if reused:
+        say(f"mutants: vectors for test-{test} taken from {args.vectors}")
+    return passed
 
 
 def select(rows, args):
@@ -240,6 +263,9 @@ def main():
     parser.add_argument("--unit", action="append", help="run only this unit (repeatable)")
     parser.add_argument("--id", help="run only these ids, comma separated")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--vectors", type=Path,
+                        help="unit-test vectors shared with the coverage runner, "
+                        "vectors beside the build folder by default")
     parser.add_argument("-j", "--jobs", type=int, default=0, help="parallel runs (default nproc / build jobs)")
     parser.add_argument("--build-jobs", type=int, default=2, help="verilator jobs per build")
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit of one simulation, s")
@@ -248,8 +274,11 @@ def main():
     parser.add_argument("--no-baseline", action="store_true", help="skip the unmutated run of each test")
     parser.add_argument("--keep", action="store_true", help="keep the copies and objects")
     args = parser.parse_args()
+    for name, value in CCACHE_SETTINGS.items():
+        os.environ.setdefault(name, value)
     args.build = args.build.resolve()
     args.build.mkdir(parents=True, exist_ok=True)
+    args.vectors = (args.vectors or args.build.parent / "vectors").resolve()
     jobs = args.jobs or max(1, (os.cpu_count() or 1) // args.build_jobs)
     began = time.time()
 
@@ -313,8 +342,9 @@ def main():
 
     # Generate vectors once per test
     broken = set()
+    stamp = unit_vectors.source_stamp()
     for name, directory in sorted(tests.items()):
-        if not generate(name, directory, args):
+        if not generate(name, directory, args, stamp):
             broken.add(name)
             say(f"mutants: gen.sh of test-{name} failed")
     if not args.no_baseline:
@@ -369,8 +399,12 @@ def main():
                 label = f"baseline test-{job['test']}"
                 for row_job in waiting.pop(job["test"], []):
                     submit(row_job)
-            say(f"mutants: [{done}/{total}] {label} {result} ({seconds:.0f} s, processor {used:.0f} s) "
-                f"{detail}")
+            split = ""
+            if job["id"] in simulation_processor:
+                split = (f", build {build_processor[job['id']]:.0f} s, "
+                         f"simulation {simulation_processor[job['id']]:.1f} s")
+            say(f"mutants: [{done}/{total}] {label} {result} ({seconds:.0f} s, processor {used:.0f} s"
+                f"{split}) {detail}")
 
     # A kill only counts when the unmutated test passes
     for job in jobs_list:
@@ -398,10 +432,14 @@ def main():
     # Summarize
     report = args.build / "results.tsv"
     with open(report, "w") as handle:
-        handle.write("\t".join(COLUMNS + ["result", "detail", "seconds"]) + "\n")
+        handle.write("\t".join(COLUMNS + ["result", "detail", "seconds", "build_processor",
+                                           "simulation_processor"]) + "\n")
         for row in rows:
             result, detail, seconds = results[row["id"]]
-            handle.write("\t".join([row[c] for c in COLUMNS] + [result, detail, f"{seconds:.0f}"]) + "\n")
+            times = [f"{build_processor.get(row['id'], 0.0):.1f}",
+                     f"{simulation_processor.get(row['id'], 0.0):.1f}"]
+            handle.write("\t".join([row[c] for c in COLUMNS] + [result, detail, f"{seconds:.0f}"] + times)
+                         + "\n")
     say("")
     say(f"{'id':>4} {'unit':9} {'class':8} {'operator':18} result")
     for row in sorted(rows, key=lambda r: int(r["id"])):
@@ -415,6 +453,9 @@ def main():
     say(f"mutants: survivors: {', '.join(survivors) if survivors else 'none'}")
     say(f"mutants: results in {report}, wall time {time.time() - began:.0f} s, processor time "
         f"{sum(processor.values()) + sum(generated_processor.values()):.0f} s")
+    say(f"mutants: processor time of the vectors {sum(generated_processor.values()):.0f} s, "
+        f"of the builds {sum(build_processor.values()):.0f} s, "
+        f"of the simulations {sum(simulation_processor.values()):.0f} s")
     say(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
