@@ -63,7 +63,7 @@ are in `dv/coverage/README.rst`.
 | `make elab` | Yosys reads the whole design and rejects latches, loops and bad drivers |
 | `make test` | every unit testbench under `dv/unit`, the model check, then the top-level cases against the reference model and ffmpeg, all without coverage |
 | `make test-NAME` | one unit testbench |
-| `make test-top` | the top-level cases only, the longest first, `TEST_PAR` (4) at a time |
+| `make test-top` | the top-level cases only, the longest first, `TEST_PAR` (4) at a time; `CASES="a b"` runs only the named cases |
 | `make model-check` | the reference model's own streams decoded by ffmpeg against its reconstruction |
 | `make formal` | SymbiYosys proofs under `dv/formal` |
 | `make coverage` | every unit test and top-level case once, with line, branch and cover-point coverage; fails when a run fails or a figure is below 90% |
@@ -103,7 +103,7 @@ describe each flow in full.
 | High profile (PROFILE 2, CABAC): High SPS and PPS, Intra 8x8 with reference sample filtering, the 8x8 transform for Intra 8x8 and for inter macroblocks without sub-8x8 partitions, transform_size_8x8_flag, 8x8 CABAC residual blocks, deblocking without the internal 4-sample edges | built, in the `high_*` top-level cases and `make test-xfm8`, `test-intra8`, `test-bins`; all three intra families are evaluated for every macroblock |
 | Constant bit rate: a leaky bucket of the coded picture buffer, a QP per macroblock, forced P_Skip and QP_MAX near overflow, filler data near underflow | built; the QP of macroblock `n` follows the counts of macroblocks up to `n-2` and the exact sizes of pictures up to two back |
 | I_PCM escape on coder backlog under CABAC | built; every Main- and High-profile top-level case whose pictures are complete compares the final bins and coder cycles of each macroblock with the model |
-| Run-time mode changes between pictures while rows arrive: slot length, search range, reference count, slice height, deblocking controls, constant QP and constant bit rate, picture size, profile, intra refresh | built, in the `mode_*`, `cabac_mode_*`, `resize_*` and `refresh_mode_change_*` top-level cases |
+| Run-time mode changes between pictures while rows arrive: slot length, search range, reference count, slice height, deblocking controls, constant QP and constant bit rate, QP limits, dead zones, escape watermark, 8x8 transform, picture size, profile, intra refresh | built, in the `mode_*`, `high_mode_*`, `cabac_mode_*`, `resize_*` and `refresh_mode_change_*` top-level cases; `mode_write_at_frame_start` writes a register in the cycle a frame starts and in the cycle before |
 | Rolling intra refresh: a column of REFRESH_COLS intra macroblock columns moving one step per picture, constrained_intra_pred_flag, horizontal vector limits that keep refreshed macroblocks inside the refreshed area of each reference | built; `refresh_pan_176` and `cabac_refresh_pan_176` remove a slice after the sweep starts and check that every picture after the next sweep decodes equal to the complete stream |
 
 The interface document (`doc/interface.rst`) specifies the ports, registers,
@@ -156,6 +156,5 @@ has not been synthesized to the end, and only `pv_slot` has been laid out.
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Row wait before an error | `cabac_err_src_slverr_row_wait` checks that a whole-slot wait happens in the frame before the failed burst, but not that the last good macroblock had already left S4 before the wait |
 | CI time | a clean-clone `.ci/run` of this release passed in 3,055 s on 8 cores, with synthesis and layout runs of other work on the same machine for its first half, but its steps took 15,109 s of processor time (coverage 10,213 s, mutants 3,622 s, model-check 988 s, elab 143 s, formal 125 s, lint 18 s), against the aim of 10,000 s and half an hour. On two cores that is about two hours, at CI's limit of 120 minutes. The self-check no longer repeats top-level encodes, three 32-frame cases run in the plain build and the model is about three times faster, but the suite grew by eight top-level cases and 48 mutant rows. `dv/coverage/README.rst` ("CI time") lists the savings still open |
-| Interrupt clear in the top-level case | the same-cycle event and W1C clear of every cause is checked in `make test-ctl`; the top-level `irq_causes` case still clears only ROW_DONE in the same cycle as its event |
-| Mode changes not run | changes of QP_MIN, QP_MAX, ESCAPE and the dead zones between pictures, mode changes under PROFILE 2, and a register write in the cycle of a frame start have no top-level case |
+| Interrupt clears at the top level | the `irq_meet_*` cases clear ROW_DONE, FRAME_DONE, RING_NEAR_FULL, BUS_ERROR, DEADLINE_MISS, CONFIG_ERROR and FRAME_ABANDONED in the cycle of one of their events, and every bit stays set. SLOT_OVERRUN needs a hardware fault and is checked in `make test-ctl` only. DEADLINE_MISS events are not counted on their own, because the reads queued behind a late read also miss their deadlines. A cause with a single event meets its clear on an even or odd cycle chosen for the present timing, so a timing change can move it off its clear and fail the case |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
