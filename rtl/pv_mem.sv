@@ -165,6 +165,7 @@ module pv_mem
       assert ((o_rd_ready == '0) && (o_wr_ready == '0) && !o_rd_err.valid);
       assert (!o_wr_rsp[0].valid && !o_wr_rsp[1].valid);
       assert (!o_rd_beat[0].valid && !o_rd_beat[1].valid && !o_rd_beat[2].valid);
+      assert (u_rd.chk_idle && u_wr.chk_idle);
     end
   end
 `endif
@@ -188,6 +189,12 @@ module pv_mem
           && !o_rd_beat[0].valid && !o_rd_beat[1].valid && !o_rd_beat[2].valid;
   endproperty
   assert property (p_quiet_no_delivery);
+
+  // Both paths stay empty from reset to the end of the quiet period
+  property p_quiet_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) !run_r |-> u_rd.chk_idle && u_wr.chk_idle;
+  endproperty
+  assert property (p_quiet_idle);
 `endif
 
 endmodule

@@ -117,6 +117,17 @@ module pv_mem_rd
     return (b.mb_idx < a.mb_idx) ? b : a;
   endfunction
 
+`ifdef FORMAL
+  `define PV_MEM_RD_CHECK
+`elsif SYNTHESIS
+`else
+  `define PV_MEM_RD_CHECK
+`endif
+
+`ifdef PV_MEM_RD_CHECK
+  logic [NUM_RD_CLIENTS-1:0] chk_stored_valid;
+`endif
+
   // Buffer client requests
   for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_client
     assign o_rd_ready[c]  = client_room[c] && i_run && i_rst_n;
@@ -134,6 +145,13 @@ module pv_mem_rd
         .o_data (head[c]),
         .i_ready(client_pop[c])
     );
+
+`ifdef PV_MEM_RD_CHECK
+    assign chk_stored_valid[c] = (!head_valid[c] || head[c].valid) &&
+        (u_req.count_r != 2'd2 || u_req.spare_r[$bits(
+        pv_rd_req_t
+    )-1]);
+`endif
   end
 
   // Rank heads by signed slack, ties to the lower client number
@@ -371,13 +389,6 @@ module pv_mem_rd
     o_rd_err.valid = report_r.valid && i_rst_n;
   end
 
-`ifdef FORMAL
-  `define PV_MEM_RD_CHECK
-`elsif SYNTHESIS
-`else
-  `define PV_MEM_RD_CHECK
-`endif
-
 `ifdef PV_MEM_RD_CHECK
   // Checker state
   logic [    COUNT_W-1:0] issued_r    [NUM_RD_CLIENTS];
@@ -456,6 +467,64 @@ module pv_mem_rd
                 (u_ar.count_r == '0 || 32'(chk_ar_head_id) < NUM_RD_CLIENTS) &&
                 (u_ar.count_r != 2'd2 || 32'(chk_ar_spare_id) < NUM_RD_CLIENTS);
   end
+
+  // Note an empty read path, as it stays through the quiet period
+  logic chk_idle;
+
+  always_comb begin
+    chk_idle = entry_valid_r == '0 && head_valid == '0 && u_ar.count_r == '0 &&
+               in_flight_r == '0 && beat_valid_r == '0 && late_hit_r == '0 &&
+               !late_best_r.valid && !done_err_r.valid && !report_r.valid;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (group_best_r[g].valid) chk_idle = 1'b0;
+    end
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+      if (order_count_r[c] != '0 || issued_r[c] != '0 || beat_r[c] != '0) chk_idle = 1'b0;
+    end
+  end
+
+  // Derive the invariants behind the issue order
+  // Each entry remembers the order slot it was given, so a live slot that names a valid entry
+  // of its own client, whose slot is that one, is the only slot naming it.
+  logic [  IDX_W-1:0] chk_slot_r        [       ENTRIES];
+  logic [ENTRIES-1:0] chk_slot_live     [NUM_RD_CLIENTS];
+  logic               chk_slots_ok;
+  logic               chk_order_ptrs_ok;
+  logic               chk_stored_ok;
+
+  assign chk_stored_ok = &chk_stored_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (grant) chk_slot_r[alloc_idx] <= order_wr_r[winner_idx];
+  end
+
+  always_comb begin
+    chk_slots_ok = 1'b1;
+    chk_order_ptrs_ok = 1'b1;
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+      if (32'(order_count_r[c]) > ENTRIES ||
+          order_wr_r[c] != order_rd_r[c] + IDX_W'(order_count_r[c])) begin
+        chk_order_ptrs_ok = 1'b0;
+      end
+      for (int s = 0; s < ENTRIES; s++) begin
+        logic [IDX_W-1:0] offset;
+        logic [IDX_W-1:0] entry;
+        offset = IDX_W'(s) - order_rd_r[c];
+        entry = order_r[c][s];
+        chk_slot_live[c][s] = COUNT_W'(offset) < order_count_r[c];
+        for (int e = 0; e < ENTRIES; e++) begin
+          if (chk_slot_live[c][s] && entry == IDX_W'(e) &&
+              (!entry_valid_r[e] || entry_client_r[e] != CLIENT_W'(c) ||
+               chk_slot_r[e] != IDX_W'(s))) begin
+            chk_slots_ok = 1'b0;
+          end
+        end
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry_valid_r[e] && 32'(entry_client_r[e]) >= NUM_RD_CLIENTS) chk_slots_ok = 1'b0;
+    end
+  end
 `endif
 
 `ifdef FORMAL
@@ -481,6 +550,8 @@ module pv_mem_rd
       assert (chk_order_ok);
       assert (chk_order_sum <= (COUNT_W + 2)'(chk_entries));
       assert (chk_ar_ok);
+      assert (chk_order_ptrs_ok && chk_slots_ok);
+      assert (chk_stored_ok);
     end
   end
 `endif
@@ -539,6 +610,18 @@ module pv_mem_rd
     @(posedge i_clk) disable iff (!i_rst_n) chk_order_sum <= (COUNT_W + 2)'(chk_entries);
   endproperty
   assert property (p_entries_used);
+
+  // Live order slots name distinct valid entries of their client
+  property p_order_slots;
+    @(posedge i_clk) disable iff (!i_rst_n) chk_order_ptrs_ok && chk_slots_ok;
+  endproperty
+  assert property (p_order_slots);
+
+  // Buffered requests are valid
+  property p_stored_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) chk_stored_ok;
+  endproperty
+  assert property (p_stored_valid);
 `endif
 
 `ifdef PV_MEM_RD_CHECK

@@ -59,6 +59,13 @@ module pv_mem_stage #(
   assign o_valid = (count_r != '0);
   assign o_data  = head_r;
 
+`ifdef FORMAL
+  // Occupancy limits
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) assert (count_r <= COUNT_W'(2));
+  end
+`endif
+
 `ifndef SYNTHESIS
   // Occupancy limits
   property p_count_bounded;

@@ -286,6 +286,51 @@ module pv_mem_wr
       end
     end
   end
+
+  // Note an empty write path, as it stays through the quiet period
+  logic chk_idle;
+
+  always_comb begin
+    chk_idle = u_aw.count_r == '0 && order_empty && u_w.count_r == '0 && w_pending_r == '0 &&
+               w_beat_r == '0 && w_open_r == '0 && rsp_valid_r == '0;
+    for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+      if (outstanding_r[c] != '0 || aw_issued_r[c] != '0) chk_idle = 1'b0;
+    end
+  end
+
+  // Derive the invariants behind the burst counts
+  // A burst is counted in w_pending_r from its grant until its last beat enters the W stage,
+  // and in w_open_r from its AW handshake until that beat leaves on the bus.
+  localparam int unsigned AW_ID_TOP = $bits(aw_t) - 1;
+
+  logic [ OUT_W-1:0] chk_aw_held         [NUM_WR_CLIENTS];
+  logic [PEND_W-1:0] chk_w_lasts;
+  logic              chk_w_young_last;
+  logic              chk_burst_counts_ok;
+  logic              chk_aw_ids_ok;
+  logic              chk_w_beat_ok;
+
+  always_comb begin
+    chk_w_lasts = PEND_W'(u_w.count_r != '0 && u_w.head_r[0]) +
+                  PEND_W'(u_w.count_r == 2'd2 && u_w.spare_r[0]);
+    chk_w_young_last = (u_w.count_r == 2'd2) ? u_w.spare_r[0] : u_w.head_r[0];
+    chk_burst_counts_ok = (32'(w_pending_r) <= W_ORDER_DEPTH) &&
+                          (32'(w_pending_r) == 32'(u_aw.count_r) + 32'(order_count)) &&
+                          (32'(w_open_r) == 32'(order_count) + 32'(chk_w_lasts));
+    for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+      chk_aw_held[c] = OUT_W'(u_aw.count_r != '0 &&
+                              u_aw.head_r[AW_ID_TOP-:AXI_ID_W] == AXI_ID_W'(c)) +
+                       OUT_W'(u_aw.count_r == 2'd2 &&
+                              u_aw.spare_r[AW_ID_TOP-:AXI_ID_W] == AXI_ID_W'(c));
+      if (32'(outstanding_r[c]) != 32'(aw_issued_r[c]) + 32'(chk_aw_held[c])) begin
+        chk_burst_counts_ok = 1'b0;
+      end
+    end
+    chk_aw_ids_ok = (u_aw.count_r == '0 || 32'(u_aw.head_r[AW_ID_TOP-:AXI_ID_W]) < NUM_WR_CLIENTS)
+        && (u_aw.count_r != 2'd2 || 32'(u_aw.spare_r[AW_ID_TOP-:AXI_ID_W]) < NUM_WR_CLIENTS);
+    chk_w_beat_ok = order_empty ? (w_beat_r == '0) : (w_beat_r <= order_head.len);
+    if (u_w.count_r != '0 && !chk_w_young_last && order_empty) chk_w_beat_ok = 1'b0;
+  end
 `endif
 
 `ifdef FORMAL
@@ -314,6 +359,7 @@ module pv_mem_wr
       if (aw_fire) assert (!order_full);
       if (past_valid_r && past_aw_wait_r) assert (o_axi_awvalid && (aw_out == past_aw_r));
       if (past_valid_r && past_w_wait_r) assert (o_axi_wvalid && (w_out == past_w_r));
+      assert (chk_burst_counts_ok && chk_aw_ids_ok && chk_w_beat_ok);
     end
   end
 `endif
@@ -377,6 +423,12 @@ module pv_mem_wr
     @(posedge i_clk) disable iff (!i_rst_n) b_fire && i_run |-> b_matched;
   endproperty
   assert property (p_b_matched);
+
+  // Burst counts agree with the stages, and the beat count stays inside the head burst
+  property p_burst_counts;
+    @(posedge i_clk) disable iff (!i_rst_n) chk_burst_counts_ok && chk_aw_ids_ok && chk_w_beat_ok;
+  endproperty
+  assert property (p_burst_counts);
 `endif
 
 `ifdef PV_MEM_WR_CHECK

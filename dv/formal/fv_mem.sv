@@ -3,7 +3,9 @@ module fv_mem
   import pv_pkg::*;
 #(
     parameter int unsigned QUIET_CYCLES = 2,
-    parameter bit          FILL_FIRST   = 1'b0
+    parameter bit          FILL_FIRST   = 1'b0,
+    parameter bit          CHECK_RD     = 1'b1,
+    parameter bit          CHECK_WR     = 1'b1
 ) (
     input logic                             i_clk,
     input logic                             i_rst_n,
@@ -262,6 +264,178 @@ module fv_mem
     end
   end
 
+  // Route invariants on the read side
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]    id;
+    logic [AXI_ADDR_W-1:0]  addr;
+    logic [BURST_LEN_W-1:0] len;
+  } stage_t;
+
+  localparam int unsigned W_LAST_BIT = 0;
+  localparam int unsigned W_DATA_LSB = AXI_STRB_W + 1;
+
+  function automatic logic page_ok(logic [AXI_ADDR_W-1:0] addr, logic [BURST_LEN_W-1:0] len);
+    return addr[3:0] == '0 && {1'b0, addr[11:4]} + 9'(len) <= 9'd255;
+  endfunction
+
+  stage_t ar_head;
+  stage_t ar_spare;
+
+  assign ar_head  = u_mem.u_rd.u_ar.head_r;
+  assign ar_spare = u_mem.u_rd.u_ar.spare_r;
+
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_rd_inv
+    pv_rd_req_t       req_head;
+    pv_rd_req_t       req_spare;
+    logic       [1:0] req_count;
+
+    assign req_head  = u_mem.u_rd.g_client[c].u_req.head_r;
+    assign req_spare = u_mem.u_rd.g_client[c].u_req.spare_r;
+    assign req_count = u_mem.u_rd.g_client[c].u_req.count_r;
+
+    // Tie each buffered request to the client tag count
+    always @(posedge i_clk) begin
+      if (i_rst_n && !init_r && !FILL_FIRST && CHECK_RD) begin
+        assert (rd_asked_r[c] == rd_issued_r[c] + SEQ_W'(u_mem.u_rd.chk_ar_held[c]) +
+                SEQ_W'(req_count));
+        if (req_count != '0) begin
+          assert (req_head.addr[13:12] == 2'(c) && req_head.len == rd_len_r[c]);
+          assert (req_head.addr[17:14] == rd_asked_r[c] - SEQ_W'(req_count));
+          assert (page_ok(req_head.addr, req_head.len));
+        end
+        if (req_count == 2'd2) begin
+          assert (req_spare.addr[13:12] == 2'(c) && req_spare.len == rd_len_r[c]);
+          assert (req_spare.addr[17:14] == rd_asked_r[c] - SEQ_W'(1));
+          assert (page_ok(req_spare.addr, req_spare.len));
+        end
+        assert (u_mem.u_rd.beat_r[c] == rd_beat_r[c]);
+      end
+    end
+  end
+
+  // Tie the AR stage and the issue order to the client tags and lengths
+  always @(posedge i_clk) begin
+    if (i_rst_n && !init_r && !FILL_FIRST && CHECK_RD) begin
+      if (u_mem.u_rd.u_ar.count_r != '0) begin
+        assert (ar_head.addr[13:12] == 2'(ar_head.id));
+        assert (ar_head.addr[17:14] == rd_issued_r[2'(ar_head.id)]);
+        assert (ar_head.len == rd_len_r[2'(ar_head.id)]);
+        assert (page_ok(ar_head.addr, ar_head.len));
+      end
+      if (u_mem.u_rd.u_ar.count_r == 2'd2) begin
+        assert (ar_spare.addr[13:12] == 2'(ar_spare.id));
+        assert (ar_spare.addr[17:14] ==
+                rd_issued_r[2'(ar_spare.id)] + SEQ_W'(ar_head.id == ar_spare.id));
+        assert (ar_spare.len == rd_len_r[2'(ar_spare.id)]);
+        assert (page_ok(ar_spare.addr, ar_spare.len));
+      end
+    end
+  end
+
+  // Repeat the unit read checks that mem_route_rd removes, all but the burst length check
+  always @(posedge i_clk) begin
+    if (i_rst_n && !init_r && !FILL_FIRST && CHECK_RD) begin
+      assert (u_mem.u_rd.chk_stored_ok);
+      if (u_mem.u_rd.grant) assert (u_mem.u_rd.grant_req.valid);
+      if (running && i_axi_rvalid && rready) assert (u_mem.u_rd.r_matched);
+      if (u_mem.u_rd.past_valid_r && u_mem.u_rd.past_ar_wait_r) begin
+        assert (arvalid && u_mem.u_rd.ar_out == u_mem.u_rd.past_ar_r);
+      end
+    end
+  end
+
+  // Route invariants on the write side
+  stage_t                           aw_head;
+  stage_t                           aw_spare;
+  logic   [AXI_STRB_W+AXI_DATA_W:0] w_head;
+  logic   [AXI_STRB_W+AXI_DATA_W:0] w_spare;
+  logic   [                    1:0] w_count;
+  logic   [                    2:0] w_lasts;
+  logic                             queue_id    [      AW_QUEUE];
+  logic   [                    2:0] order_count;
+  logic   [        BURST_LEN_W-1:0] unit_beat;
+  logic   [         BEAT_TAG_W-1:0] w_held      [NUM_WR_CLIENTS];
+  logic   [            COUNT_W-1:0] queued      [NUM_WR_CLIENTS];
+
+  assign aw_head = u_mem.u_wr.u_aw.head_r;
+  assign aw_spare = u_mem.u_wr.u_aw.spare_r;
+  assign w_head = u_mem.u_wr.u_w.head_r;
+  assign w_spare = u_mem.u_wr.u_w.spare_r;
+  assign w_count = u_mem.u_wr.u_w.count_r;
+  assign w_lasts = 3'(u_mem.u_wr.chk_w_lasts);
+  assign order_count = 3'(u_mem.u_wr.order_count);
+
+  always_comb begin
+    for (int i = 0; i < AW_QUEUE; i++) queue_id[i] = aw_id_r[AW_PTR_W'(aw_head_r+AW_PTR_W'(i))];
+    for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+      w_held[c] = BEAT_TAG_W'(w_count != '0 && w_head[W_DATA_LSB] == 1'(c)) +
+                  BEAT_TAG_W'(w_count == 2'd2 && w_spare[W_DATA_LSB] == 1'(c));
+      queued[c] = '0;
+      for (int i = 0; i < AW_QUEUE; i++) begin
+        if (AW_PTR_W'(i) < aw_count_r && queue_id[i] == 1'(c)) queued[c] = queued[c] + COUNT_W'(1);
+      end
+    end
+    case (w_count)
+      2'd0: unit_beat = w_beat_r;
+      2'd1: unit_beat = w_head[W_LAST_BIT] ? '0 : w_beat_r + BURST_LEN_W'(1);
+      default:
+      unit_beat = w_spare[W_LAST_BIT] ? '0 :
+          w_head[W_LAST_BIT] ? BURST_LEN_W'(1) : w_beat_r + BURST_LEN_W'(2);
+    endcase
+  end
+
+  // Tie the AW stage, the W order queue and the W stage to the client tags and the bus
+  always @(posedge i_clk) begin
+    if (i_rst_n && !init_r && !FILL_FIRST && CHECK_WR) begin
+      for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+        assert (wr_asked_r[c] == wr_issued_r[c] + SEQ_W'(u_mem.u_wr.chk_aw_held[c]));
+        assert (wr_given_r[c] == wr_sent_r[c] + w_held[c]);
+        assert (32'(u_mem.u_wr.aw_issued_r[c]) == 32'(wr_done_r[c]) + 32'(queued[c]));
+      end
+      if (u_mem.u_wr.u_aw.count_r != '0) begin
+        assert (aw_head.addr[12] == aw_head.id[0]);
+        assert (aw_head.addr[16:13] == wr_issued_r[1'(aw_head.id)]);
+        assert (aw_head.len == wr_len_r[1'(aw_head.id)]);
+        assert (page_ok(aw_head.addr, aw_head.len));
+      end
+      if (u_mem.u_wr.u_aw.count_r == 2'd2) begin
+        assert (aw_spare.addr[12] == aw_spare.id[0]);
+        assert (aw_spare.addr[16:13] ==
+                wr_issued_r[1'(aw_spare.id)] + SEQ_W'(aw_head.id == aw_spare.id));
+        assert (aw_spare.len == wr_len_r[1'(aw_spare.id)]);
+        assert (page_ok(aw_spare.addr, aw_spare.len));
+      end
+
+      assert (32'(aw_count_r) == 32'(order_count) + 32'(w_lasts));
+      assert (aw_tail_r == aw_head_r + AW_PTR_W'(aw_count_r));
+      if (aw_count_r == '0) assert (w_beat_r == '0);
+      for (int j = 0; j < 4; j++) begin
+        if (3'(j) < order_count) begin
+          assert (u_mem.u_wr.u_w_order.g_flops.mem_r[2'(u_mem.u_wr.u_w_order.rd_ptr_r + 2'(j))] ==
+                  {queue_id[3'(j)+w_lasts], wr_len_r[queue_id[3'(j)+w_lasts]]});
+        end
+      end
+      if (!u_mem.u_wr.order_empty) assert (u_mem.u_wr.w_beat_r == unit_beat);
+
+      if (w_count != '0) begin
+        assert (w_head[W_DATA_LSB] == queue_id[0]);
+        assert (w_head[W_DATA_LSB+1+:BEAT_TAG_W] == wr_sent_r[queue_id[0]]);
+        assert (w_head[W_LAST_BIT] == (w_beat_r == wr_len_r[queue_id[0]]));
+      end
+      if (w_count == 2'd2 && !w_head[W_LAST_BIT]) begin
+        assert (w_spare[W_DATA_LSB] == queue_id[0]);
+        assert (w_spare[W_DATA_LSB+1+:BEAT_TAG_W] == wr_sent_r[queue_id[0]] + BEAT_TAG_W'(1));
+        assert (w_spare[W_LAST_BIT] == (w_beat_r + BURST_LEN_W'(1) == wr_len_r[queue_id[0]]));
+      end
+      if (w_count == 2'd2 && w_head[W_LAST_BIT]) begin
+        assert (w_spare[W_DATA_LSB] == queue_id[1]);
+        assert (w_spare[W_DATA_LSB+1+:BEAT_TAG_W] ==
+                wr_sent_r[queue_id[1]] + BEAT_TAG_W'(queue_id[1] == queue_id[0]));
+        assert (w_spare[W_LAST_BIT] == (wr_len_r[queue_id[1]] == '0));
+      end
+    end
+  end
+
   // Check requests reach the bus in order and responses reach their client
   always @(posedge i_clk) begin
     if (i_rst_n && !init_r) begin
@@ -275,6 +449,10 @@ module fv_mem
         assert (rd_ready == '0 && wr_ready == '0);
       end
 
+    end
+
+    // Check the read side
+    if (i_rst_n && !init_r && !FILL_FIRST && CHECK_RD) begin
       if (ar_fire) begin
         assert (32'(arid) < NUM_RD_CLIENTS);
         assert (araddr[13:12] == 2'(arid));
@@ -293,6 +471,10 @@ module fv_mem
         end
       end
 
+    end
+
+    // Check the write side
+    if (i_rst_n && !init_r && !FILL_FIRST && CHECK_WR) begin
       if (aw_fire) begin
         assert (32'(awid) < NUM_WR_CLIENTS);
         assert (awaddr[12] == awid[0]);
