@@ -299,7 +299,102 @@ module pv_cabac_fifo #(
   assign o_next_data = out_buf_r[out_head_r+1'b1];
   assign o_next_valid = (out_count_r >= OUT_COUNT_W'(2));
 
+`ifdef FORMAL
+  `define PV_CABAC_FIFO_CHECK
+`elsif SYNTHESIS
+`else
+  `define PV_CABAC_FIFO_CHECK
+`endif
+
+`ifdef PV_CABAC_FIFO_CHECK
+  // Derive the invariants behind the order
+  // Every write and read in the trees carries the address that follows from the pointers and
+  // the stages ahead of it, which pins each entry to one place.
+  localparam int unsigned BRANCH_SHIFT = ADDR_W - $clog2(BRANCHES);
+
+  logic [BRANCHES-1:0] chk_write_branches;
+  logic [BRANCHES-1:0] chk_read_branches;
+  logic [  GROUPS-1:0] chk_write_groups;
+  logic [  GROUPS-1:0] chk_read_groups;
+  logic [  ADDR_W-1:0] chk_write_branch_addr;
+  logic [  ADDR_W-1:0] chk_write_group_addr;
+  logic [  ADDR_W-1:0] chk_read_branch_addr;
+  logic [  ADDR_W-1:0] chk_read_group_addr;
+  logic [ COUNT_W-1:0] chk_write_stages;
+  logic [ COUNT_W-1:0] chk_reads_ahead;
+  logic                chk_counts_ok;
+  logic                chk_one_hot_ok;
+  logic                chk_addr_ok;
+
+  always_comb begin
+    for (int branch = 0; branch < BRANCHES; branch++) begin
+      chk_write_branches[branch] = write_branch_r[branch].valid;
+      chk_read_branches[branch]  = read_branch_r[branch].valid;
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      chk_write_groups[group] = write_group_r[group].en;
+      chk_read_groups[group]  = read_group_r[group].en;
+    end
+    chk_write_stages = COUNT_W'(write_r.valid) + COUNT_W'(write_branch_any) + COUNT_W'(ram_written);
+    chk_reads_ahead = COUNT_W'(read_r.valid) + COUNT_W'(chk_read_branches != '0) +
+                      COUNT_W'(chk_read_groups != '0);
+    chk_write_branch_addr = wr_ptr_r - ADDR_W'(1) - ADDR_W'(write_r.valid);
+    chk_write_group_addr = chk_write_branch_addr - ADDR_W'(write_branch_any);
+    chk_read_branch_addr = rd_ptr_r - ADDR_W'(1) - ADDR_W'(read_r.valid);
+    chk_read_group_addr = chk_read_branch_addr - ADDR_W'(chk_read_branches != '0);
+
+    chk_counts_ok = 32'(count_r) <= DEPTH && 32'(out_count_r) + 32'(in_flight_r) <= OUT_DEPTH &&
+        32'(count_r) == 32'(chk_write_stages) + 32'(ram_count_r) + 32'(in_flight_r) +
+                        32'(out_count_r) &&
+        32'(in_flight_r) == 32'(chk_reads_ahead) + 32'(read_select_r != '0) +
+                            32'(return_valid_r) &&
+        wr_ptr_r == rd_ptr_r + ADDR_W'(ram_count_r) + ADDR_W'(chk_write_stages) &&
+        out_tail_r == out_head_r + OUT_W'(out_count_r);
+    chk_one_hot_ok = (chk_write_branches & (chk_write_branches - 1'b1)) == '0 &&
+                     (chk_read_branches & (chk_read_branches - 1'b1)) == '0 &&
+                     (chk_write_groups & (chk_write_groups - 1'b1)) == '0 &&
+                     (chk_read_groups & (chk_read_groups - 1'b1)) == '0 &&
+                     (read_select_r & (read_select_r - 1'b1)) == '0;
+
+    chk_addr_ok = !write_r.valid || write_r.addr == wr_ptr_r - ADDR_W'(1);
+    if (read_r.valid && read_r.addr != rd_ptr_r - ADDR_W'(1)) chk_addr_ok = 1'b0;
+    for (int branch = 0; branch < BRANCHES; branch++) begin
+      if (write_branch_r[branch].valid && (write_branch_r[branch].addr != chk_write_branch_addr ||
+          32'(chk_write_branch_addr >> BRANCH_SHIFT) != branch)) begin
+        chk_addr_ok = 1'b0;
+      end
+      if (read_branch_r[branch].valid && (read_branch_r[branch].addr != chk_read_branch_addr ||
+          32'(chk_read_branch_addr >> BRANCH_SHIFT) != branch)) begin
+        chk_addr_ok = 1'b0;
+      end
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      if (write_group_r[group].en && (32'(chk_write_group_addr >> ROW_W) != group ||
+                                       write_group_r[group].row != ROW_W'(chk_write_group_addr))) begin
+        chk_addr_ok = 1'b0;
+      end
+      if (read_group_r[group].en && (32'(chk_read_group_addr >> ROW_W) != group ||
+                                       read_group_r[group].row != ROW_W'(chk_read_group_addr))) begin
+        chk_addr_ok = 1'b0;
+      end
+    end
+  end
+`endif
+
+`ifdef FORMAL
+  // Counts, one-hot stages and tree addresses
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) assert (chk_counts_ok && chk_one_hot_ok && chk_addr_ok);
+  end
+`endif
+
 `ifndef SYNTHESIS
+  // Stage counts and tree addresses follow the pointers
+  property p_stage_addresses;
+    @(posedge i_clk) disable iff (!i_rst_n) chk_counts_ok && chk_one_hot_ok && chk_addr_ok;
+  endproperty
+  assert property (p_stage_addresses);
+
   // Shapes the banking relies on
   initial begin
     if ((1 << ADDR_W) != DEPTH || (GROUPS & (GROUPS - 1)) != 0 || GROUPS % BRANCHES != 0
@@ -389,6 +484,10 @@ module pv_cabac_fifo #(
     for (int group = 0; group < GROUPS; group++) enables[group] = write_group_r[group].en;
     return enables;
   endfunction
+`endif
+
+`ifdef PV_CABAC_FIFO_CHECK
+  `undef PV_CABAC_FIFO_CHECK
 `endif
 
 endmodule
