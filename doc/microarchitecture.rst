@@ -497,7 +497,10 @@ buffer of 8 entries, where it can be popped 6 cycles after the issue. Reads
 are issued ahead while the buffer has room for every read in flight, so the
 FIFO gives one token per cycle. A token pushed while the RAM and both trees
 are empty goes straight into the output buffer and can be popped in the next
-cycle.
+cycle. Note that ``o_empty`` can be high while entries are stored. Once such
+pushes have filled the output buffer, the entries behind them take the RAM
+path, and a pop in every cycle can empty the buffer before their reads return
+(``token_fifo`` in ``dv/formal/README.rst``).
 
 The CABAC coder codes one bin per cycle. ``make test-cabac`` measures 1.000
 bins per cycle (151,250 bins in as many cycles) over the cycles in which the

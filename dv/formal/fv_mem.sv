@@ -257,7 +257,7 @@ module fv_mem
         assert (rd_open_r[c] == u_mem.u_rd.issued_r[c]);
       end
 
-      // Repeat the credit invariants of pv_mem_rd, which mem_credit removes with the unit checks
+      // Repeat the credit invariants, which mem_credit and mem_route_rd remove with the unit checks
       assert (7'(u_mem.u_rd.in_flight_r) == u_mem.u_rd.chk_issued_sum);
       assert (u_mem.u_rd.chk_order_ok && u_mem.u_rd.chk_ar_ok);
       assert (u_mem.u_rd.chk_order_sum <= 7'(u_mem.u_rd.chk_entries));
