@@ -125,6 +125,8 @@ module pv_mem_rd
 `endif
 
 `ifdef PV_MEM_RD_CHECK
+  localparam int unsigned REQ_VALID_BIT = $bits(pv_rd_req_t) - 1;
+
   logic [NUM_RD_CLIENTS-1:0] chk_stored_valid;
 `endif
 
@@ -148,9 +150,7 @@ module pv_mem_rd
 
 `ifdef PV_MEM_RD_CHECK
     assign chk_stored_valid[c] = (!head_valid[c] || head[c].valid) &&
-        (u_req.count_r != 2'd2 || u_req.spare_r[$bits(
-        pv_rd_req_t
-    )-1]);
+        (u_req.count_r != 2'd2 || u_req.spare_r[REQ_VALID_BIT]);
 `endif
   end
 
