@@ -143,9 +143,9 @@ has not been synthesized to the end, and only `pv_slot` has been laid out.
 | Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed. The same strip at QP 39 (`cabac_rate60_strip_1920x32_qp39`) reaches the target and passes with a worst row latency of 3,320 cycles |
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
 | Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows |
-| Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit and ring_commit are proved by k-induction. mem_route stays a bounded proof of 12 steps, because its induction step did not finish within 5 minutes, so the wrap of the 4-bit request tag and 16 outstanding writes are outside it (`dv/formal/README.rst`). The carry and first-bit rules of the CABAC engine are checked in simulation only |
+| Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr are proved by k-induction, so the read and write routing of pv_mem holds across request-tag wraps, 16 reads in flight and 16 outstanding writes per client. The check that RLAST comes on the beat its burst length gives (`r_last_ok`) is covered only by the bounded mem_route job (12 steps), because with the order-slot invariants it needs, the induction step gave no answer within 15 minutes. The carry and first-bit rules of the CABAC engine are checked in simulation only (`dv/formal/README.rst`) |
 | Synthesis | the whole block has no figure yet. `make synth` runs the eleven units as separate runs at sign-off settings, two side by side, then the `pv_top` glue and the join. Seven units finished (pv_ime took 87 minutes on 2 cores), and pv_dbf, pv_win, pv_intra and pv_xfm had not. The unit figures predate the shared S3 engines and the pv_fifo, pv_cabac_ring, pv_mem_rd and pv_slot changes of this release. The gate-level check (`make gate`) needs the joined netlist and has not been run |
-| Token FIFO | order and fill level are checked in simulation only, by an assertion against a reference queue in every run that contains pv_cabac and by a small banked FIFO checked against a queue in `make test-cabac`. `abc pdr` did not decide an order proof on a 16-entry shape within 20 minutes, so no formal proof exists |
+| Token FIFO | order and fill level are checked by an assertion against a reference queue in every run that contains pv_cabac, by a small banked FIFO in `make test-cabac`, and by `token_fifo`, a 24-step bounded check of a 16-entry shape in 4 groups under 2 branches (`make formal`). With stage and mark invariants the induction step gave no answer within 4 minutes, so no unbounded proof exists. `o_empty` of pv_cabac_fifo can be high for a few cycles while entries are still in the read tree, after direct pushes filled the output buffer; no entry is lost, and whether this costs coder cycles has not been measured |
 | cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
 | Units without a sign-off synthesis | pv_dbf, pv_win, pv_intra and pv_xfm, so the Intra 4x4 and Intra 8x8 loops, the shared transform engines (`pv_xfm_engine8`, `pv_xfm_recon`), `pv_intra_bins`, `pv_intra_pcm`, `pv_intra_nbr` and `pv_intra_rec` have no sign-off timing or area figure. An area trial of the reworked pv_xfm (`make synth UNIT=pv_xfm BUILD=build/area SYN_ABC_AREA=1`) gives 410,311 cells, 40,817 flops and +897 ps |
