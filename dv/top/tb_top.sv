@@ -215,6 +215,17 @@ module tb_top;
     end
   endtask
 
+  // Open an input file, stopping the test if it is missing
+  function automatic int open_input(string path, string mode = "r");
+    int fd;
+    fd = $fopen(path, mode);
+    if (fd == 0) begin
+      $display("TEST FAILED: cannot open %s", path);
+      $finish;
+    end
+    return fd;
+  endfunction
+
   // Per-frame source, rows and reconstruction size
   function automatic longint unsigned frame_luma(int unsigned frame);
     if (frame_list != "") return list_luma[frame];
@@ -242,11 +253,7 @@ module tb_top;
     longint unsigned chroma;
     int unsigned rows;
     longint unsigned bytes;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("TEST FAILED: cannot open %s", path);
-      $finish;
-    end
+    fd = open_input(path);
     while ($fscanf(fd, "%h %h %d %d\n", luma, chroma, rows, bytes) == 4) begin
       list_luma.push_back(luma);
       list_chroma.push_back(chroma);
@@ -262,11 +269,7 @@ module tb_top;
     int fd;
     int unsigned frame;
     string name;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("TEST FAILED: cannot open %s", path);
-      $finish;
-    end
+    fd = open_input(path);
     while ($fscanf(fd, "%d %s\n", frame, name) == 2) begin
       change_frames.push_back(frame);
       change_files.push_back(name);
@@ -283,11 +286,7 @@ module tb_top;
     int unsigned cycles;
     int unsigned windows;
     int unsigned phase;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("TEST FAILED: cannot open %s", path);
-      $finish;
-    end
+    fd = open_input(path);
     while ($fscanf(fd, "%d %d %d %d %d\n", frame, cause, cycles, windows, phase) == 5) begin
       meet_frame.push_back(frame);
       meet_cause.push_back(cause);
@@ -305,11 +304,7 @@ module tb_top;
     int unsigned frame;
     int offset;
     string name;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("TEST FAILED: cannot open %s", path);
-      $finish;
-    end
+    fd = open_input(path);
     while ($fscanf(fd, "%d %d %s\n", frame, offset, name) == 3) begin
       start_frame.push_back(frame);
       start_offset.push_back(offset);
@@ -357,11 +352,7 @@ module tb_top;
     int fd;
     int value;
     longint unsigned addr;
-    fd = $fopen(path, "rb");
-    if (fd == 0) begin
-      $display("TEST FAILED: cannot open %s", path);
-      $finish;
-    end
+    fd = open_input(path, "rb");
     addr = base;
     value = $fgetc(fd);
     while (value >= 0) begin
@@ -546,12 +537,12 @@ module tb_top;
     $display("tb: cycle %0d clearing ROW_DONE in every other cycle from %0d slices on", cycle, hammer_count);
   endtask
 
-  // Write one to ROW_DONE in every other cycle
-  task automatic irq_hammer(int unsigned cycles);
+  // Write one to the given bits in every other cycle
+  task automatic irq_clear_burst(logic [31:0] bits, int unsigned cycles);
     @(negedge clk);
     pwrite = 1'b1;
     paddr = REG_IRQ_STATUS;
-    pwdata = 32'(1 << IRQ_ROW_DONE);
+    pwdata = bits;
     pstrb = 4'hF;
     repeat (cycles / 2) begin
       psel = 1'b1;
@@ -567,7 +558,7 @@ module tb_top;
   // Check one o_irq pulse per slice, including slices that met a clear in the same cycle
   task automatic irq_hammer_finish();
     logic [31:0] slices;
-    irq_hammer(8);
+    irq_clear_burst(32'(1 << IRQ_ROW_DONE), 8);
     apb_read(REG_ROW_DONE_COUNT, slices);
     hammer_active = 0;
     apb_write(REG_IRQ_ENABLE, 32'h0);
@@ -621,24 +612,6 @@ module tb_top;
       IRQ_FRAME_ABANDONED: count = u_mem.wr_failed;
       default: count = 0;
     endcase
-  endtask
-
-  // Write one to the given bits in every other cycle
-  task automatic irq_clear_burst(logic [31:0] bits, int unsigned cycles);
-    @(negedge clk);
-    pwrite = 1'b1;
-    paddr = REG_IRQ_STATUS;
-    pwdata = bits;
-    pstrb = 4'hF;
-    repeat (cycles / 2) begin
-      psel = 1'b1;
-      penable = 1'b0;
-      @(negedge clk);
-      penable = 1'b1;
-      @(negedge clk);
-    end
-    psel = 1'b0;
-    penable = 1'b0;
   endtask
 
   // Unmask one cause alone and clear it in every other cycle, then match its pulses to its events
@@ -963,7 +936,7 @@ module tb_top;
         release_frame(released);
       if (frames_done >= total_frames + bad_desc) break;
       if (reset_at != 0 && cycle >= reset_at && generation == 1) return;
-      if (hammer_active != 0) irq_hammer(4000);
+      if (hammer_active != 0) irq_clear_burst(32'(1 << IRQ_ROW_DONE), 4000);
       else repeat (200) @(posedge clk);
     end
 
