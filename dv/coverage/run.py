@@ -27,7 +27,7 @@ GOAL = 90.0
 
 # Sources whose change can move the coverage of a run. The plain-build check takes a data file
 # of an earlier run only when it was written from exactly these sources and flags.
-STAMP_SOURCES = ["rtl", "dv/top", "dv/unit", "dv/tests/cases", "dv/model/pv_*.py",
+STAMP_SOURCES = ["rtl", "dv/top", "dv/unit", "dv/common", "dv/tests/cases", "dv/model/pv_*.py",
                  "dv/coverage/pv_cover_top.sv"]
 STAMP_SKIP = (".rst", ".md")
 

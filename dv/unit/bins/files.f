@@ -9,4 +9,5 @@ rtl/pv_ram_1r1w.sv
 rtl/pv_syn_pkg.sv
 rtl/pv_syn_mvp.sv
 rtl/pv_intra_bins.sv
+dv/common/tb_stop_on_error.sv
 dv/unit/bins/tb_bins.sv

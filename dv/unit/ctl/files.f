@@ -9,4 +9,5 @@ rtl/pv_ram_1r1w.sv
 rtl/pv_fifo.sv
 rtl/pv_sync.sv
 rtl/pv_ctl.sv
+dv/common/tb_stop_on_error.sv
 dv/unit/ctl/tb_ctl.sv

@@ -10,4 +10,5 @@ rtl/pv_dbf_bs.sv
 rtl/pv_dbf_store.sv
 rtl/pv_dbf_wbuf.sv
 rtl/pv_dbf.sv
+dv/common/tb_stop_on_error.sv
 dv/unit/dbf/tb_dbf.sv

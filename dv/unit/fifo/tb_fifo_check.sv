@@ -223,17 +223,10 @@ module tb_fifo_check #(
     o_done = 1'b1;
   end
 
-  // End at the first error on +stop_on_error
-  // Only the mutant runner passes it, since one failed check already kills a mutant.
-  bit stop_on_error;
-
-  initial stop_on_error = $test$plusargs("stop_on_error");
-
-  always @(o_errors) begin
-    if (stop_on_error && o_errors != 0) begin
-      $display("TEST FAILED: stopped at the first error in %s (+stop_on_error)", name);
-      $finish;
-    end
-  end
+  // Stop at the first error on +stop_on_error
+  tb_stop_on_error u_stop_on_error (
+      .i_failed(o_errors != 0),
+      .i_name  (name)
+  );
 
 endmodule

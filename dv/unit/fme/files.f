@@ -10,4 +10,5 @@ rtl/pv_fme_best.sv
 rtl/pv_fme_choice.sv
 rtl/pv_fme_skip.sv
 rtl/pv_fme.sv
+dv/common/tb_stop_on_error.sv
 dv/unit/fme/tb_fme.sv

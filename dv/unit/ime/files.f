@@ -9,4 +9,5 @@ rtl/pv_ime_pred.sv
 rtl/pv_ime_coarse.sv
 rtl/pv_ime_fine.sv
 rtl/pv_ime.sv
+dv/common/tb_stop_on_error.sv
 dv/unit/ime/tb_ime.sv

@@ -27,4 +27,5 @@ rtl/pv_xfm_dc.sv
 rtl/pv_xfm_sum.sv
 rtl/pv_xfm_rows.sv
 rtl/pv_xfm.sv
+dv/common/tb_stop_on_error.sv
 dv/unit/intra/tb_intra.sv

@@ -728,17 +728,9 @@ module tb_intra;
     $finish;
   end
 
-  // End at the first error on +stop_on_error
-  // Only the mutant runner passes it, since one failed check already kills a mutant.
-  bit stop_on_error;
-
-  initial stop_on_error = $test$plusargs("stop_on_error");
-
-  always @(failures or cwin_errors or stray_writes) begin
-    if (stop_on_error && (failures != 0 || cwin_errors != 0 || stray_writes != 0)) begin
-      $display("TEST FAILED: stopped at the first error (+stop_on_error)");
-      $finish;
-    end
-  end
+  // Stop at the first error on +stop_on_error
+  tb_stop_on_error u_stop_on_error (
+      .i_failed(failures != 0 || cwin_errors != 0 || stray_writes != 0)
+  );
 
 endmodule

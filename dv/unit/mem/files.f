@@ -8,6 +8,7 @@ rtl/pv_mem_stage.sv
 rtl/pv_mem_rd.sv
 rtl/pv_mem_wr.sv
 rtl/pv_mem.sv
+dv/common/tb_stop_on_error.sv
 dv/unit/mem/tb_mem_pkg.sv
 dv/unit/mem/tb_mem_axi.sv
 dv/unit/mem/tb_mem.sv

@@ -15,4 +15,5 @@ rtl/pv_cabac_nal.sv
 rtl/pv_cabac_ring.sv
 rtl/pv_cabac_fifo.sv
 rtl/pv_cabac.sv
+dv/common/tb_stop_on_error.sv
 dv/unit/nal/tb_nal.sv

@@ -368,17 +368,7 @@ module tb_slot_rc;
     $finish;
   end
 
-  // End at the first error on +stop_on_error
-  // Only the mutant runner passes it, since one failed check already kills a mutant.
-  bit stop_on_error;
-
-  initial stop_on_error = $test$plusargs("stop_on_error");
-
-  always @(errors) begin
-    if (stop_on_error && errors != 0) begin
-      $display("TEST FAILED: stopped at the first error (+stop_on_error)");
-      $finish;
-    end
-  end
+  // Stop at the first error on +stop_on_error
+  tb_stop_on_error u_stop_on_error (.i_failed(errors != 0));
 
 endmodule

@@ -15,4 +15,5 @@ rtl/pv_syn_mb.sv
 rtl/pv_syn_cabac.sv
 rtl/pv_syn_pack.sv
 rtl/pv_syn.sv
+dv/common/tb_stop_on_error.sv
 dv/unit/syn/tb_syn.sv

@@ -9,4 +9,5 @@ rtl/pv_win_luma.sv
 rtl/pv_win_chroma.sv
 rtl/pv_win_src.sv
 rtl/pv_win.sv
+dv/common/tb_stop_on_error.sv
 dv/unit/win/tb_win.sv

@@ -5,4 +5,5 @@ rtl/sim/fakeregfile_64x64.sv
 rtl/sim/fakeregfile_32x46.sv
 rtl/pv_ram_1r1w.sv
 rtl/pv_intra_nbr.sv
+dv/common/tb_stop_on_error.sv
 dv/mutants/tests/nbr_ready/tb_nbr_ready.sv
