@@ -1,6 +1,7 @@
 """Unit-test vectors shared by the coverage and mutant runners"""
 
 import fcntl
+import glob
 import hashlib
 import os
 import shutil
@@ -15,19 +16,24 @@ STAMP_SOURCES = ["dv/unit", "dv/model", "sw", "rtl"]
 STAMP_SKIP = (".rst", ".md", ".pyc")
 
 
-def source_stamp():
-    """Hash of every file a generator can read, and of the Python that runs it"""
-    digest = hashlib.sha256(sys.version.encode())
+def hash_sources(digest, entries, skip):
+    """Add the name and contents of every file under entries (folders or patterns) to digest"""
     paths = []
-    for entry in STAMP_SOURCES:
+    for entry in entries:
+        paths += [path for path in glob.glob(os.path.join(ROOT, entry)) if os.path.isfile(path)]
         for folder, dirs, names in os.walk(os.path.join(ROOT, entry)):
             dirs[:] = [name for name in dirs if name != "__pycache__"]
-            paths += [os.path.join(folder, name) for name in names if not name.endswith(STAMP_SKIP)]
+            paths += [os.path.join(folder, name) for name in names if not name.endswith(skip)]
     for path in sorted(paths):
         digest.update(os.path.relpath(path, ROOT).encode())
         with open(path, "rb") as handle:
             digest.update(hashlib.sha256(handle.read()).digest())
     return digest.hexdigest()[:32]
+
+
+def source_stamp():
+    """Hash of every file a generator can read, and of the Python that runs it"""
+    return hash_sources(hashlib.sha256(sys.version.encode()), STAMP_SOURCES, STAMP_SKIP)
 
 
 def measured(command, log):

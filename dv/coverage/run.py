@@ -3,7 +3,6 @@
 
 import argparse
 import fnmatch
-import glob
 import hashlib
 import json
 import os
@@ -51,17 +50,7 @@ def source_stamp(sim_flags):
     kept = [flag for i, flag in enumerate(sim_flags)
             if flag not in options and (i == 0 or sim_flags[i - 1] not in options)]
     digest = hashlib.sha256(" ".join(kept + COVER_FLAGS).encode())
-    paths = []
-    for entry in STAMP_SOURCES:
-        paths += [path for path in glob.glob(os.path.join(ROOT, entry)) if os.path.isfile(path)]
-        for folder, dirs, names in os.walk(os.path.join(ROOT, entry)):
-            dirs[:] = [name for name in dirs if name != "__pycache__"]
-            paths += [os.path.join(folder, name) for name in names if not name.endswith(STAMP_SKIP)]
-    for path in sorted(paths):
-        digest.update(os.path.relpath(path, ROOT).encode())
-        with open(path, "rb") as f:
-            digest.update(hashlib.sha256(f.read()).digest())
-    return digest.hexdigest()[:32]
+    return unit_vectors.hash_sources(digest, STAMP_SOURCES, STAMP_SKIP)
 
 
 def stamp_data(data, stamp):
