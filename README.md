@@ -35,7 +35,7 @@ AXI4 manager and the APB registers.
 |---|---|
 | `rtl/` | RTL, one module per file, file list `rtl/pv_top.f` |
 | `rtl/sim/` | behavioural models of the ASAP7 register file macros for simulation, lint and elab, file list `rtl/sim/models.f` (synthesis takes the macros from the PDK instead) |
-| `dv/` | unit testbenches (`dv/unit`), top-level testbench (`dv/top`), reference model (`dv/model`), test inputs (`dv/tests`) |
+| `dv/` | unit testbenches (`dv/unit`), top-level testbench (`dv/top`), reference model (`dv/model`), test inputs (`dv/tests`), shared testbench parts (`dv/common`) |
 | `doc/` | interface, microarchitecture, algorithm specification, design review |
 | `syn/` | elaboration and synthesis scripts |
 | `sw/` | C register header |
