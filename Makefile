@@ -311,5 +311,20 @@ gate:
 	time vvp -n $(BUILD)/gate/sim | tee $(BUILD)/gate/sim.log
 	@grep -q "^gate: passed" $(BUILD)/gate/sim.log
 
+# One short top-level case on the whole-block netlist in Verilator, outside CI
+GATE_TOP := $(BUILD)/gate/top
+
+.PHONY: gate-top
+gate-top:
+	@test -f "$(GATE_NETLIST)" || { echo "gate-top: $(GATE_NETLIST) is missing, run make synth first"; exit 1; }
+	@mkdir -p $(GATE_TOP)
+	$(PYTHON) dv/gate/probes.py --netlist $(GATE_NETLIST) --out $(GATE_TOP)/gate_probes.svh
+	@echo "gate-top: building tb_top on $(GATE_NETLIST), log in $(GATE_TOP)/build.log"
+	time $(VERILATOR) $(SIM_FLAGS) $(GATE_TOP)/obj -DPV_GATE +incdir+$(GATE_TOP) -Wno-SPECIFYIGN \
+	  rtl/pv_pkg.sv -f $(SIM_MODELS) $(GATE_CELLS) $(GATE_NETLIST) dv/top/tb_axi_mem.sv dv/top/tb_top.sv \
+	  --top-module tb_top -o sim > $(GATE_TOP)/build.log 2>&1 || { tail -40 $(GATE_TOP)/build.log; exit 1; }
+	$(PYTHON) dv/top/run_top.py --gate --build $(GATE_TOP) --simdir $(GATE_TOP)/obj --jobs 1 \
+	  --model-cache $(BUILD)/model-cache
+
 clean:
 	rm -rf $(BUILD)

@@ -296,6 +296,12 @@ GENERATOR.update({entry[0]: entry for entry in repair_cases.CASES})
 CASES += mode_cases.TOP_CASES
 GENERATOR.update({entry[0]: entry for entry in mode_cases.CASES})
 
+# Short case for the synthesized netlist (make gate-top), one IDR and one P picture. It runs
+# only with --gate, because the netlist simulates far slower than the RTL.
+GATE_CASES = [{"name": "gradient_64x32_qp28", "frames": 2}]
+GENERATOR["gradient_64x32_qp28"] = ("gradient_64x32_qp28", (64, 32), 2, ("gradients",),
+                                    {"QP_I": 28, "QP_P": 28}, [])
+
 
 def check_targets(case, work, width, height, trace_name="model_trace.jsonl",
                   stream_name="model.264", frame_regs=None):
@@ -1432,10 +1438,13 @@ def main():
                         help="print the case names, the longest first, and stop")
     parser.add_argument("--model-only", action="store_true",
                         help="run the model and its checks without simulation")
+    parser.add_argument("--gate", action="store_true",
+                        help="run the short cases of the synthesized netlist instead")
     args = parser.parse_args()
+    cases = GATE_CASES if args.gate else CASES
     durations_path = os.path.join(args.build, "durations.json")
     if args.list:
-        for case in longest_first(CASES, durations_path):
+        for case in longest_first(cases, durations_path):
             print(case_name(case))
         return
     known = {}
@@ -1446,7 +1455,7 @@ def main():
             if line and not line.startswith("#"):
                 test, _, reason = line.partition(" ")
                 known[test] = reason.strip()
-    selected = [case for case in CASES if not args.only or case_name(case) in args.only]
+    selected = [case for case in cases if not args.only or case_name(case) in args.only]
     if args.only:
         missing = set(args.only) - {case_name(case) for case in selected}
         if missing:

@@ -544,23 +544,46 @@ module tb_top;
     end
   end
 
+  // Internal signals of the log
+  pv_strobe_t  probe_s1;
+  pv_strobe_t  probe_s2;
+  pv_strobe_t  probe_s3;
+  pv_strobe_t  probe_s4;
+  logic        probe_frame_start;
+  logic        probe_row_done;
+  pv_mb_bins_t probe_bins;
+  pv_mb_rec_t  probe_rec;
+
+`ifdef PV_GATE
+  // Take them from the bit nets of the synthesized netlist
+  `include "gate_probes.svh"
+`else
+  assign probe_s1 = dut.s1_strobe;
+  assign probe_s2 = dut.s2_strobe;
+  assign probe_s3 = dut.s3_strobe;
+  assign probe_s4 = dut.s4_strobe;
+  assign probe_frame_start = dut.frame_start;
+  assign probe_row_done = dut.bs_row_done;
+  assign probe_bins = dut.u_slot.mb_bins;
+  assign probe_rec = dut.mb_rec;
+`endif
+
   // Stage entry, row completion and bin count log
   always @(posedge clk) begin
     if (rst_n && timing_fd != 0) begin
-      if (dut.s1_strobe.start && !dut.s1_strobe.bubble) $fwrite(timing_fd, "S1 %0d %0d\n", dut.s1_strobe.mb_idx, cycle);
-      if (dut.s2_strobe.start && !dut.s2_strobe.bubble) $fwrite(timing_fd, "S2 %0d %0d\n", dut.s2_strobe.mb_idx, cycle);
-      if (dut.s3_strobe.start && !dut.s3_strobe.bubble) $fwrite(timing_fd, "S3 %0d %0d\n", dut.s3_strobe.mb_idx, cycle);
-      if (dut.s4_strobe.start && !dut.s4_strobe.bubble) $fwrite(timing_fd, "S4 %0d %0d\n", dut.s4_strobe.mb_idx, cycle);
-      if (dut.s1_strobe.start) $fwrite(timing_fd, "SLOT %0d\n", cycle);
-      if (dut.frame_start) $fwrite(timing_fd, "FRAMESTART %0d\n", cycle);
-      if (dut.bs_row_done) $fwrite(timing_fd, "ROWDONE %0d\n", cycle);
-      if (dut.u_slot.mb_bins.valid)
-        $fwrite(timing_fd, "BINS %0d %0d %0d\n", dut.u_slot.mb_bins.mb_idx, dut.u_slot.mb_bins.bin_count,
-                dut.u_slot.mb_bins.cycles);
-      if (dut.mb_rec.valid)
+      if (probe_s1.start && !probe_s1.bubble) $fwrite(timing_fd, "S1 %0d %0d\n", probe_s1.mb_idx, cycle);
+      if (probe_s2.start && !probe_s2.bubble) $fwrite(timing_fd, "S2 %0d %0d\n", probe_s2.mb_idx, cycle);
+      if (probe_s3.start && !probe_s3.bubble) $fwrite(timing_fd, "S3 %0d %0d\n", probe_s3.mb_idx, cycle);
+      if (probe_s4.start && !probe_s4.bubble) $fwrite(timing_fd, "S4 %0d %0d\n", probe_s4.mb_idx, cycle);
+      if (probe_s1.start) $fwrite(timing_fd, "SLOT %0d\n", cycle);
+      if (probe_frame_start) $fwrite(timing_fd, "FRAMESTART %0d\n", cycle);
+      if (probe_row_done) $fwrite(timing_fd, "ROWDONE %0d\n", cycle);
+      if (probe_bins.valid)
+        $fwrite(timing_fd, "BINS %0d %0d %0d\n", probe_bins.mb_idx, probe_bins.bin_count, probe_bins.cycles);
+      if (probe_rec.valid)
         $fwrite(timing_fd, "REC %0d kind %0d ref %0d cbp %0d qp %0d i16 %0d chroma %0d\n",
-                dut.mb_rec.mb_idx, dut.mb_rec.kind, dut.mb_rec.ref_idx[0], dut.mb_rec.cbp, dut.mb_rec.qp, dut.mb_rec.i16_mode,
-                dut.mb_rec.chroma_mode);
+                probe_rec.mb_idx, probe_rec.kind, probe_rec.ref_idx[0], probe_rec.cbp, probe_rec.qp, probe_rec.i16_mode,
+                probe_rec.chroma_mode);
     end
   end
 
