@@ -21,6 +21,14 @@ endif
 
 export VERILOG_FILES = $(SYN_FILES)
 
+# The flow makes 1_2_yosys.v and 1_2_yosys.sdc with one rule of two targets, so a make
+# that runs with a job server (make synth) starts the whole synthesis a second time for
+# the .sdc. Skip that run when the netlist is already newer than the elaborated design.
+SYN_RESULTS := $(WORK_HOME)/results/asap7/$(UNIT)/base
+ifeq ($(shell test $(SYN_RESULTS)/1_2_yosys.v -nt $(SYN_RESULTS)/1_1_yosys_canonicalize.rtlil && echo done),done)
+export SYNTH_SCRIPT = $(SYN_ROOT)/syn/skip.tcl
+endif
+
 # Take the parameters that pv_top gives the unit
 ifeq ($(UNIT),pv_mem)
 export VERILOG_TOP_PARAMS = QUIET_CYCLES 1024
