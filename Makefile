@@ -210,7 +210,7 @@ synth-unit:
 	@echo "synth: $(UNIT) on ASAP7 into $(SYN_WORK)"
 	@if [ -n "$(SYN_TRIAL)" ]; then echo "synth: trial run ($(SYN_TRIAL)), not a sign-off setting"; fi
 	@rm -f $(SYN_WORK)/timing.rpt
-	TMPDIR=/tmp TERM=xterm $(SYN_FLOW) synth
+	TMPDIR=/tmp TERM=xterm $(SYN_FLOW) -j1 synth
 	@echo "synth: timing $(UNIT) at the slow corner"
 	TMPDIR=/tmp TERM=xterm SYN_TOP=$(UNIT) SYN_WORK=$(SYN_WORK) SYN_LIBS="$(SYN_LIBS)" \
 	  sta -no_splash -exit syn/timing.tcl 2>&1 | tee $(SYN_WORK)/timing.log

@@ -22,9 +22,12 @@ endif
 export VERILOG_FILES = $(SYN_FILES)
 
 # The flow makes 1_2_yosys.v and 1_2_yosys.sdc with one rule of two targets, so a make
-# that runs with a job server (make synth) starts the whole synthesis a second time for
-# the .sdc. Skip that run when the netlist is already newer than the elaborated design.
+# that runs with a job server starts the whole synthesis a second time for the .sdc,
+# after the first run or beside it when a job slot is free. Wait for a run of the same
+# unit to end, then skip this one when the netlist is newer than the elaborated design.
 SYN_RESULTS := $(WORK_HOME)/results/asap7/$(UNIT)/base
+SYN_LOG     := $(WORK_HOME)/logs/asap7/$(UNIT)/base/1_2_yosys.log
+SYN_WAIT    := $(shell while pgrep -f '[s]ynth.sh .*synth.tcl $(SYN_LOG)' > /dev/null; do sleep 20; done)
 ifeq ($(shell test $(SYN_RESULTS)/1_2_yosys.v -nt $(SYN_RESULTS)/1_1_yosys_canonicalize.rtlil && echo done),done)
 export SYNTH_SCRIPT = $(SYN_ROOT)/syn/skip.tcl
 endif
