@@ -41,6 +41,8 @@ module pv_win_luma
   localparam int unsigned DEC_ADDR_W = $clog2(DEC_DEPTH);
   localparam int unsigned DEC_W = 8 * PIX_W;
   localparam int unsigned POS_W = 14;
+  localparam int unsigned WRITE_GROUPS = 4;
+  localparam int unsigned GROUP_BANKS = 2 * ROW_BANKS / WRITE_GROUPS;
 
   typedef logic signed [POS_W-1:0] pos_t;
   typedef logic [AXI_DATA_W-1:0] line_t;
@@ -89,6 +91,43 @@ module pv_win_luma
   logic                        dec_wr_valid;
 
   assign luma_wr_addr = luma_addr(i_wr_ref, i_wr_slot[3:1], i_wr_tile);
+
+  // Register the luma write once per group of eight RAMs
+  // Unregistered, each address bit drives 64 macro pins and each data bit 32, which misses
+  // 400 MHz before placement. A copy loads only for its own RAMs, so synthesis cannot merge
+  // the copies. Every luma write lands one cycle after its beat.
+  typedef struct packed {
+    logic [GROUP_BANKS-1:0] en;
+    logic [LUMA_ADDR_W-1:0] addr;
+    line_t                  data;
+  } luma_write_t;
+
+  luma_write_t luma_write_r[WRITE_GROUPS];
+
+  for (genvar g = 0; g < WRITE_GROUPS; g++) begin : g_luma_write
+    localparam int unsigned PARITY = g / 2;
+
+    logic hit;
+
+    assign hit = i_wr_valid && (i_wr_slot[0] == 1'(PARITY)) && (i_wr_row[3] == 1'(g % 2));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        luma_write_r[g].en <= '0;
+      end else begin
+        for (int b = 0; b < GROUP_BANKS; b++) begin
+          luma_write_r[g].en[b] <= hit && (i_wr_row[2:0] == 3'(b));
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (hit) begin
+        luma_write_r[g].addr <= luma_wr_addr;
+        luma_write_r[g].data <= i_wr_data;
+      end
+    end
+  end
 
   // Hold the even row of each pair
   always_ff @(posedge i_clk) begin
@@ -204,14 +243,16 @@ module pv_win_luma
 
   for (genvar p = 0; p < 2; p++) begin : g_luma_parity
     for (genvar b = 0; b < ROW_BANKS; b++) begin : g_luma_bank
+      localparam int unsigned GROUP = 2 * p + b / GROUP_BANKS;
+
       pv_ram_1r1w #(
           .WIDTH(AXI_DATA_W),
           .DEPTH(LUMA_DEPTH)
       ) u_ram (
           .i_clk    (i_clk),
-          .i_wr_en  (i_wr_valid && (i_wr_slot[0] == 1'(p)) && (i_wr_row == 4'(b))),
-          .i_wr_addr(luma_wr_addr),
-          .i_wr_data(i_wr_data),
+          .i_wr_en  (luma_write_r[GROUP].en[b%GROUP_BANKS]),
+          .i_wr_addr(luma_write_r[GROUP].addr),
+          .i_wr_data(luma_write_r[GROUP].data),
           .i_rd_en  (luma_rd_en),
           .i_rd_addr(luma_rd_addr[p][b]),
           .o_rd_data(luma_rd_data[p][b])
