@@ -706,6 +706,30 @@ module tb_top;
     end
   endtask
 
+  // Internal signals of the log
+  pv_strobe_t  probe_s1;
+  pv_strobe_t  probe_s2;
+  pv_strobe_t  probe_s3;
+  pv_strobe_t  probe_s4;
+  logic        probe_frame_start;
+  logic        probe_row_done;
+  pv_mb_bins_t probe_bins;
+  pv_mb_rec_t  probe_rec;
+
+`ifdef PV_GATE
+  // Take them from the bit nets of the synthesized netlist
+  `include "gate_probes.svh"
+`else
+  assign probe_s1 = dut.s1_strobe;
+  assign probe_s2 = dut.s2_strobe;
+  assign probe_s3 = dut.s3_strobe;
+  assign probe_s4 = dut.s4_strobe;
+  assign probe_frame_start = dut.frame_start;
+  assign probe_row_done = dut.bs_row_done;
+  assign probe_bins = dut.u_slot.mb_bins;
+  assign probe_rec = dut.mb_rec;
+`endif
+
   // Count frame starts, and catch the cycle in which a write timed against one is taken
   int unsigned starts_seen = 0;
   longint unsigned last_start = 0;
@@ -716,7 +740,7 @@ module tb_top;
   longint unsigned start_write_cycle = 0;
 
   always @(posedge clk) begin
-    if (rst_n && dut.frame_start) begin
+    if (rst_n && probe_frame_start) begin
       starts_seen++;
       last_start = cycle;
     end
@@ -823,30 +847,6 @@ module tb_top;
       wait (my_generation != generation);
     end
   end
-
-  // Internal signals of the log
-  pv_strobe_t  probe_s1;
-  pv_strobe_t  probe_s2;
-  pv_strobe_t  probe_s3;
-  pv_strobe_t  probe_s4;
-  logic        probe_frame_start;
-  logic        probe_row_done;
-  pv_mb_bins_t probe_bins;
-  pv_mb_rec_t  probe_rec;
-
-`ifdef PV_GATE
-  // Take them from the bit nets of the synthesized netlist
-  `include "gate_probes.svh"
-`else
-  assign probe_s1 = dut.s1_strobe;
-  assign probe_s2 = dut.s2_strobe;
-  assign probe_s3 = dut.s3_strobe;
-  assign probe_s4 = dut.s4_strobe;
-  assign probe_frame_start = dut.frame_start;
-  assign probe_row_done = dut.bs_row_done;
-  assign probe_bins = dut.u_slot.mb_bins;
-  assign probe_rec = dut.mb_rec;
-`endif
 
   // Stage entry, row completion and bin count log
   always @(posedge clk) begin
