@@ -6,18 +6,31 @@ set_clock_uncertainty 50 [get_clocks core_clock]
 
 # Port budgets
 set input_delay_max  500
-set input_delay_min  50
+set input_delay_min  40
 set output_delay_max 500
-set output_delay_min 20
+set output_delay_min -10
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
+# Pick a reference flop
+# Every port faces a flop of another unit on the same clock tree, so the port
+# delays are counted from the clock at a flop of this unit. Once the clock is
+# propagated, each corner then sees the insertion of its own tree at both ends
+# of a path through a port, and the minimum delays are the clock-to-output
+# (40 ps) and hold (10 ps) of that neighbouring flop at the fast corner. With
+# an ideal clock, as in synthesis, the reference adds nothing.
+set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
+set reference {}
+if {[llength $reference_pin] > 0} {
+  set reference [list -reference_pin $reference_pin]
+}
+
 # Apply input and output delays
-set_input_delay -max $input_delay_max -clock core_clock $data_inputs
-set_input_delay -min $input_delay_min -clock core_clock $data_inputs
-set_output_delay -max $output_delay_max -clock core_clock $data_outputs
-set_output_delay -min $output_delay_min -clock core_clock $data_outputs
+set_input_delay -max $input_delay_max -clock core_clock {*}$reference $data_inputs
+set_input_delay -min $input_delay_min -clock core_clock {*}$reference $data_inputs
+set_output_delay -max $output_delay_max -clock core_clock {*}$reference $data_outputs
+set_output_delay -min $output_delay_min -clock core_clock {*}$reference $data_outputs
 
 # Model the drivers and loads at the boundary
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
