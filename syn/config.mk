@@ -82,3 +82,7 @@ export PLACE_DENSITY    = 0.60
 # Repair hold with 20 ps to spare. The flow repairs hold on global-route
 # estimates, and the extracted wires of the final layout take a few ps of it.
 export HOLD_SLACK_MARGIN = 20
+
+# Allow more repair buffers after clock tree synthesis and global routing
+export PRE_CTS_TCL          = $(SYN_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_ROOT)/syn/pnr_repair.tcl
