@@ -80,6 +80,27 @@ def main():
     if unrouted != 0:
         problems.append(f"{unrouted} unrouted nets")
 
+    # Separate minimum and maximum delays on every data port
+    ports = re.findall(r"^pnr port (input|output) (\S+)$", timing, re.MULTILINE)
+    if not ports:
+        fail("no port list in the timing report")
+    sdc = read(args.work / "results" / "asap7" / args.unit / "base" / "6_final.sdc")
+    delays = set()
+    for kind, options, name in re.findall(r"^set_(input|output)_delay (.*)"
+                                          r"\[get_ports \{(.+?)\}\]\s*$", sdc, re.MULTILINE):
+        flags = options.split()
+        for bound in ("min", "max"):
+            if f"-{bound}" in flags:
+                delays.add((kind, name, bound))
+    missing = [f"{kind} {name}" for kind, name in ports
+               if (kind, name, "min") not in delays or (kind, name, "max") not in delays]
+    print(f"pnr: {len(ports)} data ports, {len(missing)} without separate minimum and "
+          f"maximum delays")
+    for port in missing[:10]:
+        print(f"pnr: no separate minimum and maximum delays on {port}")
+    if missing:
+        problems.append(f"{len(missing)} ports without separate minimum and maximum delays")
+
     # Slack at each corner
     slack = {}
     for corner in CORNERS:

@@ -51,6 +51,14 @@ foreach net [$block getNets] {
 }
 puts "pnr nets $nets unrouted $unrouted"
 
+# List the data ports for the port delay check
+foreach port [all_inputs -no_clocks] {
+  puts "pnr port input [get_full_name $port]"
+}
+foreach port [all_outputs] {
+  puts "pnr port output [get_full_name $port]"
+}
+
 # Report the worst slack and total negative slack of each corner
 foreach corner $::env(CORNERS) {
   set scene [get_scenes $corner]
