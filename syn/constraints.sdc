@@ -14,12 +14,12 @@ set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
 # Pick a reference flop
-# Every port faces a flop of another unit on the same clock tree, so the port
-# delays are counted from the clock at a flop of this unit. Once the clock is
-# propagated, each corner then sees the insertion of its own tree at both ends
-# of a path through a port, and the minimum delays are the clock-to-output
-# (40 ps) and hold (10 ps) of that neighbouring flop at the fast corner. With
-# an ideal clock, as in synthesis, the reference adds nothing.
+# Count the port delays from the clock at a flop of this unit, because every
+# port faces a flop of another unit on the same clock tree. After clock tree
+# synthesis both ends of a path through a port then carry the insertion of the
+# corner, and with the ideal clock of synthesis the reference adds nothing.
+# The minimum delays are the clock-to-output (40 ps) and hold (10 ps) of the
+# neighbouring flop at the fast corner.
 set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
 set reference {}
 if {[llength $reference_pin] > 0} {
