@@ -120,8 +120,8 @@ memory formats, timing and error outcomes. The algorithm specification
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 101 of 104 cover points hit | `make coverage` |
-| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +427 ps (pv_cabac), +492 ps (pv_slot), +536 ps (pv_ime), +587 ps (pv_fme), +887 ps (pv_syn), +1,061 ps (pv_mem), +1,199 ps (pv_ctl), measured before the shared S3 engines and the pv_fifo, pv_cabac_ring, pv_mem_rd and pv_slot changes of this release; pv_dbf, pv_win, pv_intra and pv_xfm have no sign-off figure yet (see `syn/README.rst`) | `make synth UNIT=...` |
-| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | not measured. `make synth` synthesizes the units one by one, joins them under `pv_top` and times the joined netlist, but four unit runs had not finished | `make synth` |
+| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +280 ps (pv_cabac), +318 ps (pv_xfm), +492 ps (pv_slot), +536 ps (pv_ime), +568 ps (pv_win, after its luma write registers), +587 ps (pv_fme), +887 ps (pv_syn), +901 ps (pv_dbf), +987 ps (pv_intra), +1,058 ps (pv_mem), +1,173 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
+| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +318 ps and no negative slack on the joined netlist of 1,603,613 cells (172,915 flops, 427 register file macros, 320,492 um2); paths between units +682 ps | `make synth` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (151,250 bins in 151,250 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
@@ -129,8 +129,8 @@ memory formats, timing and error outcomes. The algorithm specification
 | Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | worst 30-picture window +1.57% in `cbr_still_176`, -1.61% in `cabac_cbr_still_176`, -4.17% in `cbr_moving_176`, -3.14% in `cabac_cbr_moving_176`, -4.64% in `cbr_cut_176`, -3.55% in `cabac_cbr_cut_176` and -3.36% in `high_cbr_moving_176`; `cbr_refresh_moving_176` misses the target at -7.79% (see known issues) | `make test-top` |
 | Coded picture buffer at constant bit rate | no overflow or underflow | none in the fourteen constant-bit-rate cases, checked by an independent bucket fed from the NAL sizes of the RTL stream; the lowest decoder-buffer level is 2,824 bits (`cabac_cbr_guard_cut_176`) | `make test-top` |
 
-The QP, forced skip, filler and picture sizes of the rate control also match the reference model in `make test-slot_rc`. The whole block
-has not been synthesized to the end, and only `pv_slot` has been laid out.
+The QP, forced skip, filler and picture sizes of the rate control also match the reference model in `make test-slot_rc`. The area of every
+unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 
 ## Known issues
 
@@ -144,13 +144,13 @@ has not been synthesized to the end, and only `pv_slot` has been laid out.
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
 | Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows |
 | Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr are proved by k-induction, so the read and write routing of pv_mem holds across request-tag wraps, 16 reads in flight and 16 outstanding writes per client. The check that RLAST comes on the beat its burst length gives (`r_last_ok`) is covered only by the bounded mem_route job (12 steps), because with the order-slot invariants it needs, the induction step gave no answer within 15 minutes. The carry and first-bit rules of the CABAC engine are checked in simulation only (`dv/formal/README.rst`) |
-| Synthesis | the whole block has no figure yet. `make synth` runs the eleven units as separate runs at sign-off settings, two side by side, then the `pv_top` glue and the join. Seven units finished (pv_ime took 87 minutes on 2 cores), and pv_dbf, pv_win, pv_intra and pv_xfm had not. The unit figures predate the shared S3 engines and the pv_fifo, pv_cabac_ring, pv_mem_rd and pv_slot changes of this release. The gate-level check (`make gate`) needs the joined netlist and has not been run |
+| Synthesis | the gate-level reset check (`make gate`) has not been run on the whole-block netlist, because Icarus needs about 17 GB to compile its 1,603,613 cells and the shared machine had less free. `make gate-top` (the 64x32 case on the netlist, in Verilator) passes with the netlists of the glue, pv_slot, pv_ctl and pv_mem and the RTL of the other units, with a stream and slot log identical to the RTL run, but has not been run on the whole block (`syn/README.rst`, Gate-level check). The netlist of pv_intra was made before the Intra 8x8 loop took its corner availability from the upper-left macroblock alone, a change of one availability signal |
 | Token FIFO | order and fill level are checked by an assertion against a reference queue in every run that contains pv_cabac, by a small banked FIFO in `make test-cabac`, and by `token_fifo`, a 24-step bounded check of a 16-entry shape in 4 groups under 2 branches (`make formal`). With stage and mark invariants the induction step gave no answer within 4 minutes, so no unbounded proof exists. `o_empty` of pv_cabac_fifo can be high for a few cycles while entries are still in the read tree, after direct pushes filled the output buffer; no entry is lost, and whether this costs coder cycles has not been measured |
 | cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
-| Units without a sign-off synthesis | pv_dbf, pv_win, pv_intra and pv_xfm, so the Intra 4x4 and Intra 8x8 loops, the shared transform engines (`pv_xfm_engine8`, `pv_xfm_recon`), `pv_intra_bins`, `pv_intra_pcm`, `pv_intra_nbr` and `pv_intra_rec` have no sign-off timing or area figure. An area trial of the reworked pv_xfm (`make synth UNIT=pv_xfm BUILD=build/area SYN_ABC_AREA=1`) gives 410,311 cells, 40,817 flops and +897 ps |
 | Layout | `pv_slot` routes with no violation but misses hold at BC by 2.6 ps at 11 endpoints, measured before the 20 ps hold margin of `syn/config.mk` was set, and it has not been run again. `pv_ctl` stopped in clock tree synthesis when hold repair reached the flow's buffer limit (2,915 buffers, `irq_status_r[4]` at -67.3 ps). The 50 ps minimum input delay counts from the clock at the port while the flops are clocked 105 to 200 ps later, so short input paths need many hold buffers (2,637 of the 16,087 cells of pv_slot). The other units have not been laid out |
-| 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 627). Its trial area synthesis (`make synth UNIT=pv_xfm_blk8 BUILD=build/area SYN_ABC_AREA=1`) gives 219,815 cells and 17,207 flops; about 2,560 of them delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
+| 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 627). With it, `pv_xfm_engine8` takes 162,974 cells and 18,218 flops at sign-off settings (`make synth`, `syn/README.rst` Area); about 2,560 of the flops delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
+| Luma window routing | `pv_win_luma` takes most of the 194,860 cells of pv_win, because each of the 32 half-rows of a response selects one of 32 words of 128 bits. The rows of one request are consecutive, so a rotation by the top row with an edge fix-up would need a few multiplexer levels per bit instead (`syn/README.rst`, Area) |
 | Intra 8x8 with intra refresh | the column-edge rule of Intra 8x8 block 1 (modes 1, 6 and 8 only) is reached by one macroblock of `make test-intra`; `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require that rule to be reached |
 | Chroma in the Intra 4x4 loop | the 4x4 engine is busy in 8 of every 27 loop cycles, and the free cycles carry no chroma work. Chroma is coded in the pass, whose steps are fixed to the bin counter and the escape exchange, and the pass also codes Intra 4x4 and Intra 8x8 luma again instead of taking the loop's levels, which costs no cycles but keeps the pass at its full length |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
