@@ -56,6 +56,10 @@ module pv_intra
       || DECIDE_CYCLE + 1 >= PRED_GEN_CYCLE) begin : g_cycle_check
     $error("mode decision does not fit before the prediction rows");
   end
+  if (CHROMA_GEN_CYCLE <= CHOOSE_CYCLE || CHROMA_INTRA_CYCLE < CHROMA_GEN_CYCLE + 8 + PRED_LATENCY + 1
+      || CHROMA_INTRA_CYCLE + XFM_CHROMA_CYCLES >= I4_END_CYCLE) begin : g_chroma_check
+    $error("loop chroma does not fit between the mode choice and the end of the loop");
+  end
 
 
   // Slot state
@@ -219,6 +223,8 @@ module pv_intra
   logic [            6:0]      sad_step_r;
   logic                        pred_gen_r;
   logic [            4:0]      pred_gen_step_r;
+  logic                        chroma_gen_r;
+  logic [            2:0]      chroma_gen_row_r;
   logic [SRC_LATENCY-1:0]      src_pending_r;
   logic [SRC_LATENCY-1:0][6:0] src_step_r;
   logic [            6:0]      rsp_step;
@@ -229,14 +235,18 @@ module pv_intra
     if (!i_rst_n) begin
       sad_issue_r <= 1'b0;
       pred_gen_r  <= 1'b0;
+      chroma_gen_r <= 1'b0;
     end else begin
       sad_issue_r <= active_r && i_slot_cycle >= slot_cycle_t'(LUMA_SAD_CYCLE - 1)
           && i_slot_cycle < slot_cycle_t'(SAD_END_CYCLE - 1);
       pred_gen_r <= active_r && i_slot_cycle >= slot_cycle_t'(PRED_GEN_CYCLE - 1)
           && i_slot_cycle < slot_cycle_t'(PRED_GEN_CYCLE - 1 + S3_ROWS);
+      chroma_gen_r <= active_r && i_slot_cycle >= slot_cycle_t'(CHROMA_GEN_CYCLE - 1)
+          && i_slot_cycle < slot_cycle_t'(CHROMA_GEN_CYCLE - 1 + 8);
     end
-    sad_step_r      <= 7'(i_slot_cycle - slot_cycle_t'(LUMA_SAD_CYCLE - 1));
-    pred_gen_step_r <= 5'(i_slot_cycle - slot_cycle_t'(PRED_GEN_CYCLE - 1));
+    sad_step_r       <= 7'(i_slot_cycle - slot_cycle_t'(LUMA_SAD_CYCLE - 1));
+    pred_gen_step_r  <= 5'(i_slot_cycle - slot_cycle_t'(PRED_GEN_CYCLE - 1));
+    chroma_gen_row_r <= 3'(i_slot_cycle - slot_cycle_t'(CHROMA_GEN_CYCLE - 1));
   end
 
   // Request source rows
@@ -270,6 +280,10 @@ module pv_intra
       gen_chroma = pred_gen_step_r >= 5'd16;
       gen_mode   = gen_chroma ? chroma_mode_r : luma_mode_r;
       gen_row    = gen_chroma ? {1'b0, pred_gen_step_r[2:0]} : pred_gen_step_r[3:0];
+    end else if (chroma_gen_r) begin
+      gen_chroma = 1'b1;
+      gen_mode   = chroma_mode_r;
+      gen_row    = {1'b0, chroma_gen_row_r};
     end else if (sad_step_r < 7'd64) begin
       gen_chroma = 1'b0;
       gen_mode   = sad_step_r[5:4];
@@ -527,6 +541,8 @@ module pv_intra
   logic      [4:0] pred_row_r;
   logic            code_valid_r;
   res_mode_e       code_mode_r;
+  logic            chroma_valid_r;
+  logic            chroma_intra_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -537,14 +553,24 @@ module pv_intra
       pred_row_r       <= '0;
       code_valid_r     <= 1'b0;
       code_mode_r      <= RES_NONE;
+      chroma_valid_r   <= 1'b0;
+      chroma_intra_r   <= 1'b0;
     end else begin
       // Skip compensation when S2 left no inter candidate, because its vectors
       // then carry no meaning and need not lie inside the window.
       mc_valid_r <= active_r && i_slot_cycle == slot_cycle_t'(INTRA_MC_CYCLE - 1) && !idr_r
           && inter_r.valid && inter_r.cost != '1;
 
-      pred_stage_r <= pred_gen_r && intra_r;
-      pred_stage_row_r <= pred_gen_r && intra_r ? pred_gen_step_r : '0;
+      // Intra chroma rows of the loop go to rows 24 to 31
+      pred_stage_r <= pred_gen_r && intra_r || chroma_gen_r;
+      pred_stage_row_r <= '0;
+      if (pred_gen_r && intra_r) pred_stage_row_r <= pred_gen_step_r;
+      else if (chroma_gen_r) pred_stage_row_r <= 5'(CHROMA_INTRA_ROW) + 5'(chroma_gen_row_r);
+
+      // Code the chroma of both alternatives in the loop
+      chroma_valid_r <= active_r && (i_slot_cycle == slot_cycle_t'(CHROMA_INTER_CYCLE - 1)
+          || i_slot_cycle == slot_cycle_t'(CHROMA_INTRA_CYCLE - 1));
+      chroma_intra_r <= i_slot_cycle == slot_cycle_t'(CHROMA_INTRA_CYCLE - 1);
       pred_valid_r <= pred_stage_r;
       pred_row_r <= pred_stage_row_r;
 
@@ -577,6 +603,8 @@ module pv_intra
     o_s3_req.loop_beat   = i8_code_beat;
     o_s3_req.loop_src    = i8_code_valid ? i8_code_src : i4_code_src;
     o_s3_req.loop_pred   = i8_code_valid ? i8_code_pred : i4_code_pred;
+    o_s3_req.chroma_valid = chroma_valid_r;
+    o_s3_req.chroma_intra = chroma_intra_r;
     if (code_mode_r == RES_INTRA4) o_s3_req.transform_8x8 = i8_r;
     if (code_mode_r == RES_INTER) begin
       o_s3_req.transform_8x8 =
@@ -633,6 +661,17 @@ module pv_intra
   a_generator_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(pred_gen_r && sad_issue_r) && !(i4_gen_valid && (pred_gen_r || sad_issue_r)));
+
+  // Intra chroma rows take the generator in the free Intra 8x8 windows
+  a_generator_free_chroma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chroma_gen_r |-> !i4_gen_valid && !i8_gen_valid && !pred_gen_r && !sad_issue_r);
+
+  // The chroma requests follow the chroma mode choice and the intra rows
+  a_chroma_request_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s3_req.chroma_valid |-> i_slot_cycle == slot_cycle_t'(CHROMA_INTER_CYCLE)
+        || i_slot_cycle == slot_cycle_t'(CHROMA_INTRA_CYCLE));
 
   // The two loops never send to pv_xfm in the same cycle
   a_loop_requests_alone :

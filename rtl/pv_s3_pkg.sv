@@ -27,7 +27,9 @@ package pv_s3_pkg;
   // luma 4x4 block and the reference of every 8x8 quadrant, both in raster
   // order. Chroma prediction rows carry Cb in pix[7:0] and Cr in pix[15:8].
   // The loop fields carry a 4x4 block in raster order, or rows 2b and 2b+1
-  // of an 8x8 block in beat b.
+  // of an 8x8 block in beat b. A chroma request codes the chroma of one
+  // alternative (intra or inter) in the loop. Intra chroma prediction rows
+  // go to rows 24 to 31 through the prediction row fields.
   typedef struct packed {
     logic mc_valid;
     logic [3:0] mc_ref;
@@ -43,6 +45,8 @@ package pv_s3_pkg;
     logic [1:0] loop_beat;
     logic [15:0][PIX_W-1:0] loop_src;
     logic [15:0][PIX_W-1:0] loop_pred;
+    logic chroma_valid;
+    logic chroma_intra;
   } pv_s3_req_t;
 
   // Reconstruction rows and the residual summary from pv_xfm to pv_intra.
@@ -138,6 +142,19 @@ package pv_s3_pkg;
   // come. The 8x8 pass writes its last level 45 cycles after the request.
   localparam int unsigned XFM_CODE_CYCLES = 106;
   localparam int unsigned XFM_CODE_LATEST = LEVEL_LAST_CYCLE - 45;
+
+  // Chroma of both alternatives in the Intra 4x4 loop. Each request sits at
+  // the same step of a loop period, where its blocks miss the loop block on
+  // every stage of the 4x4 engine. Intra chroma rows are generated in
+  // period 3, whose Intra 8x8 windows are free.
+  localparam int unsigned CHROMA_LOOP_STEP = 17;
+  localparam int unsigned CHROMA_INTER_CYCLE = I4_START_CYCLE + I4_PERIOD + CHROMA_LOOP_STEP;
+  localparam int unsigned CHROMA_GEN_CYCLE = I4_START_CYCLE + 3 * I4_PERIOD + CHROMA_LOOP_STEP;
+  localparam int unsigned CHROMA_INTRA_CYCLE = I4_START_CYCLE + 4 * I4_PERIOD + CHROMA_LOOP_STEP;
+  localparam int unsigned CHROMA_INTRA_ROW = 24;
+
+  // Cycles from a chroma request to its last reconstructed block
+  localparam int unsigned XFM_CHROMA_CYCLES = 30;
 
   // Tag of a loop block on the 4x4 engine
   localparam logic [4:0] XFM_LOOP_TAG = 5'd31;

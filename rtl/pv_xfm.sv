@@ -29,7 +29,6 @@ module pv_xfm
   // Sequence steps after code_valid
   localparam int unsigned FWD_FIRST = 1;
   localparam int unsigned LUMA_DC_STEP = 27;
-  localparam int unsigned CHROMA_DC_STEP = 28;
   localparam int unsigned CR_DC_STEP = 32;
   localparam int unsigned ZERO_STEP = 33;
   localparam int unsigned INV_READ = 36;
@@ -39,6 +38,15 @@ module pv_xfm
   localparam int unsigned FEED_FIRST = 9;
   localparam int unsigned FEED_GAP = 2;
   localparam int unsigned FEED_SECOND = FEED_FIRST + 2 * BLK8_BEATS + FEED_GAP;
+  // Stored chroma takes the pass steps on which the engine used to give it
+  localparam int unsigned REPLAY_LEVEL_READ = 21;
+  localparam int unsigned REPLAY_DC_STEP = 31;
+  localparam int unsigned REPLAY_RECON_READ = 55;
+  // Steps of a chroma request in the loop
+  localparam int unsigned CHROMA_FWD_FIRST = 1;
+  localparam int unsigned CHROMA_DC_LOOP_STEP = 12;
+  localparam int unsigned CHROMA_INV_READ = 17;
+  localparam int unsigned CHROMA_BLOCKS = 8;
   // The bin counter takes levels up to INTRA_CODE_CYCLE + 47, two cycles
   // after the write is decided on a step
   localparam int unsigned XFM_LEVEL_END_STEP = 46;
@@ -105,6 +113,39 @@ module pv_xfm
     end
   end
 
+  // Chroma sequencer, one alternative per request
+  logic              chroma_running_r;
+  logic              chroma_running_nxt;
+  logic [STEP_W-1:0] chroma_step_r;
+  logic [STEP_W-1:0] chroma_step_nxt;
+  logic              chroma_intra_r;
+
+  always_comb begin
+    chroma_running_nxt = chroma_running_r;
+    chroma_step_nxt    = chroma_step_r;
+    if (i_s3_req.chroma_valid && active_r) begin
+      chroma_running_nxt = 1'b1;
+      chroma_step_nxt    = '0;
+    end else if (chroma_running_r) begin
+      if (chroma_step_r == STEP_W'(XFM_CHROMA_CYCLES - 1)) chroma_running_nxt = 1'b0;
+      chroma_step_nxt = chroma_step_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chroma_running_r <= 1'b0;
+      chroma_step_r    <= '0;
+    end else begin
+      chroma_running_r <= chroma_running_nxt;
+      chroma_step_r    <= chroma_step_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_s3_req.chroma_valid) chroma_intra_r <= i_s3_req.chroma_intra;
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_s3_req.code_valid) begin
       mode_r <= i_s3_req.mode;
@@ -134,16 +175,55 @@ module pv_xfm
   logic [STEP_W-1:0] inv_offset;
   logic [STEP_W-1:0] pcm_offset;
 
+  logic              chroma_fwd_read;
+  logic              chroma_fwd_enter;
+  logic              chroma_inv_read;
+  logic [STEP_W-1:0] chroma_fwd_offset;
+  logic [STEP_W-1:0] chroma_inv_offset;
+  logic [       2:0] chroma_pred_group;
+
+  // Only luma goes through the engine in the pass
   assign fwd_offset = xstep - STEP_W'(FWD_FIRST);
   assign inv_offset = step_r - STEP_W'(INV_READ);
   assign pcm_offset = step_r - STEP_W'(PCM_READ);
-  assign fwd_read = running_r && xstep < STEP_W'(S3_ROWS) && xstep[1:0] == 2'd0;
-  assign fwd_enter = running_r && step_r >= STEP_W'(FWD_FIRST) && fwd_offset < STEP_W'(S3_ROWS);
-  assign fwd_index = fwd_offset[4:0];
-  assign inv_read = running_r && step_r >= STEP_W'(INV_READ) && inv_offset < STEP_W'(S3_ROWS)
-      && !(blk8_r && inv_offset < STEP_W'(16));
-  assign inv_group_read = inv_read && inv_offset[1:0] == 2'd0;
-  assign inv_index = inv_offset[4:0];
+  assign chroma_fwd_offset = chroma_step_r - STEP_W'(CHROMA_FWD_FIRST);
+  assign chroma_inv_offset = chroma_step_r - STEP_W'(CHROMA_INV_READ);
+  assign chroma_fwd_read = chroma_running_r && chroma_step_r < STEP_W'(CHROMA_BLOCKS)
+      && chroma_step_r[1:0] == 2'd0;
+  assign chroma_fwd_enter = chroma_running_r && chroma_step_r >= STEP_W'(CHROMA_FWD_FIRST)
+      && chroma_fwd_offset < STEP_W'(CHROMA_BLOCKS);
+  assign chroma_inv_read = chroma_running_r && chroma_step_r >= STEP_W'(CHROMA_INV_READ)
+      && chroma_inv_offset < STEP_W'(CHROMA_BLOCKS);
+  assign fwd_read = running_r && xstep < STEP_W'(16) && xstep[1:0] == 2'd0 || chroma_fwd_read;
+  assign fwd_enter = running_r && step_r >= STEP_W'(FWD_FIRST) && fwd_offset < STEP_W'(16)
+      || chroma_fwd_enter;
+  assign fwd_index = chroma_running_r ? {2'b10, chroma_fwd_offset[2:0]} : fwd_offset[4:0];
+  assign inv_read = running_r && step_r >= STEP_W'(INV_READ) && inv_offset < STEP_W'(16) && !blk8_r
+      || chroma_inv_read;
+  assign inv_index = chroma_running_r ? {2'b10, chroma_inv_offset[2:0]} : inv_offset[4:0];
+  assign inv_group_read = inv_read && inv_index[1:0] == 2'd0;
+
+  // Inter chroma predicts from rows 16 to 23, intra chroma from rows 24 to 31
+  assign chroma_pred_group = {1'b1, chroma_intra_r, chroma_inv_read ? inv_index[2] : chroma_step_r[2]};
+
+  // Stored chroma of the chosen alternative, read in the pass
+  logic       pass_intra;
+  logic       pass_none;
+  logic       replay_level_read;
+  logic [4:0] replay_level_index;
+  logic       replay_recon_read;
+  logic [2:0] replay_recon_block;
+  logic       replay_dc_valid;
+
+  assign pass_intra = mode_r == RES_INTRA16 || mode_r == RES_INTRA4;
+  assign pass_none = mode_r == RES_NONE;
+  assign replay_level_read = running_r && xstep >= STEP_W'(REPLAY_LEVEL_READ)
+      && xstep < STEP_W'(REPLAY_LEVEL_READ + CHROMA_BLOCKS);
+  assign replay_level_index = {2'b10, 3'(xstep - STEP_W'(REPLAY_LEVEL_READ))};
+  assign replay_recon_read = running_r && step_r >= STEP_W'(REPLAY_RECON_READ)
+      && step_r < STEP_W'(REPLAY_RECON_READ + CHROMA_BLOCKS);
+  assign replay_recon_block = 3'(step_r - STEP_W'(REPLAY_RECON_READ));
+  assign replay_dc_valid = running_r && xstep == STEP_W'(REPLAY_DC_STEP);
   assign pcm_read = running_r && step_r >= STEP_W'(PCM_READ) && pcm_offset < STEP_W'(32);
   assign pcm_entry = pcm_offset[4:0];
 
@@ -202,9 +282,21 @@ module pv_xfm
   assign pcm_row = pcm_entry[4:3] == 2'b11 ? pcm_entry[4:2] - 3'd2 : pcm_entry[4:2];
 
   assign pcm_use = pcm_read;
-  assign src_rd_group = pcm_use ? pcm_row[4:2] : feed_read ? feed_read_group : xstep[4:2];
-  assign pred_rd_en = fwd_read || inv_group_read || feed_read;
-  assign pred_rd_group = inv_group_read ? inv_offset[4:2] : feed_read ? feed_read_group : xstep[4:2];
+  assign pred_rd_en = fwd_read || inv_group_read || feed_read
+      || replay_recon_read && replay_recon_block[1:0] == 2'd0;
+
+  always_comb begin
+    src_rd_group = xstep[4:2];
+    if (pcm_use) src_rd_group = pcm_row[4:2];
+    else if (feed_read) src_rd_group = feed_read_group;
+    else if (chroma_fwd_read) src_rd_group = {2'b10, chroma_step_r[2]};
+
+    pred_rd_group = xstep[4:2];
+    if (chroma_fwd_read || chroma_inv_read) pred_rd_group = chroma_pred_group;
+    else if (inv_group_read) pred_rd_group = inv_offset[4:2];
+    else if (feed_read) pred_rd_group = feed_read_group;
+    else if (replay_recon_read) pred_rd_group = {2'b10, replay_recon_block[2]};
+  end
   assign local_wr_en = i_s3_req.pred_valid || mc_row_valid;
   assign local_wr_row = i_s3_req.pred_valid ? i_s3_req.pred_row : {2'b10, mc_row};
   assign local_wr_pix = i_s3_req.pred_valid ? i_s3_req.pred : mc_pix;
@@ -317,7 +409,10 @@ module pv_xfm
   // DC transforms, fed by the forward transform and the quantizer
   logic signed [15:0][    17:0] luma_dc_coef;
   logic signed [15:0][    17:0] chroma_dc_coef;
+  // The chroma DC levels leave through the store of each alternative
+  /* verilator lint_off UNUSEDSIGNAL */
   levels_t                      chroma_dc_level;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [15:0][DC_W-1:0] luma_dc_scaled;
   logic signed [ 7:0][DC_W-1:0] chroma_dc_scaled;
 
@@ -340,7 +435,7 @@ module pv_xfm
       chroma_dc_step <= 1'b0;
     end else begin
       luma_dc_step   <= running_nxt && step_nxt + chroma_shift == STEP_W'(LUMA_DC_STEP);
-      chroma_dc_step <= running_nxt && step_nxt + chroma_shift == STEP_W'(CHROMA_DC_STEP);
+      chroma_dc_step <= chroma_running_nxt && chroma_step_nxt == STEP_W'(CHROMA_DC_LOOP_STEP);
     end
   end
 
@@ -353,6 +448,10 @@ module pv_xfm
     quant_in_zero      = mode_r == RES_NONE;
     quant_in_deadzone  = mode_r == RES_INTER ? i_cfg.deadzone_inter : i_cfg.deadzone_intra;
     for (int p = 0; p < 16; p++) quant_in_coef[p] = 18'($signed(fdct_coef[p]));
+    if (chroma_running_r) begin
+      quant_in_zero     = 1'b0;
+      quant_in_deadzone = chroma_intra_r ? i_cfg.deadzone_intra : i_cfg.deadzone_inter;
+    end
     if (fdct_loop) begin
       quant_in_chroma    = 1'b0;
       quant_in_skip_pos0 = 1'b0;
@@ -399,25 +498,43 @@ module pv_xfm
       .o_level    (quant_level)
   );
 
-  // Loop levels go straight to the inverse path and nowhere else
-  assign quant_loop  = quant_out_valid && quant_tag == XFM_LOOP_TAG;
-  assign quant_valid = quant_out_valid && !quant_loop;
+  // Loop levels go straight to the inverse path and nowhere else. Chroma
+  // levels of the loop are kept for the pass.
+  logic quant_chroma;
 
-  // Keep levels for the inverse pass
+  assign quant_loop   = quant_out_valid && quant_tag == XFM_LOOP_TAG;
+  assign quant_chroma = quant_out_valid && !quant_loop && chroma_running_r;
+  assign quant_valid  = quant_out_valid && !quant_loop && !chroma_running_r;
+
+  // Keep levels for the inverse path, intra chroma in the upper half
+  logic    level_store_intra;
+  logic    level_read_intra;
   levels_t inv_level;
+
+  assign level_store_intra = chroma_running_r && chroma_intra_r;
+  assign level_read_intra = replay_level_read ? pass_intra : level_store_intra;
 
   pv_ram_1r1w #(
       .WIDTH(LEVEL_ROW_BITS),
-      .DEPTH(32)
+      .DEPTH(64)
   ) u_levels (
       .i_clk    (i_clk),
-      .i_wr_en  (quant_valid && quant_tag != 5'd16 && quant_tag != 5'd17),
-      .i_wr_addr(quant_tag),
+      .i_wr_en  ((quant_valid || quant_chroma) && quant_tag != 5'd16 && quant_tag != 5'd17),
+      .i_wr_addr({level_store_intra, quant_tag}),
       .i_wr_data(quant_level),
-      .i_rd_en  (inv_read),
-      .i_rd_addr(block_tag(inv_index)),
+      .i_rd_en  (inv_read || replay_level_read),
+      .i_rd_addr({level_read_intra, block_tag(replay_level_read ? replay_level_index : inv_index)}),
       .o_rd_data(inv_level)
   );
+
+  // Keep the chroma DC levels of both alternatives
+  logic signed [1:0][7:0][LEVEL_W-1:0] chroma_dc_store_r;
+
+  always_ff @(posedge i_clk) begin
+    if (quant_chroma && quant_tag == 5'd17) begin
+      for (int p = 0; p < 8; p++) chroma_dc_store_r[chroma_intra_r][p] <= quant_level[p];
+    end
+  end
 
   pv_xfm_dc #(
       .DC_W(DC_W)
@@ -427,7 +544,7 @@ module pv_xfm
       .i_fdct_valid      (fdct_valid),
       .i_fdct_tag        (fdct_tag),
       .i_fdct_dc         (fdct_coef[0]),
-      .i_quant_valid     (quant_valid),
+      .i_quant_valid     (quant_valid || quant_chroma),
       .i_quant_tag       (quant_tag),
       .i_quant_level     (quant_level),
       .i_luma_rem        (luma_rem_r),
@@ -482,7 +599,82 @@ module pv_xfm
   );
 
   assign recon_loop  = recon_out_valid && recon_index == XFM_LOOP_TAG;
-  assign recon_valid = recon_out_valid && !recon_loop;
+  assign recon_valid = recon_out_valid && !recon_loop && !chroma_running_r;
+
+  // Keep the chroma reconstruction of both alternatives
+  logic                   recon_chroma;
+  logic [15:0][PIX_W-1:0] recon_stored;
+
+  assign recon_chroma = recon_out_valid && !recon_loop && chroma_running_r;
+
+  pv_ram_1r1w #(
+      .WIDTH(16 * PIX_W),
+      .DEPTH(2 * CHROMA_BLOCKS)
+  ) u_chroma_recon (
+      .i_clk    (i_clk),
+      .i_wr_en  (recon_chroma),
+      .i_wr_addr({chroma_intra_r, recon_index[2:0]}),
+      .i_wr_data(recon_block),
+      .i_rd_en  (replay_recon_read),
+      .i_rd_addr({pass_intra, replay_recon_block}),
+      .o_rd_data(recon_stored)
+  );
+
+  // Replay the stored chroma into the pass, with zero levels and the
+  // compensated prediction for a macroblock without residual
+  logic                replay_level_valid_r;
+  logic [4:0]          replay_level_tag_r;
+  logic                replay_recon_valid_r;
+  logic [4:0]          replay_recon_index_r;
+  levels_t             replay_dc;
+  logic                level_valid;
+  logic [4:0]          level_tag;
+  levels_t             level_data;
+  logic                block_valid;
+  logic [4:0]          block_index;
+  logic [15:0][PIX_W-1:0] block_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_level_valid_r <= 1'b0;
+      replay_recon_valid_r <= 1'b0;
+    end else begin
+      replay_level_valid_r <= replay_level_read;
+      replay_recon_valid_r <= replay_recon_read;
+    end
+    replay_level_tag_r   <= block_tag(replay_level_index);
+    replay_recon_index_r <= {2'b10, replay_recon_block};
+  end
+
+  always_comb begin
+    replay_dc = '0;
+    if (!pass_none) begin
+      for (int p = 0; p < 8; p++) replay_dc[p] = chroma_dc_store_r[pass_intra][p];
+    end
+  end
+
+  always_comb begin
+    level_valid = quant_valid || replay_level_valid_r || replay_dc_valid;
+    level_tag   = quant_tag;
+    level_data  = quant_level;
+    if (!quant_valid && replay_level_valid_r) begin
+      level_tag  = replay_level_tag_r;
+      level_data = pass_none ? '0 : inv_level;
+    end else if (!quant_valid && replay_dc_valid) begin
+      level_tag  = 5'd17;
+      level_data = replay_dc;
+    end
+  end
+
+  assign block_valid = recon_valid || replay_recon_valid_r;
+  assign block_index = recon_valid ? recon_index : replay_recon_index_r;
+
+  always_comb begin
+    block_data = recon_block;
+    if (!recon_valid) begin
+      block_data = pass_none ? block_of(pred_rows, replay_recon_index_r[1:0]) : recon_stored;
+    end
+  end
 
   // 8x8 engine, shared with the Intra 8x8 loop
   logic [9:0] blk8_deadzone;
@@ -544,9 +736,9 @@ module pv_xfm
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_clear      (i_s3_req.code_valid),
-      .i_quant_valid(quant_valid || blk8_level_valid),
-      .i_quant_tag  (blk8_level_valid ? {1'b0, blk8_level_blk} : quant_tag),
-      .i_quant_level(blk8_level_valid ? blk8_level : quant_level),
+      .i_quant_valid(level_valid || blk8_level_valid),
+      .i_quant_tag  (blk8_level_valid ? {1'b0, blk8_level_blk} : level_tag),
+      .i_quant_level(blk8_level_valid ? blk8_level : level_data),
       .i_intra16    (mode_r == RES_INTRA16),
       .i_blk8       (blk8_r),
       .o_bound      (bound),
@@ -583,13 +775,13 @@ module pv_xfm
       o_coef_wr <= '0;
     end else begin
       o_coef_wr <= '0;
-      if (quant_valid) begin
+      if (level_valid) begin
         o_coef_wr.valid <= 1'b1;
-        o_coef_wr.blk   <= quant_tag;
-        if (quant_tag == 5'd17) begin
-          for (int k = 0; k < 4; k++) o_coef_wr.level[k] <= 16'($signed(quant_level[k]));
+        o_coef_wr.blk   <= level_tag;
+        if (level_tag == 5'd17) begin
+          for (int k = 0; k < 4; k++) o_coef_wr.level[k] <= 16'($signed(level_data[k]));
         end else begin
-          o_coef_wr.level <= zigzag_levels(quant_level);
+          o_coef_wr.level <= zigzag_levels(level_data);
         end
       end else if (blk8_level_valid) begin
         o_coef_wr.valid <= 1'b1;
@@ -598,7 +790,7 @@ module pv_xfm
       end else if (running_r && xstep == STEP_W'(CR_DC_STEP)) begin
         o_coef_wr.valid <= 1'b1;
         o_coef_wr.blk   <= 5'd18;
-        for (int k = 0; k < 4; k++) o_coef_wr.level[k] <= 16'($signed(chroma_dc_level[4+k]));
+        for (int k = 0; k < 4; k++) o_coef_wr.level[k] <= 16'($signed(replay_dc[4+k]));
       end else if (running_r && xstep >= STEP_W'(ZERO_STEP) && xstep < STEP_W'(ZERO_STEP + 5)) begin
         o_coef_wr.valid <= 1'b1;
         o_coef_wr.blk   <= 5'(27 + 32'(xstep - STEP_W'(ZERO_STEP)));
@@ -620,9 +812,9 @@ module pv_xfm
   pv_xfm_recon u_recon (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_block_valid(recon_valid),
-      .i_block_index(recon_index),
-      .i_block      (recon_block),
+      .i_block_valid(block_valid),
+      .i_block_index(block_index),
+      .i_block      (block_data),
       .i_blk8_valid (blk8_row_valid),
       .i_blk8_row   (blk8_row),
       .i_blk8_pix   (blk8_row_pix),
@@ -676,7 +868,7 @@ module pv_xfm
   // A level is written one cycle after it leaves its engine
   a_levels_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    quant_valid || blk8_level_valid |-> i_slot_cycle < slot_cycle_t'(LEVEL_LAST_CYCLE));
+    level_valid || blk8_level_valid |-> i_slot_cycle < slot_cycle_t'(LEVEL_LAST_CYCLE));
 
   // Prediction rows and chroma compensation never meet on the local store
   a_local_single_writer :
@@ -694,7 +886,7 @@ module pv_xfm
   // The 8x8 path shares the coefficient and reconstruction writes with no other source
   a_blk8_level_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    blk8_level_valid |-> !quant_valid && !(running_r && xstep >= STEP_W'(CR_DC_STEP)
+    blk8_level_valid |-> !level_valid && !(running_r && xstep >= STEP_W'(CR_DC_STEP)
         && xstep < STEP_W'(ZERO_STEP + 5)));
 
   a_blk8_rows_alone :
@@ -737,6 +929,37 @@ module pv_xfm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     loop4_enter || loop8_enter |-> i_slot_cycle >= slot_cycle_t'(I4_START_CYCLE)
         && i_slot_cycle < slot_cycle_t'(INTRA_PRED_CYCLE));
+
+  // Chroma requests come between passes, one at a time, and inter chroma
+  // finds its compensated rows in place
+  a_chroma_outside_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s3_req.chroma_valid |-> !chroma_running_r && !running_r && !i_s3_req.code_valid);
+
+  a_pass_outside_chroma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chroma_running_r |-> !running_r && !i_s3_req.code_valid);
+
+  a_chroma_after_mc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s3_req.chroma_valid && !i_s3_req.chroma_intra |-> !mc_busy);
+
+  // Chroma blocks and loop blocks never meet on a stage of the 4x4 engine
+  a_fdct_one_client :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fwd_enter && loop4_enter));
+
+  a_quant_one_client :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !((luma_dc_step || chroma_dc_step) && fdct_out_valid) && !(luma_dc_step && chroma_dc_step));
+
+  a_inv_one_client :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(inv_enter && quant_loop));
+
+  // Replayed chroma takes only steps that the engine leaves free
+  a_replay_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(quant_valid && (replay_level_valid_r || replay_dc_valid)) && !(replay_level_read && inv_read)
+        && !(recon_valid && replay_recon_valid_r));
 
   // Coefficient and reconstruction writes stay inside the layouts
   a_recon_row :

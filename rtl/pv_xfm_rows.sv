@@ -111,7 +111,8 @@ module pv_xfm_rows
     );
   end
 
-  // Intra and chroma prediction of this slot
+  // Intra and chroma prediction of this slot, intra chroma of the loop in
+  // rows 24 to 31
   row_t [3:0] local_rows;
   logic       use_fme_r;
 
@@ -145,10 +146,6 @@ module pv_xfm_rows
 
   a_fetch_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fetch |-> !o_fetch_busy);
-
-  a_local_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_local_wr_en |-> i_local_wr_row < 5'(S3_ROWS));
 `endif
 
 endmodule

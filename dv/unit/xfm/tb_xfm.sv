@@ -20,8 +20,11 @@ module tb_xfm;
   localparam int BUBBLE_EVERY = 9;
   localparam int NUM_SLOTS = NUM_CASES + NUM_CASES / (BUBBLE_EVERY - 1) + 4;
   localparam int MC_CYCLE = INTRA_MC_CYCLE;
-  // Drive the rows and the code request earlier than pv_intra does, to fit the
-  // short slot. pv_xfm times its work from the request alone.
+  // Drive the rows and the requests earlier than pv_intra does, to fit the
+  // short slot. pv_xfm times its work from the requests alone.
+  localparam int CHROMA_ROW_CYCLE = 60;
+  localparam int CHROMA_INTER_REQUEST = 72;
+  localparam int CHROMA_INTRA_REQUEST = 104;
   localparam int PRED_CYCLE = 110;
   localparam int CODE_CYCLE = 140;
   localparam int FME_CYCLE = 260;
@@ -122,6 +125,19 @@ module tb_xfm;
           s3_req.mc_mv[b].x = MV_W'(word(cur, MV_BASE + 2 * b));
           s3_req.mc_mv[b].y = MV_W'(word(cur, MV_BASE + 2 * b + 1));
         end
+      end
+      // Intra chroma rows for the loop, as pv_intra sends them
+      if (cyc_r >= CHROMA_ROW_CYCLE && cyc_r < CHROMA_ROW_CYCLE + 8
+          && (mode == RES_INTRA16 || mode == RES_INTRA4)) begin
+        s3_req.pred_valid = 1'b1;
+        s3_req.pred_row   = 5'(CHROMA_INTRA_ROW + cyc_r - CHROMA_ROW_CYCLE);
+        for (int j = 0; j < 16; j++) begin
+          s3_req.pred[j] = 8'(word(cur, INTRA_BASE + 16 * (16 + cyc_r - CHROMA_ROW_CYCLE) + j));
+        end
+      end
+      if (cyc_r == CHROMA_INTER_REQUEST || cyc_r == CHROMA_INTRA_REQUEST) begin
+        s3_req.chroma_valid = 1'b1;
+        s3_req.chroma_intra = cyc_r == CHROMA_INTRA_REQUEST;
       end
       if (cyc_r >= PRED_CYCLE && cyc_r < PRED_CYCLE + 24 && (mode == RES_INTRA16 || mode == RES_INTRA4))
       begin
