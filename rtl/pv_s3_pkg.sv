@@ -139,9 +139,9 @@ package pv_s3_pkg;
   localparam int unsigned LEVEL_LAST_CYCLE = INTRA_CODE_CYCLE + 47;
 
   // Cycles from code_valid to the summary, and the last cycle code_valid may
-  // come. The 8x8 pass writes its last level 45 cycles after the request.
-  localparam int unsigned XFM_CODE_CYCLES = 106;
-  localparam int unsigned XFM_CODE_LATEST = LEVEL_LAST_CYCLE - 45;
+  // come. The 8x8 pass writes its last level 39 cycles after the request.
+  localparam int unsigned XFM_CODE_CYCLES = 93;
+  localparam int unsigned XFM_CODE_LATEST = LEVEL_LAST_CYCLE - 39;
 
   // Chroma of both alternatives in the Intra 4x4 loop. Each request sits at
   // the same step of a loop period, where its blocks miss the loop block on

@@ -28,20 +28,21 @@ module pv_xfm
 
   // Sequence steps after code_valid
   localparam int unsigned FWD_FIRST = 1;
-  localparam int unsigned LUMA_DC_STEP = 27;
-  localparam int unsigned CR_DC_STEP = 32;
-  localparam int unsigned ZERO_STEP = 33;
-  localparam int unsigned INV_READ = 36;
-  localparam int unsigned PCM_READ = 70;
+  localparam int unsigned LUMA_DC_STEP = 20;
+  localparam int unsigned REPLAY_LEVEL_READ = 23;
+  localparam int unsigned REPLAY_DC_STEP = 32;
+  localparam int unsigned CR_DC_STEP = 33;
+  localparam int unsigned ZERO_STEP = 34;
+  localparam int unsigned INV_READ = 25;
+  localparam int unsigned REPLAY_RECON_READ = 45;
+  // The first coefficient write of the I_PCM fill lands at cycle
+  // ESCAPE_COST_CYCLE, after the bin counter has closed its level window
+  localparam int unsigned PCM_READ = 57;
   localparam int unsigned SUM_STEP = XFM_CODE_CYCLES - 1;
-  localparam int unsigned CHROMA_FIRST_SHIFT = 16;
-  localparam int unsigned FEED_FIRST = 9;
+  localparam int unsigned BLK8_SHIFT = 19;
+  localparam int unsigned FEED_FIRST = 3;
   localparam int unsigned FEED_GAP = 2;
   localparam int unsigned FEED_SECOND = FEED_FIRST + 2 * BLK8_BEATS + FEED_GAP;
-  // Stored chroma takes the pass steps on which the engine used to give it
-  localparam int unsigned REPLAY_LEVEL_READ = 21;
-  localparam int unsigned REPLAY_DC_STEP = 31;
-  localparam int unsigned REPLAY_RECON_READ = 55;
   // Steps of a chroma request in the loop
   localparam int unsigned CHROMA_FWD_FIRST = 1;
   localparam int unsigned CHROMA_DC_LOOP_STEP = 12;
@@ -153,12 +154,12 @@ module pv_xfm
     end
   end
 
-  // With the 8x8 transform, chroma runs first on the steps of the 4x4 path
-  // shifted by 16, and the luma blocks go through the 8x8 engine after it
+  // With the 8x8 transform, the stored chroma and the DC entries take the
+  // steps of the 4x4 path moved 19 earlier, ahead of the 8x8 levels
   logic [STEP_W-1:0] chroma_shift;
   logic [STEP_W-1:0] xstep;
 
-  assign chroma_shift = blk8_r ? STEP_W'(CHROMA_FIRST_SHIFT) : '0;
+  assign chroma_shift = blk8_r ? STEP_W'(BLK8_SHIFT) : '0;
   assign xstep = step_r + chroma_shift;
 
   // Step decode
@@ -178,6 +179,7 @@ module pv_xfm
   logic              chroma_fwd_read;
   logic              chroma_fwd_enter;
   logic              chroma_inv_read;
+  logic              luma_inv_read;
   logic [STEP_W-1:0] chroma_fwd_offset;
   logic [STEP_W-1:0] chroma_inv_offset;
   logic [       2:0] chroma_pred_group;
@@ -198,8 +200,9 @@ module pv_xfm
   assign fwd_enter = running_r && step_r >= STEP_W'(FWD_FIRST) && fwd_offset < STEP_W'(16)
       || chroma_fwd_enter;
   assign fwd_index = chroma_running_r ? {2'b10, chroma_fwd_offset[2:0]} : fwd_offset[4:0];
-  assign inv_read = running_r && step_r >= STEP_W'(INV_READ) && inv_offset < STEP_W'(16) && !blk8_r
-      || chroma_inv_read;
+  assign luma_inv_read = running_r && step_r >= STEP_W'(INV_READ) && inv_offset < STEP_W'(16)
+      && !blk8_r;
+  assign inv_read = luma_inv_read || chroma_inv_read;
   assign inv_index = chroma_running_r ? {2'b10, chroma_inv_offset[2:0]} : inv_offset[4:0];
   assign inv_group_read = inv_read && inv_index[1:0] == 2'd0;
 
@@ -506,26 +509,47 @@ module pv_xfm
   assign quant_chroma = quant_out_valid && !quant_loop && chroma_running_r;
   assign quant_valid  = quant_out_valid && !quant_loop && !chroma_running_r;
 
-  // Keep levels for the inverse path, intra chroma in the upper half
-  logic    level_store_intra;
-  logic    level_read_intra;
-  levels_t inv_level;
-
-  assign level_store_intra = chroma_running_r && chroma_intra_r;
-  assign level_read_intra = replay_level_read ? pass_intra : level_store_intra;
+  // Keep luma levels for the inverse pass
+  levels_t luma_level;
 
   pv_ram_1r1w #(
       .WIDTH(LEVEL_ROW_BITS),
-      .DEPTH(64)
+      .DEPTH(32)
   ) u_levels (
       .i_clk    (i_clk),
-      .i_wr_en  ((quant_valid || quant_chroma) && quant_tag != 5'd16 && quant_tag != 5'd17),
-      .i_wr_addr({level_store_intra, quant_tag}),
+      .i_wr_en  (quant_valid && quant_tag < 5'd16),
+      .i_wr_addr(quant_tag),
       .i_wr_data(quant_level),
-      .i_rd_en  (inv_read || replay_level_read),
-      .i_rd_addr({level_read_intra, block_tag(replay_level_read ? replay_level_index : inv_index)}),
-      .o_rd_data(inv_level)
+      .i_rd_en  (luma_inv_read),
+      .i_rd_addr(block_tag(inv_index)),
+      .o_rd_data(luma_level)
   );
+
+  // Keep chroma AC levels of both alternatives, intra in the upper half
+  logic    [3:0] chroma_wr_entry;
+  logic    [3:0] chroma_rd_entry;
+  logic    [4:0] chroma_rd_tag;
+  levels_t       chroma_level;
+  levels_t       inv_level;
+
+  assign chroma_wr_entry = {chroma_intra_r, 3'(quant_tag - 5'd19)};
+  assign chroma_rd_tag = block_tag(replay_level_read ? replay_level_index : inv_index);
+  assign chroma_rd_entry = {replay_level_read ? pass_intra : chroma_intra_r, 3'(chroma_rd_tag - 5'd19)};
+
+  pv_ram_1r1w #(
+      .WIDTH(LEVEL_ROW_BITS),
+      .DEPTH(2 * CHROMA_BLOCKS)
+  ) u_chroma_levels (
+      .i_clk    (i_clk),
+      .i_wr_en  (quant_chroma && quant_tag >= 5'd19),
+      .i_wr_addr(chroma_wr_entry),
+      .i_wr_data(quant_level),
+      .i_rd_en  (chroma_inv_read || replay_level_read),
+      .i_rd_addr(chroma_rd_entry),
+      .o_rd_data(chroma_level)
+  );
+
+  assign inv_level = chroma_running_r ? chroma_level : luma_level;
 
   // Keep the chroma DC levels of both alternatives
   logic signed [1:0][7:0][LEVEL_W-1:0] chroma_dc_store_r;
@@ -659,7 +683,7 @@ module pv_xfm
     level_data  = quant_level;
     if (!quant_valid && replay_level_valid_r) begin
       level_tag  = replay_level_tag_r;
-      level_data = pass_none ? '0 : inv_level;
+      level_data = pass_none ? '0 : chroma_level;
     end else if (!quant_valid && replay_dc_valid) begin
       level_tag  = 5'd17;
       level_data = replay_dc;
@@ -958,7 +982,7 @@ module pv_xfm
   // Replayed chroma takes only steps that the engine leaves free
   a_replay_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(quant_valid && (replay_level_valid_r || replay_dc_valid)) && !(replay_level_read && inv_read)
+    !(quant_valid && (replay_level_valid_r || replay_dc_valid)) && !(replay_level_read && chroma_inv_read)
         && !(recon_valid && replay_recon_valid_r));
 
   // Coefficient and reconstruction writes stay inside the layouts

@@ -92,8 +92,8 @@ module pv_xfm_dc
   assign cr_dc_hadamard   = hadamard2x2(cr_dc_wide);
 
   // Register the DC transforms ahead of the quantizer. The last luma DC lands
-  // at step 18 and the last chroma DC at step 26, so both are settled a cycle
-  // before their DC step.
+  // at pass step 18 for the DC step at 20, and the last chroma DC at step 10
+  // of a chroma request for the DC step at 12, so neither has a cycle to spare.
   logic signed [15:0][17:0] luma_dc_coef_r;
   logic signed [15:0][17:0] chroma_dc_coef_r;
 

@@ -31,10 +31,10 @@ module tb_xfm;
   localparam int WATCHDOG = (NUM_SLOTS + 4) * SLOT;
   localparam int CWIN_READS = 48;
   localparam int CWIN_FIRST = MC_CYCLE + 3;
-  // Luma rows of the 8x8 pass leave at cycles 617 and 627 of the S3 schedule, 37 and 47
+  // Luma rows of the 8x8 pass leave at cycles 611 and 621 of the S3 schedule, 31 and 41
   // cycles after the code request at 580
-  localparam int BLK8_ROWS_FIRST = 37;
-  localparam int BLK8_ROWS_SECOND = 47;
+  localparam int BLK8_ROWS_FIRST = 31;
+  localparam int BLK8_ROWS_SECOND = 41;
 
   logic clk = 1'b0;
   logic rst_n;
