@@ -233,8 +233,8 @@ module pv_intra
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sad_issue_r <= 1'b0;
-      pred_gen_r  <= 1'b0;
+      sad_issue_r  <= 1'b0;
+      pred_gen_r   <= 1'b0;
       chroma_gen_r <= 1'b0;
     end else begin
       sad_issue_r <= active_r && i_slot_cycle >= slot_cycle_t'(LUMA_SAD_CYCLE - 1)
@@ -596,13 +596,13 @@ module pv_intra
       o_s3_req.pred = i4_r && !pred_row_r[4] ? i4_pred_rows[pred_row_r[3:0]] : gen_pred;
       if (i8_r && !pred_row_r[4]) o_s3_req.pred = i8_pred_rows[pred_row_r[3:0]];
     end
-    o_s3_req.code_valid  = code_valid_r;
-    o_s3_req.mode        = code_mode_r;
-    o_s3_req.loop4_valid = i4_code_valid;
-    o_s3_req.loop8_valid = i8_code_valid;
-    o_s3_req.loop_beat   = i8_code_beat;
-    o_s3_req.loop_src    = i8_code_valid ? i8_code_src : i4_code_src;
-    o_s3_req.loop_pred   = i8_code_valid ? i8_code_pred : i4_code_pred;
+    o_s3_req.code_valid   = code_valid_r;
+    o_s3_req.mode         = code_mode_r;
+    o_s3_req.loop4_valid  = i4_code_valid;
+    o_s3_req.loop8_valid  = i8_code_valid;
+    o_s3_req.loop_beat    = i8_code_beat;
+    o_s3_req.loop_src     = i8_code_valid ? i8_code_src : i4_code_src;
+    o_s3_req.loop_pred    = i8_code_valid ? i8_code_pred : i4_code_pred;
     o_s3_req.chroma_valid = chroma_valid_r;
     o_s3_req.chroma_intra = chroma_intra_r;
     if (code_mode_r == RES_INTRA4) o_s3_req.transform_8x8 = i8_r;

@@ -47,7 +47,7 @@ module pv_intra_rec
     output pv_recon_wr_t               o_pcm_recon_wr
 );
 
-  localparam int unsigned PCM_ESCAPE_CYCLE = INTRA_CODE_CYCLE + 74;
+  localparam int unsigned PCM_ESCAPE_CYCLE = INTRA_CODE_CYCLE + 68;
 
   // Stop elaboration if the escape no longer fits
   if (ESCAPE_COST_CYCLE <= INTRA_CODE_CYCLE || PCM_ESCAPE_CYCLE <= ESCAPE_DECIDE_CYCLE

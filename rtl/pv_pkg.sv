@@ -521,7 +521,7 @@ package pv_pkg;
   localparam int unsigned SLICE_START_CYCLES = 64;
   localparam int unsigned IDR_START_CYCLES = 32;
   localparam int unsigned PCM_SAMPLE_CYCLES = 400;
-  localparam int unsigned ESCAPE_COST_CYCLE = 640;
+  localparam int unsigned ESCAPE_COST_CYCLE = 634;
   localparam int unsigned ESCAPE_DECIDE_CYCLE = ESCAPE_COST_CYCLE + 2;
 
   typedef logic [CODER_CYCLES_W-1:0] coder_cycles_t;

@@ -133,10 +133,10 @@ package pv_s3_pkg;
   localparam int unsigned INTRA_MC_CYCLE = 2;
   localparam int unsigned INTRA_PRED_CYCLE = I4_END_CYCLE + 8;
   localparam int unsigned INTRA_CODE_CYCLE = INTRA_PRED_CYCLE + 30;
-  localparam int unsigned INTRA_RECORD_CYCLE = INTRA_CODE_CYCLE + 110;
+  localparam int unsigned INTRA_RECORD_CYCLE = INTRA_CODE_CYCLE + 104;
 
   // Last cycle in which the bin counter takes a level
-  localparam int unsigned LEVEL_LAST_CYCLE = INTRA_CODE_CYCLE + 47;
+  localparam int unsigned LEVEL_LAST_CYCLE = INTRA_CODE_CYCLE + 41;
 
   // Cycles from code_valid to the summary, and the last cycle code_valid may
   // come. The 8x8 pass writes its last level 39 cycles after the request.

@@ -46,6 +46,7 @@ rtl/pv_xfm_mc.sv
 rtl/pv_xfm_dc.sv
 rtl/pv_xfm_sum.sv
 rtl/pv_xfm_rows.sv
+rtl/pv_xfm_chroma.sv
 rtl/pv_xfm.sv
 rtl/pv_cabac_tables_pkg.sv
 rtl/pv_cabac_pkg.sv

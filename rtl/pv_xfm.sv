@@ -35,8 +35,8 @@ module pv_xfm
   localparam int unsigned ZERO_STEP = 34;
   localparam int unsigned INV_READ = 25;
   localparam int unsigned REPLAY_RECON_READ = 45;
-  // The first coefficient write of the I_PCM fill lands at cycle
-  // ESCAPE_COST_CYCLE, after the bin counter has closed its level window
+  // The I_PCM fill follows the last chroma row, and its first coefficient
+  // write lands after the bin counter has closed its level window
   localparam int unsigned PCM_READ = 57;
   localparam int unsigned SUM_STEP = XFM_CODE_CYCLES - 1;
   localparam int unsigned BLK8_SHIFT = 19;
@@ -48,9 +48,9 @@ module pv_xfm
   localparam int unsigned CHROMA_DC_LOOP_STEP = 12;
   localparam int unsigned CHROMA_INV_READ = 17;
   localparam int unsigned CHROMA_BLOCKS = 8;
-  // The bin counter takes levels up to INTRA_CODE_CYCLE + 47, two cycles
+  // The bin counter takes levels up to INTRA_CODE_CYCLE + 41, two cycles
   // after the write is decided on a step
-  localparam int unsigned XFM_LEVEL_END_STEP = 46;
+  localparam int unsigned XFM_LEVEL_END_STEP = 40;
   localparam int unsigned STEP_W = 8;
   localparam int unsigned DC_W = 28;
   localparam int unsigned LEVEL_ROW_BITS = 16 * LEVEL_W;
@@ -156,11 +156,11 @@ module pv_xfm
 
   // With the 8x8 transform, the stored chroma and the DC entries take the
   // steps of the 4x4 path moved 19 earlier, ahead of the 8x8 levels
-  logic [STEP_W-1:0] chroma_shift;
+  logic [STEP_W-1:0] blk8_shift;
   logic [STEP_W-1:0] xstep;
 
-  assign chroma_shift = blk8_r ? STEP_W'(BLK8_SHIFT) : '0;
-  assign xstep = step_r + chroma_shift;
+  assign blk8_shift = blk8_r ? STEP_W'(BLK8_SHIFT) : '0;
+  assign xstep = step_r + blk8_shift;
 
   // Step decode
   logic              fwd_read;
@@ -207,7 +207,9 @@ module pv_xfm
   assign inv_group_read = inv_read && inv_index[1:0] == 2'd0;
 
   // Inter chroma predicts from rows 16 to 23, intra chroma from rows 24 to 31
-  assign chroma_pred_group = {1'b1, chroma_intra_r, chroma_inv_read ? inv_index[2] : chroma_step_r[2]};
+  assign chroma_pred_group = {
+    1'b1, chroma_intra_r, chroma_inv_read ? inv_index[2] : chroma_step_r[2]
+  };
 
   // Stored chroma of the chosen alternative, read in the pass
   logic       pass_intra;
@@ -300,7 +302,7 @@ module pv_xfm
     else if (feed_read) pred_rd_group = feed_read_group;
     else if (replay_recon_read) pred_rd_group = {2'b10, replay_recon_block[2]};
   end
-  assign local_wr_en = i_s3_req.pred_valid || mc_row_valid;
+  assign local_wr_en  = i_s3_req.pred_valid || mc_row_valid;
   assign local_wr_row = i_s3_req.pred_valid ? i_s3_req.pred_row : {2'b10, mc_row};
   assign local_wr_pix = i_s3_req.pred_valid ? i_s3_req.pred : mc_pix;
 
@@ -437,7 +439,7 @@ module pv_xfm
       luma_dc_step   <= 1'b0;
       chroma_dc_step <= 1'b0;
     end else begin
-      luma_dc_step   <= running_nxt && step_nxt + chroma_shift == STEP_W'(LUMA_DC_STEP);
+      luma_dc_step   <= running_nxt && step_nxt + blk8_shift == STEP_W'(LUMA_DC_STEP);
       chroma_dc_step <= chroma_running_nxt && chroma_step_nxt == STEP_W'(CHROMA_DC_LOOP_STEP);
     end
   end
@@ -511,6 +513,8 @@ module pv_xfm
 
   // Keep luma levels for the inverse pass
   levels_t luma_level;
+  levels_t chroma_level;
+  levels_t inv_level;
 
   pv_ram_1r1w #(
       .WIDTH(LEVEL_ROW_BITS),
@@ -525,40 +529,7 @@ module pv_xfm
       .o_rd_data(luma_level)
   );
 
-  // Keep chroma AC levels of both alternatives, intra in the upper half
-  logic    [3:0] chroma_wr_entry;
-  logic    [3:0] chroma_rd_entry;
-  logic    [4:0] chroma_rd_tag;
-  levels_t       chroma_level;
-  levels_t       inv_level;
-
-  assign chroma_wr_entry = {chroma_intra_r, 3'(quant_tag - 5'd19)};
-  assign chroma_rd_tag = block_tag(replay_level_read ? replay_level_index : inv_index);
-  assign chroma_rd_entry = {replay_level_read ? pass_intra : chroma_intra_r, 3'(chroma_rd_tag - 5'd19)};
-
-  pv_ram_1r1w #(
-      .WIDTH(LEVEL_ROW_BITS),
-      .DEPTH(2 * CHROMA_BLOCKS)
-  ) u_chroma_levels (
-      .i_clk    (i_clk),
-      .i_wr_en  (quant_chroma && quant_tag >= 5'd19),
-      .i_wr_addr(chroma_wr_entry),
-      .i_wr_data(quant_level),
-      .i_rd_en  (chroma_inv_read || replay_level_read),
-      .i_rd_addr(chroma_rd_entry),
-      .o_rd_data(chroma_level)
-  );
-
   assign inv_level = chroma_running_r ? chroma_level : luma_level;
-
-  // Keep the chroma DC levels of both alternatives
-  logic signed [1:0][7:0][LEVEL_W-1:0] chroma_dc_store_r;
-
-  always_ff @(posedge i_clk) begin
-    if (quant_chroma && quant_tag == 5'd17) begin
-      for (int p = 0; p < 8; p++) chroma_dc_store_r[chroma_intra_r][p] <= quant_level[p];
-    end
-  end
 
   pv_xfm_dc #(
       .DC_W(DC_W)
@@ -625,78 +596,74 @@ module pv_xfm
   assign recon_loop  = recon_out_valid && recon_index == XFM_LOOP_TAG;
   assign recon_valid = recon_out_valid && !recon_loop && !chroma_running_r;
 
-  // Keep the chroma reconstruction of both alternatives
-  logic                   recon_chroma;
-  logic [15:0][PIX_W-1:0] recon_stored;
+  // Keep the chroma of both alternatives for the pass
+  logic                      recon_chroma;
+  logic                      replay_level_valid;
+  logic    [ 4:0]            replay_level_tag;
+  levels_t                   replay_level;
+  levels_t                   replay_dc;
+  logic                      replay_recon_valid;
+  logic    [ 4:0]            replay_recon_index;
+  logic    [15:0][PIX_W-1:0] replay_recon;
+  logic                      level_valid;
+  logic    [ 4:0]            level_tag;
+  levels_t                   level_data;
+  logic                      block_valid;
+  logic    [ 4:0]            block_index;
+  logic    [15:0][PIX_W-1:0] block_data;
 
   assign recon_chroma = recon_out_valid && !recon_loop && chroma_running_r;
 
-  pv_ram_1r1w #(
-      .WIDTH(16 * PIX_W),
-      .DEPTH(2 * CHROMA_BLOCKS)
-  ) u_chroma_recon (
-      .i_clk    (i_clk),
-      .i_wr_en  (recon_chroma),
-      .i_wr_addr({chroma_intra_r, recon_index[2:0]}),
-      .i_wr_data(recon_block),
-      .i_rd_en  (replay_recon_read),
-      .i_rd_addr({pass_intra, replay_recon_block}),
-      .o_rd_data(recon_stored)
+  pv_xfm_chroma u_chroma (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_intra             (chroma_intra_r),
+      .i_level_valid       (quant_chroma),
+      .i_level_tag         (quant_tag),
+      .i_level             (quant_level),
+      .i_inv_read          (chroma_inv_read),
+      .i_inv_tag           (block_tag(inv_index)),
+      .o_inv_level         (chroma_level),
+      .i_recon_valid       (recon_chroma),
+      .i_recon_block       (recon_index[2:0]),
+      .i_recon             (recon_block),
+      .i_pass_intra        (pass_intra),
+      .i_pass_none         (pass_none),
+      .i_replay_level_read (replay_level_read),
+      .i_replay_level_tag  (block_tag(replay_level_index)),
+      .i_replay_recon_read (replay_recon_read),
+      .i_replay_recon_block(replay_recon_block),
+      .o_replay_level_valid(replay_level_valid),
+      .o_replay_level_tag  (replay_level_tag),
+      .o_replay_level      (replay_level),
+      .o_replay_dc         (replay_dc),
+      .o_replay_recon_valid(replay_recon_valid),
+      .o_replay_recon_index(replay_recon_index),
+      .o_replay_recon      (replay_recon)
   );
 
-  // Replay the stored chroma into the pass, with zero levels and the
-  // compensated prediction for a macroblock without residual
-  logic                replay_level_valid_r;
-  logic [4:0]          replay_level_tag_r;
-  logic                replay_recon_valid_r;
-  logic [4:0]          replay_recon_index_r;
-  levels_t             replay_dc;
-  logic                level_valid;
-  logic [4:0]          level_tag;
-  levels_t             level_data;
-  logic                block_valid;
-  logic [4:0]          block_index;
-  logic [15:0][PIX_W-1:0] block_data;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      replay_level_valid_r <= 1'b0;
-      replay_recon_valid_r <= 1'b0;
-    end else begin
-      replay_level_valid_r <= replay_level_read;
-      replay_recon_valid_r <= replay_recon_read;
-    end
-    replay_level_tag_r   <= block_tag(replay_level_index);
-    replay_recon_index_r <= {2'b10, replay_recon_block};
-  end
-
+  // Replayed chroma shares the level and block paths of the pass. A
+  // macroblock without residual takes the compensated rows as they are.
   always_comb begin
-    replay_dc = '0;
-    if (!pass_none) begin
-      for (int p = 0; p < 8; p++) replay_dc[p] = chroma_dc_store_r[pass_intra][p];
-    end
-  end
-
-  always_comb begin
-    level_valid = quant_valid || replay_level_valid_r || replay_dc_valid;
+    level_valid = quant_valid || replay_level_valid || replay_dc_valid;
     level_tag   = quant_tag;
     level_data  = quant_level;
-    if (!quant_valid && replay_level_valid_r) begin
-      level_tag  = replay_level_tag_r;
-      level_data = pass_none ? '0 : chroma_level;
+    if (!quant_valid && replay_level_valid) begin
+      level_tag  = replay_level_tag;
+      level_data = replay_level;
     end else if (!quant_valid && replay_dc_valid) begin
       level_tag  = 5'd17;
       level_data = replay_dc;
     end
   end
 
-  assign block_valid = recon_valid || replay_recon_valid_r;
-  assign block_index = recon_valid ? recon_index : replay_recon_index_r;
+  assign block_valid = recon_valid || replay_recon_valid;
+  assign block_index = recon_valid ? recon_index : replay_recon_index;
 
   always_comb begin
     block_data = recon_block;
     if (!recon_valid) begin
-      block_data = pass_none ? block_of(pred_rows, replay_recon_index_r[1:0]) : recon_stored;
+      block_data = pass_none ? block_of(pred_rows, replay_recon_index[1:0]) : replay_recon;
     end
   end
 
@@ -982,8 +949,7 @@ module pv_xfm
   // Replayed chroma takes only steps that the engine leaves free
   a_replay_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(quant_valid && (replay_level_valid_r || replay_dc_valid)) && !(replay_level_read && chroma_inv_read)
-        && !(recon_valid && replay_recon_valid_r));
+    !(quant_valid && (replay_level_valid || replay_dc_valid)) && !(recon_valid && replay_recon_valid));
 
   // Coefficient and reconstruction writes stay inside the layouts
   a_recon_row :

@@ -19,7 +19,7 @@ module pv_intra_left_env
 
   localparam int unsigned RECON_FIRST = INTRA_CODE_CYCLE + 1;
   localparam int unsigned RECON_LAST = INTRA_RECORD_CYCLE - 2;
-  localparam int unsigned PCM_FIRST = INTRA_CODE_CYCLE + 74;
+  localparam int unsigned PCM_FIRST = INTRA_CODE_CYCLE + 68;
 
   // Reset in the first cycle only
   logic rst_n_r = 1'b0;

@@ -26,5 +26,6 @@ rtl/pv_xfm_mc.sv
 rtl/pv_xfm_dc.sv
 rtl/pv_xfm_sum.sv
 rtl/pv_xfm_rows.sv
+rtl/pv_xfm_chroma.sv
 rtl/pv_xfm.sv
 dv/unit/intra/tb_intra.sv

@@ -118,7 +118,8 @@ module tb_slot;
   int                          count_overrun = 0;
 
   // Coder costs and expected escapes of the current frame
-  localparam int FINAL_CYCLE = 691;
+  // The final cost comes one cycle after the S3 record at cycle 684
+  localparam int FINAL_CYCLE = 685;
   int   escape_fd;
   int   trace_count;
   int   trace_cost       [MAX_MB];

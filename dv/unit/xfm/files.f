@@ -14,5 +14,6 @@ rtl/pv_xfm_engine8.sv
 rtl/pv_xfm_recon.sv
 rtl/pv_xfm_sum.sv
 rtl/pv_xfm_rows.sv
+rtl/pv_xfm_chroma.sv
 rtl/pv_xfm.sv
 dv/unit/xfm/tb_xfm.sv
