@@ -413,24 +413,26 @@ checks it.
        candidate. The Intra16x16 and chroma SAD walk runs at cycles 4 to 105.
        The Intra 4x4 loop runs at cycles 110 to 541, one block every 27
        cycles in decoding order, in every picture, and ends at cycle 542.
-       Intra prediction rows follow from cycle 550 and the code request at
-       cycle 580. Transform and quantization take 106 cycles, and the final
-       record and done come at cycle 690. The bin counter (pv_intra_bins)
-       takes the macroblock as chosen at cycle 579, counts the levels on their
-       way to the coefficient buffer up to cycle 627, and runs its own vector
-       predictors from cycle 590. It keeps the decoder's QP_Y from each final
-       record, so the bins of mb_qp_delta are known at cycle 3 from the
-       record of the slot before. ``o_coder_cost`` carries ``C(n)`` at cycle
-       640 and the escape decision returns at cycle 642. An escaped
-       macroblock reads its source rows from cycle 655 and writes them into
-       the coefficient buffer and the reconstruction rows at cycles 658 to
-       689, after the last row from pv_xfm. ``o_coder_final`` carries the
-       final bins and coder cycles at cycle 691 with the record
+       The chroma of both alternatives is coded in the loop (inter chroma
+       requested at cycle 154, intra chroma at cycle 235). Intra prediction
+       rows follow from cycle 550 and the code request at cycle 580. The
+       coding pass takes 93 cycles with its summary at cycle 673, and the
+       final record and done come at cycle 684. The bin counter
+       (pv_intra_bins) takes the macroblock as chosen at cycle 579, counts the
+       levels on their way to the coefficient buffer up to cycle 621, and runs
+       its own vector predictors from cycle 590. It keeps the decoder's QP_Y
+       from each final record, so the bins of mb_qp_delta are known at cycle
+       3 from the record of the slot before. ``o_coder_cost`` carries
+       ``C(n)`` at cycle 634 and the escape decision returns at cycle 636. An
+       escaped macroblock reads its source rows from cycle 649 and writes them
+       into the coefficient buffer and the reconstruction rows at cycles 652
+       to 683, after the last row from pv_xfm. ``o_coder_final`` carries the
+       final bins and coder cycles at cycle 685 with the record
    * - pv_slot
      - The strobes start every slot at cycle 0. With PROFILE 1,
-       pv_slot_escape takes ``C(n)`` of the S3 macroblock at cycle 640 and
+       pv_slot_escape takes ``C(n)`` of the S3 macroblock at cycle 634 and
        returns the escape decision, tagged with the macroblock index, at
-       cycle 642. The final cost at cycle 691 moves the virtual backlog on by
+       cycle 636. The final cost at cycle 685 moves the virtual backlog on by
        one macroblock, and ``mb_bins`` (``pv_mb_bins_t``) carries ``B(n)`` and
        ``C(n)`` with the index one cycle later. Bubbles send nothing and
        change nothing, and the backlog is cleared at frame start
@@ -578,6 +580,15 @@ in every configuration.
        the Intra 4x4 loop leaves free, each reconstructed by the 8x8 engine
        of pv_xfm, the last block returning at 542 to 545 (PROFILE 2 with
        TRANSFORM_8X8 only)
+   * - 154 to 183
+     - inter chroma coded by the 4x4 engine in the loop's free cycles, with
+       the compensated rows of the S2 vectors and DEADZONE.INTER
+   * - 208 to 217
+     - intra chroma prediction rows of the mode chosen at cycle 106 generated
+       and written to rows 24 to 31 of the pv_xfm prediction store
+   * - 235 to 264
+     - intra chroma coded by the 4x4 engine in the loop's free cycles, with
+       DEADZONE.INTRA
    * - 542, 543
      - Intra 4x4 against Intra16x16 (and Intra 8x8 against both), then intra
        against the S2 inter cost
@@ -585,9 +596,10 @@ in every configuration.
      - prediction rows to pv_xfm: 16 luma rows (Intra16x16 rows from the
        generator, or the kept Intra 4x4 or Intra 8x8 prediction) and 8 chroma
        rows
-   * - 580 to 685
-     - pv_xfm codes the macroblock (106 cycles)
-   * - 690
+   * - 580 to 672
+     - pv_xfm codes the luma and takes the chroma of the chosen alternative
+       from its stores (93 cycles), summary at cycle 673
+   * - 684
      - final record and ``o_done``
 
 Each 4x4 block of the loop takes these steps, counted from the first cycle
@@ -676,11 +688,93 @@ transform and DEADZONE.INTRA.
 The units assert the schedule. pv_intra checks that the Intra 4x4 loop ends
 at cycle 542, that no reconstruction beat of the Intra 8x8 loop comes after
 cycle 545, that the code request leaves at cycle 580 and that the record
-comes before ``STAGE_DONE_CYCLE``. pv_xfm checks that the code request comes
-no later than cycle 582 and that no level reaches the coefficient buffer
-after cycle 627, the last cycle in which the bin counter takes levels. The
+comes before ``STAGE_DONE_CYCLE``. It also checks that the chroma requests
+come at cycles 154 and 235 and that the intra chroma rows find the generator
+free. pv_xfm checks that the code request comes no later than cycle 582 and
+that no level reaches the coefficient buffer after cycle 621, the last cycle
+in which the bin counter takes levels. The
 unit testbench checks that the record and both done pulses come once per
 macroblock, inside the slot (``make test-intra``).
+
+Chroma in the loop
+~~~~~~~~~~~~~~~~~~
+
+The choice between intra and inter is made at cycles 542 and 543, after the
+loop, so the chroma of both alternatives is coded in the loop and pv_xfm keeps
+both results until the pass picks one. Inter chroma uses the compensated rows
+that pv_xfm_mc writes to rows 16 to 23 of the pv_xfm prediction store, and
+DEADZONE.INTER. Intra chroma uses the chroma mode chosen at cycle 106 and
+DEADZONE.INTRA. Its rows are generated in steps 17 to 24 of loop period 3
+(cycles 208 to 215), which the Intra 8x8 loop leaves free because block 0
+has issued its nine modes by then, and are written to rows 24 to 31 at
+cycles 210 to 217. Both alternatives use the chroma QP of the slot. In IDR
+pictures and when S2 has no candidate, rows 16 to 23 hold no compensation
+and the inter result is never taken.
+
+pv_intra asks for each alternative with ``chroma_valid`` and
+``chroma_intra`` of ``pv_s3_req_t`` at step 17 of a loop period: inter at
+cycle 154 (period 1) and intra at cycle 235 (period 4). pv_xfm then codes the
+8 Cb and Cr blocks on the 4x4 engine, counted from the request:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles after the request
+     - Work
+   * - 1, 5
+     - source and prediction rows read, one group of four rows each
+   * - 2 to 9
+     - chroma blocks enter the forward transform, their DC coefficients
+       collected
+   * - 7 to 14
+     - AC levels leave the quantizer and are stored
+   * - 13
+     - Cb and Cr DC arrays (2x2 Hadamard) enter the quantizer, their levels
+       stored at 16
+   * - 19 to 26
+     - stored AC levels and the scaled DC enter the inverse path
+   * - 22 to 29
+     - reconstructed blocks stored
+
+The loop block of each period takes the forward transform at step 18, the
+quantizer at step 20 and the inverse path at step 23. A request at step 17
+puts the chroma blocks on steps 19 to 26 of the forward transform, on steps
+21 to 26 and steps 0, 1 and 3 of the next period on the quantizer, and on
+steps 9 to 16 of the next period on the inverse path, so no stage of the
+engine has two blocks in one cycle. A chroma request uses neither the
+generator nor the 8x8 engine.
+
+pv_xfm_chroma keeps the results of both alternatives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Contents
+     - Flops
+   * - ``u_levels``
+     - AC levels, 8 blocks of 16 levels of 13 bits per alternative
+     - 3,328
+   * - ``dc_r``
+     - DC levels, 8 of 13 bits per alternative
+     - 208
+   * - ``u_recon``
+     - reconstructed blocks, 8 of 16 samples per alternative
+     - 2,048
+
+Both RAM wrappers stay below the 4,096-bit limit under which pv_ram_1r1w
+keeps an array in flops, so the stores add 5,584 flops. The intra chroma rows
+use rows 24 to 31 of the prediction store, which were unused.
+
+The pass takes the inter alternative for ``RES_INTER`` and the intra one
+for ``RES_INTRA16`` and ``RES_INTRA4``. ``RES_NONE`` gets zero levels and
+the compensated rows as its reconstruction. The stored levels reach the
+coefficient buffer, the summary and the bin counter in the order of the 4x4
+path (AC blocks, then the Cb and Cr DC entries), and the stored
+blocks reach the reconstruction rows after the luma rows. The prediction,
+QP, dead zone and arithmetic of each alternative are the ones the algorithm
+specification gives for the chosen macroblock, so the stored results are
+exactly those of coding the chroma after the choice.
 
 Transform engines
 -----------------
@@ -690,9 +784,10 @@ own. The 4x4 engine is the forward transform (pv_xfm_fdct), the quantizer
 with the programmable dead zones (pv_xfm_quant) and the scaling, inverse
 transform and reconstruction (pv_xfm_inv), with the DC transforms
 (pv_xfm_dc) beside it. The 8x8 engine is pv_xfm_blk8, which pv_xfm_engine8
-wraps with the input select and the row assembly of the pass. Each engine
-has two clients, the loops of pv_intra and the coding pass, and each client
-owns the engine in a fixed window of the slot:
+wraps with the input select and the row assembly of the pass. The 4x4
+engine serves the Intra 4x4 loop, the chroma of the loop and the coding
+pass, and the 8x8 engine serves the Intra 8x8 loop and the coding pass.
+Each client owns its engine stages in fixed cycles of the slot:
 
 .. list-table::
    :header-rows: 1
@@ -706,17 +801,22 @@ owns the engine in a fixed window of the slot:
      - cycle ``128 + 27 k`` for block ``k`` (128 to 533)
      - 8 cycles later (136 to 541)
    * - 4x4
+     - chroma of the loop
+     - 156 to 163, 167, 173 to 180 (inter), 237 to 244, 248, 254 to 261
+       (intra), as listed under "Chroma in the loop"
+     - by 183 and 264
+   * - 4x4
      - coding pass
-     - 582 to 641 (forward blocks, DC transforms, inverse blocks)
-     - by 644
+     - 582 to 622 (forward blocks, luma DC transform, inverse blocks)
+     - by 625
    * - 8x8
      - Intra 8x8 loop
      - 197 to 200, 305 to 308, 413 to 416, 521 to 524
      - 21 cycles a beat later (218 to 545)
    * - 8x8
      - coding pass
-     - 590 to 597, 600 to 607
-     - by 628
+     - 584 to 591, 594 to 601
+     - by 622
 
 The loops end with the reconstruction of the last 8x8 block at cycle 545, and
 the coding pass starts with the code request at cycle 580, so the windows
@@ -756,6 +856,14 @@ never meet. The loops use these fields of the S3 interface
      - response
      - 16 x 8
      - the reconstructed block or beat, shared with the rows of the pass
+   * - ``chroma_valid``, ``chroma_intra``
+     - request
+     - 1, 1
+     - code the chroma of one alternative (1 for intra) in the loop
+   * - ``pred_valid``, ``pred_row``, ``pred``
+     - request
+     - 1, 5, 16 x 8
+     - also carry the intra chroma rows of the loop, as rows 24 to 31
 
 The request fields come from registers of pv_intra_i4, pv_intra_i8 and the
 generator, and the engines take them in the same cycle, so the loops keep
@@ -773,20 +881,27 @@ The coding pass then codes the luma of an Intra 4x4 or Intra 8x8 macroblock
 again, on the same engine with the same QP and dead zone, so its levels and
 reconstruction equal the loop's. The second coding costs no cycles: the pass
 has the same fixed length for every residual mode, because inter and
-Intra16x16 macroblocks need it, and the record at cycle 690 leaves 90 cycles
-of the budget unused. Taking the loop's results instead would add a store of
-256 levels (3,328 bits) and 256 reconstructed samples (2,048 bits) without
-moving the record. The chroma of every macroblock is coded in the pass. The
-Intra 4x4 loop keeps the 4x4 engine busy in 8 of every 27 cycles, and the
-free cycles carry no chroma work. Chroma coded there would still reach the
-coefficient buffer and the bin counter on the steps of the pass, whose
-timing is tied to the escape exchange at cycle 640, so it would add a store
-of chroma levels without moving the record.
+Intra16x16 macroblocks need it. Taking the loop's luma results instead would
+add a store of 256 levels (3,328 bits) and 256 reconstructed samples (2,048
+bits) without moving the record. The chroma of every macroblock comes from
+the loop, as described under "Chroma in the loop", and the pass only
+copies it out of the stores.
+
+The pass takes 93 cycles, set by the I_PCM fill, which reads 32 rows after
+the last chroma row. The record at cycle 684 is set by the escape exchange
+instead. The bin counter takes levels up to cycle 621, two cycles after the
+last 8x8 level, and needs 13 cycles more for ``C(n)`` at cycle 634. The
+escape decision returns at cycle 636, an escaped macroblock writes its
+samples at cycles 652 to 683, and the record follows.
 
 pv_xfm asserts that no engine has two clients in one cycle: no loop block
 enters either engine while the coding pass runs (from the code request to
 the summary), no result of a loop block leaves either engine in that time,
-and the engines hold no block at the code request. It also asserts that the
+and the engines hold no block at the code request. A chroma request finds
+neither the pass nor another chroma request running, and an inter one finds
+the compensation finished. No chroma block meets a loop block at the
+forward transform, the quantizer or the inverse path, and the stored chroma
+takes only pass steps on which the engine writes nothing. It also asserts that the
 loop requests come between cycles ``I4_START_CYCLE`` and
 ``INTRA_PRED_CYCLE``, and that ``loop4_valid`` and ``loop8_valid`` are never
 both high, on the request or on the response. pv_intra_i4 asserts that every
@@ -811,38 +926,68 @@ Intra 8x8 macroblock, and for an inter macroblock when
 luma coded_block_pattern, and pv_intra copies it into the record of those
 macroblocks. A macroblock that ends as P_Skip or I_PCM carries 0.
 
-The pass keeps its 106 cycles. Chroma runs first, on the steps of the 4x4
-pass moved 16 cycles earlier, and the luma 8x8 blocks follow through the
-shared pv_xfm_blk8. The inverse 4x4 pass leaves out the luma blocks. With
-the code request at cycle 580 the steps are:
+With the code request at cycle 580 the pass runs as follows for the 4x4
+transform:
 
 .. list-table::
    :header-rows: 1
 
    * - Cycles
      - Work
-   * - 582 to 589
-     - chroma 4x4 blocks enter the forward transform
+   * - 582 to 597
+     - luma blocks enter the forward transform
    * - 588 to 603
-     - chroma levels, the zero luma DC entry, the chroma DC levels and the
-       zero entries 27 to 31 written to the coefficient buffer
-   * - 590 to 597, 600 to 607
+     - luma levels written to the coefficient buffer
+   * - 601
+     - luma DC array enters the quantizer, its entry written at 605
+   * - 606 to 613
+     - stored chroma AC levels written
+   * - 614, 615, 616 to 620
+     - stored chroma DC entries 17 and 18, then the zero entries 27 to 31
+   * - 607 to 622
+     - luma blocks enter the inverse path
+   * - 615 to 630
+     - luma reconstruction rows 0 to 15
+   * - 632 to 639
+     - stored chroma reconstruction rows 16 to 23
+   * - 637
+     - I_PCM decision
+   * - 640 to 671
+     - I_PCM samples written to the coefficient buffer and the
+       reconstruction rows, for a macroblock that falls back to I_PCM
+   * - 673
+     - summary and ``o_done``
+
+With the 8x8 transform the luma DC entry, the stored chroma and the zero
+entries come first, on the steps of the 4x4 pass moved 19 cycles earlier, and
+the luma 8x8 blocks follow through the shared pv_xfm_blk8. The inverse 4x4
+path is not used. The steps are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - Work
+   * - 586 to 601
+     - zero luma DC entry, stored chroma AC and DC levels and the zero
+       entries 27 to 31 written to the coefficient buffer
+   * - 584 to 591, 594 to 601
      - luma beats into the 8x8 engine, blocks 0 and 1, then blocks 2 and 3.
        The gap keeps block 2 from overwriting assembled rows that are still
        waiting to be written
-   * - 608 to 615, 618 to 625
+   * - 602 to 609, 612 to 619
      - luma levels written to entries 0 to 15, as listed under "Double
        buffers"
-   * - 617 to 624, 627 to 634
+   * - 611 to 618, 621 to 628
      - luma reconstruction rows 0 to 7, then 8 to 15, one row a cycle in
        ascending order
-   * - 633 onwards
-     - chroma inverse pass, the I_PCM decision and the rest of the pass as
-       with the 4x4 transform, ``o_done`` at cycle 686
+   * - 632 onwards
+     - stored chroma reconstruction rows, the I_PCM decision and the rest
+       of the pass as with the 4x4 transform, ``o_done`` at cycle 673
 
-The last level write comes at cycle 625, 45 cycles after the code request
+The last level write comes at cycle 619, 39 cycles after the code request
 and inside the window in which the bin counter takes levels (up to cycle
-627). A request after cycle 582 would therefore leave levels of block 3
+621). A request after cycle 582 would therefore leave levels of block 3
 uncounted. pv_xfm asserts that the 8x8 path never shares
 a cycle of the coefficient or reconstruction writes, or of the row reads,
 with the 4x4 path.
@@ -906,12 +1051,12 @@ of a block come in order on consecutive cycles.
 The width of the engine is set by its latency, not its throughput. Each
 client sends only four blocks per slot, but the Intra 8x8 loop needs the last
 row of a block back by step 114 of its period, 24 cycles after the last beat
-at step 90, and the coding pass must write its last levels by cycle 627, when
+at step 90, and the coding pass must write its last levels by cycle 621, when
 the bin counter stops taking them. At 8 samples per cycle a block takes 8
 beats (steps 87 to 94 in the loop), so the last row would have to return
 within 20 cycles of the last beat, against the 21 of this pipeline, and the
-32 beats of the pass (590 to 621) would leave the levels of block 3 after
-cycle 627. 16 samples per cycle is therefore the narrowest width that keeps
+32 beats of the pass (584 to 615) would leave the levels of block 3 after
+cycle 621. 16 samples per cycle is therefore the narrowest width that keeps
 both schedules inside the S3 budget.
 
 .. list-table::

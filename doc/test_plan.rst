@@ -542,11 +542,15 @@ cover points of their own.
        returns each beat 21 cycles late, the latency of the engine
      - none yet
    * - One 4x4 and one 8x8 transform engine in pv_xfm, shared by the Intra
-       4x4 and Intra 8x8 loops and the coding pass in fixed windows
+       4x4 and Intra 8x8 loops, the chroma of both alternatives in the loop
+       and the coding pass in fixed windows
      - ``make test-intra`` (pv_intra with pv_xfm, every loop block
-       reconstructed by the engines of pv_xfm, the assertions that no engine
-       has two clients in one cycle), top-level ``i4_tiles_qp30``,
-       ``cabac_i4_tiles_slices`` and ``high_i8_stripes_qp40``
+       reconstructed by the engines of pv_xfm, the chroma of both
+       alternatives coded in the loop, the assertions that no engine has two
+       clients in one cycle), ``make test-xfm`` (chroma requests before the
+       code request, the chosen alternative's levels and rows against the
+       model), top-level ``i4_tiles_qp30``, ``cabac_i4_tiles_slices`` and
+       ``high_i8_stripes_qp40``
      - none yet
    * - Main profile with CABAC, the coder at one bin per cycle, the banked
        token FIFO, cabac_zero_words
