@@ -692,8 +692,7 @@ comes before ``STAGE_DONE_CYCLE``. It also checks that the chroma requests
 come at cycles 154 and 235 and that the intra chroma rows find the generator
 free. pv_xfm checks that the code request comes no later than cycle 582 and
 that no level reaches the coefficient buffer after cycle 621, the last cycle
-in which the bin counter takes levels. The
-unit testbench checks that the record and both done pulses come once per
+in which the bin counter takes levels. The unit testbench checks that the record and both done pulses come once per
 macroblock, inside the slot (``make test-intra``).
 
 Chroma in the loop
@@ -894,38 +893,6 @@ last 8x8 level, and needs 13 cycles more for ``C(n)`` at cycle 634. The
 escape decision returns at cycle 636, an escaped macroblock writes its
 samples at cycles 652 to 683, and the record follows.
 
-pv_xfm asserts that no engine has two clients in one cycle: no loop block
-enters either engine while the coding pass runs (from the code request to
-the summary), no result of a loop block leaves either engine in that time,
-and the engines hold no block at the code request. A chroma request finds
-neither the pass nor another chroma request running, and an inter one finds
-the compensation finished. No chroma block meets a loop block at the
-forward transform, the quantizer or the inverse path, and the stored chroma
-takes only pass steps on which the engine writes nothing. It also asserts that the
-loop requests come between cycles ``I4_START_CYCLE`` and
-``INTRA_PRED_CYCLE``, and that ``loop4_valid`` and ``loop8_valid`` are never
-both high, on the request or on the response. pv_intra_i4 asserts that every
-reconstruction returns at step 26, and pv_intra_i8 that every beat returns
-exactly 21 cycles after its input beat. pv_xfm asserts that ``o_done`` and
-pv_intra that the record come before ``STAGE_DONE_CYCLE`` (780 of
-``SLOT_CYCLES`` 800).
-
-Coding pass with the 8x8 transform
-----------------------------------
-
-pv_intra asks for the 8x8 transform with ``transform_8x8`` of
-``pv_s3_req_t``, valid with ``code_valid``. pv_xfm takes it with mode
-``RES_INTER`` (DEADZONE.INTER, luma prediction from pv_fme) and
-``RES_INTRA4`` (Intra 8x8, DEADZONE.INTRA, luma prediction rows from
-pv_intra), and ignores it with the other modes. pv_intra sets it for an
-Intra 8x8 macroblock, and for an inter macroblock when
-``inter_transform_8x8()`` of ``pv_s3_pkg`` returns 1 for
-``cfg.transform_8x8``, the kind and the sub-types. The summary returns
-``transform_8x8`` of ``pv_s3_rsp_t`` with ``sum_valid``. It is 1 for Intra
-8x8 and for an inter macroblock that took the 8x8 transform with a non-zero
-luma coded_block_pattern, and pv_intra copies it into the record of those
-macroblocks. A macroblock that ends as P_Skip or I_PCM carries 0.
-
 With the code request at cycle 580 the pass runs as follows for the 4x4
 transform:
 
@@ -953,10 +920,43 @@ transform:
    * - 637
      - I_PCM decision
    * - 640 to 671
-     - I_PCM samples written to the coefficient buffer and the
-       reconstruction rows, for a macroblock that falls back to I_PCM
+     - I_PCM samples written to the coefficient buffer, and to the
+       reconstruction rows up to cycle 663, for a macroblock that falls back
+       to I_PCM
    * - 673
      - summary and ``o_done``
+
+pv_xfm asserts that no engine has two clients in one cycle: no loop block
+enters either engine while the coding pass runs (from the code request to
+the summary), no result of a loop block leaves either engine in that time,
+and the engines hold no block at the code request. A chroma request finds
+neither the pass nor another chroma request running, and an inter one finds
+the compensation finished. No chroma block meets a loop block at the
+forward transform, the quantizer or the inverse path, and the stored chroma
+takes only pass steps on which the engine writes nothing. It also asserts
+that the loop requests come between cycles ``I4_START_CYCLE`` and
+``INTRA_PRED_CYCLE``, and that ``loop4_valid`` and ``loop8_valid`` are never
+both high, on the request or on the response. pv_intra_i4 asserts that every
+reconstruction returns at step 26, and pv_intra_i8 that every beat returns
+exactly 21 cycles after its input beat. pv_xfm asserts that ``o_done`` and
+pv_intra that the record come before ``STAGE_DONE_CYCLE`` (780 of
+``SLOT_CYCLES`` 800).
+
+Coding pass with the 8x8 transform
+----------------------------------
+
+pv_intra asks for the 8x8 transform with ``transform_8x8`` of
+``pv_s3_req_t``, valid with ``code_valid``. pv_xfm takes it with mode
+``RES_INTER`` (DEADZONE.INTER, luma prediction from pv_fme) and
+``RES_INTRA4`` (Intra 8x8, DEADZONE.INTRA, luma prediction rows from
+pv_intra), and ignores it with the other modes. pv_intra sets it for an
+Intra 8x8 macroblock, and for an inter macroblock when
+``inter_transform_8x8()`` of ``pv_s3_pkg`` returns 1 for
+``cfg.transform_8x8``, the kind and the sub-types. The summary returns
+``transform_8x8`` of ``pv_s3_rsp_t`` with ``sum_valid``. It is 1 for Intra
+8x8 and for an inter macroblock that took the 8x8 transform with a non-zero
+luma coded_block_pattern, and pv_intra copies it into the record of those
+macroblocks. A macroblock that ends as P_Skip or I_PCM carries 0.
 
 With the 8x8 transform the luma DC entry, the stored chroma and the zero
 entries come first, on the steps of the 4x4 pass moved 19 cycles earlier, and
