@@ -61,7 +61,6 @@ module pv_intra
     $error("loop chroma does not fit between the mode choice and the end of the loop");
   end
 
-
   // Slot state
   logic      active_r;
   mb_idx_t   mb_idx_r;
@@ -135,6 +134,7 @@ module pv_intra
   logic                                    top_intra_avail;
   logic                                    left_intra_avail;
   logic                                    corner_intra_avail;
+  logic                                    upper_left_intra_avail;
   logic                                    right_intra_avail;
   logic                                    column_edge;
   pv_mb_rec_t                              record;
@@ -142,39 +142,40 @@ module pv_intra
   assign record_write = cycle_active && i_slot_cycle == slot_cycle_t'(INTRA_RECORD_CYCLE);
 
   pv_intra_nbr u_nbr (
-      .i_clk               (i_clk),
-      .i_cfg               (i_cfg),
-      .i_frame             (i_frame),
-      .i_s3                (i_s3),
-      .i_slot_cycle        (i_slot_cycle),
-      .i_cycle_active      (cycle_active),
-      .i_record_write      (record_write),
-      .i_mb_col            (mb_col_r),
-      .i_top_avail         (top_avail_r),
-      .i_left_avail        (left_avail_r),
-      .i_right_avail       (right_avail_r),
-      .i_s3_rsp            (i_s3_rsp),
-      .i_pcm_recon_wr      (o_pcm_recon_wr),
-      .i_record            (record),
-      .o_top_luma          (top_luma),
-      .o_top_cb            (top_cb),
-      .o_top_cr            (top_cr),
-      .o_top_right         (top_right),
-      .o_left_luma         (left_luma),
-      .o_left_cb           (left_cb),
-      .o_left_cr           (left_cr),
-      .o_corner            (corner),
-      .o_corner_cb         (corner_cb),
-      .o_corner_cr         (corner_cr),
-      .o_above             (above),
-      .o_above_right       (above_right),
-      .o_above_left        (above_left),
-      .o_left_rec          (left_rec),
-      .o_top_intra_avail   (top_intra_avail),
-      .o_left_intra_avail  (left_intra_avail),
-      .o_corner_intra_avail(corner_intra_avail),
-      .o_right_intra_avail (right_intra_avail),
-      .o_column_edge       (column_edge)
+      .i_clk                   (i_clk),
+      .i_cfg                   (i_cfg),
+      .i_frame                 (i_frame),
+      .i_s3                    (i_s3),
+      .i_slot_cycle            (i_slot_cycle),
+      .i_cycle_active          (cycle_active),
+      .i_record_write          (record_write),
+      .i_mb_col                (mb_col_r),
+      .i_top_avail             (top_avail_r),
+      .i_left_avail            (left_avail_r),
+      .i_right_avail           (right_avail_r),
+      .i_s3_rsp                (i_s3_rsp),
+      .i_pcm_recon_wr          (o_pcm_recon_wr),
+      .i_record                (record),
+      .o_top_luma              (top_luma),
+      .o_top_cb                (top_cb),
+      .o_top_cr                (top_cr),
+      .o_top_right             (top_right),
+      .o_left_luma             (left_luma),
+      .o_left_cb               (left_cb),
+      .o_left_cr               (left_cr),
+      .o_corner                (corner),
+      .o_corner_cb             (corner_cb),
+      .o_corner_cr             (corner_cr),
+      .o_above                 (above),
+      .o_above_right           (above_right),
+      .o_above_left            (above_left),
+      .o_left_rec              (left_rec),
+      .o_top_intra_avail       (top_intra_avail),
+      .o_left_intra_avail      (left_intra_avail),
+      .o_corner_intra_avail    (corner_intra_avail),
+      .o_upper_left_intra_avail(upper_left_intra_avail),
+      .o_right_intra_avail     (right_intra_avail),
+      .o_column_edge           (column_edge)
   );
 
   // Prediction generator
@@ -452,7 +453,7 @@ module pv_intra
       .i_top_avail  (top_intra_avail),
       .i_left_avail (left_intra_avail),
       .i_right_avail(right_intra_avail),
-      .i_corner_ok  (corner_intra_avail),
+      .i_corner_ok  (upper_left_intra_avail),
       .i_column_edge(column_edge),
       .i_top        (top_luma),
       .i_top_right  (top_right),
@@ -655,7 +656,6 @@ module pv_intra
       .o_pcm_recon_wr(o_pcm_recon_wr)
   );
 
-
 `ifndef SYNTHESIS
   // The generator serves one client at a time
   a_generator_free :
@@ -682,15 +682,15 @@ module pv_intra
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i8_gen_valid |-> !i4_gen_valid && !pred_gen_r && !sad_issue_r);
 
-  // The 4x4 loop ends at its fixed cycle, before the choice reads its cost
+  // The 4x4 loop of every macroblock ends at its fixed cycle, before the choice reads its cost
   a_i4_done_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i4_done |-> i_slot_cycle == slot_cycle_t'(I4_END_CYCLE));
+    i4_done == (cycle_active && i_slot_cycle == slot_cycle_t'(I4_END_CYCLE)));
 
   // The 8x8 cost and modes are final when the choice reads them
   a_i8_cost_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i8_done |-> i_slot_cycle == slot_cycle_t'(I4_CHOOSE_CYCLE));
+    i8_done == (cycle_active && i8_on && i_slot_cycle == slot_cycle_t'(I4_CHOOSE_CYCLE)));
 
   // The 8x8 loop ends after the last beat of block 3, long before the coding pass
   a_i8_recon_end :
@@ -716,7 +716,6 @@ module pv_intra
   a_inter_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_inter.valid && !i_s3.start |-> !inter_next_r.valid);
-
 `endif
 
 endmodule
