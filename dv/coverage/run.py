@@ -3,7 +3,6 @@
 
 import argparse
 import fnmatch
-import glob
 import hashlib
 import json
 import os
@@ -15,8 +14,10 @@ from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "top"))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 import run_top  # noqa: E402
+import unit_vectors  # noqa: E402
 
 COVER_FLAGS = ["--coverage-line", "--coverage-user"]
 COVER_FILES = ["dv/coverage/pv_cover_top.sv"]
@@ -25,7 +26,7 @@ GOAL = 90.0
 
 # Sources whose change can move the coverage of a run. The plain-build check takes a data file
 # of an earlier run only when it was written from exactly these sources and flags.
-STAMP_SOURCES = ["rtl", "dv/top", "dv/unit", "dv/tests/cases", "dv/model/pv_*.py",
+STAMP_SOURCES = ["rtl", "dv/top", "dv/unit", "dv/common", "dv/tests/cases", "dv/model/pv_*.py",
                  "dv/coverage/pv_cover_top.sv"]
 STAMP_SKIP = (".rst", ".md")
 
@@ -49,17 +50,7 @@ def source_stamp(sim_flags):
     kept = [flag for i, flag in enumerate(sim_flags)
             if flag not in options and (i == 0 or sim_flags[i - 1] not in options)]
     digest = hashlib.sha256(" ".join(kept + COVER_FLAGS).encode())
-    paths = []
-    for entry in STAMP_SOURCES:
-        paths += [path for path in glob.glob(os.path.join(ROOT, entry)) if os.path.isfile(path)]
-        for folder, dirs, names in os.walk(os.path.join(ROOT, entry)):
-            dirs[:] = [name for name in dirs if name != "__pycache__"]
-            paths += [os.path.join(folder, name) for name in names if not name.endswith(STAMP_SKIP)]
-    for path in sorted(paths):
-        digest.update(os.path.relpath(path, ROOT).encode())
-        with open(path, "rb") as f:
-            digest.update(hashlib.sha256(f.read()).digest())
-    return digest.hexdigest()[:32]
+    return unit_vectors.hash_sources(digest, STAMP_SOURCES, STAMP_SKIP)
 
 
 def stamp_data(data, stamp):
@@ -110,15 +101,18 @@ def run_unit(name, args):
     if os.path.exists(data):
         os.remove(data)
 
-    # Generate vectors
+    # Generate vectors, or take those the mutant runner made from the same sources
     start = time.time()
     processor = 0.0
     gen = os.path.join(ROOT, "dv", "unit", name, "gen.sh")
     if os.access(gen, os.X_OK):
-        with open(os.path.join(work, "gen.log"), "w") as out:
-            status, processor = measured([gen, work], out)
-        if status:
+        passed, processor, reused = unit_vectors.vectors(gen, name, work, args.vectors,
+                                                         args.vector_stamp,
+                                                         os.path.join(work, "gen.log"))
+        if not passed:
             return name, False, None, "gen.sh failed", processor
+        if reused:
+            log(f"unit {name}: vectors taken from {args.vectors}")
 
     # Build and run as the unit target does
     log(f"unit {name}: building")
@@ -566,6 +560,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--sim-flags", default="")
     parser.add_argument("--model-cache", help="folder that keeps the model's outputs per input")
+    parser.add_argument("--vectors", help="unit-test vectors shared with the mutant runner, "
+                        "vectors beside the build folder by default")
     parser.add_argument("--report-only", action="store_true",
                         help="report the merged data of the last run again")
     parser.add_argument("--only", nargs="*",
@@ -592,6 +588,9 @@ def main():
     if plain_flags[-1] != "--Mdir":
         plain_flags.append("--Mdir")
     args.stamp = source_stamp(args.sim_flags)
+    args.vectors = os.path.abspath(args.vectors or os.path.join(os.path.dirname(args.build),
+                                                                "vectors"))
+    args.vector_stamp = unit_vectors.source_stamp()
 
     # Compile the top-level testbench with one job per worker, because every top-level case
     # waits for it while the unit runs keep the other workers busy

@@ -215,6 +215,17 @@ module tb_top;
     end
   endtask
 
+  // Open an input file, stopping the test if it is missing
+  function automatic int open_input(string path, string mode = "r");
+    int fd;
+    fd = $fopen(path, mode);
+    if (fd == 0) begin
+      $display("TEST FAILED: cannot open %s", path);
+      $finish;
+    end
+    return fd;
+  endfunction
+
   // Per-frame source, rows and reconstruction size
   function automatic longint unsigned frame_luma(int unsigned frame);
     if (frame_list != "") return list_luma[frame];
@@ -242,11 +253,7 @@ module tb_top;
     longint unsigned chroma;
     int unsigned rows;
     longint unsigned bytes;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("TEST FAILED: cannot open %s", path);
-      $finish;
-    end
+    fd = open_input(path);
     while ($fscanf(fd, "%h %h %d %d\n", luma, chroma, rows, bytes) == 4) begin
       list_luma.push_back(luma);
       list_chroma.push_back(chroma);
@@ -262,11 +269,7 @@ module tb_top;
     int fd;
     int unsigned frame;
     string name;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("TEST FAILED: cannot open %s", path);
-      $finish;
-    end
+    fd = open_input(path);
     while ($fscanf(fd, "%d %s\n", frame, name) == 2) begin
       change_frames.push_back(frame);
       change_files.push_back(name);
@@ -283,11 +286,7 @@ module tb_top;
     int unsigned cycles;
     int unsigned windows;
     int unsigned phase;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("TEST FAILED: cannot open %s", path);
-      $finish;
-    end
+    fd = open_input(path);
     while ($fscanf(fd, "%d %d %d %d %d\n", frame, cause, cycles, windows, phase) == 5) begin
       meet_frame.push_back(frame);
       meet_cause.push_back(cause);
@@ -305,11 +304,7 @@ module tb_top;
     int unsigned frame;
     int offset;
     string name;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("TEST FAILED: cannot open %s", path);
-      $finish;
-    end
+    fd = open_input(path);
     while ($fscanf(fd, "%d %d %s\n", frame, offset, name) == 3) begin
       start_frame.push_back(frame);
       start_offset.push_back(offset);
@@ -357,11 +352,7 @@ module tb_top;
     int fd;
     int value;
     longint unsigned addr;
-    fd = $fopen(path, "rb");
-    if (fd == 0) begin
-      $display("TEST FAILED: cannot open %s", path);
-      $finish;
-    end
+    fd = open_input(path, "rb");
     addr = base;
     value = $fgetc(fd);
     while (value >= 0) begin
@@ -546,12 +537,12 @@ module tb_top;
     $display("tb: cycle %0d clearing ROW_DONE in every other cycle from %0d slices on", cycle, hammer_count);
   endtask
 
-  // Write one to ROW_DONE in every other cycle
-  task automatic irq_hammer(int unsigned cycles);
+  // Write one to the given bits in every other cycle
+  task automatic irq_clear_burst(logic [31:0] bits, int unsigned cycles);
     @(negedge clk);
     pwrite = 1'b1;
     paddr = REG_IRQ_STATUS;
-    pwdata = 32'(1 << IRQ_ROW_DONE);
+    pwdata = bits;
     pstrb = 4'hF;
     repeat (cycles / 2) begin
       psel = 1'b1;
@@ -567,7 +558,7 @@ module tb_top;
   // Check one o_irq pulse per slice, including slices that met a clear in the same cycle
   task automatic irq_hammer_finish();
     logic [31:0] slices;
-    irq_hammer(8);
+    irq_clear_burst(32'(1 << IRQ_ROW_DONE), 8);
     apb_read(REG_ROW_DONE_COUNT, slices);
     hammer_active = 0;
     apb_write(REG_IRQ_ENABLE, 32'h0);
@@ -621,24 +612,6 @@ module tb_top;
       IRQ_FRAME_ABANDONED: count = u_mem.wr_failed;
       default: count = 0;
     endcase
-  endtask
-
-  // Write one to the given bits in every other cycle
-  task automatic irq_clear_burst(logic [31:0] bits, int unsigned cycles);
-    @(negedge clk);
-    pwrite = 1'b1;
-    paddr = REG_IRQ_STATUS;
-    pwdata = bits;
-    pstrb = 4'hF;
-    repeat (cycles / 2) begin
-      psel = 1'b1;
-      penable = 1'b0;
-      @(negedge clk);
-      penable = 1'b1;
-      @(negedge clk);
-    end
-    psel = 1'b0;
-    penable = 1'b0;
   endtask
 
   // Unmask one cause alone and clear it in every other cycle, then match its pulses to its events
@@ -733,6 +706,30 @@ module tb_top;
     end
   endtask
 
+  // Internal signals of the log
+  pv_strobe_t  probe_s1;
+  pv_strobe_t  probe_s2;
+  pv_strobe_t  probe_s3;
+  pv_strobe_t  probe_s4;
+  logic        probe_frame_start;
+  logic        probe_row_done;
+  pv_mb_bins_t probe_bins;
+  pv_mb_rec_t  probe_rec;
+
+`ifdef PV_GATE
+  // Take them from the bit nets of the synthesized netlist
+  `include "gate_probes.svh"
+`else
+  assign probe_s1 = dut.s1_strobe;
+  assign probe_s2 = dut.s2_strobe;
+  assign probe_s3 = dut.s3_strobe;
+  assign probe_s4 = dut.s4_strobe;
+  assign probe_frame_start = dut.frame_start;
+  assign probe_row_done = dut.bs_row_done;
+  assign probe_bins = dut.u_slot.mb_bins;
+  assign probe_rec = dut.mb_rec;
+`endif
+
   // Count frame starts, and catch the cycle in which a write timed against one is taken
   int unsigned starts_seen = 0;
   longint unsigned last_start = 0;
@@ -743,7 +740,7 @@ module tb_top;
   longint unsigned start_write_cycle = 0;
 
   always @(posedge clk) begin
-    if (rst_n && dut.frame_start) begin
+    if (rst_n && probe_frame_start) begin
       starts_seen++;
       last_start = cycle;
     end
@@ -854,20 +851,19 @@ module tb_top;
   // Stage entry, row completion and bin count log
   always @(posedge clk) begin
     if (rst_n && timing_fd != 0) begin
-      if (dut.s1_strobe.start && !dut.s1_strobe.bubble) $fwrite(timing_fd, "S1 %0d %0d\n", dut.s1_strobe.mb_idx, cycle);
-      if (dut.s2_strobe.start && !dut.s2_strobe.bubble) $fwrite(timing_fd, "S2 %0d %0d\n", dut.s2_strobe.mb_idx, cycle);
-      if (dut.s3_strobe.start && !dut.s3_strobe.bubble) $fwrite(timing_fd, "S3 %0d %0d\n", dut.s3_strobe.mb_idx, cycle);
-      if (dut.s4_strobe.start && !dut.s4_strobe.bubble) $fwrite(timing_fd, "S4 %0d %0d\n", dut.s4_strobe.mb_idx, cycle);
-      if (dut.s1_strobe.start) $fwrite(timing_fd, "SLOT %0d\n", cycle);
-      if (dut.frame_start) $fwrite(timing_fd, "FRAMESTART %0d\n", cycle);
-      if (dut.bs_row_done) $fwrite(timing_fd, "ROWDONE %0d\n", cycle);
-      if (dut.u_slot.mb_bins.valid)
-        $fwrite(timing_fd, "BINS %0d %0d %0d\n", dut.u_slot.mb_bins.mb_idx, dut.u_slot.mb_bins.bin_count,
-                dut.u_slot.mb_bins.cycles);
-      if (dut.mb_rec.valid)
+      if (probe_s1.start && !probe_s1.bubble) $fwrite(timing_fd, "S1 %0d %0d\n", probe_s1.mb_idx, cycle);
+      if (probe_s2.start && !probe_s2.bubble) $fwrite(timing_fd, "S2 %0d %0d\n", probe_s2.mb_idx, cycle);
+      if (probe_s3.start && !probe_s3.bubble) $fwrite(timing_fd, "S3 %0d %0d\n", probe_s3.mb_idx, cycle);
+      if (probe_s4.start && !probe_s4.bubble) $fwrite(timing_fd, "S4 %0d %0d\n", probe_s4.mb_idx, cycle);
+      if (probe_s1.start) $fwrite(timing_fd, "SLOT %0d\n", cycle);
+      if (probe_frame_start) $fwrite(timing_fd, "FRAMESTART %0d\n", cycle);
+      if (probe_row_done) $fwrite(timing_fd, "ROWDONE %0d\n", cycle);
+      if (probe_bins.valid)
+        $fwrite(timing_fd, "BINS %0d %0d %0d\n", probe_bins.mb_idx, probe_bins.bin_count, probe_bins.cycles);
+      if (probe_rec.valid)
         $fwrite(timing_fd, "REC %0d kind %0d ref %0d cbp %0d qp %0d i16 %0d chroma %0d\n",
-                dut.mb_rec.mb_idx, dut.mb_rec.kind, dut.mb_rec.ref_idx[0], dut.mb_rec.cbp, dut.mb_rec.qp, dut.mb_rec.i16_mode,
-                dut.mb_rec.chroma_mode);
+                probe_rec.mb_idx, probe_rec.kind, probe_rec.ref_idx[0], probe_rec.cbp, probe_rec.qp, probe_rec.i16_mode,
+                probe_rec.chroma_mode);
     end
   end
 
@@ -963,7 +959,7 @@ module tb_top;
         release_frame(released);
       if (frames_done >= total_frames + bad_desc) break;
       if (reset_at != 0 && cycle >= reset_at && generation == 1) return;
-      if (hammer_active != 0) irq_hammer(4000);
+      if (hammer_active != 0) irq_clear_burst(32'(1 << IRQ_ROW_DONE), 4000);
       else repeat (200) @(posedge clk);
     end
 

@@ -223,4 +223,10 @@ module tb_fifo_check #(
     o_done = 1'b1;
   end
 
+  // Stop at the first error on +stop_on_error
+  tb_stop_on_error u_stop_on_error (
+      .i_failed(o_errors != 0),
+      .i_name  (name)
+  );
+
 endmodule

@@ -728,4 +728,9 @@ module tb_intra;
     $finish;
   end
 
+  // Stop at the first error on +stop_on_error
+  tb_stop_on_error u_stop_on_error (
+      .i_failed(failures != 0 || cwin_errors != 0 || stray_writes != 0)
+  );
+
 endmodule

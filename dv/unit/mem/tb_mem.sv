@@ -949,4 +949,7 @@ module tb_mem;
     $finish;
   end
 
+  // Stop at the first error on +stop_on_error
+  tb_stop_on_error u_stop_on_error (.i_failed(errors != 0));
+
 endmodule

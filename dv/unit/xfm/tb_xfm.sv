@@ -518,4 +518,9 @@ module tb_xfm;
     $finish;
   end
 
+  // Stop at the first error on +stop_on_error
+  tb_stop_on_error u_stop_on_error (
+      .i_failed(failures != 0 || cwin_errors != 0 || writes_in_bubble != 0)
+  );
+
 endmodule
