@@ -785,8 +785,11 @@ pv_xfm holds the two transform engines of S3, and pv_intra has none of its
 own. The 4x4 engine is the forward transform (pv_xfm_fdct), the quantizer
 with the programmable dead zones (pv_xfm_quant) and the scaling, inverse
 transform and reconstruction (pv_xfm_inv), with the DC transforms
-(pv_xfm_dc) beside it. The 8x8 engine is pv_xfm_blk8, which pv_xfm_engine8
-wraps with the input select and the row assembly of the pass. The 4x4
+(pv_xfm_dc) beside it. pv_xfm_engine4 wraps them with the input select,
+the luma level store and the chroma stores of pv_xfm_chroma, and merges the
+replayed chroma into the level and block outputs of the pass. The 8x8 engine
+is pv_xfm_blk8, which pv_xfm_engine8 wraps with the input select and the row
+assembly of the pass. The 4x4
 engine serves the Intra 4x4 loop, the chroma of the loop and the coding
 pass, and the 8x8 engine serves the Intra 8x8 loop and the coding pass.
 Each client owns its engine stages in fixed cycles of the slot:
@@ -934,9 +937,10 @@ enters either engine while the coding pass runs (from the code request to
 the summary), no result of a loop block leaves either engine in that time,
 and the engines hold no block at the code request. A chroma request finds
 neither the pass nor another chroma request running, and an inter one finds
-the compensation finished. No chroma block meets a loop block at the
-forward transform, the quantizer or the inverse path, and the stored chroma
-takes only pass steps on which the engine writes nothing. It also asserts
+the compensation finished. pv_xfm_engine4 asserts that no chroma block meets
+a loop block at the forward transform, the quantizer or the inverse path,
+and that the stored chroma takes only pass steps on which the engine writes
+nothing. pv_xfm also asserts
 that the loop requests come between cycles ``I4_START_CYCLE`` and
 ``INTRA_PRED_CYCLE``, and that ``loop4_valid`` and ``loop8_valid`` are never
 both high, on the request or on the response. pv_intra_i4 asserts that every

@@ -47,6 +47,7 @@ rtl/pv_xfm_dc.sv
 rtl/pv_xfm_sum.sv
 rtl/pv_xfm_rows.sv
 rtl/pv_xfm_chroma.sv
+rtl/pv_xfm_engine4.sv
 rtl/pv_xfm.sv
 rtl/pv_cabac_tables_pkg.sv
 rtl/pv_cabac_pkg.sv

@@ -52,8 +52,6 @@ module pv_xfm
   // after the write is decided on a step
   localparam int unsigned XFM_LEVEL_END_STEP = 40;
   localparam int unsigned STEP_W = 8;
-  localparam int unsigned DC_W = 28;
-  localparam int unsigned LEVEL_ROW_BITS = 16 * LEVEL_W;
 
   typedef logic [15:0][PIX_W-1:0] row_t;
 
@@ -167,7 +165,6 @@ module pv_xfm
   logic              fwd_enter;
   logic [       4:0] fwd_index;
   logic              inv_read;
-  logic              inv_enter;
   logic [       4:0] inv_index;
   logic              inv_group_read;
   logic              pcm_read;
@@ -231,11 +228,6 @@ module pv_xfm
   assign replay_dc_valid = running_r && xstep == STEP_W'(REPLAY_DC_STEP);
   assign pcm_read = running_r && step_r >= STEP_W'(PCM_READ) && pcm_offset < STEP_W'(32);
   assign pcm_entry = pcm_offset[4:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) inv_enter <= 1'b0;
-    else inv_enter <= inv_read;
-  end
 
   // Luma beats of the 8x8 engine, one block row at a time
   logic       feed_valid;
@@ -343,95 +335,23 @@ module pv_xfm
       .o_busy     (mc_busy)
   );
 
-  // Block tags: 0 to 15 luma, 19 to 26 chroma AC in coefficient buffer order
-  function automatic logic [4:0] block_tag(input logic [4:0] index);
-    logic [2:0] group;
-    logic [1:0] column;
-    group  = index[4:2];
-    column = index[1:0];
-    if (group < 3'd4) return {1'b0, group[1:0], column};
-    return 5'd19 + {2'b00, column[1], 2'b00} + {3'b000, group[0], column[0]};
-  endfunction
-
-  function automatic logic [PIX_W*16-1:0] block_of(input row_t [3:0] rows,
-                                                   input logic [1:0] column);
-    logic [15:0][PIX_W-1:0] block;
-    for (int i = 0; i < 4; i++) begin
-      for (int j = 0; j < 4; j++) block[4*i+j] = rows[i][4*column+j];
-    end
-    return block;
-  endfunction
-
-  // A loop block of pv_intra takes the 4x4 engine outside the coding pass
-  logic                   loop4_enter;
-  logic [15:0][PIX_W-1:0] loop4_pred_r;
+  // 4x4 engine, shared with the Intra 4x4 loop
+  logic                      loop4_enter;
+  logic                      luma_dc_step;
+  logic                      chroma_dc_step;
+  logic                      level_valid;
+  logic    [ 4:0]            level_tag;
+  levels_t                   level_data;
+  levels_t                   replay_dc;
+  logic                      block_valid;
+  logic    [ 4:0]            block_index;
+  logic    [15:0][PIX_W-1:0] block_data;
+  logic                      recon_loop;
+  logic    [15:0][PIX_W-1:0] recon_block;
+  logic                      engine4_loop_busy;
+  logic                      engine4_busy;
 
   assign loop4_enter = i_s3_req.loop4_valid;
-
-  // Hold the loop prediction for the inverse path, one block in flight
-  always_ff @(posedge i_clk) begin
-    if (loop4_enter) loop4_pred_r <= i_s3_req.loop_pred;
-  end
-
-  // Residual of the entering block
-  logic        [15:0][PIX_W-1:0] src_block;
-  logic        [15:0][PIX_W-1:0] fwd_pred_block;
-  logic signed [15:0][      9:0] resid;
-
-  assign src_block      = loop4_enter ? i_s3_req.loop_src : block_of(src_rows, fwd_index[1:0]);
-  assign fwd_pred_block = loop4_enter ? i_s3_req.loop_pred : block_of(pred_rows, fwd_index[1:0]);
-
-  always_comb begin
-    for (int p = 0; p < 16; p++) begin
-      resid[p] = $signed({2'b00, src_block[p]}) - $signed({2'b00, fwd_pred_block[p]});
-    end
-  end
-
-  // Forward transform
-  logic                     fdct_out_valid;
-  logic                     fdct_loop;
-  logic                     fdct_valid;
-  logic        [ 4:0]       fdct_tag;
-  logic signed [15:0][15:0] fdct_coef;
-
-  pv_xfm_fdct #(
-      .IN_W (10),
-      .OUT_W(16)
-  ) u_fdct (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(fwd_enter || loop4_enter),
-      .i_tag  (loop4_enter ? XFM_LOOP_TAG : block_tag(fwd_index)),
-      .i_resid(resid),
-      .o_valid(fdct_out_valid),
-      .o_tag  (fdct_tag),
-      .o_coef (fdct_coef)
-  );
-
-  assign fdct_loop  = fdct_out_valid && fdct_tag == XFM_LOOP_TAG;
-  assign fdct_valid = fdct_out_valid && !fdct_loop;
-
-  // DC transforms, fed by the forward transform and the quantizer
-  logic signed [15:0][    17:0] luma_dc_coef;
-  logic signed [15:0][    17:0] chroma_dc_coef;
-  // The chroma DC levels leave through the store of each alternative
-  /* verilator lint_off UNUSEDSIGNAL */
-  levels_t                      chroma_dc_level;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [15:0][DC_W-1:0] luma_dc_scaled;
-  logic signed [ 7:0][DC_W-1:0] chroma_dc_scaled;
-
-  // Quantizer input, blocks then the two DC arrays
-  logic                         quant_in_valid;
-  logic        [ 4:0]           quant_in_tag;
-  logic signed [15:0][    17:0] quant_in_coef;
-  logic                         quant_in_chroma;
-  logic                         quant_in_dc;
-  logic                         quant_in_skip_pos0;
-  logic                         quant_in_zero;
-  logic        [ 9:0]           quant_in_deadzone;
-  logic                         luma_dc_step;
-  logic                         chroma_dc_step;
 
   // Decode the DC steps a cycle early
   always_ff @(posedge i_clk) begin
@@ -444,228 +364,49 @@ module pv_xfm
     end
   end
 
-  always_comb begin
-    quant_in_valid     = fdct_out_valid || luma_dc_step || chroma_dc_step;
-    quant_in_tag       = fdct_tag;
-    quant_in_chroma    = fdct_tag >= 5'd16;
-    quant_in_dc        = 1'b0;
-    quant_in_skip_pos0 = fdct_tag >= 5'd19 || mode_r == RES_INTRA16;
-    quant_in_zero      = mode_r == RES_NONE;
-    quant_in_deadzone  = mode_r == RES_INTER ? i_cfg.deadzone_inter : i_cfg.deadzone_intra;
-    for (int p = 0; p < 16; p++) quant_in_coef[p] = 18'($signed(fdct_coef[p]));
-    if (chroma_running_r) begin
-      quant_in_zero     = 1'b0;
-      quant_in_deadzone = chroma_intra_r ? i_cfg.deadzone_intra : i_cfg.deadzone_inter;
-    end
-    if (fdct_loop) begin
-      quant_in_chroma    = 1'b0;
-      quant_in_skip_pos0 = 1'b0;
-      quant_in_zero      = 1'b0;
-      quant_in_deadzone  = i_cfg.deadzone_intra;
-    end else if (luma_dc_step) begin
-      quant_in_tag       = 5'd16;
-      quant_in_chroma    = 1'b0;
-      quant_in_dc        = 1'b1;
-      quant_in_skip_pos0 = 1'b0;
-      quant_in_zero      = mode_r != RES_INTRA16;
-      quant_in_coef      = luma_dc_coef;
-    end else if (chroma_dc_step) begin
-      quant_in_tag       = 5'd17;
-      quant_in_chroma    = 1'b1;
-      quant_in_dc        = 1'b1;
-      quant_in_skip_pos0 = 1'b0;
-      quant_in_coef      = chroma_dc_coef;
-    end
-  end
-
-  logic          quant_out_valid;
-  logic          quant_loop;
-  logic          quant_valid;
-  logic    [4:0] quant_tag;
-  levels_t       quant_level;
-
-  pv_xfm_quant #(
-      .IN_W(18)
-  ) u_quant (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (quant_in_valid),
-      .i_tag      (quant_in_tag),
-      .i_coef     (quant_in_coef),
-      .i_rem      (quant_in_chroma ? chroma_rem_r : luma_rem_r),
-      .i_div      (quant_in_chroma ? chroma_div_r : luma_div_r),
-      .i_deadzone (quant_in_deadzone),
-      .i_dc       (quant_in_dc),
-      .i_skip_pos0(quant_in_skip_pos0),
-      .i_zero     (quant_in_zero),
-      .o_valid    (quant_out_valid),
-      .o_tag      (quant_tag),
-      .o_level    (quant_level)
-  );
-
-  // Loop levels go straight to the inverse path and nowhere else. Chroma
-  // levels of the loop are kept for the pass.
-  logic quant_chroma;
-
-  assign quant_loop   = quant_out_valid && quant_tag == XFM_LOOP_TAG;
-  assign quant_chroma = quant_out_valid && !quant_loop && chroma_running_r;
-  assign quant_valid  = quant_out_valid && !quant_loop && !chroma_running_r;
-
-  // Keep luma levels for the inverse pass
-  levels_t luma_level;
-  levels_t chroma_level;
-  levels_t inv_level;
-
-  pv_ram_1r1w #(
-      .WIDTH(LEVEL_ROW_BITS),
-      .DEPTH(32)
-  ) u_levels (
-      .i_clk    (i_clk),
-      .i_wr_en  (quant_valid && quant_tag < 5'd16),
-      .i_wr_addr(quant_tag),
-      .i_wr_data(quant_level),
-      .i_rd_en  (luma_inv_read),
-      .i_rd_addr(block_tag(inv_index)),
-      .o_rd_data(luma_level)
-  );
-
-  assign inv_level = chroma_running_r ? chroma_level : luma_level;
-
-  pv_xfm_dc #(
-      .DC_W(DC_W)
-  ) u_dc (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_fdct_valid      (fdct_valid),
-      .i_fdct_tag        (fdct_tag),
-      .i_fdct_dc         (fdct_coef[0]),
-      .i_quant_valid     (quant_valid || quant_chroma),
-      .i_quant_tag       (quant_tag),
-      .i_quant_level     (quant_level),
-      .i_luma_rem        (luma_rem_r),
-      .i_luma_div        (luma_div_r),
-      .i_chroma_rem      (chroma_rem_r),
-      .i_chroma_div      (chroma_div_r),
-      .o_luma_dc_coef    (luma_dc_coef),
-      .o_chroma_dc_coef  (chroma_dc_coef),
-      .o_chroma_dc_level (chroma_dc_level),
-      .o_luma_dc_scaled  (luma_dc_scaled),
-      .o_chroma_dc_scaled(chroma_dc_scaled)
-  );
-
-  // Inverse path
-  logic        [     4:0] inv_index_r;
-  logic        [     4:0] inv_tag;
-  logic                   inv_chroma;
-  logic                   inv_use_dc;
-  logic signed [DC_W-1:0] inv_dc;
-
-  always_ff @(posedge i_clk) begin
-    inv_index_r <= inv_index;
-  end
-
-  assign inv_tag = block_tag(inv_index_r);
-  assign inv_chroma = inv_tag >= 5'd19 && !quant_loop;
-  assign inv_use_dc = (inv_chroma || mode_r == RES_INTRA16) && !quant_loop;
-  assign inv_dc = inv_chroma ? chroma_dc_scaled[3'(inv_tag-5'd19)] : luma_dc_scaled[inv_tag[3:0]];
-
-  logic                   recon_out_valid;
-  logic                   recon_loop;
-  logic                   recon_valid;
-  logic [ 4:0]            recon_index;
-  logic [15:0][PIX_W-1:0] recon_block;
-
-  pv_xfm_inv #(
-      .DC_W(DC_W)
-  ) u_inv (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (inv_enter || quant_loop),
-      .i_tag   (quant_loop ? XFM_LOOP_TAG : inv_index_r),
-      .i_level (quant_loop ? quant_level : inv_level),
-      .i_use_dc(inv_use_dc),
-      .i_dc    (inv_dc),
-      .i_rem   (inv_chroma ? chroma_rem_r : luma_rem_r),
-      .i_div   (inv_chroma ? chroma_div_r : luma_div_r),
-      .i_pred  (quant_loop ? loop4_pred_r : block_of(pred_rows, inv_index_r[1:0])),
-      .o_valid (recon_out_valid),
-      .o_tag   (recon_index),
-      .o_recon (recon_block)
-  );
-
-  assign recon_loop  = recon_out_valid && recon_index == XFM_LOOP_TAG;
-  assign recon_valid = recon_out_valid && !recon_loop && !chroma_running_r;
-
-  // Keep the chroma of both alternatives for the pass
-  logic                      recon_chroma;
-  logic                      replay_level_valid;
-  logic    [ 4:0]            replay_level_tag;
-  levels_t                   replay_level;
-  levels_t                   replay_dc;
-  logic                      replay_recon_valid;
-  logic    [ 4:0]            replay_recon_index;
-  logic    [15:0][PIX_W-1:0] replay_recon;
-  logic                      level_valid;
-  logic    [ 4:0]            level_tag;
-  levels_t                   level_data;
-  logic                      block_valid;
-  logic    [ 4:0]            block_index;
-  logic    [15:0][PIX_W-1:0] block_data;
-
-  assign recon_chroma = recon_out_valid && !recon_loop && chroma_running_r;
-
-  pv_xfm_chroma u_chroma (
+  pv_xfm_engine4 u_engine4 (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_intra             (chroma_intra_r),
-      .i_level_valid       (quant_chroma),
-      .i_level_tag         (quant_tag),
-      .i_level             (quant_level),
-      .i_inv_read          (chroma_inv_read),
-      .i_inv_tag           (block_tag(inv_index)),
-      .o_inv_level         (chroma_level),
-      .i_recon_valid       (recon_chroma),
-      .i_recon_block       (recon_index[2:0]),
-      .i_recon             (recon_block),
+      .i_mode              (mode_r),
+      .i_deadzone_intra    (i_cfg.deadzone_intra),
+      .i_deadzone_inter    (i_cfg.deadzone_inter),
+      .i_luma_rem          (luma_rem_r),
+      .i_luma_div          (luma_div_r),
+      .i_chroma_rem        (chroma_rem_r),
+      .i_chroma_div        (chroma_div_r),
+      .i_loop_valid        (loop4_enter),
+      .i_loop_src          (i_s3_req.loop_src),
+      .i_loop_pred         (i_s3_req.loop_pred),
+      .i_src_rows          (src_rows),
+      .i_pred_rows         (pred_rows),
+      .i_fwd_enter         (fwd_enter),
+      .i_fwd_index         (fwd_index),
+      .i_luma_dc_step      (luma_dc_step),
+      .i_chroma_dc_step    (chroma_dc_step),
+      .i_chroma_running    (chroma_running_r),
+      .i_chroma_intra      (chroma_intra_r),
+      .i_luma_inv_read     (luma_inv_read),
+      .i_chroma_inv_read   (chroma_inv_read),
+      .i_inv_index         (inv_index),
       .i_pass_intra        (pass_intra),
       .i_pass_none         (pass_none),
       .i_replay_level_read (replay_level_read),
-      .i_replay_level_tag  (block_tag(replay_level_index)),
+      .i_replay_level_index(replay_level_index),
       .i_replay_recon_read (replay_recon_read),
       .i_replay_recon_block(replay_recon_block),
-      .o_replay_level_valid(replay_level_valid),
-      .o_replay_level_tag  (replay_level_tag),
-      .o_replay_level      (replay_level),
+      .i_replay_dc_valid   (replay_dc_valid),
+      .o_level_valid       (level_valid),
+      .o_level_tag         (level_tag),
+      .o_level             (level_data),
       .o_replay_dc         (replay_dc),
-      .o_replay_recon_valid(replay_recon_valid),
-      .o_replay_recon_index(replay_recon_index),
-      .o_replay_recon      (replay_recon)
+      .o_block_valid       (block_valid),
+      .o_block_index       (block_index),
+      .o_block             (block_data),
+      .o_loop_valid        (recon_loop),
+      .o_loop_recon        (recon_block),
+      .o_loop_busy         (engine4_loop_busy),
+      .o_busy              (engine4_busy)
   );
-
-  // Replayed chroma shares the level and block paths of the pass. A
-  // macroblock without residual takes the compensated rows as they are.
-  always_comb begin
-    level_valid = quant_valid || replay_level_valid || replay_dc_valid;
-    level_tag   = quant_tag;
-    level_data  = quant_level;
-    if (!quant_valid && replay_level_valid) begin
-      level_tag  = replay_level_tag;
-      level_data = replay_level;
-    end else if (!quant_valid && replay_dc_valid) begin
-      level_tag  = 5'd17;
-      level_data = replay_dc;
-    end
-  end
-
-  assign block_valid = recon_valid || replay_recon_valid;
-  assign block_index = recon_valid ? recon_index : replay_recon_index;
-
-  always_comb begin
-    block_data = recon_block;
-    if (!recon_valid) begin
-      block_data = pass_none ? block_of(pred_rows, replay_recon_index[1:0]) : replay_recon;
-    end
-  end
 
   // 8x8 engine, shared with the Intra 8x8 loop
   logic [9:0] blk8_deadzone;
@@ -901,13 +642,11 @@ module pv_xfm
 
   a_loop_results_outside_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fdct_loop || quant_loop || recon_loop || blk8_recon_loop
-        || blk8_level_loop |-> !running_r);
+    engine4_loop_busy || blk8_recon_loop || blk8_level_loop |-> !running_r);
 
   a_engines_empty_at_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_s3_req.code_valid |-> !fdct_out_valid && !quant_out_valid && !recon_out_valid
-        && !blk8_level_valid && !blk8_level_loop && !blk8_recon_loop && !blk8_recon_valid);
+    i_s3_req.code_valid |-> !engine4_busy && !blk8_level_valid && !blk8_level_loop && !blk8_recon_loop && !blk8_recon_valid);
 
   // The two loops share the source and prediction fields of the request
   a_loop_fields_alone :
@@ -940,22 +679,6 @@ module pv_xfm
   a_chroma_after_mc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s3_req.chroma_valid && !i_s3_req.chroma_intra |-> !mc_busy);
-
-  // Chroma blocks and loop blocks never meet on a stage of the 4x4 engine
-  a_fdct_one_client :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fwd_enter && loop4_enter));
-
-  a_quant_one_client :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !((luma_dc_step || chroma_dc_step) && fdct_out_valid) && !(luma_dc_step && chroma_dc_step));
-
-  a_inv_one_client :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(inv_enter && quant_loop));
-
-  // Replayed chroma takes only steps that the engine leaves free
-  a_replay_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(quant_valid && (replay_level_valid || replay_dc_valid)) && !(recon_valid && replay_recon_valid));
 
   // Coefficient and reconstruction writes stay inside the layouts
   a_recon_row :

@@ -87,9 +87,9 @@ module pv_intra_left_env
 
   always_ff @(posedge i_clk) begin
     if (!u_dut.record_write) begin
-      luma_mut_r <= u_dut.left_luma_next_r;
-      cb_mut_r   <= u_dut.left_cb_next_r;
-      cr_mut_r   <= u_dut.left_cr_next_r;
+      luma_mut_r <= u_dut.u_nbr.left_luma_next_r;
+      cb_mut_r   <= u_dut.u_nbr.left_cb_next_r;
+      cr_mut_r   <= u_dut.u_nbr.left_cr_next_r;
     end
     if (rst_n_r && u_dut.record_write) recorded_r <= 1'b1;
   end
@@ -106,26 +106,26 @@ module pv_intra_left_env
       assert (cycle_r < slot_len);
 
       // Escape source rows between the escape cycle and the record
-      assert (!u_dut.u_pcm.running_r || (cycle_r > slot_cycle_t'(PCM_FIRST)
+      assert (!u_dut.u_rec.u_pcm.running_r || (cycle_r > slot_cycle_t'(PCM_FIRST)
               && cycle_r <= slot_cycle_t'(PCM_FIRST + 32)
-              && u_dut.u_pcm.entry_r == 5'(cycle_r - slot_cycle_t'(PCM_FIRST + 1))));
-      assert (!u_dut.u_pcm.pending_r[0] || (cycle_r > slot_cycle_t'(PCM_FIRST + 1)
+              && u_dut.u_rec.u_pcm.entry_r == 5'(cycle_r - slot_cycle_t'(PCM_FIRST + 1))));
+      assert (!u_dut.u_rec.u_pcm.pending_r[0] || (cycle_r > slot_cycle_t'(PCM_FIRST + 1)
               && cycle_r <= slot_cycle_t'(PCM_FIRST + 33)));
-      assert (!u_dut.u_pcm.pending_r[1] || (cycle_r > slot_cycle_t'(PCM_FIRST + 2)
+      assert (!u_dut.u_rec.u_pcm.pending_r[1] || (cycle_r > slot_cycle_t'(PCM_FIRST + 2)
               && cycle_r <= slot_cycle_t'(PCM_FIRST + 34)));
       assert (!u_dut.o_pcm_recon_wr.valid || (cycle_r > slot_cycle_t'(PCM_FIRST + 3)
               && cycle_r <= slot_cycle_t'(RECON_LAST + 1)));
 
       // The record and the next stored column agree while no rows arrive
       if (quiet) begin
-        assert (u_dut.left_luma_next_r == u_dut.left_luma_r);
-        assert (u_dut.left_cb_next_r == u_dut.left_cb_r);
-        assert (u_dut.left_cr_next_r == u_dut.left_cr_r);
+        assert (u_dut.u_nbr.left_luma_next_r == u_dut.u_nbr.left_luma_r);
+        assert (u_dut.u_nbr.left_cb_next_r == u_dut.u_nbr.left_cb_r);
+        assert (u_dut.u_nbr.left_cr_next_r == u_dut.u_nbr.left_cr_r);
       end
       if (quiet && (!u_dut.active_r || cycle_r != slot_cycle_t'(INTRA_RECORD_CYCLE + 1))) begin
-        assert (luma_mut_r == u_dut.left_luma_r);
-        assert (cb_mut_r == u_dut.left_cb_r);
-        assert (cr_mut_r == u_dut.left_cr_r);
+        assert (luma_mut_r == u_dut.u_nbr.left_luma_r);
+        assert (cb_mut_r == u_dut.u_nbr.left_cb_r);
+        assert (cr_mut_r == u_dut.u_nbr.left_cr_r);
       end
     end
   end

@@ -27,6 +27,7 @@ rtl/pv_xfm_dc.sv
 rtl/pv_xfm_sum.sv
 rtl/pv_xfm_rows.sv
 rtl/pv_xfm_chroma.sv
+rtl/pv_xfm_engine4.sv
 rtl/pv_xfm.sv
 dv/common/tb_stop_on_error.sv
 dv/unit/intra/tb_intra.sv

@@ -15,6 +15,7 @@ rtl/pv_xfm_recon.sv
 rtl/pv_xfm_sum.sv
 rtl/pv_xfm_rows.sv
 rtl/pv_xfm_chroma.sv
+rtl/pv_xfm_engine4.sv
 rtl/pv_xfm.sv
 dv/common/tb_stop_on_error.sv
 dv/unit/xfm/tb_xfm.sv
