@@ -80,6 +80,9 @@ PICTURES += [
     (11, 9, 0, False, 24, 0, 2),
     (11, 9, 0, False, 26, 2, 2, True),
 ]
+# An Intra 8x8 picture whose first macroblock costs the same in Intra 8x8 and Intra16x16
+PICTURES += [(4, 3, 0, True, 30, 0, 1, True)]
+TIE_PICTURE = len(PICTURES) - 1
 INTRA_KINDS = ("I16", "I4", "I8", "PCM")
 
 
@@ -113,6 +116,34 @@ def i4_modes_of(rec):
 def inter8_allowed(kind, sub_kinds):
     """No partition below 8x8, so the macroblock takes the 8x8 transform"""
     return kind in ("P_16X16", "P_16X8", "P_8X16") or (kind == "P_8X8" and not any(sub_kinds))
+
+
+def tie_source(recon_y, qp, deadzone, lam):
+    """Luma of a macroblock without neighbours whose Intra 8x8 cost equals its Intra16x16 cost,
+    both below Intra 4x4. Intra 8x8 predicts the lower-right block from the other two, which
+    Intra16x16 cannot, so the search raises those blocks and part of the lower-right one."""
+    hidden = (False, False, False, False)
+    no_chroma = (np.full((8, 8), 128), np.full((8, 8), 128))
+    for step in range(1, 12):
+        for raised in range(65):
+            luma = np.full((16, 16), 128, dtype=np.int64)
+            luma[0:8, 8:16] += step
+            luma[8:16, 0:8] += step
+            corner = np.full(64, 128, dtype=np.int64)
+            corner[:raised] += step
+            luma[8:16, 8:16] = corner.reshape(8, 8)
+            j_i16 = pv_intra.choose_modes(luma, no_chroma, (None, None, None),
+                                          [(None, None, None)] * 2, lam)["j_intra"]
+            block_costs = [None] * 16
+            pv_intra.i4_macroblock(luma, pv_intra.i4_work_area(recon_y, 0, 0, *hidden), hidden,
+                                   i4_modes_of(None), i4_modes_of(None), qp, deadzone,
+                                   pv_intra.cost_chooser(lam, block_costs), None)
+            j_i4 = sum(min(costs.values()) for costs in block_costs) + pv_intra.I4_LAMBDA_MACROBLOCK * lam
+            _, j_i8, _ = code_intra8(luma, pv_intra8.work_area(recon_y, 0, 0, *hidden), hidden,
+                                     None, None, qp, deadzone, lam)
+            if j_i8 == j_i16 and j_i8 < j_i4:
+                return luma
+    sys.exit(f"intra model: no Intra 8x8 tie with Intra16x16 at QP {qp}")
 
 
 def code_intra8(luma, work, neighbours, rec_left, rec_above, qp, deadzone, lam, excluded=None):
@@ -182,7 +213,7 @@ def main():
     stats = dict(escaped=0, mbs=0, intra=0, skip=0, repaired=0, promoted=0, inter=0, pcm=0, pictures=0,
                  upper_left_used=0, cost_ties=0, i4=0, i4_ties=0, luma_ties=0, chroma_ties=0, inter_pcm=0, no_candidate=0,
                  repaired_left_parts=0, skip_left_parts=0, kept_unpromoted=0, kinds={}, sub_kinds=[0] * 4,
-                 i8=0, i8_ties=0, i8_vs_i4_ties=0, i8_modes=[0] * 9, inter8=0, i8_left_i4=0, i4_left_i8=0,
+                 i8=0, i8_ties=0, i8_vs_i4_ties=0, i8_vs_i16_ties=0, i8_modes=[0] * 9, inter8=0, i8_left_i4=0, i4_left_i8=0,
                  constrained_hidden=0, column=0, column_edge=0, i8_refresh=0, i8_refresh_edge=0,
                  i8_corner_alone=0)
     luma_modes = [0, 0, 0, 0]
@@ -258,6 +289,8 @@ def main():
 
             # Source and neighbours
             sy = src_y[16 * row:16 * row + 16, 16 * col:16 * col + 16]
+            if pic_index == TIE_PICTURE and mb == 0:
+                sy[:, :] = tie_source(recon_y, qp, dz_intra, lam)
             scb = src_c[0][8 * row:8 * row + 8, 8 * col:8 * col + 8]
             scr = src_c[1][8 * row:8 * row + 8, 8 * col:8 * col + 8]
             top = recon_y[16 * row - 1, 16 * col:16 * col + 16] if top_i else None
@@ -314,6 +347,7 @@ def main():
                 stats["i8_corner_alone"] += int(i8_wins and corner8_i != corner_i)
                 stats["i8_ties"] += int(j_i8 == j_intra)
                 stats["i8_vs_i4_ties"] += int(j_i8 == j_i4 and j_i4 < j_i16)
+                stats["i8_vs_i16_ties"] += int(j_i8 == j_i16 and j_i16 < j_i4)
                 if i8_wins:
                     i4_wins = False
                 j_intra = min(j_i8, j_intra)
@@ -548,7 +582,8 @@ def main():
           f"on the skip vector left unpromoted")
     print(f"intra model: luma modes {luma_modes}, chroma modes {chroma_modes}")
     print(f"intra model: Intra 8x8 {stats['i8']} with modes {stats['i8_modes']} ({stats['i8_ties']} ties with "
-          f"the other families, {stats['i8_vs_i4_ties']} with Intra 4x4 alone), beside an Intra 4x4 left "
+          f"the other families, {stats['i8_vs_i4_ties']} with Intra 4x4 alone and "
+          f"{stats['i8_vs_i16_ties']} with Intra16x16 alone), beside an Intra 4x4 left "
           f"{stats['i8_left_i4']}, Intra 4x4 beside an Intra 8x8 left {stats['i4_left_i8']}, inter with "
           f"the 8x8 transform {stats['inter8']}")
     print(f"intra model: ties luma {stats['luma_ties']}, chroma {stats['chroma_ties']}, intra or inter "
@@ -569,7 +604,8 @@ def main():
     needed.update({kind: stats["kinds"].get(kind, 0) for kind in ("P_16X16",) + PARTITIONED})
     needed.update({f"sub-type {k}": count for k, count in enumerate(stats["sub_kinds"])})
     needed.update(i8=stats["i8"], inter8=stats["inter8"], i8_left_i4=stats["i8_left_i4"],
-                  i4_left_i8=stats["i4_left_i8"], i8_refresh=stats["i8_refresh"],
+                  i4_left_i8=stats["i4_left_i8"], i8_vs_i16_ties=stats["i8_vs_i16_ties"],
+                  i8_refresh=stats["i8_refresh"],
                   i8_refresh_edge=stats["i8_refresh_edge"], i8_corner_alone=stats["i8_corner_alone"])
     needed.update({f"Intra 8x8 mode {k}": count for k, count in enumerate(stats["i8_modes"])})
     missing = [name for name, count in needed.items() if count == 0]

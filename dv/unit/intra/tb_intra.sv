@@ -287,6 +287,29 @@ module tb_intra;
   assign src_intra_rsp = source_row(src_intra_pipe_r[SRC_LATENCY-1], src_intra_mb_r[SRC_LATENCY-1]);
   assign src_xfm_rsp = source_row(src_xfm_pipe_r[SRC_LATENCY-1], src_xfm_mb_r[SRC_LATENCY-1]);
 
+  // Check source requests against the port rules, a chroma request naming one of the 8 rows
+  int src_errors;
+
+  always @(posedge clk) begin
+    if (!rst_n) src_errors = 0;
+    else begin
+      if (src_intra_req.valid && src_intra_req.chroma && src_intra_req.row >= 4'd8) begin
+        src_errors++;
+        if (src_errors < 6)
+          $display(
+              "  pv_intra source request for chroma row %0d at cycle %0d", src_intra_req.row, cyc_r
+          );
+      end
+      if (src_xfm_req.valid && src_xfm_req.chroma && src_xfm_req.row >= 4'd8) begin
+        src_errors++;
+        if (src_errors < 6)
+          $display(
+              "  pv_xfm source request for chroma row %0d at cycle %0d", src_xfm_req.row, cyc_r
+          );
+      end
+    end
+  end
+
   // Chroma window port, reference samples clamped into the picture
   pv_win_req_t [CWIN_LATENCY-1:0] cwin_pipe_r;
   int cwin_errors;
@@ -355,19 +378,23 @@ module tb_intra;
   int intra_done_count;
   int xfm_done_count;
   int stray_writes;
+  int chroma_pred_rows;
+  int chroma_pred_stray;
 
   function automatic void clear_slot();
     for (int e = 0; e < 32; e++) got_coef_seen[e] = 1'b0;
     for (int r = 0; r < 24; r++) got_recon_seen[r] = 1'b0;
-    got_rec          = '0;
-    got_cost         = '0;
-    got_final        = '0;
-    cost_count       = 0;
-    final_count      = 0;
-    rec_count        = 0;
-    rec_cycle        = -1;
-    intra_done_count = 0;
-    xfm_done_count   = 0;
+    got_rec           = '0;
+    got_cost          = '0;
+    got_final         = '0;
+    cost_count        = 0;
+    final_count       = 0;
+    rec_count         = 0;
+    rec_cycle         = -1;
+    intra_done_count  = 0;
+    xfm_done_count    = 0;
+    chroma_pred_rows  = 0;
+    chroma_pred_stray = 0;
   endfunction
 
   // Coder cost and final bins of the slot
@@ -502,6 +529,14 @@ module tb_intra;
                ));
     end
 
+    // Intra chroma prediction rows, row 24 + k written at cycle 210 + k
+    if (chroma_pred_rows != 8 || chroma_pred_stray != 0)
+      report(index, errors, $sformatf(
+             "%0d intra chroma prediction rows in their cycles and %0d outside",
+             chroma_pred_rows,
+             chroma_pred_stray
+             ));
+
     // Coefficient entries
     for (int e = 0; e < 32; e++) begin
       if (!got_coef_seen[e])
@@ -631,6 +666,13 @@ module tb_intra;
       end
       if (intra_done) intra_done_count++;
       if (xfm_done) xfm_done_count++;
+
+      // Count the intra chroma prediction rows written in their own cycles, 210 to 217
+      if (s3_req.pred_valid && s3_req.pred_row >= 5'(CHROMA_INTRA_ROW)) begin
+        if (cyc_r == int'(CHROMA_GEN_CYCLE) + 2 + int'(s3_req.pred_row) - int'(CHROMA_INTRA_ROW))
+          chroma_pred_rows++;
+        else chroma_pred_stray++;
+      end
       if (s3_mb < 0 && (coef_all.valid || recon_all.valid || rec.valid || intra_done || xfm_done
           || coder_cost.valid || coder_final.valid)) begin
         stray_writes++;
@@ -707,6 +749,7 @@ module tb_intra;
       $display("TEST FAILED: %0d of %0d macroblocks mismatched", failures, checked);
     else if (cwin_errors != 0)
       $display("TEST FAILED: %0d chroma window requests out of range", cwin_errors);
+    else if (src_errors != 0) $display("TEST FAILED: %0d source requests out of range", src_errors);
     else if (stray_writes != 0) $display("TEST FAILED: %0d outputs in bubble slots", stray_writes);
     else if (kind_seen[MB_P_SKIP] == 0 || kind_seen[MB_P_16X16] == 0 || kind_seen[MB_P_16X8] == 0
              || kind_seen[MB_P_8X16] == 0 || kind_seen[MB_P_8X8] == 0 || kind_seen[MB_I16] == 0
@@ -730,7 +773,7 @@ module tb_intra;
 
   // Stop at the first error on +stop_on_error
   tb_stop_on_error u_stop_on_error (
-      .i_failed(failures != 0 || cwin_errors != 0 || stray_writes != 0)
+      .i_failed(failures != 0 || cwin_errors != 0 || src_errors != 0 || stray_writes != 0)
   );
 
 endmodule
