@@ -416,8 +416,9 @@ checks it.
        The chroma of both alternatives is coded in the loop (inter chroma
        requested at cycle 154, intra chroma at cycle 235). Intra prediction
        rows follow from cycle 550 and the code request at cycle 580. The
-       coding pass takes 93 cycles with its summary at cycle 673, and the
-       final record and done come at cycle 684. The bin counter
+       coding pass takes 93 cycles with its summary at cycle 673. The final
+       record is built at cycle 684 and leaves on ``o_rec`` with ``o_done``
+       at cycle 685. The bin counter
        (pv_intra_bins) takes the macroblock as chosen at cycle 579, counts the
        levels on their way to the coefficient buffer up to cycle 621, and runs
        its own vector predictors from cycle 590. It keeps the decoder's QP_Y
@@ -429,10 +430,11 @@ checks it.
        to 683, after the last row from pv_xfm. ``o_coder_final`` carries the
        final bins and coder cycles at cycle 685 with the record
    * - pv_slot
-     - The strobes start every slot at cycle 0. With PROFILE 1,
+     - The strobes start every slot at cycle 0. In every profile,
        pv_slot_escape takes ``C(n)`` of the S3 macroblock at cycle 634 and
        returns the escape decision, tagged with the macroblock index, at
-       cycle 636. The final cost at cycle 685 moves the virtual backlog on by
+       cycle 636. The decision escapes a macroblock only with PROFILE 1 or
+       2. The final cost at cycle 685 moves the virtual backlog on by
        one macroblock, and ``mb_bins`` (``pv_mb_bins_t``) carries ``B(n)`` and
        ``C(n)`` with the index one cycle later. Bubbles send nothing and
        change nothing, and the backlog is cleared at frame start
@@ -443,8 +445,8 @@ checks it.
        seven registers from the macroblock held in S2, so it is settled eight
        cycles after the last count and is taken at the slot boundary. Counts
        arrive at cycle 777 (PROFILE 0, from pv_syn) or one cycle after
-       ``o_coder_final`` (PROFILE 1), both inside the slot before the boundary
-       that uses them. The forced skip is registered with the S2 strobe as
+       ``o_coder_final`` (PROFILE 1 or 2), both inside the slot before the
+       boundary that uses them. The forced skip is registered with the S2 strobe as
        ``o_s2_force_skip``, and pv_fme applies it to the mode it chose at cycle
        488. The filler byte count is settled before the frame-end boundary
        and pv_syn takes it with ``o_frame_end``
@@ -596,14 +598,15 @@ in every configuration.
      - Intra 4x4 against Intra16x16 (and Intra 8x8 against both), then intra
        against the S2 inter cost
    * - 550 to 573
-     - prediction rows to pv_xfm: 16 luma rows (Intra16x16 rows from the
-       generator, or the kept Intra 4x4 or Intra 8x8 prediction) and 8 chroma
-       rows
+     - intra macroblock only: prediction rows to pv_xfm, 16 luma rows
+       (Intra16x16 rows from the generator, or the kept Intra 4x4 or Intra
+       8x8 prediction) and then the 8 intra chroma rows, which go to rows 16
+       to 23 and are not read again
    * - 580 to 672
      - pv_xfm codes the luma and takes the chroma of the chosen alternative
        from its stores (93 cycles), summary at cycle 673
    * - 684
-     - final record and ``o_done``
+     - final record built, on ``o_rec`` with ``o_done`` at 685
 
 Each 4x4 block of the loop takes these steps, counted from the first cycle
 of its 27-cycle period:
@@ -691,10 +694,10 @@ transform and DEADZONE.INTRA.
 The units assert the schedule. pv_intra checks that the Intra 4x4 loop ends
 at cycle 542, that no reconstruction beat of the Intra 8x8 loop comes after
 cycle 545, that the code request leaves at cycle 580 and that the record
-comes before ``STAGE_DONE_CYCLE``. It also checks that the chroma requests
-come at cycles 154 and 235 and that the intra chroma rows find the generator
-free. pv_xfm checks that the code request comes no later than cycle 582 and
-that no level reaches the coefficient buffer after cycle 621, the last cycle
+comes before ``STAGE_DONE_CYCLE``. It also checks that a chroma request
+comes only at cycle 154 or 235 and that the intra chroma rows find the
+generator free. pv_xfm checks that the code request comes no later than
+cycle 582 and that no level reaches the coefficient buffer after cycle 621, the last cycle
 in which the bin counter takes levels. The unit testbench checks that the record and both done pulses come once per
 macroblock, inside the slot (``make test-intra``).
 
@@ -709,9 +712,8 @@ DEADZONE.INTER. Intra chroma uses the chroma mode chosen at cycle 106 and
 DEADZONE.INTRA. Its rows are generated in steps 17 to 24 of loop period 3
 (cycles 208 to 215), which the Intra 8x8 loop leaves free because block 0
 has issued its nine modes by then, and are written to rows 24 to 31 at
-cycles 210 to 217. Both alternatives use the chroma QP of the slot. In IDR
-pictures and when S2 has no candidate, rows 16 to 23 hold no compensation
-and the inter result is never taken.
+cycles 210 to 217. Both alternatives use the chroma QP of the slot. The pass
+codes no chroma. It only copies the chosen alternative out of the stores.
 
 pv_intra asks for each alternative with ``chroma_valid`` and
 ``chroma_intra`` of ``pv_s3_req_t`` at step 17 of a loop period: inter at
@@ -724,7 +726,9 @@ cycle 154 (period 1) and intra at cycle 235 (period 4). pv_xfm then codes the
    * - Cycles after the request
      - Work
    * - 1, 5
-     - source and prediction rows read, one group of four rows each
+     - source rows 16 to 19, then 20 to 23, read with the prediction rows of
+       the alternative (16 to 19 and 20 to 23 for inter, 24 to 27 and 28 to
+       31 for intra)
    * - 2 to 9
      - chroma blocks enter the forward transform, their DC coefficients
        collected
@@ -733,10 +737,17 @@ cycle 154 (period 1) and intra at cycle 235 (period 4). pv_xfm then codes the
    * - 13
      - Cb and Cr DC arrays (2x2 Hadamard) enter the quantizer, their levels
        stored at 16
+   * - 18, 22
+     - the same two groups of prediction rows read again for the inverse
+       path
    * - 19 to 26
      - stored AC levels and the scaled DC enter the inverse path
    * - 22 to 29
      - reconstructed blocks stored
+
+Every read takes a group of four rows, and the store holds the group on its
+output until the next read, so the four blocks of a group enter on the four
+cycles after their read.
 
 The loop block of each period takes the forward transform at step 18, the
 quantizer at step 20 and the inverse path at step 23. A request at step 17
@@ -745,6 +756,81 @@ puts the chroma blocks on steps 19 to 26 of the forward transform, on steps
 steps 9 to 16 of the next period on the inverse path, so no stage of the
 engine has two blocks in one cycle. A chroma request uses neither the
 generator nor the 8x8 engine.
+
+Prediction store
+^^^^^^^^^^^^^^^^
+
+The prediction store of pv_xfm (``u_local`` in pv_xfm_rows) holds 32 rows of
+16 samples for the slot's own macroblock. Chroma rows hold Cb in samples 0
+to 7 and Cr in samples 8 to 15. Inter luma is read from the pv_fme bank
+instead. The store is written and read at these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Written
+     - Read
+   * - 0 to 15
+     - intra luma prediction from pv_intra at 550 to 565, intra macroblock
+       only
+     - by the pass, at 581, 585, 589 and 593 (forward) and 606, 610, 614
+       and 618 (inverse), or at 583 to 590 and 593 to 600 with the 8x8
+       transform
+   * - 16 to 23
+     - compensated chroma from pv_xfm_mc at 20, 21, 32, 33, 44, 45, 56 and
+       57, when compensation runs. Intra chroma prediction from pv_intra at
+       566 to 573, intra macroblock only
+     - by the inter request at 155 and 159 (forward) and 172 and 176
+       (inverse), and by the pass at 626 and 630, where only ``RES_NONE``
+       uses them
+   * - 24 to 31
+     - intra chroma prediction from pv_intra at 210 to 217
+     - by the intra request at 236 and 240 (forward) and 253 and 257
+       (inverse)
+
+The chroma source rows 16 to 23 land in the source store at cycles 19 to
+26, from the fetch at the start of the slot.
+
+The reads of a chroma request never meet a write of their rows. The inter
+reads come after the last compensated row at cycle 57, and pv_xfm asserts
+that compensation has finished when the inter request comes. The intra reads
+come after the last intra chroma row at cycle 217. The pass writes rows 0 to
+23 from cycle 550, after the last chroma read at cycle 257, and the next
+slot writes rows 16 to 23 from cycle 20 and rows 24 to 31 from cycle 210.
+pv_xfm asserts that compensation and pv_intra never write the store in the
+same cycle. Note that the store returns the old row when a row is read in
+the cycle in which it is written, so a read must come at least one cycle
+after the write of its row.
+
+The requests are fixed at cycles 154 and 235, and a request at another cycle
+would have to meet these bounds:
+
+* While the loop runs, its blocks must miss the loop block on every stage
+  of the 4x4 engine, as they do with a request at step 17 of a loop
+  period. pv_xfm asserts this for the forward transform, the quantizer and
+  the inverse path.
+* An inter request must come at cycle 58 or later, when compensation has
+  finished. An intra request must come at cycle 217 or later, after the last
+  intra chroma row. pv_intra stops elaboration unless the intra request
+  comes at cycle 219 or later and ends before the loop ends at cycle 542.
+* No request may come after cycle 549, because a request holds the chroma
+  sequencer for 30 cycles and the sequencer must be idle at the code request
+  at cycle 580. pv_xfm asserts that no chroma block is in flight from the
+  code request to the summary.
+
+Both requests are made in every macroblock, in IDR pictures as well.
+pv_intra makes no compensation request in an IDR picture, without an S2
+decision, or when the S2 inter cost is 262,143, which marks a macroblock
+without an inter candidate. Rows 16 to 23 then still hold what an earlier
+macroblock left there (undefined after reset). The inter request codes them
+on its usual cycles, and its results stay in the inter half of the stores.
+They are never read, because such a macroblock is always coded intra.
+pv_intra forces intra in an IDR picture and without a decision, and
+``J_intra`` is always below 262,143.
+
+Stores and replay
+^^^^^^^^^^^^^^^^^
 
 pv_xfm_chroma keeps the results of both alternatives:
 
@@ -777,6 +863,34 @@ blocks reach the reconstruction rows after the luma rows. The prediction,
 QP, dead zone and arithmetic of each alternative are the ones the algorithm
 specification gives for the chosen macroblock, so the stored results are
 exactly those of coding the chroma after the choice.
+
+The skip repair is settled at cycle 106, before either chroma request, and a
+repaired macroblock keeps the S2 skip vector, so its compensated rows stay
+valid. Every later decision follows the replay and counts the chroma of the
+chosen alternative:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - Step
+   * - 606 to 615 (587 to 596 with the 8x8 transform)
+     - replayed chroma levels written to the coefficient buffer
+   * - 626
+     - I_PCM fallback and skip promotion settled in the bin counter, from
+       every level written up to cycle 621
+   * - 632 to 639
+     - replayed chroma reconstruction rows
+   * - 634, 636
+     - ``C(n)``, which is the I_PCM cost for a fallback macroblock, then the
+       escape decision. A fallback macroblock is never counted as escaped
+   * - 637
+     - I_PCM fallback in pv_xfm from the same levels. A fallback macroblock
+       overwrites every reconstruction row with its source at 640 to 663
+   * - 652 to 683
+     - samples of an escaped macroblock, after the last replayed chroma row
+   * - 684
+     - record, in which I_PCM takes precedence over the skip promotion
 
 Transform engines
 -----------------
