@@ -282,3 +282,93 @@ written them.
      - none
      - none
      - ``make formal``
+
+Loop chroma schedule review
+---------------------------
+
+The S3 schedule that codes the chroma of both alternatives in the Intra 4x4
+loop and copies the chosen one out in the 93-cycle pass was reviewed against
+the algorithm specification and the microarchitecture document alone. Each
+finding was then checked against the RTL and the unit tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The timing of the source and prediction row reads of the loop chroma
+       was not given, nor why they never meet the prediction row writes or
+       the chroma compensation. The steps of a chroma request listed the
+       reads 1 and 5 cycles after the request and left out the prediction
+       reads of the inverse path 18 and 22 cycles after it
+     - medium
+     - The document lists every write and read of the prediction store with
+       its cycles. The inter request reads rows 16 to 23 at cycles 155 to
+       176, after the last compensated row at cycle 57. The intra request
+       reads rows 24 to 31 at cycles 236 to 257, after the last intra chroma
+       row at cycle 217. The pass writes rows 0 to 23 from cycle 550. The
+       RTL is unchanged
+     - ``a_chroma_after_mc`` and ``a_local_single_writer`` of pv_xfm in
+       ``make test-intra``, ``make test-xfm`` and every top-level case.
+       There is no assertion yet that the rows of a running chroma request
+       stay unwritten
+   * - It was not stated whether the inter chroma request is made in IDR
+       pictures and in macroblocks without an inter candidate, nor what the
+       loop does then
+     - low
+     - Both requests are made in every macroblock. Without compensation the
+       inter request codes whatever rows 16 to 23 hold, and its results are
+       never read, because such a macroblock is always coded intra
+     - ``make test-intra`` (IDR pictures and 166 macroblocks without an
+       inter candidate in the default seed, against the model), ``make
+       test-xfm`` (the unused alternative coded from rows left by the case
+       before). There is no assertion yet that a macroblock without
+       compensation is never coded inter
+   * - The order of the I_PCM escape and the fallback decisions relative to
+       the chroma replay was not stated
+     - low
+     - The document gives the order. The skip repair is settled at cycle
+       106, before the requests. The replayed levels are written by cycle
+       615 (596 with the 8x8 transform), and the bin counter settles the
+       fallback and the promotion at cycle 626. The escape decision follows
+       at cycle 636 and the fallback of pv_xfm at cycle 637. An escaped
+       macroblock writes its samples from cycle 652, after the last replayed
+       chroma row at cycle 639
+     - ``a_levels_counted`` of pv_xfm, ``a_fallback_agrees`` and
+       ``a_xfm_before_escape`` of pv_intra_rec in ``make test-intra`` (with
+       escaped and fallback macroblocks) and every top-level case
+   * - The bound of the chroma request cycle (cycle 581) was not given with
+       its reason or the check that keeps it
+     - low
+     - Against the RTL the latest request is at cycle 549, because a request
+       holds the chroma sequencer for 30 cycles and the sequencer must be
+       idle at the code request at cycle 580. The document gives this bound
+       with the earliest requests (cycle 58 for inter, 217 for intra) and the
+       rule that the blocks miss the loop block on every engine stage
+     - ``a_pass_outside_chroma``, ``a_chroma_after_mc`` and the one-client
+       assertions of pv_xfm, and the elaboration check of pv_intra, in
+       ``make test-intra``, ``make test-xfm`` and every top-level case.
+       There is no assertion yet that both requests of a macroblock come
+       before its pass
+   * - The S3 schedule listed 8 chroma rows among the prediction rows sent
+       before the pass of every macroblock, although the pass takes its
+       chroma from the stores, rows 16 to 23 hold the compensated inter
+       chroma and rows 24 to 31 the intra chroma of the loop
+     - low
+     - The S3 schedule sends the rows for an intra macroblock only and says
+       that its chroma rows are not read again. A table gives every row
+       group of the prediction store with its writers and readers
+     - document only
+   * - The pv_slot and pv_slot_rc schedules named PROFILE 1 alone for the
+       escape exchange and for the counts taken after ``o_coder_final``. The
+       exchange runs in every profile, and the escape and those counts apply
+       with PROFILE 1 or 2
+     - low
+     - The two rows say so. The other places that name a profile (the
+       CABAC layer of pv_syn, the Intra 8x8 loop, the interface and the
+       algorithm specification) hold as written
+     - document only (pv_slot_escape and pv_slot_rc compare PROFILE with
+       0)
