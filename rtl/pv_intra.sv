@@ -670,8 +670,12 @@ module pv_intra
   // The chroma requests follow the chroma mode choice and the intra rows
   a_chroma_request_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s3_req.chroma_valid |-> i_slot_cycle == slot_cycle_t'(CHROMA_INTER_CYCLE)
-        || i_slot_cycle == slot_cycle_t'(CHROMA_INTRA_CYCLE));
+    o_s3_req.chroma_valid == (cycle_active && (i_slot_cycle == slot_cycle_t'(CHROMA_INTER_CYCLE)
+        || i_slot_cycle == slot_cycle_t'(CHROMA_INTRA_CYCLE))));
+
+  a_chroma_request_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s3_req.chroma_valid |-> o_s3_req.chroma_intra == (i_slot_cycle == slot_cycle_t'(CHROMA_INTRA_CYCLE)));
 
   // The two loops never send to pv_xfm in the same cycle
   a_loop_requests_alone :

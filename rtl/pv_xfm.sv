@@ -680,6 +680,26 @@ module pv_xfm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s3_req.chroma_valid && !i_s3_req.chroma_intra |-> !mc_busy);
 
+  // The alternative being coded keeps its rows, and the source has landed
+  a_chroma_rows_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chroma_running_r && local_wr_en |-> local_wr_row[4:3] != {1'b1, chroma_intra_r});
+
+  a_chroma_after_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3_req.chroma_valid |-> !fetch_busy);
+
+  // Inter and skip passes follow the compensation of the same slot
+  logic mc_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_s3.start) mc_seen_r <= 1'b0;
+    else if (i_s3_req.mc_valid && active_r) mc_seen_r <= 1'b1;
+  end
+
+  a_inter_after_mc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s3_req.code_valid && (i_s3_req.mode == RES_INTER || i_s3_req.mode == RES_NONE) |-> mc_seen_r);
+
   // Coefficient and reconstruction writes stay inside the layouts
   a_recon_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
