@@ -10,8 +10,6 @@ smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS pv_pkg.sv pv_s3_pkg.sv pv_cabac_tables_pkg.sv pv_syn_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv pv_ram_1r1w.sv pv_intra_pred.sv pv_intra_i4.sv pv_intra_i8.sv pv_intra_skip.sv pv_intra_sad.sv pv_syn_mvp.sv pv_intra_bins.sv pv_intra_pcm.sv pv_intra_nbr.sv pv_intra_rec.sv pv_intra.sv 14_left_env.sv --top pv_intra_left_env
-# Keep the units that neither write nor hold the left column as black boxes
-blackbox pv_intra_pred pv_intra_i4 pv_intra_i8 pv_intra_skip pv_intra_sad pv_intra_bins pv_ram_1r1w
 prep -top pv_intra_left_env
 
 [files]
