@@ -28,23 +28,30 @@ module pv_xfm
 
   // Sequence steps after code_valid
   localparam int unsigned FWD_FIRST = 1;
-  localparam int unsigned LUMA_DC_STEP = 27;
-  localparam int unsigned CHROMA_DC_STEP = 28;
-  localparam int unsigned CR_DC_STEP = 32;
-  localparam int unsigned ZERO_STEP = 33;
-  localparam int unsigned INV_READ = 36;
-  localparam int unsigned PCM_READ = 70;
+  localparam int unsigned LUMA_DC_STEP = 20;
+  localparam int unsigned REPLAY_LEVEL_READ = 23;
+  localparam int unsigned REPLAY_DC_STEP = 32;
+  localparam int unsigned CR_DC_STEP = 33;
+  localparam int unsigned ZERO_STEP = 34;
+  localparam int unsigned INV_READ = 25;
+  localparam int unsigned REPLAY_RECON_READ = 45;
+  // The I_PCM fill follows the last chroma row, and its first coefficient
+  // write lands after the bin counter has closed its level window
+  localparam int unsigned PCM_READ = 57;
   localparam int unsigned SUM_STEP = XFM_CODE_CYCLES - 1;
-  localparam int unsigned CHROMA_FIRST_SHIFT = 16;
-  localparam int unsigned FEED_FIRST = 9;
+  localparam int unsigned BLK8_SHIFT = 19;
+  localparam int unsigned FEED_FIRST = 3;
   localparam int unsigned FEED_GAP = 2;
   localparam int unsigned FEED_SECOND = FEED_FIRST + 2 * BLK8_BEATS + FEED_GAP;
-  // The bin counter takes levels up to INTRA_CODE_CYCLE + 47, two cycles
+  // Steps of a chroma request in the loop
+  localparam int unsigned CHROMA_FWD_FIRST = 1;
+  localparam int unsigned CHROMA_DC_LOOP_STEP = 12;
+  localparam int unsigned CHROMA_INV_READ = 17;
+  localparam int unsigned CHROMA_BLOCKS = 8;
+  // The bin counter takes levels up to INTRA_CODE_CYCLE + 41, two cycles
   // after the write is decided on a step
-  localparam int unsigned XFM_LEVEL_END_STEP = 46;
+  localparam int unsigned XFM_LEVEL_END_STEP = 40;
   localparam int unsigned STEP_W = 8;
-  localparam int unsigned DC_W = 28;
-  localparam int unsigned LEVEL_ROW_BITS = 16 * LEVEL_W;
 
   typedef logic [15:0][PIX_W-1:0] row_t;
 
@@ -105,6 +112,39 @@ module pv_xfm
     end
   end
 
+  // Chroma sequencer, one alternative per request
+  logic              chroma_running_r;
+  logic              chroma_running_nxt;
+  logic [STEP_W-1:0] chroma_step_r;
+  logic [STEP_W-1:0] chroma_step_nxt;
+  logic              chroma_intra_r;
+
+  always_comb begin
+    chroma_running_nxt = chroma_running_r;
+    chroma_step_nxt    = chroma_step_r;
+    if (i_s3_req.chroma_valid && active_r) begin
+      chroma_running_nxt = 1'b1;
+      chroma_step_nxt    = '0;
+    end else if (chroma_running_r) begin
+      if (chroma_step_r == STEP_W'(XFM_CHROMA_CYCLES - 1)) chroma_running_nxt = 1'b0;
+      chroma_step_nxt = chroma_step_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chroma_running_r <= 1'b0;
+      chroma_step_r    <= '0;
+    end else begin
+      chroma_running_r <= chroma_running_nxt;
+      chroma_step_r    <= chroma_step_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_s3_req.chroma_valid) chroma_intra_r <= i_s3_req.chroma_intra;
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_s3_req.code_valid) begin
       mode_r <= i_s3_req.mode;
@@ -112,20 +152,19 @@ module pv_xfm
     end
   end
 
-  // With the 8x8 transform, chroma runs first on the steps of the 4x4 path
-  // shifted by 16, and the luma blocks go through the 8x8 engine after it
-  logic [STEP_W-1:0] chroma_shift;
+  // With the 8x8 transform, the stored chroma and the DC entries take the
+  // steps of the 4x4 path moved 19 earlier, ahead of the 8x8 levels
+  logic [STEP_W-1:0] blk8_shift;
   logic [STEP_W-1:0] xstep;
 
-  assign chroma_shift = blk8_r ? STEP_W'(CHROMA_FIRST_SHIFT) : '0;
-  assign xstep = step_r + chroma_shift;
+  assign blk8_shift = blk8_r ? STEP_W'(BLK8_SHIFT) : '0;
+  assign xstep = step_r + blk8_shift;
 
   // Step decode
   logic              fwd_read;
   logic              fwd_enter;
   logic [       4:0] fwd_index;
   logic              inv_read;
-  logic              inv_enter;
   logic [       4:0] inv_index;
   logic              inv_group_read;
   logic              pcm_read;
@@ -134,23 +173,61 @@ module pv_xfm
   logic [STEP_W-1:0] inv_offset;
   logic [STEP_W-1:0] pcm_offset;
 
+  logic              chroma_fwd_read;
+  logic              chroma_fwd_enter;
+  logic              chroma_inv_read;
+  logic              luma_inv_read;
+  logic [STEP_W-1:0] chroma_fwd_offset;
+  logic [STEP_W-1:0] chroma_inv_offset;
+  logic [       2:0] chroma_pred_group;
+
+  // Only luma goes through the engine in the pass
   assign fwd_offset = xstep - STEP_W'(FWD_FIRST);
   assign inv_offset = step_r - STEP_W'(INV_READ);
   assign pcm_offset = step_r - STEP_W'(PCM_READ);
-  assign fwd_read = running_r && xstep < STEP_W'(S3_ROWS) && xstep[1:0] == 2'd0;
-  assign fwd_enter = running_r && step_r >= STEP_W'(FWD_FIRST) && fwd_offset < STEP_W'(S3_ROWS);
-  assign fwd_index = fwd_offset[4:0];
-  assign inv_read = running_r && step_r >= STEP_W'(INV_READ) && inv_offset < STEP_W'(S3_ROWS)
-      && !(blk8_r && inv_offset < STEP_W'(16));
-  assign inv_group_read = inv_read && inv_offset[1:0] == 2'd0;
-  assign inv_index = inv_offset[4:0];
+  assign chroma_fwd_offset = chroma_step_r - STEP_W'(CHROMA_FWD_FIRST);
+  assign chroma_inv_offset = chroma_step_r - STEP_W'(CHROMA_INV_READ);
+  assign chroma_fwd_read = chroma_running_r && chroma_step_r < STEP_W'(CHROMA_BLOCKS)
+      && chroma_step_r[1:0] == 2'd0;
+  assign chroma_fwd_enter = chroma_running_r && chroma_step_r >= STEP_W'(CHROMA_FWD_FIRST)
+      && chroma_fwd_offset < STEP_W'(CHROMA_BLOCKS);
+  assign chroma_inv_read = chroma_running_r && chroma_step_r >= STEP_W'(CHROMA_INV_READ)
+      && chroma_inv_offset < STEP_W'(CHROMA_BLOCKS);
+  assign fwd_read = running_r && xstep < STEP_W'(16) && xstep[1:0] == 2'd0 || chroma_fwd_read;
+  assign fwd_enter = running_r && step_r >= STEP_W'(FWD_FIRST) && fwd_offset < STEP_W'(16)
+      || chroma_fwd_enter;
+  assign fwd_index = chroma_running_r ? {2'b10, chroma_fwd_offset[2:0]} : fwd_offset[4:0];
+  assign luma_inv_read = running_r && step_r >= STEP_W'(INV_READ) && inv_offset < STEP_W'(16)
+      && !blk8_r;
+  assign inv_read = luma_inv_read || chroma_inv_read;
+  assign inv_index = chroma_running_r ? {2'b10, chroma_inv_offset[2:0]} : inv_offset[4:0];
+  assign inv_group_read = inv_read && inv_index[1:0] == 2'd0;
+
+  // Inter chroma predicts from rows 16 to 23, intra chroma from rows 24 to 31
+  assign chroma_pred_group = {
+    1'b1, chroma_intra_r, chroma_inv_read ? inv_index[2] : chroma_step_r[2]
+  };
+
+  // Stored chroma of the chosen alternative, read in the pass
+  logic       pass_intra;
+  logic       pass_none;
+  logic       replay_level_read;
+  logic [4:0] replay_level_index;
+  logic       replay_recon_read;
+  logic [2:0] replay_recon_block;
+  logic       replay_dc_valid;
+
+  assign pass_intra = mode_r == RES_INTRA16 || mode_r == RES_INTRA4;
+  assign pass_none = mode_r == RES_NONE;
+  assign replay_level_read = running_r && xstep >= STEP_W'(REPLAY_LEVEL_READ)
+      && xstep < STEP_W'(REPLAY_LEVEL_READ + CHROMA_BLOCKS);
+  assign replay_level_index = {2'b10, 3'(xstep - STEP_W'(REPLAY_LEVEL_READ))};
+  assign replay_recon_read = running_r && step_r >= STEP_W'(REPLAY_RECON_READ)
+      && step_r < STEP_W'(REPLAY_RECON_READ + CHROMA_BLOCKS);
+  assign replay_recon_block = 3'(step_r - STEP_W'(REPLAY_RECON_READ));
+  assign replay_dc_valid = running_r && xstep == STEP_W'(REPLAY_DC_STEP);
   assign pcm_read = running_r && step_r >= STEP_W'(PCM_READ) && pcm_offset < STEP_W'(32);
   assign pcm_entry = pcm_offset[4:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) inv_enter <= 1'b0;
-    else inv_enter <= inv_read;
-  end
 
   // Luma beats of the 8x8 engine, one block row at a time
   logic       feed_valid;
@@ -202,10 +279,22 @@ module pv_xfm
   assign pcm_row = pcm_entry[4:3] == 2'b11 ? pcm_entry[4:2] - 3'd2 : pcm_entry[4:2];
 
   assign pcm_use = pcm_read;
-  assign src_rd_group = pcm_use ? pcm_row[4:2] : feed_read ? feed_read_group : xstep[4:2];
-  assign pred_rd_en = fwd_read || inv_group_read || feed_read;
-  assign pred_rd_group = inv_group_read ? inv_offset[4:2] : feed_read ? feed_read_group : xstep[4:2];
-  assign local_wr_en = i_s3_req.pred_valid || mc_row_valid;
+  assign pred_rd_en = fwd_read || inv_group_read || feed_read
+      || replay_recon_read && replay_recon_block[1:0] == 2'd0;
+
+  always_comb begin
+    src_rd_group = xstep[4:2];
+    if (pcm_use) src_rd_group = pcm_row[4:2];
+    else if (feed_read) src_rd_group = feed_read_group;
+    else if (chroma_fwd_read) src_rd_group = {2'b10, chroma_step_r[2]};
+
+    pred_rd_group = xstep[4:2];
+    if (chroma_fwd_read || chroma_inv_read) pred_rd_group = chroma_pred_group;
+    else if (inv_group_read) pred_rd_group = inv_offset[4:2];
+    else if (feed_read) pred_rd_group = feed_read_group;
+    else if (replay_recon_read) pred_rd_group = {2'b10, replay_recon_block[2]};
+  end
+  assign local_wr_en  = i_s3_req.pred_valid || mc_row_valid;
   assign local_wr_row = i_s3_req.pred_valid ? i_s3_req.pred_row : {2'b10, mc_row};
   assign local_wr_pix = i_s3_req.pred_valid ? i_s3_req.pred : mc_pix;
 
@@ -246,92 +335,23 @@ module pv_xfm
       .o_busy     (mc_busy)
   );
 
-  // Block tags: 0 to 15 luma, 19 to 26 chroma AC in coefficient buffer order
-  function automatic logic [4:0] block_tag(input logic [4:0] index);
-    logic [2:0] group;
-    logic [1:0] column;
-    group  = index[4:2];
-    column = index[1:0];
-    if (group < 3'd4) return {1'b0, group[1:0], column};
-    return 5'd19 + {2'b00, column[1], 2'b00} + {3'b000, group[0], column[0]};
-  endfunction
-
-  function automatic logic [PIX_W*16-1:0] block_of(input row_t [3:0] rows,
-                                                   input logic [1:0] column);
-    logic [15:0][PIX_W-1:0] block;
-    for (int i = 0; i < 4; i++) begin
-      for (int j = 0; j < 4; j++) block[4*i+j] = rows[i][4*column+j];
-    end
-    return block;
-  endfunction
-
-  // A loop block of pv_intra takes the 4x4 engine outside the coding pass
-  logic                   loop4_enter;
-  logic [15:0][PIX_W-1:0] loop4_pred_r;
+  // 4x4 engine, shared with the Intra 4x4 loop
+  logic                      loop4_enter;
+  logic                      luma_dc_step;
+  logic                      chroma_dc_step;
+  logic                      level_valid;
+  logic    [ 4:0]            level_tag;
+  levels_t                   level_data;
+  levels_t                   replay_dc;
+  logic                      block_valid;
+  logic    [ 4:0]            block_index;
+  logic    [15:0][PIX_W-1:0] block_data;
+  logic                      recon_loop;
+  logic    [15:0][PIX_W-1:0] recon_block;
+  logic                      engine4_loop_busy;
+  logic                      engine4_busy;
 
   assign loop4_enter = i_s3_req.loop4_valid;
-
-  // Hold the loop prediction for the inverse path, one block in flight
-  always_ff @(posedge i_clk) begin
-    if (loop4_enter) loop4_pred_r <= i_s3_req.loop_pred;
-  end
-
-  // Residual of the entering block
-  logic        [15:0][PIX_W-1:0] src_block;
-  logic        [15:0][PIX_W-1:0] fwd_pred_block;
-  logic signed [15:0][      9:0] resid;
-
-  assign src_block      = loop4_enter ? i_s3_req.loop_src : block_of(src_rows, fwd_index[1:0]);
-  assign fwd_pred_block = loop4_enter ? i_s3_req.loop_pred : block_of(pred_rows, fwd_index[1:0]);
-
-  always_comb begin
-    for (int p = 0; p < 16; p++) begin
-      resid[p] = $signed({2'b00, src_block[p]}) - $signed({2'b00, fwd_pred_block[p]});
-    end
-  end
-
-  // Forward transform
-  logic                     fdct_out_valid;
-  logic                     fdct_loop;
-  logic                     fdct_valid;
-  logic        [ 4:0]       fdct_tag;
-  logic signed [15:0][15:0] fdct_coef;
-
-  pv_xfm_fdct #(
-      .IN_W (10),
-      .OUT_W(16)
-  ) u_fdct (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(fwd_enter || loop4_enter),
-      .i_tag  (loop4_enter ? XFM_LOOP_TAG : block_tag(fwd_index)),
-      .i_resid(resid),
-      .o_valid(fdct_out_valid),
-      .o_tag  (fdct_tag),
-      .o_coef (fdct_coef)
-  );
-
-  assign fdct_loop  = fdct_out_valid && fdct_tag == XFM_LOOP_TAG;
-  assign fdct_valid = fdct_out_valid && !fdct_loop;
-
-  // DC transforms, fed by the forward transform and the quantizer
-  logic signed [15:0][    17:0] luma_dc_coef;
-  logic signed [15:0][    17:0] chroma_dc_coef;
-  levels_t                      chroma_dc_level;
-  logic signed [15:0][DC_W-1:0] luma_dc_scaled;
-  logic signed [ 7:0][DC_W-1:0] chroma_dc_scaled;
-
-  // Quantizer input, blocks then the two DC arrays
-  logic                         quant_in_valid;
-  logic        [ 4:0]           quant_in_tag;
-  logic signed [15:0][    17:0] quant_in_coef;
-  logic                         quant_in_chroma;
-  logic                         quant_in_dc;
-  logic                         quant_in_skip_pos0;
-  logic                         quant_in_zero;
-  logic        [ 9:0]           quant_in_deadzone;
-  logic                         luma_dc_step;
-  logic                         chroma_dc_step;
 
   // Decode the DC steps a cycle early
   always_ff @(posedge i_clk) begin
@@ -339,150 +359,54 @@ module pv_xfm
       luma_dc_step   <= 1'b0;
       chroma_dc_step <= 1'b0;
     end else begin
-      luma_dc_step   <= running_nxt && step_nxt + chroma_shift == STEP_W'(LUMA_DC_STEP);
-      chroma_dc_step <= running_nxt && step_nxt + chroma_shift == STEP_W'(CHROMA_DC_STEP);
+      luma_dc_step   <= running_nxt && step_nxt + blk8_shift == STEP_W'(LUMA_DC_STEP);
+      chroma_dc_step <= chroma_running_nxt && chroma_step_nxt == STEP_W'(CHROMA_DC_LOOP_STEP);
     end
   end
 
-  always_comb begin
-    quant_in_valid     = fdct_out_valid || luma_dc_step || chroma_dc_step;
-    quant_in_tag       = fdct_tag;
-    quant_in_chroma    = fdct_tag >= 5'd16;
-    quant_in_dc        = 1'b0;
-    quant_in_skip_pos0 = fdct_tag >= 5'd19 || mode_r == RES_INTRA16;
-    quant_in_zero      = mode_r == RES_NONE;
-    quant_in_deadzone  = mode_r == RES_INTER ? i_cfg.deadzone_inter : i_cfg.deadzone_intra;
-    for (int p = 0; p < 16; p++) quant_in_coef[p] = 18'($signed(fdct_coef[p]));
-    if (fdct_loop) begin
-      quant_in_chroma    = 1'b0;
-      quant_in_skip_pos0 = 1'b0;
-      quant_in_zero      = 1'b0;
-      quant_in_deadzone  = i_cfg.deadzone_intra;
-    end else if (luma_dc_step) begin
-      quant_in_tag       = 5'd16;
-      quant_in_chroma    = 1'b0;
-      quant_in_dc        = 1'b1;
-      quant_in_skip_pos0 = 1'b0;
-      quant_in_zero      = mode_r != RES_INTRA16;
-      quant_in_coef      = luma_dc_coef;
-    end else if (chroma_dc_step) begin
-      quant_in_tag       = 5'd17;
-      quant_in_chroma    = 1'b1;
-      quant_in_dc        = 1'b1;
-      quant_in_skip_pos0 = 1'b0;
-      quant_in_coef      = chroma_dc_coef;
-    end
-  end
-
-  logic          quant_out_valid;
-  logic          quant_loop;
-  logic          quant_valid;
-  logic    [4:0] quant_tag;
-  levels_t       quant_level;
-
-  pv_xfm_quant #(
-      .IN_W(18)
-  ) u_quant (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (quant_in_valid),
-      .i_tag      (quant_in_tag),
-      .i_coef     (quant_in_coef),
-      .i_rem      (quant_in_chroma ? chroma_rem_r : luma_rem_r),
-      .i_div      (quant_in_chroma ? chroma_div_r : luma_div_r),
-      .i_deadzone (quant_in_deadzone),
-      .i_dc       (quant_in_dc),
-      .i_skip_pos0(quant_in_skip_pos0),
-      .i_zero     (quant_in_zero),
-      .o_valid    (quant_out_valid),
-      .o_tag      (quant_tag),
-      .o_level    (quant_level)
+  pv_xfm_engine4 u_engine4 (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_mode              (mode_r),
+      .i_deadzone_intra    (i_cfg.deadzone_intra),
+      .i_deadzone_inter    (i_cfg.deadzone_inter),
+      .i_luma_rem          (luma_rem_r),
+      .i_luma_div          (luma_div_r),
+      .i_chroma_rem        (chroma_rem_r),
+      .i_chroma_div        (chroma_div_r),
+      .i_loop_valid        (loop4_enter),
+      .i_loop_src          (i_s3_req.loop_src),
+      .i_loop_pred         (i_s3_req.loop_pred),
+      .i_src_rows          (src_rows),
+      .i_pred_rows         (pred_rows),
+      .i_fwd_enter         (fwd_enter),
+      .i_fwd_index         (fwd_index),
+      .i_luma_dc_step      (luma_dc_step),
+      .i_chroma_dc_step    (chroma_dc_step),
+      .i_chroma_running    (chroma_running_r),
+      .i_chroma_intra      (chroma_intra_r),
+      .i_luma_inv_read     (luma_inv_read),
+      .i_chroma_inv_read   (chroma_inv_read),
+      .i_inv_index         (inv_index),
+      .i_pass_intra        (pass_intra),
+      .i_pass_none         (pass_none),
+      .i_replay_level_read (replay_level_read),
+      .i_replay_level_index(replay_level_index),
+      .i_replay_recon_read (replay_recon_read),
+      .i_replay_recon_block(replay_recon_block),
+      .i_replay_dc_valid   (replay_dc_valid),
+      .o_level_valid       (level_valid),
+      .o_level_tag         (level_tag),
+      .o_level             (level_data),
+      .o_replay_dc         (replay_dc),
+      .o_block_valid       (block_valid),
+      .o_block_index       (block_index),
+      .o_block             (block_data),
+      .o_loop_valid        (recon_loop),
+      .o_loop_recon        (recon_block),
+      .o_loop_busy         (engine4_loop_busy),
+      .o_busy              (engine4_busy)
   );
-
-  // Loop levels go straight to the inverse path and nowhere else
-  assign quant_loop  = quant_out_valid && quant_tag == XFM_LOOP_TAG;
-  assign quant_valid = quant_out_valid && !quant_loop;
-
-  // Keep levels for the inverse pass
-  levels_t inv_level;
-
-  pv_ram_1r1w #(
-      .WIDTH(LEVEL_ROW_BITS),
-      .DEPTH(32)
-  ) u_levels (
-      .i_clk    (i_clk),
-      .i_wr_en  (quant_valid && quant_tag != 5'd16 && quant_tag != 5'd17),
-      .i_wr_addr(quant_tag),
-      .i_wr_data(quant_level),
-      .i_rd_en  (inv_read),
-      .i_rd_addr(block_tag(inv_index)),
-      .o_rd_data(inv_level)
-  );
-
-  pv_xfm_dc #(
-      .DC_W(DC_W)
-  ) u_dc (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_fdct_valid      (fdct_valid),
-      .i_fdct_tag        (fdct_tag),
-      .i_fdct_dc         (fdct_coef[0]),
-      .i_quant_valid     (quant_valid),
-      .i_quant_tag       (quant_tag),
-      .i_quant_level     (quant_level),
-      .i_luma_rem        (luma_rem_r),
-      .i_luma_div        (luma_div_r),
-      .i_chroma_rem      (chroma_rem_r),
-      .i_chroma_div      (chroma_div_r),
-      .o_luma_dc_coef    (luma_dc_coef),
-      .o_chroma_dc_coef  (chroma_dc_coef),
-      .o_chroma_dc_level (chroma_dc_level),
-      .o_luma_dc_scaled  (luma_dc_scaled),
-      .o_chroma_dc_scaled(chroma_dc_scaled)
-  );
-
-  // Inverse path
-  logic        [     4:0] inv_index_r;
-  logic        [     4:0] inv_tag;
-  logic                   inv_chroma;
-  logic                   inv_use_dc;
-  logic signed [DC_W-1:0] inv_dc;
-
-  always_ff @(posedge i_clk) begin
-    inv_index_r <= inv_index;
-  end
-
-  assign inv_tag = block_tag(inv_index_r);
-  assign inv_chroma = inv_tag >= 5'd19 && !quant_loop;
-  assign inv_use_dc = (inv_chroma || mode_r == RES_INTRA16) && !quant_loop;
-  assign inv_dc = inv_chroma ? chroma_dc_scaled[3'(inv_tag-5'd19)] : luma_dc_scaled[inv_tag[3:0]];
-
-  logic                   recon_out_valid;
-  logic                   recon_loop;
-  logic                   recon_valid;
-  logic [ 4:0]            recon_index;
-  logic [15:0][PIX_W-1:0] recon_block;
-
-  pv_xfm_inv #(
-      .DC_W(DC_W)
-  ) u_inv (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (inv_enter || quant_loop),
-      .i_tag   (quant_loop ? XFM_LOOP_TAG : inv_index_r),
-      .i_level (quant_loop ? quant_level : inv_level),
-      .i_use_dc(inv_use_dc),
-      .i_dc    (inv_dc),
-      .i_rem   (inv_chroma ? chroma_rem_r : luma_rem_r),
-      .i_div   (inv_chroma ? chroma_div_r : luma_div_r),
-      .i_pred  (quant_loop ? loop4_pred_r : block_of(pred_rows, inv_index_r[1:0])),
-      .o_valid (recon_out_valid),
-      .o_tag   (recon_index),
-      .o_recon (recon_block)
-  );
-
-  assign recon_loop  = recon_out_valid && recon_index == XFM_LOOP_TAG;
-  assign recon_valid = recon_out_valid && !recon_loop;
 
   // 8x8 engine, shared with the Intra 8x8 loop
   logic [9:0] blk8_deadzone;
@@ -544,9 +468,9 @@ module pv_xfm
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_clear      (i_s3_req.code_valid),
-      .i_quant_valid(quant_valid || blk8_level_valid),
-      .i_quant_tag  (blk8_level_valid ? {1'b0, blk8_level_blk} : quant_tag),
-      .i_quant_level(blk8_level_valid ? blk8_level : quant_level),
+      .i_quant_valid(level_valid || blk8_level_valid),
+      .i_quant_tag  (blk8_level_valid ? {1'b0, blk8_level_blk} : level_tag),
+      .i_quant_level(blk8_level_valid ? blk8_level : level_data),
       .i_intra16    (mode_r == RES_INTRA16),
       .i_blk8       (blk8_r),
       .o_bound      (bound),
@@ -583,13 +507,13 @@ module pv_xfm
       o_coef_wr <= '0;
     end else begin
       o_coef_wr <= '0;
-      if (quant_valid) begin
+      if (level_valid) begin
         o_coef_wr.valid <= 1'b1;
-        o_coef_wr.blk   <= quant_tag;
-        if (quant_tag == 5'd17) begin
-          for (int k = 0; k < 4; k++) o_coef_wr.level[k] <= 16'($signed(quant_level[k]));
+        o_coef_wr.blk   <= level_tag;
+        if (level_tag == 5'd17) begin
+          for (int k = 0; k < 4; k++) o_coef_wr.level[k] <= 16'($signed(level_data[k]));
         end else begin
-          o_coef_wr.level <= zigzag_levels(quant_level);
+          o_coef_wr.level <= zigzag_levels(level_data);
         end
       end else if (blk8_level_valid) begin
         o_coef_wr.valid <= 1'b1;
@@ -598,7 +522,7 @@ module pv_xfm
       end else if (running_r && xstep == STEP_W'(CR_DC_STEP)) begin
         o_coef_wr.valid <= 1'b1;
         o_coef_wr.blk   <= 5'd18;
-        for (int k = 0; k < 4; k++) o_coef_wr.level[k] <= 16'($signed(chroma_dc_level[4+k]));
+        for (int k = 0; k < 4; k++) o_coef_wr.level[k] <= 16'($signed(replay_dc[4+k]));
       end else if (running_r && xstep >= STEP_W'(ZERO_STEP) && xstep < STEP_W'(ZERO_STEP + 5)) begin
         o_coef_wr.valid <= 1'b1;
         o_coef_wr.blk   <= 5'(27 + 32'(xstep - STEP_W'(ZERO_STEP)));
@@ -620,9 +544,9 @@ module pv_xfm
   pv_xfm_recon u_recon (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_block_valid(recon_valid),
-      .i_block_index(recon_index),
-      .i_block      (recon_block),
+      .i_block_valid(block_valid),
+      .i_block_index(block_index),
+      .i_block      (block_data),
       .i_blk8_valid (blk8_row_valid),
       .i_blk8_row   (blk8_row),
       .i_blk8_pix   (blk8_row_pix),
@@ -677,7 +601,7 @@ module pv_xfm
   // levels one cycle after their step
   a_levels_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    quant_valid || blk8_level_valid || (running_r && xstep == STEP_W'(CR_DC_STEP))
+    level_valid || blk8_level_valid || (running_r && xstep == STEP_W'(CR_DC_STEP))
         |-> i_slot_cycle < slot_cycle_t'(LEVEL_LAST_CYCLE));
 
   // Prediction rows and chroma compensation never meet on the local store
@@ -696,7 +620,7 @@ module pv_xfm
   // The 8x8 path shares the coefficient and reconstruction writes with no other source
   a_blk8_level_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    blk8_level_valid |-> !quant_valid && !(running_r && xstep >= STEP_W'(CR_DC_STEP)
+    blk8_level_valid |-> !level_valid && !(running_r && xstep >= STEP_W'(CR_DC_STEP)
         && xstep < STEP_W'(ZERO_STEP + 5)));
 
   a_blk8_rows_alone :
@@ -718,13 +642,11 @@ module pv_xfm
 
   a_loop_results_outside_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fdct_loop || quant_loop || recon_loop || blk8_recon_loop
-        || blk8_level_loop |-> !running_r);
+    engine4_loop_busy || blk8_recon_loop || blk8_level_loop |-> !running_r);
 
   a_engines_empty_at_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_s3_req.code_valid |-> !fdct_out_valid && !quant_out_valid && !recon_out_valid
-        && !blk8_level_valid && !blk8_level_loop && !blk8_recon_loop && !blk8_recon_valid);
+    i_s3_req.code_valid |-> !engine4_busy && !blk8_level_valid && !blk8_level_loop && !blk8_recon_loop && !blk8_recon_valid);
 
   // The two loops share the source and prediction fields of the request
   a_loop_fields_alone :
@@ -743,6 +665,40 @@ module pv_xfm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     loop4_enter || loop8_enter |-> i_slot_cycle >= slot_cycle_t'(I4_START_CYCLE)
         && i_slot_cycle < slot_cycle_t'(INTRA_PRED_CYCLE));
+
+  // Chroma requests come between passes, one at a time, and inter chroma
+  // finds its compensated rows in place
+  a_chroma_outside_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s3_req.chroma_valid |-> !chroma_running_r && !running_r && !i_s3_req.code_valid);
+
+  a_pass_outside_chroma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chroma_running_r |-> !running_r && !i_s3_req.code_valid);
+
+  a_chroma_after_mc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s3_req.chroma_valid && !i_s3_req.chroma_intra |-> !mc_busy);
+
+  // The alternative being coded keeps its rows, and the source has landed
+  a_chroma_rows_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chroma_running_r && local_wr_en |-> local_wr_row[4:3] != {1'b1, chroma_intra_r});
+
+  a_chroma_after_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3_req.chroma_valid |-> !fetch_busy);
+
+  // Inter and skip passes follow the compensation of the same slot
+  logic mc_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_s3.start) mc_seen_r <= 1'b0;
+    else if (i_s3_req.mc_valid && active_r) mc_seen_r <= 1'b1;
+  end
+
+  a_inter_after_mc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s3_req.code_valid && (i_s3_req.mode == RES_INTER || i_s3_req.mode == RES_NONE) |-> mc_seen_r);
 
   // Coefficient and reconstruction writes stay inside the layouts
   a_recon_row :
