@@ -91,7 +91,7 @@ describe each flow in full.
 | P_Skip and every P partition down to 4x4 (16x16, 16x8, 8x16, and 8x8 with 8x4, 4x8 and 4x4 sub-partitions), a reference per 8x8 quadrant, quarter-sample vectors, the MaxMvsPer2Mb limit, skip repair and promotion | built |
 | Integer search: coarse search over the decimated window and fine search of all 41 partitions on both references, sharing one set of 1,024 difference units | built |
 | Half- then quarter-sample refinement of all 41 partitions on both references: nine SATD units fed by one shared 6-tap interpolator, one 4x4 block per cycle, Lagrangian mode choice | built |
-| Transform, quantization with dead zones, I_PCM fallback | built; pv_xfm holds one 4x4 and one 8x8 engine, which the Intra 4x4 and Intra 8x8 loops of pv_intra and the coding pass share in fixed windows of the slot |
+| Transform, quantization with dead zones, I_PCM fallback | built; pv_xfm holds one 4x4 and one 8x8 engine, which the Intra 4x4 and Intra 8x8 loops of pv_intra and the coding pass share in fixed windows of the slot. The chroma of both the intra and the inter alternative is coded in free cycles of the 4x4 engine during the Intra 4x4 loop, and the 93-cycle coding pass copies out the chosen one; the S3 record is built at cycle 684 against the 780-cycle limit at SLOT_CYCLES 800 (`doc/microarchitecture.rst`, Transform engines) |
 | Deblocking with idc 0, 1 and 2 and filter offsets | built |
 | Slices of a programmed height, frame cropping | built |
 | Exact slots, whole-slot waits for source rows, fixed priming | built |
@@ -142,7 +142,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Window of `cbr_refresh_moving_176` | the stream equals the model, but the model run's worst 30-picture window is -7.79% (frames 2 to 31), outside 5%. With intra refresh no IDR picture follows the first one, so every later window spends below RC_TARGET while the rate control refills the buffer that the first IDR picture emptied. The rate control of the algorithm specification has no rule that holds the first IDR picture of such a run near its share of the bits |
 | Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed. The same strip at QP 39 (`cabac_rate60_strip_1920x32_qp39`) reaches the target and passes with a worst row latency of 3,320 cycles |
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
-| Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows |
+| Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules, and rows 93 to 112 on pv_xfm, pv_xfm_chroma, pv_xfm_engine4 and pv_intra after the chroma moved into the loop. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows. Row 103 is killed only by its own test of pv_xfm_chroma alone (`dv/mutants/tests/chroma_store`), because pv_xfm never drives the store that way. The eqy proofs of rows 96 and 97 take about 530 s of processor time each |
 | Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr are proved by k-induction, so the read and write routing of pv_mem holds across request-tag wraps, 16 reads in flight and 16 outstanding writes per client. The check that RLAST comes on the beat its burst length gives (`r_last_ok`) is covered only by the bounded mem_route job (12 steps), because with the order-slot invariants it needs, the induction step gave no answer within 15 minutes. The carry and first-bit rules of the CABAC engine are checked in simulation only (`dv/formal/README.rst`) |
 | Synthesis | the gate-level reset check (`make gate`) has not been run on the whole-block netlist, because Icarus needs about 17 GB to compile its 1,603,613 cells and the shared machine had less free. `make gate-top` (the 64x32 case on the netlist, in Verilator) passes with the netlists of the glue, pv_slot, pv_ctl and pv_mem and the RTL of the other units, with a stream and slot log identical to the RTL run, but has not been run on the whole block (`syn/README.rst`, Gate-level check). The netlist of pv_intra was made before the Intra 8x8 loop took its corner availability from the upper-left macroblock alone, a change of one availability signal |
 | Token FIFO | order and fill level are checked by an assertion against a reference queue in every run that contains pv_cabac, by a small banked FIFO in `make test-cabac`, and by `token_fifo`, a 24-step bounded check of a 16-entry shape in 4 groups under 2 branches (`make formal`). With stage and mark invariants the induction step gave no answer within 4 minutes, so no unbounded proof exists. `o_empty` of pv_cabac_fifo can be high for a few cycles while entries are still in the read tree, after direct pushes filled the output buffer; no entry is lost, and whether this costs coder cycles has not been measured |
@@ -152,7 +152,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 627). With it, `pv_xfm_engine8` takes 162,974 cells and 18,218 flops at sign-off settings (`make synth`, `syn/README.rst` Area); about 2,560 of the flops delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
 | Luma window routing | `pv_win_luma` takes most of the 194,860 cells of pv_win, because each of the 32 half-rows of a response selects one of 32 words of 128 bits. The rows of one request are consecutive, so a rotation by the top row with an edge fix-up would need a few multiplexer levels per bit instead (`syn/README.rst`, Area) |
 | Intra 8x8 with intra refresh | the column-edge rule of Intra 8x8 block 1 (modes 1, 6 and 8 only) is reached by one macroblock of `make test-intra`; `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require that rule to be reached |
-| Chroma in the Intra 4x4 loop | the 4x4 engine is busy in 8 of every 27 loop cycles, and the free cycles carry no chroma work. Chroma is coded in the pass, whose steps are fixed to the bin counter and the escape exchange, and the pass also codes Intra 4x4 and Intra 8x8 luma again instead of taking the loop's levels, which costs no cycles but keeps the pass at its full length |
+| Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). The 8 chroma prediction rows that pv_intra still sends at cycles 566 to 573 are written to rows 16 to 23 of the local store and never read |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Row wait before an error | `cabac_err_src_slverr_row_wait` checks that a whole-slot wait happens in the frame before the failed burst, but not that the last good macroblock had already left S4 before the wait |
 | CI time | a clean-clone `.ci/run` of this release passed in 3,055 s on 8 cores, with synthesis and layout runs of other work on the same machine for its first half, but its steps took 15,109 s of processor time (coverage 10,213 s, mutants 3,622 s, model-check 988 s, elab 143 s, formal 125 s, lint 18 s), against the aim of 10,000 s and half an hour. On two cores that is about two hours, at CI's limit of 120 minutes. The self-check no longer repeats top-level encodes, three 32-frame cases run in the plain build and the model is about three times faster, but the suite grew by eight top-level cases and 48 mutant rows. `dv/coverage/README.rst` ("CI time") lists the savings still open |
