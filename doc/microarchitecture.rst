@@ -1193,8 +1193,9 @@ both schedules inside the S3 budget.
      - levels 17 to 20 cycles and reconstruction 21 to 24 cycles after the
        first beat, the last row ready after 25 cycles
    * - Cells, flops
-     - 219,815 and 17,207 (``make synth UNIT=pv_xfm_blk8 BUILD=build/area
-       SYN_ABC_AREA=1``, area-optimized trial without a timing sign-off)
+     - 162,781 cells and 18,218 flops for ``pv_xfm_engine8`` with its
+       ``pv_xfm_blk8`` (``make synth UNIT=pv_xfm``, split by
+       ``make synth-area``)
 
 Shared FIFO
 -----------

@@ -120,8 +120,8 @@ memory formats, timing and error outcomes. The algorithm specification
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 101 of 104 cover points hit | `make coverage` |
-| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +280 ps (pv_cabac), +318 ps (pv_xfm), +492 ps (pv_slot), +536 ps (pv_ime), +568 ps (pv_win, after its luma write registers), +587 ps (pv_fme), +887 ps (pv_syn), +901 ps (pv_dbf), +987 ps (pv_intra), +1,058 ps (pv_mem), +1,173 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
-| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +318 ps and no negative slack on the joined netlist of 1,603,613 cells (172,915 flops, 427 register file macros, 320,492 um2); paths between units +682 ps | `make synth` |
+| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +135 ps (pv_xfm), +280 ps (pv_cabac), +492 ps (pv_slot), +536 ps (pv_ime), +568 ps (pv_win, after its luma write registers), +587 ps (pv_fme), +887 ps (pv_syn), +901 ps (pv_dbf), +1,058 ps (pv_mem), +1,010 ps (pv_intra), +1,173 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
+| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +318 ps and no negative slack on the joined netlist of 1,603,613 cells (172,915 flops, 427 register file macros, 320,492 um2), paths between units +682 ps. The join holds the pv_xfm and pv_intra netlists made before the chroma moved into the Intra 4x4 loop. The present pv_xfm meets 400 MHz by +135 ps alone, but the block has not been joined again (see known issues) | `make synth` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (151,250 bins in 151,250 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
@@ -144,7 +144,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
 | Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules, and rows 93 to 112 on pv_xfm, pv_xfm_chroma, pv_xfm_engine4 and pv_intra after the chroma moved into the loop. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows. Row 103 is killed only by its own test of pv_xfm_chroma alone (`dv/mutants/tests/chroma_store`), because pv_xfm never drives the store that way. The eqy proofs of rows 96 and 97 take about 530 s of processor time each |
 | Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr are proved by k-induction, so the read and write routing of pv_mem holds across request-tag wraps, 16 reads in flight and 16 outstanding writes per client. The check that RLAST comes on the beat its burst length gives (`r_last_ok`) is covered only by the bounded mem_route job (12 steps), because with the order-slot invariants it needs, the induction step gave no answer within 15 minutes. The carry and first-bit rules of the CABAC engine are checked in simulation only (`dv/formal/README.rst`) |
-| Synthesis | the gate-level reset check (`make gate`) has not been run on the whole-block netlist, because Icarus needs about 17 GB to compile its 1,603,613 cells and the shared machine had less free. `make gate-top` (the 64x32 case on the netlist, in Verilator) passes with the netlists of the glue, pv_slot, pv_ctl and pv_mem and the RTL of the other units, with a stream and slot log identical to the RTL run, but has not been run on the whole block (`syn/README.rst`, Gate-level check). The netlist of pv_intra was made before the Intra 8x8 loop took its corner availability from the upper-left macroblock alone, a change of one availability signal |
+| Synthesis | the gate-level reset check (`make gate`) has not been run on the whole-block netlist, because Icarus needs about 17 GB to compile its 1,603,613 cells and the shared machine had less free. `make gate-top` (the 64x32 case on the netlist, in Verilator) passes with the netlists of the glue, pv_slot, pv_ctl and pv_mem and the RTL of the other units, with a stream and slot log identical to the RTL run, but has not been run on the whole block (`syn/README.rst`, Gate-level check). The whole-block join and its path groups hold the earlier pv_xfm (357,866 cells, +318 ps) and pv_intra (136,585 cells, +987 ps). Both units were synthesized again after the chroma moved into the loop (390,247 cells at +135 ps and 138,521 cells at +1,010 ps, `make synth UNIT=...`), but the eleven unit runs were not joined and timed together again, so the block slack, the paths between units and the ten worst groups of `syn/README.rst` predate that change |
 | Token FIFO | order and fill level are checked by an assertion against a reference queue in every run that contains pv_cabac, by a small banked FIFO in `make test-cabac`, and by `token_fifo`, a 24-step bounded check of a 16-entry shape in 4 groups under 2 branches (`make formal`). With stage and mark invariants the induction step gave no answer within 4 minutes, so no unbounded proof exists. `o_empty` of pv_cabac_fifo can be high for a few cycles while entries are still in the read tree, after direct pushes filled the output buffer; no entry is lost, and whether this costs coder cycles has not been measured |
 | cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
