@@ -119,7 +119,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
-| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 101 of 104 cover points hit | `make coverage` |
+| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 107 of 110 cover points hit (the clean-clone run before the loop chroma, `dv/coverage/README.rst`) | `make coverage` |
 | Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +135 ps (pv_xfm), +280 ps (pv_cabac), +492 ps (pv_slot), +536 ps (pv_ime), +568 ps (pv_win, after its luma write registers), +587 ps (pv_fme), +887 ps (pv_syn), +901 ps (pv_dbf), +1,058 ps (pv_mem), +1,010 ps (pv_intra), +1,173 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +318 ps and no negative slack on the joined netlist of 1,603,613 cells (172,915 flops, 427 register file macros, 320,492 um2), paths between units +682 ps. The join holds the pv_xfm and pv_intra netlists made before the chroma moved into the Intra 4x4 loop. The present pv_xfm meets 400 MHz by +135 ps alone, but the block has not been joined again (see known issues) | `make synth` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (151,250 bins in 151,250 cycles) | `make test-cabac` |
@@ -136,25 +136,25 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 
 | Item | Reason |
 |---|---|
-| QP_MIN target of `cbr_cut_176` | the case expects the model run to reach QP_MIN 24 in its 12 still pictures, but the lowest QP is 25, so the case is listed as failed. Its stream equals the model and its windows are inside 5% (-4.64%, the closest of the six 32-frame cases to the limit, together with -4.17% in `cbr_moving_176`). The margin left comes from the size of the first IDR picture, coded at the configured starting QP, against the IDR picture at frame 30 |
+| QP_MIN target of `cbr_cut_176` | the case expects the model run to reach QP_MIN 24 in its 12 still pictures, but the lowest QP is 25, so the case is listed as failed. Its stream equals the model and its windows are inside 5% (-4.64%, the closest to the limit of the seven 32-frame cases inside it, together with -4.17% in `cbr_moving_176`). The margin left comes from the size of the first IDR picture, coded at the configured starting QP, against the IDR picture at frame 30 |
 | Rate control | pv_slot_rc is synthesized only as part of pv_slot, whose worst path (+492 ps) runs from `i_ring_wrptr` to the picture sizes of the rate control. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` drives PROFILE 0 only, so the CABAC count is checked at the top level alone |
 | Bin count comparison | the top-level runner compares the bin count of every macroblock only in Main- and High-profile cases whose pictures are not cut, dropped or changed, so `cabac_err_src_late` and `cabac_err_src_slverr_row_wait` are not compared. The bin count of a coded macroblock, its mb_qp_delta bins included, is checked only at the top level, because the pv_intra testbench checks the bin count of I_PCM macroblocks alone |
 | Window of `cbr_refresh_moving_176` | the stream equals the model, but the model run's worst 30-picture window is -7.79% (frames 2 to 31), outside 5%. With intra refresh no IDR picture follows the first one, so every later window spends below RC_TARGET while the rate control refills the buffer that the first IDR picture emptied. The rate control of the algorithm specification has no rule that holds the first IDR picture of such a run near its share of the bits |
 | Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed. The same strip at QP 39 (`cabac_rate60_strip_1920x32_qp39`) reaches the target and passes with a worst row latency of 3,320 cycles |
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
-| Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules, and rows 93 to 112 on pv_xfm, pv_xfm_chroma, pv_xfm_engine4 and pv_intra after the chroma moved into the loop. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows. Row 103 is killed only by its own test of pv_xfm_chroma alone (`dv/mutants/tests/chroma_store`), because pv_xfm never drives the store that way. The eqy proofs of rows 96 and 97 take about 530 s of processor time each |
+| Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules, and rows 93 to 112 on pv_xfm, pv_xfm_chroma, pv_xfm_engine4 and pv_intra after the chroma moved into the Intra 4x4 loop and the 4x4 engine moved out of pv_xfm into pv_xfm_engine4. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows. Row 103 is killed only by its own test of pv_xfm_chroma alone (`dv/mutants/tests/chroma_store`), because pv_xfm never drives the store that way. The eqy proofs of rows 96 and 97 take about 530 s of processor time each |
 | Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr are proved by k-induction, so the read and write routing of pv_mem holds across request-tag wraps, 16 reads in flight and 16 outstanding writes per client. The check that RLAST comes on the beat its burst length gives (`r_last_ok`) is covered only by the bounded mem_route job (12 steps), because with the order-slot invariants it needs, the induction step gave no answer within 15 minutes. The carry and first-bit rules of the CABAC engine are checked in simulation only (`dv/formal/README.rst`) |
-| Synthesis | the gate-level reset check (`make gate`) has not been run on the whole-block netlist, because Icarus needs about 17 GB to compile its 1,603,613 cells and the shared machine had less free. `make gate-top` (the 64x32 case on the netlist, in Verilator) passes with the netlists of the glue, pv_slot, pv_ctl and pv_mem and the RTL of the other units, with a stream and slot log identical to the RTL run, but has not been run on the whole block (`syn/README.rst`, Gate-level check). The whole-block join and its path groups hold the earlier pv_xfm (357,866 cells, +318 ps) and pv_intra (136,585 cells, +987 ps). Both units were synthesized again after the chroma moved into the loop (390,247 cells at +135 ps and 138,521 cells at +1,010 ps, `make synth UNIT=...`), but the eleven unit runs were not joined and timed together again, so the block slack, the paths between units and the ten worst groups of `syn/README.rst` predate that change |
+| Synthesis | the gate-level reset check (`make gate`) has not been run on the whole-block netlist, because Icarus needs about 17 GB to compile its 1,603,613 cells and the shared machine had less free. `make gate-top` (the 64x32 case on the netlist, in Verilator) has not been run on the whole block. The case passes, with a stream and slot log identical to the RTL run, in a build whose file list was given by hand with the netlists of the glue, pv_slot, pv_ctl and pv_mem and the RTL of the other units, because `make gate-top` takes one netlist (`GATE_NETLIST`) and no RTL (`syn/README.rst`, Gate-level check). The whole-block join and its path groups hold the earlier pv_xfm (357,866 cells, +318 ps) and pv_intra (136,585 cells, +987 ps). Both units were synthesized again after the chroma moved into the loop (390,247 cells at +135 ps and 138,521 cells at +1,010 ps, `make synth UNIT=...`), but the eleven unit runs were not joined and timed together again, so the block slack, the paths between units and the ten worst groups of `syn/README.rst` predate that change |
 | Token FIFO | order and fill level are checked by an assertion against a reference queue in every run that contains pv_cabac, by a small banked FIFO in `make test-cabac`, and by `token_fifo`, a 24-step bounded check of a 16-entry shape in 4 groups under 2 branches (`make formal`). With stage and mark invariants the induction step gave no answer within 4 minutes, so no unbounded proof exists. `o_empty` of pv_cabac_fifo can be high for a few cycles while entries are still in the read tree, after direct pushes filled the output buffer; no entry is lost, and whether this costs coder cycles has not been measured |
 | cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
 | Layout | only `pv_slot` has a passing layout. The first `pv_ctl` layout stopped in clock tree synthesis at the flow's buffer limit (`irq_status_r[4]` at -67.3 ps), and the second met the 20 ps hold margin after clock tree synthesis and global routing but had not finished detailed routing. `pv_mem` was taken through clock tree synthesis only, and pv_win, pv_ime, pv_fme, pv_intra, pv_xfm, pv_syn, pv_cabac and pv_dbf have not been laid out. Nearly every flop of a unit takes a hold buffer at the fast corner, because the 50 ps clock uncertainty applies to hold as well, so `syn/pnr_repair.tcl` raises the flow's repair limit to half the cell count by wrapping its repair procedure |
-| 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 627). With it, `pv_xfm_engine8` takes 162,974 cells and 18,218 flops at sign-off settings (`make synth`, `syn/README.rst` Area); about 2,560 of the flops delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
+| 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 621). With it, `pv_xfm_engine8` takes 162,974 cells and 18,218 flops at sign-off settings (`make synth`, `syn/README.rst` Area); about 2,560 of the flops delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
 | Luma window routing | `pv_win_luma` takes most of the 194,860 cells of pv_win, because each of the 32 half-rows of a response selects one of 32 words of 128 bits. The rows of one request are consecutive, so a rotation by the top row with an edge fix-up would need a few multiplexer levels per bit instead (`syn/README.rst`, Area) |
 | Intra 8x8 with intra refresh | the column-edge rule of Intra 8x8 block 1 (modes 1, 6 and 8 only) is reached by one macroblock of `make test-intra`; `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require that rule to be reached |
-| Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). The 8 chroma prediction rows that pv_intra still sends at cycles 566 to 573 are written to rows 16 to 23 of the local store and never read |
+| Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). The 8 chroma prediction rows that pv_intra still sends at cycles 566 to 573 are written to rows 16 to 23 of the local store. The pass reads those rows at cycles 626 and 630, but only a skip macroblock (`RES_NONE`) uses them, so the intra chroma rows never reach a result |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Row wait before an error | `cabac_err_src_slverr_row_wait` checks that a whole-slot wait happens in the frame before the failed burst, but not that the last good macroblock had already left S4 before the wait |
-| CI time | a clean-clone `.ci/run` of this release passed in 3,055 s on 8 cores, with synthesis and layout runs of other work on the same machine for its first half, but its steps took 15,109 s of processor time (coverage 10,213 s, mutants 3,622 s, model-check 988 s, elab 143 s, formal 125 s, lint 18 s), against the aim of 10,000 s and half an hour. On two cores that is about two hours, at CI's limit of 120 minutes. The self-check no longer repeats top-level encodes, three 32-frame cases run in the plain build and the model is about three times faster, but the suite grew by eight top-level cases and 48 mutant rows. `dv/coverage/README.rst` ("CI time") lists the savings still open |
+| CI time | the latest timed clean-clone `.ci/run` is an older one, of the suite before the loop chroma (82 top-level cases, 3 of them in the plain build, and 88 mutant rows). It passed in 3,821 s on 8 cores while synthesis, layout and other builds shared the machine, but its steps took 12,901 s of processor time (coverage 9,798 s, mutants 2,080 s, model-check 724 s, formal 212 s, elab 75 s, lint 12 s), against the aim of 10,000 s and half an hour. On two cores that is about 1 h 50 min, close to CI's limit of 120 minutes. The run predates mutant rows 93 to 112, two of which are eqy proofs of about 530 s of processor time each, and the four cases moved to the plain build since (`cabac_cbr_still_176`, `cabac_cbr_moving_176`, `cabac_cbr_cut_176` and `high_cbr_moving_176`). `dv/coverage/README.rst` ("CI time") lists the savings still open |
 | Interrupt clears at the top level | the `irq_meet_*` cases clear ROW_DONE, FRAME_DONE, RING_NEAR_FULL, BUS_ERROR, DEADLINE_MISS, CONFIG_ERROR and FRAME_ABANDONED in the cycle of one of their events, and every bit stays set. SLOT_OVERRUN needs a hardware fault and is checked in `make test-ctl` only. DEADLINE_MISS events are not counted on their own, because the reads queued behind a late read also miss their deadlines. A cause with a single event meets its clear on an even or odd cycle chosen for the present timing, so a timing change can move it off its clear and fail the case |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
