@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it.
-Each row is a failing case they could show, the change made to the plan, and
+The plan was given an independent review before design work. Each row is a
+failing case the review could show, the change made to the plan, and
 the test or run that covers it in this repository. "Not yet covered" means the
 feature or the test does not exist yet.
 
@@ -177,15 +177,19 @@ Intra 4x4 and Intra 8x8 loops moved onto the engines of pv_xfm.
      - Severity
      - Fix
      - Covered by
-   * - The code request was bounded only by cycle 600, but the 8x8 pass
-       writes its last level 45 cycles after the request and the bin counter
-       takes levels only up to cycle 627. A request at cycle 590 puts the
-       levels of 8x8 block 3 at cycles 632 to 635, so the bin count and the
-       escape decision miss them
+   * - The code request was bounded only by cycle 600, but in the schedule
+       reviewed then the 8x8 pass wrote its last level 45 cycles after the
+       request and the bin counter took levels only up to cycle 627. A
+       request at cycle 590 put the levels of 8x8 block 3 at cycles 632 to
+       635, so the bin count and the escape decision missed them. In the
+       present schedule (``rtl/pv_s3_pkg.sv``) the last level comes 39
+       cycles after the request and the bin counter takes levels up to
+       cycle 621
      - medium
      - pv_intra asserts that the code request leaves at cycle 580. pv_xfm
        asserts that it comes no later than cycle 582 and that no level
-       reaches the coefficient buffer after cycle 627
+       reaches the coefficient buffer after the last counted cycle (627
+       then, 621 now)
      - ``make test-intra`` and every top-level case (assertions), with the
        8x8 pass in ``high_i8_stripes_qp40`` and ``high_escape_w900``
    * - The 4x4 and 8x8 loops share the request and response fields and miss
@@ -222,10 +226,11 @@ Intra 4x4 and Intra 8x8 loops moved onto the engines of pv_xfm.
    * - Checks that held: the 4x4 loop timing, the 8x8 mode windows and parity
        buffers, the 8x8 engine against the loop period (3 cycles of margin),
        the cost timing, the loop and pass windows, the 8x8 pass levels (2
-       cycles inside cycle 627) and reconstruction, the coefficient buffer,
-       the QP, the recoding equal to the loop, the I_PCM escape, the budget
-       (record at cycle 690 against 780), the store sizes and the engine
-       width of 16 samples per cycle
+       cycles inside cycle 627 in the schedule reviewed then, and inside
+       cycle 621 now) and reconstruction, the coefficient buffer, the QP,
+       the recoding equal to the loop, the I_PCM escape, the budget (record
+       at cycle 690 against 780 then, at cycle 684 now), the store sizes and
+       the engine width of 16 samples per cycle
      - none
      - none
      - the assertions and tests listed under "S3 schedule" and "Transform
@@ -236,9 +241,8 @@ S3 RTL read
 
 The S3 modules built for the shared engines (pv_intra, pv_intra_nbr,
 pv_intra_rec, pv_intra_i4, pv_intra_i8, pv_xfm, pv_xfm_engine8 and
-pv_xfm_recon) and the formal invariants of pv_slot and pv_mem_rd were read
-line by line against the microarchitecture document by a reader who had not
-written them.
+pv_xfm_recon) and the formal invariants of pv_slot and pv_mem_rd were given
+an independent review, line by line against the microarchitecture document.
 
 .. list-table::
    :header-rows: 1
@@ -312,9 +316,12 @@ finding was then checked against the RTL and the unit tests.
        row at cycle 217. The pass writes rows 0 to 23 from cycle 550. The
        RTL is unchanged
      - ``a_chroma_after_mc`` and ``a_local_single_writer`` of pv_xfm in
-       ``make test-intra``, ``make test-xfm`` and every top-level case.
-       There is no assertion yet that the rows of a running chroma request
-       stay unwritten
+       ``make test-intra``, ``make test-xfm`` and every top-level case. The
+       open point was settled later by two more assertions of pv_xfm.
+       ``a_chroma_rows_steady`` checks that no write reaches the rows of the
+       alternative while its chroma request runs, and
+       ``a_chroma_after_fetch`` that a chroma request comes only after the
+       source fetch of the slot has landed
    * - It was not stated whether the inter chroma request is made in IDR
        pictures and in macroblocks without an inter candidate, nor what the
        loop does then
@@ -325,8 +332,9 @@ finding was then checked against the RTL and the unit tests.
      - ``make test-intra`` (IDR pictures and 166 macroblocks without an
        inter candidate in the default seed, against the model), ``make
        test-xfm`` (the unused alternative coded from rows left by the case
-       before). There is no assertion yet that a macroblock without
-       compensation is never coded inter
+       before). The open point was settled later by ``a_inter_after_mc`` of
+       pv_xfm, which checks that an inter or skip pass comes only in a slot
+       whose compensation was started
    * - The order of the I_PCM escape and the fallback decisions relative to
        the chroma replay was not stated
      - low
@@ -350,17 +358,21 @@ finding was then checked against the RTL and the unit tests.
        rule that the blocks miss the loop block on every engine stage
      - ``a_pass_outside_chroma``, ``a_chroma_after_mc`` and the one-client
        assertions of pv_xfm, and the elaboration check of pv_intra, in
-       ``make test-intra``, ``make test-xfm`` and every top-level case.
-       There is no assertion yet that both requests of a macroblock come
-       before its pass
+       ``make test-intra``, ``make test-xfm`` and every top-level case. The
+       open point was settled later by ``a_chroma_request_cycle`` of
+       pv_intra, which checks that chroma requests come in every macroblock
+       exactly at cycles 154 and 235 and at no other cycle, so both come
+       before the pass at cycle 580, and by ``a_chroma_request_kind``,
+       which checks that the request at cycle 235 is the intra one and the
+       request at cycle 154 the inter one
    * - The S3 schedule listed 8 chroma rows among the prediction rows sent
        before the pass of every macroblock, although the pass takes its
        chroma from the stores, rows 16 to 23 hold the compensated inter
        chroma and rows 24 to 31 the intra chroma of the loop
      - low
      - The S3 schedule sends the rows for an intra macroblock only and says
-       that its chroma rows are not read again. A table gives every row
-       group of the prediction store with its writers and readers
+       that its chroma rows are never used. A table gives every row group of
+       the prediction store with its writers and readers
      - document only
    * - The pv_slot and pv_slot_rc schedules named PROFILE 1 alone for the
        escape exchange and for the counts taken after ``o_coder_final``. The
