@@ -557,13 +557,13 @@ S3 works on a fixed schedule, so its cycle count depends on nothing but the
 configuration. pv_intra owns the mode choice and the final record, and pv_xfm
 owns the coding of the chosen prediction and both transform engines. Inside
 pv_intra, pv_intra_nbr keeps the neighbour rows, columns and records, and
-pv_intra_rec builds the record, counts its bins and runs the I_PCM escape. One prediction generator
-(pv_intra_pred) serves the Intra16x16 and chroma walk, the Intra 4x4 loop, the
-Intra 8x8 loop and the prediction rows in turn, and it produces 16 samples per
-cycle in every configuration: a 16-sample row for Intra16x16, a pair of
-8-sample Cb and Cr rows for chroma, a whole 4x4 block for Intra 4x4, and two
-8-sample rows of an 8x8 block for Intra 8x8. Its two-cycle latency is the same
-in every configuration.
+pv_intra_rec builds the record, counts its bins and runs the I_PCM escape. One
+prediction generator (pv_intra_pred) serves the Intra16x16 and chroma walk,
+the Intra 4x4 loop, the Intra 8x8 loop and the prediction rows in turn, and it
+produces 16 samples per cycle in every configuration: a 16-sample row for
+Intra16x16, a pair of 8-sample Cb and Cr rows for chroma, a whole 4x4 block
+for Intra 4x4, and two 8-sample rows of an 8x8 block for Intra 8x8. Its
+two-cycle latency is the same in every configuration.
 
 .. list-table::
    :header-rows: 1
@@ -601,7 +601,9 @@ in every configuration.
      - intra macroblock only: prediction rows to pv_xfm, 16 luma rows
        (Intra16x16 rows from the generator, or the kept Intra 4x4 or Intra
        8x8 prediction) and then the 8 intra chroma rows, which go to rows 16
-       to 23 and are not read again
+       to 23. The pass reads those rows at 626 and 630 but uses them only
+       for a skip macroblock (``RES_NONE``), so the intra chroma rows reach
+       no result
    * - 580 to 672
      - pv_xfm codes the luma and takes the chroma of the chosen alternative
        from its stores (93 cycles), summary at cycle 673
@@ -691,15 +693,16 @@ pv_xfm codes Intra 4x4 luma like inter luma (all 16 coefficients per block,
 no DC transform) with DEADZONE.INTRA, and Intra 8x8 luma with the 8x8
 transform and DEADZONE.INTRA.
 
-The units assert the schedule. pv_intra checks that the Intra 4x4 loop ends
-at cycle 542, that no reconstruction beat of the Intra 8x8 loop comes after
-cycle 545, that the code request leaves at cycle 580 and that the record
-comes before ``STAGE_DONE_CYCLE``. It also checks that a chroma request
-comes only at cycle 154 or 235 and that the intra chroma rows find the
-generator free. pv_xfm checks that the code request comes no later than
-cycle 582 and that no level reaches the coefficient buffer after cycle 621, the last cycle
-in which the bin counter takes levels. The unit testbench checks that the record and both done pulses come once per
-macroblock, inside the slot (``make test-intra``).
+The units assert the schedule. pv_intra checks that the Intra 4x4 loop ends at
+cycle 542, that no reconstruction beat of the Intra 8x8 loop comes after cycle
+545, that the code request leaves at cycle 580 and that the record comes
+before ``STAGE_DONE_CYCLE``. It also checks that the chroma requests come in
+every macroblock exactly at cycles 154 and 235, the intra one at 235, and that
+the intra chroma rows find the generator free. pv_xfm checks that the code
+request comes no later than cycle 582 and that no level reaches the
+coefficient buffer after cycle 621, the last cycle in which the bin counter
+takes levels. The unit testbench checks that the record and both done pulses
+come once per macroblock, inside the slot (``make test-intra``).
 
 Chroma in the loop
 ~~~~~~~~~~~~~~~~~~
@@ -896,16 +899,15 @@ Transform engines
 -----------------
 
 pv_xfm holds the two transform engines of S3, and pv_intra has none of its
-own. The 4x4 engine is the forward transform (pv_xfm_fdct), the quantizer
-with the programmable dead zones (pv_xfm_quant) and the scaling, inverse
-transform and reconstruction (pv_xfm_inv), with the DC transforms
-(pv_xfm_dc) beside it. pv_xfm_engine4 wraps them with the input select,
-the luma level store and the chroma stores of pv_xfm_chroma, and merges the
-replayed chroma into the level and block outputs of the pass. The 8x8 engine
-is pv_xfm_blk8, which pv_xfm_engine8 wraps with the input select and the row
-assembly of the pass. The 4x4
-engine serves the Intra 4x4 loop, the chroma of the loop and the coding
-pass, and the 8x8 engine serves the Intra 8x8 loop and the coding pass.
+own. The 4x4 engine is the forward transform (pv_xfm_fdct), the quantizer with
+the programmable dead zones (pv_xfm_quant) and the scaling, inverse transform
+and reconstruction (pv_xfm_inv), with the DC transforms (pv_xfm_dc) beside it.
+pv_xfm_engine4 wraps them with the input select, the luma level store and the
+chroma stores of pv_xfm_chroma, and merges the replayed chroma into the level
+and block outputs of the pass. The 8x8 engine is pv_xfm_blk8, which
+pv_xfm_engine8 wraps with the input select and the row assembly of the pass.
+The 4x4 engine serves the Intra 4x4 loop, the chroma of the loop and the
+coding pass, and the 8x8 engine serves the Intra 8x8 loop and the coding pass.
 Each client owns its engine stages in fixed cycles of the slot:
 
 .. list-table::
@@ -1047,21 +1049,23 @@ transform:
      - summary and ``o_done``
 
 pv_xfm asserts that no engine has two clients in one cycle: no loop block
-enters either engine while the coding pass runs (from the code request to
-the summary), no result of a loop block leaves either engine in that time,
-and the engines hold no block at the code request. A chroma request finds
-neither the pass nor another chroma request running, and an inter one finds
-the compensation finished. pv_xfm_engine4 asserts that no chroma block meets
-a loop block at the forward transform, the quantizer or the inverse path,
-and that the stored chroma takes only pass steps on which the engine writes
-nothing. pv_xfm also asserts
-that the loop requests come between cycles ``I4_START_CYCLE`` and
-``INTRA_PRED_CYCLE``, and that ``loop4_valid`` and ``loop8_valid`` are never
-both high, on the request or on the response. pv_intra_i4 asserts that every
-reconstruction returns at step 26, and pv_intra_i8 that every beat returns
-exactly 21 cycles after its input beat. pv_xfm asserts that ``o_done`` and
-pv_intra that the record come before ``STAGE_DONE_CYCLE`` (780 of
-``SLOT_CYCLES`` 800).
+enters either engine while the coding pass runs (from the code request to the
+summary), no result of a loop block leaves either engine in that time, and the
+engines hold no block at the code request. A chroma request finds neither the
+pass nor another chroma request running, and an inter one finds the
+compensation finished. Every chroma request finds the source fetch of the slot
+finished, and while it runs no write reaches the prediction rows of its
+alternative (16 to 23 for inter, 24 to 31 for intra). An inter or skip pass
+comes only in a slot whose compensation was started. pv_xfm_engine4 asserts
+that no chroma block meets a loop block at the forward transform, the
+quantizer or the inverse path, and that the stored chroma takes only pass
+steps on which the engine writes nothing. pv_xfm also asserts that the loop
+requests come between cycles ``I4_START_CYCLE`` and ``INTRA_PRED_CYCLE``, and
+that ``loop4_valid`` and ``loop8_valid`` are never both high, on the request
+or on the response. pv_intra_i4 asserts that every reconstruction returns at
+step 26, and pv_intra_i8 that every beat returns exactly 21 cycles after its
+input beat. pv_xfm asserts that ``o_done`` and pv_intra that the record come
+before ``STAGE_DONE_CYCLE`` (780 of ``SLOT_CYCLES`` 800).
 
 Coding pass with the 8x8 transform
 ----------------------------------
@@ -1106,12 +1110,11 @@ path is not used. The steps are:
      - stored chroma reconstruction rows, the I_PCM decision and the rest
        of the pass as with the 4x4 transform, ``o_done`` at cycle 673
 
-The last level write comes at cycle 619, 39 cycles after the code request
-and inside the window in which the bin counter takes levels (up to cycle
-621). A request after cycle 582 would therefore leave levels of block 3
-uncounted. pv_xfm asserts that the 8x8 path never shares
-a cycle of the coefficient or reconstruction writes, or of the row reads,
-with the 4x4 path.
+The last level write comes at cycle 619, 39 cycles after the code request and
+inside the window in which the bin counter takes levels (up to cycle 621). A
+request after cycle 582 would therefore leave levels of block 3 uncounted.
+pv_xfm asserts that the 8x8 path never shares a cycle of the coefficient or
+reconstruction writes, or of the row reads, with the 4x4 path.
 
 8x8 block engine
 ----------------
