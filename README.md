@@ -115,11 +115,11 @@ memory formats, timing and error outcomes. The algorithm specification
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Stage time per macroblock | exactly SLOT_CYCLES | exactly the slot in force (800, or 1,000 in the `mode_*` cases, also when it changes between pictures) for every macroblock and stage, in every top-level case, at 0 to 300 cycles of read latency with 40% of bus cycles withheld | `make test-top` |
-| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,324 cycles in the Baseline cases (`cbr_swing_cut_176`) and 4,607 cycles in the Main-profile cases (`cabac_zero_words_noise`), with the I_PCM escape at its reset watermark; `cabac_strip_1920x32_rows` takes 3,298 cycles; the High-profile cases take at most 3,403 cycles (`high_inter8_pan_2ref`) and the refresh cases at most 3,386 (`cabac_refresh_pan_176`); the mode-change cases take at most 4,109 cycles against 8,800 at SLOT_CYCLES 800 and 10,000 at 1,000 | `make test-top` |
+| Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,307 cycles in the Baseline cases (`cbr_moving_176`) and 4,611 cycles in the Main-profile cases (`cabac_zero_words_noise`), with the I_PCM escape at its reset watermark. `cabac_strip_1920x32_rows` takes 3,278 cycles. The High-profile cases take at most 3,383 cycles (`high_inter8_pan_2ref`) and the refresh cases at most 3,362 (`high_refresh_pan_176`). The mode-change cases take at most 4,098 cycles (`high_mode_slot_search_transform`) against 8,800 at SLOT_CYCLES 800 and 10,000 at 1,000 | `make coverage` and `make test-top` (the same runner and checks) |
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
-| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 98.9% of branches; 107 of 110 cover points hit (the clean-clone run before the loop chroma, `dv/coverage/README.rst`) | `make coverage` |
+| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 99.0% of branches, and 107 of 110 cover points hit in the latest clean-clone run (`dv/coverage/README.rst`, Measured figures) | `make coverage` |
 | Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +135 ps (pv_xfm), +280 ps (pv_cabac), +492 ps (pv_slot), +536 ps (pv_ime), +568 ps (pv_win, after its luma write registers), +587 ps (pv_fme), +887 ps (pv_syn), +901 ps (pv_dbf), +1,058 ps (pv_mem), +1,010 ps (pv_intra), +1,173 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +318 ps and no negative slack on the joined netlist of 1,603,613 cells (172,915 flops, 427 register file macros, 320,492 um2), paths between units +682 ps. The join holds the pv_xfm and pv_intra netlists made before the chroma moved into the Intra 4x4 loop. The present pv_xfm meets 400 MHz by +135 ps alone, but the block has not been joined again (see known issues) | `make synth` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (151,250 bins in 151,250 cycles) | `make test-cabac` |
@@ -140,7 +140,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Rate control | pv_slot_rc is synthesized only as part of pv_slot, whose worst path (+492 ps) runs from `i_ring_wrptr` to the picture sizes of the rate control. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` drives PROFILE 0 only, so the CABAC count is checked at the top level alone |
 | Bin count comparison | the top-level runner compares the bin count of every macroblock only in Main- and High-profile cases whose pictures are not cut, dropped or changed, so `cabac_err_src_late` and `cabac_err_src_slverr_row_wait` are not compared. The bin count of a coded macroblock, its mb_qp_delta bins included, is checked only at the top level, because the pv_intra testbench checks the bin count of I_PCM macroblocks alone |
 | Window of `cbr_refresh_moving_176` | the stream equals the model, but the model run's worst 30-picture window is -7.79% (frames 2 to 31), outside 5%. With intra refresh no IDR picture follows the first one, so every later window spends below RC_TARGET while the rate control refills the buffer that the first IDR picture emptied. The rate control of the algorithm specification has no rule that holds the first IDR picture of such a run near its share of the bits |
-| Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed. The same strip at QP 39 (`cabac_rate60_strip_1920x32_qp39`) reaches the target and passes with a worst row latency of 3,320 cycles |
+| Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed. The same strip at QP 39 (`cabac_rate60_strip_1920x32_qp39`) reaches the target and passes with a worst row latency of 3,306 cycles |
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
 | Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules, and rows 93 to 112 on pv_xfm, pv_xfm_chroma, pv_xfm_engine4 and pv_intra after the chroma moved into the Intra 4x4 loop and the 4x4 engine moved out of pv_xfm into pv_xfm_engine4. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows. Row 103 is killed only by its own test of pv_xfm_chroma alone (`dv/mutants/tests/chroma_store`), because pv_xfm never drives the store that way. The eqy proofs of rows 96 and 97 take about 530 s of processor time each |
 | Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr are proved by k-induction, so the read and write routing of pv_mem holds across request-tag wraps, 16 reads in flight and 16 outstanding writes per client. The check that RLAST comes on the beat its burst length gives (`r_last_ok`) is covered only by the bounded mem_route job (12 steps), because with the order-slot invariants it needs, the induction step gave no answer within 15 minutes. The carry and first-bit rules of the CABAC engine are checked in simulation only (`dv/formal/README.rst`) |
@@ -155,6 +155,6 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). The 8 chroma prediction rows that pv_intra still sends at cycles 566 to 573 are written to rows 16 to 23 of the local store. The pass reads those rows at cycles 626 and 630, but only a skip macroblock (`RES_NONE`) uses them, so the intra chroma rows never reach a result |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Row wait before an error | `cabac_err_src_slverr_row_wait` checks that a whole-slot wait happens in the frame before the failed burst, but not that the last good macroblock had already left S4 before the wait |
-| CI time | the latest timed clean-clone `.ci/run` is an older one, of the suite before the loop chroma (82 top-level cases, 3 of them in the plain build, and 88 mutant rows). It passed in 3,821 s on 8 cores while synthesis, layout and other builds shared the machine, but its steps took 12,901 s of processor time (coverage 9,798 s, mutants 2,080 s, model-check 724 s, formal 212 s, elab 75 s, lint 12 s), against the aim of 10,000 s and half an hour. On two cores that is about 1 h 50 min, close to CI's limit of 120 minutes. The run predates mutant rows 93 to 112, two of which are eqy proofs of about 530 s of processor time each, and the four cases moved to the plain build since (`cabac_cbr_still_176`, `cabac_cbr_moving_176`, `cabac_cbr_cut_176` and `high_cbr_moving_176`). `dv/coverage/README.rst` ("CI time") lists the savings still open |
+| CI time | the latest clean-clone `.ci/run`, of the present suite (82 top-level cases, 7 of them in the plain build, and 108 mutant rows), passed in 2,306 s on 8 cores with a synthesis run beside it, but its steps took 13,699 s of processor time (coverage 8,916 s, mutants 3,692 s, model-check 704 s, formal 273 s, elab 91 s, lint 23 s), against the aim of 10,000 s and half an hour. On two cores that is about 1 h 55 min, close to CI's limit of 120 minutes. Four more 32-frame cases now run in the plain build (882 s less coverage), but the 20 new mutant rows, two of them eqy proofs of about 455 s each, added 1,612 s. `dv/coverage/README.rst` ("CI time") lists the savings still open |
 | Interrupt clears at the top level | the `irq_meet_*` cases clear ROW_DONE, FRAME_DONE, RING_NEAR_FULL, BUS_ERROR, DEADLINE_MISS, CONFIG_ERROR and FRAME_ABANDONED in the cycle of one of their events, and every bit stays set. SLOT_OVERRUN needs a hardware fault and is checked in `make test-ctl` only. DEADLINE_MISS events are not counted on their own, because the reads queued behind a late read also miss their deadlines. A cause with a single event meets its clear on an even or odd cycle chosen for the present timing, so a timing change can move it off its clear and fail the case |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
