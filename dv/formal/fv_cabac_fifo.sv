@@ -34,26 +34,20 @@ module fv_cabac_fifo (
     if (i_pop) assume (!empty);
   end
 
-  // Push a single marked entry at a time, all others clear
-  assign mark = i_push && i_mark && !marked_r;
-
   // Count the entries and those ahead of the mark
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r   <= '0;
-      marked_r <= 1'b0;
-      ahead_r  <= '0;
-    end else begin
-      held_r <= held_r + COUNT_W'(i_push) - COUNT_W'(i_pop);
-      if (mark) begin
-        marked_r <= 1'b1;
-        ahead_r  <= held_r - COUNT_W'(i_pop);
-      end else if (marked_r && i_pop) begin
-        if (ahead_r == '0) marked_r <= 1'b0;
-        else ahead_r <= ahead_r - COUNT_W'(1);
-      end
-    end
-  end
+  fv_mark_count #(
+      .COUNT_W(COUNT_W)
+  ) u_count (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_push  (i_push),
+      .i_pop   (i_pop),
+      .i_mark  (i_mark),
+      .o_mark  (mark),
+      .o_held  (held_r),
+      .o_marked(marked_r),
+      .o_ahead (ahead_r)
+  );
 
   // Check count, flags, head and look-ahead entry against the mark
   always @(posedge i_clk) begin

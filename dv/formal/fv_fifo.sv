@@ -36,26 +36,20 @@ module fv_fifo (
       if (i_pop[shape]) assume (!empty);
     end
 
-    // Push a single marked entry at a time, all others clear
-    assign mark = i_push[shape] && i_mark[shape] && !marked_r;
-
     // Count the entries and those ahead of the mark
-    always @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        held_r   <= '0;
-        marked_r <= 1'b0;
-        ahead_r  <= '0;
-      end else begin
-        held_r <= held_r + COUNT_W'(i_push[shape]) - COUNT_W'(i_pop[shape]);
-        if (mark) begin
-          marked_r <= 1'b1;
-          ahead_r  <= held_r - COUNT_W'(i_pop[shape]);
-        end else if (marked_r && i_pop[shape]) begin
-          if (ahead_r == '0) marked_r <= 1'b0;
-          else ahead_r <= ahead_r - COUNT_W'(1);
-        end
-      end
-    end
+    fv_mark_count #(
+        .COUNT_W(COUNT_W)
+    ) u_count (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_push  (i_push[shape]),
+        .i_pop   (i_pop[shape]),
+        .i_mark  (i_mark[shape]),
+        .o_mark  (mark),
+        .o_held  (held_r),
+        .o_marked(marked_r),
+        .o_ahead (ahead_r)
+    );
 
     // Check count and flags, and that the mark leaves after exactly the entries ahead of it
     always @(posedge i_clk) begin
