@@ -506,8 +506,31 @@ pushes have filled the output buffer, the entries behind them take the RAM
 path, and a pop in every cycle can empty the buffer before their reads return
 (``token_fifo`` in ``dv/formal/README.rst``).
 
+An entry that takes the RAM path can be popped 10 cycles after its push at
+the earliest, against 1 cycle for a direct push. ``make test-cabac`` measures
+the cost on a FIFO of the shipped shape and on the coder:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pattern
+     - Cycles with ``o_empty`` high and entries stored
+   * - 8 direct pushes, then a push and a pop in every cycle
+     - 2 (1 when the pops start one cycle later, none from two cycles on)
+   * - push and pop in every cycle from a settled fill level of 8 or 9
+     - 2 or 1 per 64 cycles, none at any other level up to 40
+   * - one entry in the RAM behind a full buffer, pops in every cycle, pushes
+       resuming 0 to 6 cycles after the first pop
+     - 1 to 7
+   * - a push every 2 to 9 cycles behind a full buffer, reader waiting
+     - about 1 to 8 cycles per entry, with no loss of throughput
+   * - coder on one-bin elements after a context load, pause of 20 to 60
+       cycles in the token stream
+     - up to 7 coder cycles per picture, while the rate over the cycles in
+       which the coder holds tokens stays 1.000 bins per cycle
+
 The CABAC coder codes one bin per cycle. ``make test-cabac`` measures 1.000
-bins per cycle (151,250 bins in as many cycles) over the cycles in which the
+bins per cycle (152,931 bins in as many cycles) over the cycles in which the
 coder holds element, block or coefficient tokens and the packer does not hold
 it back, and fails on any such cycle without a bin. Two tokens have no bin of
 their own and are taken together with a neighbour:

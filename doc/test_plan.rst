@@ -664,9 +664,11 @@ cover points of their own.
    * - Main profile with CABAC, the coder at one bin per cycle, the banked
        token FIFO, cabac_zero_words
      - ``make test-cabac`` (token streams against the model's coder, the coder
-       rate, a small banked FIFO against a queue, cabac_zero_words byte for
-       byte), ``make test-syn`` (CABAC syntax), the top-level ``cabac_`` cases
-       with their bin comparison, and ``cabac_zero_words_noise``
+       rate, a small banked FIFO against a queue, the shipped FIFO shape under
+       directed bursts and directed pictures that pause the token stream,
+       cabac_zero_words byte for byte), ``make test-syn`` (CABAC syntax), the
+       top-level ``cabac_`` cases with their bin comparison, and
+       ``cabac_zero_words_noise``
      - none
    * - I_PCM escape on coder backlog
      - ``make test-slot`` (decisions and backlog against the model at

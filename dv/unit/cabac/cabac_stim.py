@@ -27,6 +27,9 @@ BYTE_WEIGHT = 32
 ZERO_WORD = b"\x00\x00\x03"
 
 
+# Cycles without a push before the ninth element of each directed picture
+DIRECTED_PAUSES = tuple(range(20, 61))
+
 # Main-profile pictures coded by the reference model, as registers and frame count
 MAIN_REGS = {"PROFILE": 1, "QP_I": 24, "QP_P": 26, "SLICE_ROWS": 3}
 MAIN_FRAMES = 3
@@ -68,6 +71,29 @@ def dense_tokens(macroblocks, blocks, slices):
             tokens.append(pv_cabac.terminate(mb == macroblocks - 1))
         tokens.append(pv_cabac.nal_end(False, slice_end=True, frame_end=index == slices - 1))
     return tokens
+
+
+def directed_pictures(pauses, before=8, after=32):
+    """I pictures of one-bin elements, each paused in the token stream after its first elements
+
+    The context load holds its token at the head of the FIFO, so the elements written during the
+    load fill the output buffer and the ones after the pause take the RAM path. Returns the
+    tokens and, per picture, the offsets of its first token and of the token after the pause.
+    """
+    tokens = []
+    marks = []
+    for index, pause in enumerate(pauses):
+        start = len(tokens)
+        tokens += [pv_cabac.nal_start(3, 5), pv_cabac.raw(0x1b8, 9),
+                   pv_cabac.cabac_init(26, 0, True)]
+        elements = [pv_cabac.syntax_element(pv_cabac.SE_TRANSFORM_8X8, (index + position) % 3 == 0,
+                                            position % 3)
+                    for position in range(before + after)]
+        marks.append((start, len(tokens) + before, pause))
+        tokens += elements
+        tokens += [pv_cabac.terminate(True),
+                   pv_cabac.nal_end(False, slice_end=True, frame_end=True)]
+    return tokens, marks
 
 
 def coded_units(tokens):
@@ -161,6 +187,18 @@ def main():
     bins += stats["terminate_0"] + stats["terminate_1"]
     tokens += stream
 
+    # Pauses around the end of the context load, one picture each
+    stream, marks = directed_pictures(DIRECTED_PAUSES)
+    coded, coder = pv_cabac.code_tokens(stream, trace=True)
+    stats = coder.stats
+    bins += stats["decision_bins"] + stats["bypass_bins"]
+    bins += stats["terminate_0"] + stats["terminate_1"]
+    print(f"stim: {len(marks)} directed pictures, {len(stream)} tokens, pauses "
+          f"{DIRECTED_PAUSES[0]} to {DIRECTED_PAUSES[-1]} cycles")
+    directed = [(len(tokens) + start, len(tokens) + paused, pause)
+                for start, paused, pause in marks]
+    tokens += stream
+
     units, words = coded_units(tokens)
     print(f"stim: cabac_zero_words per picture {' '.join(str(count) for count in words)}")
     if not any(words):
@@ -172,6 +210,9 @@ def main():
     with open(out / "nals.txt", "w") as handle:
         for data in units:
             handle.write(f"{len(data)} {data.hex()}\n")
+    with open(out / "directed.txt", "w") as handle:
+        for start, paused, pause in directed:
+            handle.write(f"{start} {paused} {pause}\n")
     with open(out / "bins.txt", "w") as handle:
         handle.write(f"{bins}\n")
     print(f"stim: {len(tokens)} tokens, {len(units)} NAL units, {bins} bins written to {out}")

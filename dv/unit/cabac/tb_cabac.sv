@@ -8,6 +8,7 @@ module tb_cabac;
   localparam int unsigned RING_SIZE = 16384;
   localparam int unsigned MAX_TOKENS = 131072;
   localparam int unsigned MAX_NALS = 256;
+  localparam int unsigned MAX_PAUSES = 64;
   localparam int unsigned WATCHDOG = 1_000_000;
   localparam int unsigned GAP_PERCENT = 40;
   localparam int unsigned SLOW_FROM = 30_000;
@@ -63,6 +64,13 @@ module tb_cabac;
   int           num_nals;
   int           model_bins;
 
+  // Directed pictures
+  int           directed_start    [MAX_PAUSES];
+  int           directed_paused   [MAX_PAUSES];
+  int           directed_pause    [MAX_PAUSES];
+  int           num_directed;
+  int           plain_tokens;
+
   // Run state
   byte          mem               [ RING_SIZE];
   int           cycle;
@@ -96,6 +104,19 @@ module tb_cabac;
   int           aw_len_q          [         $];
   int           b_due_q           [         $];
   int           beat_idx;
+
+  // Coder cycles without a token while the token FIFO holds some
+  int           directed_idx;
+  int           directed_resume;
+  logic         directed_hold;
+  int           starved_cycles;
+  int           starved_directed;
+  int           starved_picture;
+  int           starved_max;
+  int           starved_max_pause;
+  int           directed_bins;
+  int           directed_work;
+  int           directed_pictures;
 
   function automatic int hex_nibble(byte c);
     if (c >= "0" && c <= "9") return int'(c - "0");
@@ -151,6 +172,25 @@ module tb_cabac;
     if (fd == 0) fail("cannot open bins.txt");
     code = $fscanf(fd, "%d\n", model_bins);
     $fclose(fd);
+    fd = $fopen({builddir, "/directed.txt"}, "r");
+    if (fd == 0) fail("cannot open directed.txt");
+    num_directed = 0;
+    while (!$feof(
+        fd
+    ) && num_directed < MAX_PAUSES) begin
+      code = $fscanf(
+          fd,
+          "%d %d %d\n",
+          directed_start[num_directed],
+          directed_paused[num_directed],
+          directed_pause[num_directed]
+      );
+      if (code != 3) break;
+      num_directed++;
+    end
+    if (!$feof(fd)) fail("more directed pictures than MAX_PAUSES");
+    $fclose(fd);
+    plain_tokens = (num_directed != 0) ? directed_start[0] : num_tokens;
     if (num_tokens == 0 || num_nals == 0) fail("empty stimulus");
     $display("tb_cabac: %0d tokens, %0d NAL units, %0d bins in the model", num_tokens, num_nals,
              model_bins);
@@ -204,6 +244,14 @@ module tb_cabac;
     held_slow_element = 0;
     tokens_taken = 0;
     tokens_at_slow = -1;
+    starved_cycles = 0;
+    starved_directed = 0;
+    starved_picture = 0;
+    starved_max = 0;
+    starved_max_pause = -1;
+    directed_bins = 0;
+    directed_work = 0;
+    directed_pictures = 0;
     load_files();
     trace_fd = $fopen({builddir, "/coder_out.txt"}, "w");
     cfg = '0;
@@ -219,17 +267,39 @@ module tb_cabac;
   end
 
   // Tokens with random gaps in the first half, back to back in the second
-  assign burst_mode = (next_token >= num_tokens / 2);
+  assign burst_mode = (next_token >= plain_tokens / 2);
+
+  // Start each directed picture on an empty token FIFO and pause before its paused token
+  always_comb begin
+    directed_hold = 1'b0;
+    if (directed_idx < num_directed) begin
+      if (next_token == directed_start[directed_idx] && (u_dut.fifo_count != 0 || tok.valid)) begin
+        directed_hold = 1'b1;
+      end
+      if (next_token == directed_paused[directed_idx] && cycle < directed_resume) begin
+        directed_hold = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
       tok <= '0;
       next_token <= 0;
+      directed_idx <= 0;
+      directed_resume <= 0;
     end else begin
       tok <= '0;
-      if (next_token < num_tokens && u_dut.fifo_count < FIFO_LIMIT && (burst_mode || $urandom_range(
+      if (next_token < num_tokens && u_dut.fifo_count < FIFO_LIMIT && !directed_hold
+          && (burst_mode || $urandom_range(
               99
           ) >= GAP_PERCENT)) begin
+        if (directed_idx < num_directed && next_token + 1 == directed_paused[directed_idx]) begin
+          directed_resume <= cycle + 1 + directed_pause[directed_idx];
+        end
+        if (directed_idx < num_directed && next_token == directed_paused[directed_idx]) begin
+          directed_idx <= directed_idx + 1;
+        end
         tok.valid <= 1'b1;
         tok.kind <= tok_kind_e'(tok_kind[next_token]);
         tok.nbits <= tok_nbits[next_token];
@@ -354,6 +424,36 @@ module tb_cabac;
         end
       end
 
+      // Count cycles in which the coder could take a token, shows none, and the FIFO stores some
+      if (u_dut.fifo_empty && u_dut.fifo_count != 0 && u_dut.u_coder.room
+          && !u_dut.u_coder.u_bin.lvl_active_r && u_dut.u_coder.u_bin.wait_r == '0
+          && !u_dut.dropping) begin
+        starved_cycles++;
+        if (plain_tokens < num_tokens && tokens_taken >= plain_tokens) begin
+          starved_directed++;
+          starved_picture++;
+        end
+      end
+      if (tokens_taken >= plain_tokens && element_work && (bin_now || u_dut.u_coder.room)) begin
+        directed_work++;
+        if (bin_now) directed_bins++;
+      end
+
+      // Report each directed picture as the coder takes its last token
+      if (u_dut.fifo_pop && directed_pictures < num_directed && tokens_taken + 1 ==
+          ((directed_pictures + 1 < num_directed) ? directed_start[directed_pictures+1] : num_tokens))
+      begin
+        $display(
+            "tb_cabac: directed picture %0d, pause %0d cycles, coder without a token in %0d cycles while the FIFO stored some",
+            directed_pictures, directed_pause[directed_pictures], starved_picture);
+        if (starved_picture > starved_max) begin
+          starved_max = starved_picture;
+          starved_max_pause = directed_pause[directed_pictures];
+        end
+        starved_picture = 0;
+        directed_pictures++;
+      end
+
       // Note how far the coder has come when the bus is held back
       if (u_dut.fifo_pop) tokens_taken++;
       if (cycle == SLOW_FROM) tokens_at_slow = tokens_taken;
@@ -467,10 +567,290 @@ module tb_cabac;
     end
   end
 
+  // Token FIFO of the shipped shape under directed bursts
+  localparam int unsigned BURST_WIDTH = $bits(pv_token_t) - 1;
+  localparam int unsigned BURST_DEPTH = 32768;
+  localparam int unsigned BURST_OUT = 8;
+  localparam int unsigned BURST_LEVELS = 40;
+  localparam int unsigned BURST_CYCLES = 64;
+  localparam int unsigned BURST_STREAM = 48;
+  localparam int unsigned BURST_OFFSETS = 12;
+  localparam int unsigned BURST_PERIODS = 12;
+  localparam int unsigned BURST_TRICKLE = 24;
+  localparam int unsigned BURST_GAPS = 10;
+
+  // Write to the macro in the third cycle, read issue in the next, pop six cycles after the issue
+  localparam int unsigned RAM_LATENCY = 10;
+
+  // Phase numbers of the monitor counts
+  localparam int unsigned PHASE_LEVEL = 1;
+  localparam int unsigned PHASE_FILL = 100;
+  localparam int unsigned PHASE_TRICKLE = 200;
+  localparam int unsigned PHASE_RESUME = 230;
+  localparam int unsigned PHASES = 256;
+
+  logic                             burst_push;
+  logic                             burst_want;
+  logic                             burst_pop;
+  logic [          BURST_WIDTH-1:0] burst_wdata;
+  logic                             burst_full;
+  logic [          BURST_WIDTH-1:0] burst_rdata;
+  logic                             burst_empty;
+  logic [          BURST_WIDTH-1:0] burst_next_data;
+  logic                             burst_next_valid;
+  logic [$clog2(BURST_DEPTH+1)-1:0] burst_count;
+  logic [          BURST_WIDTH-1:0] burst_queue       [     $];
+  int                               burst_push_cycle  [     $];
+  int                               burst_push_phase  [     $];
+  logic [                     31:0] burst_serial;
+  int                               burst_phase;
+  int                               burst_errors;
+  int                               burst_failures;
+  logic                             burst_done;
+  int                               phase_pops        [PHASES];
+  int                               phase_stored_empty[PHASES];
+  int                               phase_latency     [PHASES];
+
+  pv_cabac_fifo #(
+      .WIDTH(BURST_WIDTH),
+      .DEPTH(BURST_DEPTH)
+  ) u_burst_fifo (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_push      (burst_push),
+      .i_data      (burst_wdata),
+      .o_full      (burst_full),
+      .i_pop       (burst_pop),
+      .o_data      (burst_rdata),
+      .o_empty     (burst_empty),
+      .o_next_data (burst_next_data),
+      .o_next_valid(burst_next_valid),
+      .o_count     (burst_count)
+  );
+
+  assign burst_pop   = burst_want && !burst_empty;
+  assign burst_wdata = BURST_WIDTH'({burst_serial * 32'h9e37_79b1, burst_serial});
+
+  // Check the queue order, the fill level, and the reader's view of every stored entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_queue.delete();
+      burst_push_cycle.delete();
+      burst_push_phase.delete();
+      burst_serial <= '0;
+      burst_errors <= 0;
+      for (int phase = 0; phase < PHASES; phase++) begin
+        phase_pops[phase] <= 0;
+        phase_stored_empty[phase] <= 0;
+        phase_latency[phase] <= 0;
+      end
+    end else begin
+      if (32'(burst_count) != burst_queue.size() || burst_full) begin
+        $display("tb_cabac: burst FIFO holds %0d entries, queue %0d, full %0d", burst_count,
+                 burst_queue.size(), burst_full);
+        burst_errors <= burst_errors + 1;
+      end
+      if (burst_want && burst_empty && burst_queue.size() != 0) begin
+        phase_stored_empty[burst_phase] <= phase_stored_empty[burst_phase] + 1;
+      end
+      if (burst_pop) begin
+        if (burst_queue.size() == 0 || burst_rdata != burst_queue[0]) begin
+          $display("tb_cabac: cycle %0d burst FIFO gave %h, queue head %h", cycle, burst_rdata,
+                   (burst_queue.size() != 0) ? burst_queue[0] : '0);
+          burst_errors <= burst_errors + 1;
+        end else begin
+          if (cycle - burst_push_cycle[0] > phase_latency[burst_push_phase[0]]) begin
+            phase_latency[burst_push_phase[0]] <= cycle - burst_push_cycle[0];
+          end
+          void'(burst_queue.pop_front());
+          void'(burst_push_cycle.pop_front());
+          void'(burst_push_phase.pop_front());
+        end
+        phase_pops[burst_phase] <= phase_pops[burst_phase] + 1;
+      end
+      if (burst_push) begin
+        burst_queue.push_back(burst_wdata);
+        burst_push_cycle.push_back(cycle);
+        burst_push_phase.push_back(burst_phase);
+        burst_serial <= burst_serial + 1;
+      end
+    end
+  end
+
+  // Pop until nothing is stored, then leave the FIFO idle
+  task automatic burst_drain();
+    burst_push <= 1'b0;
+    burst_want <= 1'b1;
+    do @(posedge clk); while (burst_count != 0 || burst_push);
+    burst_want  <= 1'b0;
+    burst_phase <= 0;
+    repeat (16) @(posedge clk);
+  endtask
+
+  // Push entries in consecutive cycles without a pop
+  task automatic burst_fill(int entries);
+    for (int index = 0; index < entries; index++) begin
+      burst_push <= 1'b1;
+      @(posedge clk);
+    end
+    burst_push <= 1'b0;
+  endtask
+
+  task automatic burst_fail(string reason);
+    $display("tb_cabac: burst FIFO %s", reason);
+    burst_failures++;
+  endtask
+
+  initial begin
+    int stored_empty_max;
+    int stored_empty_offset;
+    burst_push = 1'b0;
+    burst_want = 1'b0;
+    burst_phase = 0;
+    burst_done = 1'b0;
+    burst_failures = 0;
+    wait (rst_n === 1'b1);
+    repeat (4) @(posedge clk);
+
+    // Push and pop in every cycle at each fill level
+    for (int level = 0; level <= BURST_LEVELS; level++) begin
+      int expected;
+      int allowed;
+      int phase;
+      phase = PHASE_LEVEL + level;
+      burst_fill(level);
+      repeat (16) @(posedge clk);
+      burst_phase <= phase;
+      burst_push  <= 1'b1;
+      burst_want  <= 1'b1;
+      repeat (BURST_CYCLES) @(posedge clk);
+      burst_phase <= 0;
+      burst_drain();
+
+      // Allow the documented bubble once direct pushes have filled the buffer
+      // The first entry pushed in the phase takes the RAM path and is due after the level is
+      // popped, so it can come up to RAM_LATENCY - level cycles late.
+      allowed  = (level >= BURST_OUT && level < RAM_LATENCY) ? RAM_LATENCY - level : 0;
+      expected = ((level == 0) ? BURST_CYCLES - 1 : BURST_CYCLES) - allowed;
+      $display("tb_cabac: burst FIFO at level %0d gave %0d entries in %0d cycles%s", level,
+               phase_pops[phase], BURST_CYCLES, (allowed != 0) ? ", documented bubble" : "");
+      if (phase_pops[phase] < expected) begin
+        burst_fail($sformatf(
+                   "gave %0d entries at level %0d, expected %0d", phase_pops[phase], level, expected
+                   ));
+      end
+    end
+
+    // Fill the output buffer by direct pushes, stream behind them, pop from an offset on
+    stored_empty_max = 0;
+    stored_empty_offset = 0;
+    for (int offset = 0; offset <= BURST_OFFSETS; offset++) begin
+      int phase;
+      phase = PHASE_FILL + offset;
+      burst_fill(BURST_OUT);
+      burst_phase <= phase;
+      for (int step = 0; step < BURST_STREAM + offset; step++) begin
+        burst_push <= (step < BURST_STREAM);
+        burst_want <= (step >= offset);
+        @(posedge clk);
+      end
+      burst_push <= 1'b0;
+      do @(posedge clk); while (burst_count != 0);
+      burst_drain();
+      $display(
+          "tb_cabac: burst FIFO fill, reader from offset %0d: empty with entries stored in %0d cycles, latency up to %0d",
+          offset, phase_stored_empty[phase], phase_latency[phase]);
+      if (phase_pops[phase] != BURST_OUT + BURST_STREAM) begin
+        burst_fail($sformatf(
+                   "popped %0d of %0d entries", phase_pops[phase], BURST_OUT + BURST_STREAM));
+      end
+      if (phase_stored_empty[phase] > ((offset < RAM_LATENCY - BURST_OUT) ?
+          RAM_LATENCY - BURST_OUT - offset : 0)) begin
+        burst_fail($sformatf(
+                   "empty with entries stored in %0d cycles from offset %0d",
+                   phase_stored_empty[phase],
+                   offset
+                   ));
+      end
+      if (phase_stored_empty[phase] > stored_empty_max) begin
+        stored_empty_max = phase_stored_empty[phase];
+        stored_empty_offset = offset;
+      end
+    end
+    $display(
+        "tb_cabac: burst FIFO fill pattern, at most %0d cycles empty with entries stored (offset %0d)",
+        stored_empty_max, stored_empty_offset);
+
+    // Fill the output buffer, then push one entry every period cycles with the reader waiting
+    for (int period = 1; period <= BURST_PERIODS; period++) begin
+      int phase;
+      phase = PHASE_TRICKLE + period;
+      burst_fill(BURST_OUT);
+      burst_phase <= phase;
+      burst_want  <= 1'b1;
+      for (int step = 0; step < BURST_TRICKLE * period; step++) begin
+        burst_push <= (step % period == 0);
+        @(posedge clk);
+      end
+      burst_push <= 1'b0;
+      do @(posedge clk); while (burst_count != 0);
+      burst_drain();
+      $display(
+          "tb_cabac: burst FIFO trickle every %0d cycles: empty with entries stored in %0d cycles, latency up to %0d",
+          period, phase_stored_empty[phase], phase_latency[phase]);
+      if (phase_pops[phase] != BURST_OUT + BURST_TRICKLE) begin
+        burst_fail($sformatf(
+                   "popped %0d of %0d entries", phase_pops[phase], BURST_OUT + BURST_TRICKLE));
+      end
+      if (phase_latency[phase] > RAM_LATENCY) begin
+        burst_fail($sformatf("kept a waiting reader %0d cycles", phase_latency[phase]));
+      end
+    end
+
+    // Fill the buffer and one entry behind it, start the reader, resume pushing after a gap
+    stored_empty_max = 0;
+    stored_empty_offset = 0;
+    for (int gap = 0; gap <= BURST_GAPS; gap++) begin
+      int phase;
+      phase = PHASE_RESUME + gap;
+      burst_fill(BURST_OUT + 1);
+      repeat (16) @(posedge clk);
+      burst_phase <= phase;
+      burst_want  <= 1'b1;
+      for (int step = 0; step < BURST_STREAM + gap; step++) begin
+        burst_push <= (step >= gap);
+        @(posedge clk);
+      end
+      burst_push <= 1'b0;
+      do @(posedge clk); while (burst_count != 0);
+      burst_drain();
+      $display(
+          "tb_cabac: burst FIFO resume after %0d cycles: empty with entries stored in %0d cycles, latency up to %0d",
+          gap, phase_stored_empty[phase], phase_latency[phase]);
+      if (phase_pops[phase] != BURST_OUT + 1 + BURST_STREAM) begin
+        burst_fail($sformatf(
+                   "popped %0d of %0d entries", phase_pops[phase], BURST_OUT + 1 + BURST_STREAM));
+      end
+      if (phase_latency[phase] > RAM_LATENCY) begin
+        burst_fail($sformatf("kept a waiting reader %0d cycles", phase_latency[phase]));
+      end
+      if (phase_stored_empty[phase] > stored_empty_max) begin
+        stored_empty_max = phase_stored_empty[phase];
+        stored_empty_offset = gap;
+      end
+    end
+    $display(
+        "tb_cabac: burst FIFO resume pattern, at most %0d cycles empty with entries stored (gap %0d)",
+        stored_empty_max, stored_empty_offset);
+
+    burst_done = 1'b1;
+  end
+
   // Finish when every NAL unit is in, or on the watchdog
   initial begin
     wait (rst_n === 1'b1);
     wait (exp_idx == num_nals || cycle >= WATCHDOG || errors > 20 || aborts != 0);
+    wait (burst_done || cycle >= WATCHDOG);
     repeat (200) @(posedge clk);
     $display(
         "tb_cabac: %0d bins in %0d cycles of element work not held by the packer, %0.3f bins per cycle",
@@ -492,6 +872,14 @@ module tb_cabac;
         folds, level_starts);
     $display("tb_cabac: small FIFO checked over %0d pops, full in %0d cycles", small_pops,
              small_fills);
+    $display(
+        "tb_cabac: directed pictures, %0d bins in %0d cycles of element work not held by the packer",
+        directed_bins, directed_work);
+    $display(
+        "tb_cabac: the coder had no token while the FIFO stored some in %0d cycles, %0d of them in directed pictures",
+        starved_cycles, starved_directed);
+    $display("tb_cabac: at most %0d such cycles in one directed picture (pause %0d)", starved_max,
+             starved_max_pause);
     if (cycle >= WATCHDOG) begin
       fail($sformatf("watchdog at cycle %0d, %0d of %0d NAL units", cycle, exp_idx, num_nals));
     end else if (errors != 0) begin
@@ -511,6 +899,19 @@ module tb_cabac;
       fail("no back-to-back bins on one context");
     end else if (aborts != 0) begin
       fail($sformatf("%0d aborts", aborts));
+    end else if (directed_pictures != num_directed || num_directed == 0) begin
+      fail($sformatf("%0d of %0d directed pictures coded", directed_pictures, num_directed));
+    end else if (directed_bins != directed_work) begin
+      fail($sformatf(
+           "%0d cycles of element work without a bin in directed pictures",
+           directed_work - directed_bins
+           ));
+    end else if (!burst_done || burst_errors != 0 || burst_failures != 0) begin
+      fail($sformatf(
+           "burst FIFO, %0d errors, sequence %0s",
+           burst_errors + burst_failures,
+           burst_done ? "complete" : "incomplete"
+           ));
     end else begin
       $display("TEST PASSED: %0d NAL units matched the model, %0d bins", num_nals, bin_count);
     end
@@ -518,6 +919,8 @@ module tb_cabac;
   end
 
   // Stop at the first error on +stop_on_error
-  tb_stop_on_error u_stop_on_error (.i_failed(errors != 0));
+  tb_stop_on_error u_stop_on_error (
+      .i_failed(errors != 0 || burst_errors != 0 || burst_failures != 0)
+  );
 
 endmodule
