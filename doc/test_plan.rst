@@ -824,5 +824,16 @@ through ``make coverage`` yet.
 
 Only ``cbr_refresh_moving_176`` combines rolling intra refresh with constant
 bit rate, and its model run forces no skip, so the forced skip under the
-refresh limit is checked by an assertion in pv_fme only. The column-edge rule of Intra 8x8 block 1 is reached by one macroblock
-of ``make test-intra``.
+refresh limit is checked by an assertion in pv_fme only.
+
+The column-edge rule of Intra 8x8 block 1 is reached in ``make test-intra``
+by six High P pictures of 4 by 9 macroblocks that begin a sweep with
+REFRESH_COLS 1, 2 or 3. The generator shapes the source of every column-edge
+macroblock whose upper-right neighbour is intra, so that the model takes mode
+1, 6 or 8 in block 1 where, without the rule, it would take one of the removed
+modes. Most upper-right neighbours of the edge are coded intra, and the rest
+are inter, so that block 1 of the macroblock below tries every mode. The
+testbench counts, for each of modes 1, 6 and 8, the matching Intra 8x8
+macroblocks whose block 1 mode the rule decides, and the test fails when a
+count is below 10. The rule applies only in P pictures, because an IDR
+picture has no refresh column.

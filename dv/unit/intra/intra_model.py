@@ -85,6 +85,28 @@ PICTURES += [(4, 3, 0, True, 30, 0, 1, True)]
 TIE_PICTURE = len(PICTURES) - 1
 INTRA_KINDS = ("I16", "I4", "I8", "PCM")
 
+# Tall High pictures that begin a sweep of rolling intra refresh, whose column edges take
+# crafted sources. A later picture of a sweep would need the vector limits of S2 for its
+# refreshed macroblocks, which the draw of inter decisions below does not follow
+EDGE_PICTURES = {len(PICTURES) + index: column
+                 for index, column in enumerate([(0, 1), (0, 2), (0, 2), (0, 3), (0, 1), (0, 3)])}
+REFRESH_PICTURES.update(EDGE_PICTURES)
+PICTURES += [
+    (4, 9, 0, False, 28, 0, 1, True),
+    (4, 9, 0, False, 32, 2, 2, True),
+    (4, 9, 0, False, 30, 0, 1, True),
+    (4, 9, 4, False, 30, 2, 2, True),
+    (4, 9, 0, False, 34, 0, 1, True),
+    (4, 9, 0, False, 36, 3, 2, True),
+]
+EDGE_TARGETS = (1, 6, 8)
+
+# Least range of the right column of block 0 taken without a ramp
+EDGE_SPREAD = 12
+
+# Share of the upper-right macroblocks of the column edge forced intra
+EDGE_INTRA_SHARE = 0.85
+
 
 def clamp(v, lo, hi):
     return lo if v < lo else hi if v > hi else v
@@ -146,6 +168,87 @@ def tie_source(recon_y, qp, deadzone, lam):
     sys.exit(f"intra model: no Intra 8x8 tie with Intra16x16 at QP {qp}")
 
 
+def edge_source(luma, recon_y, col, row, neighbours, rec_left, rec_above, qp, deadzone, lam,
+                rng, target):
+    """Luma of a column-edge macroblock whose block 1 takes the target mode under the rule,
+    where without the rule it would take a mode that reads the upper-right macroblock. Blocks
+    0, 2 and 3 are made near one of their own predictions, block 1 a blend of a removed mode
+    and the target."""
+    removed_modes = pv_high.COLUMN_EDGE_MODES
+    excluded = {pv_high.COLUMN_EDGE_BLOCK: removed_modes}
+    crafted = np.array(luma, dtype=np.int64)
+
+    def run(rule):
+        work = pv_intra8.work_area(recon_y, 16 * col, 16 * row, *neighbours)
+        i8 = pv_intra8.i8_macroblock(crafted, work, neighbours, rec_left, rec_above, qp, deadzone,
+                                     pv_high.cost_chooser(lam, [None] * 4), rule)
+        return i8, work
+
+    def predictions(b8, work):
+        available = pv_intra8.i8_availability(b8, *neighbours)
+        return pv_intra8.i8_predictions(*pv_intra8.block_edges(work, b8, available))
+
+    def place(b8, block, spread):
+        noise = rng.integers(-spread, spread + 1, size=(8, 8))
+        crafted[8 * (b8 // 2):8 * (b8 // 2) + 8, 8 * (b8 % 2):8 * (b8 % 2) + 8] = np.clip(
+            np.rint(block) + noise, 0, 255)
+
+    def best(costs):
+        return min(costs, key=lambda mode: (costs[mode], mode))
+
+    # Place block 0 near one of the two modes whose right column varies most, since block 1
+    # predicts from it and modes 1, 6 and 8 agree on a flat column. Add a ramp when none varies
+    preds = predictions(0, run(excluded)[1])
+    spread = {mode: int(np.ptp(preds[mode][:, 7])) for mode in preds}
+    varied = sorted(preds, key=lambda mode: (-spread[mode], mode))[:2]
+    mode = int(rng.choice(varied))
+    ramp = 0
+    if spread[mode] < EDGE_SPREAD:
+        ramp = np.arange(-14, 16, 4)[:, None] * int(rng.choice([-1, 1]))
+    place(0, preds[mode] + ramp, 2)
+
+    # Blend block 1 so that the model's block cost takes a removed mode without the rule and
+    # the target with it, trying the other targets when none fits
+    i8, work = run(excluded)
+    preds = predictions(1, work)
+    predicted = i8["i8_predicted"][pv_high.COLUMN_EDGE_BLOCK]
+    blends = []
+    for choice in (target,) + tuple(mode for mode in EDGE_TARGETS if mode != target):
+        others = [preds[mode] for mode in preds if mode not in removed_modes and mode != choice]
+        for removed in (mode for mode in removed_modes if mode in preds):
+            candidates = [np.rint(weight * preds[removed] + (1 - weight) * preds[choice])
+                          for weight in np.arange(0.5, 0.86, 0.05)]
+
+            # Also take the removed mode in the samples where it moves furthest from the
+            # other allowed modes, and the target elsewhere
+            gain = np.min([np.abs(preds[removed] - other) - np.abs(preds[choice] - other)
+                           for other in others], axis=0)
+            order = np.argsort(-gain, axis=None, kind="stable")
+            for count in range(32, 57, 2):
+                mask = np.zeros(64, dtype=bool)
+                mask[order[:count]] = True
+                candidates.append(np.where(mask.reshape(8, 8), preds[removed], preds[choice]))
+            for block in candidates:
+                costs = pv_high.i8_block_costs(preds, block, predicted, lam)
+                allowed = {mode: cost for mode, cost in costs.items() if mode not in removed_modes}
+                if best(allowed) != choice or best(costs) not in removed_modes:
+                    continue
+                blends.append((allowed[choice], float(rng.random()), block))
+        if blends:
+            break
+
+    # Take the cheapest blend, so that Intra 8x8 stays ahead of Intra 4x4, and add no noise,
+    # since the model decides block 1 from blocks 0 and 1 alone
+    if blends:
+        place(1, min(blends, key=lambda blend: blend[:2])[2], 0)
+
+    # Place blocks 2 and 3 near one of their modes
+    for b8 in (2, 3):
+        preds = predictions(b8, run(excluded)[1])
+        place(b8, preds[int(rng.choice(sorted(preds)))], 2)
+    return crafted
+
+
 def code_intra8(luma, work, neighbours, rec_left, rec_above, qp, deadzone, lam, excluded=None):
     """Intra 8x8 modes, cost and 16x16 prediction of a macroblock by the cost rule"""
     block_costs = [None] * 4
@@ -205,6 +308,7 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     escape_rng = np.random.default_rng(args.seed + 1)
+    edge_rng = np.random.default_rng(args.seed + 2)
 
     mb_words = []
     frame_words = []
@@ -215,7 +319,7 @@ def main():
                  repaired_left_parts=0, skip_left_parts=0, kept_unpromoted=0, kinds={}, sub_kinds=[0] * 4,
                  i8=0, i8_ties=0, i8_vs_i4_ties=0, i8_vs_i16_ties=0, i8_modes=[0] * 9, inter8=0, i8_left_i4=0, i4_left_i8=0,
                  constrained_hidden=0, column=0, column_edge=0, i8_refresh=0, i8_refresh_edge=0,
-                 i8_corner_alone=0)
+                 i8_corner_alone=0, edge_i8=0, edge_rule=[0] * 9, edge_free=0)
     luma_modes = [0, 0, 0, 0]
     chroma_modes = [0, 0, 0, 0]
 
@@ -291,6 +395,13 @@ def main():
             sy = src_y[16 * row:16 * row + 16, 16 * col:16 * col + 16]
             if pic_index == TIE_PICTURE and mb == 0:
                 sy[:, :] = tie_source(recon_y, qp, dz_intra, lam)
+            crafted = pic_index in EDGE_PICTURES and column_edge and right_i
+            if crafted:
+                target = EDGE_TARGETS[stats["edge_i8"] % len(EDGE_TARGETS)]
+                stats["edge_i8"] += 1
+                sy[:, :] = edge_source(sy, recon_y, col, row, (left_i, top_i, right_i, corner8_i),
+                                       rec_left if left_i else None, rec_above if top_i else None,
+                                       qp, dz_intra, lam, edge_rng, target)
             scb = src_c[0][8 * row:8 * row + 8, 8 * col:8 * col + 8]
             scr = src_c[1][8 * row:8 * row + 8, 8 * col:8 * col + 8]
             top = recon_y[16 * row - 1, 16 * col:16 * col + 16] if top_i else None
@@ -317,6 +428,8 @@ def main():
             if column_edge and right_i:
                 excluded = {pv_refresh.I4_UPPER_RIGHT_BLOCK: pv_refresh.I4_UPPER_RIGHT_MODES}
                 stats["column_edge"] += 1
+            elif column_edge and right_ok and high:
+                stats["edge_free"] += 1
             i4 = pv_intra.i4_macroblock(sy, work, i4_neighbours,
                                         i4_modes_of(rec_left if left_i else None),
                                         i4_modes_of(rec_above if top_i else None), qp, dz_intra,
@@ -330,6 +443,7 @@ def main():
 
             # Intra 8x8 with High, which wins only below both other families
             i8_wins = False
+            free_mode = None
             if high:
                 # Intra 8x8 takes p[-1, -1] whenever the upper-left macroblock gives samples
                 i8_neighbours = (left_i, top_i, right_i, corner8_i)
@@ -342,6 +456,15 @@ def main():
                                                 rec_above if top_i else None, qp, dz_intra, lam,
                                                 excluded8)
                 i8_wins = j_i8 < j_intra
+
+                # Block 1 mode without the rule, to tell where the rule decides it
+                if excluded8 is not None:
+                    free_work = pv_intra8.work_area(recon_y, 16 * col, 16 * row, *i8_neighbours)
+                    free = pv_intra8.i8_macroblock(sy, free_work, i8_neighbours,
+                                                   rec_left if left_i else None,
+                                                   rec_above if top_i else None, qp, dz_intra,
+                                                   pv_high.cost_chooser(lam, [None] * 4))
+                    free_mode = free["i8_modes"][pv_high.COLUMN_EDGE_BLOCK]
                 stats["i8_refresh"] += int(i8_wins and refresh is not None)
                 stats["i8_refresh_edge"] += int(i8_wins and excluded8 is not None)
                 stats["i8_corner_alone"] += int(i8_wins and corner8_i != corner_i)
@@ -404,6 +527,11 @@ def main():
                     cost = j_intra + int(rng.integers(2, 400))
                 else:
                     cost = max(0, j_intra - int(rng.integers(1, 400)))
+
+                # Code most upper-right macroblocks of the next column edge intra
+                if (kind is not None and pic_index in EDGE_PICTURES and col == refresh[1]
+                        and row + 1 < rows and edge_rng.random() < EDGE_INTRA_SHARE):
+                    cost = j_intra + int(edge_rng.integers(1, 400))
                 if kind is None:
                     # Vectors without a candidate are out of range, so any use of them shows
                     inter = dict(kind=None, sub_kinds=[0] * 4, refs=[1] * 4, mvs=[(2047, -2048)] * 16,
@@ -447,8 +575,9 @@ def main():
                 print(f"intra model: Intra 8x8 loop and coding pass differ in macroblock {mb}")
                 sys.exit(1)
 
-            # Escape some macroblocks to I_PCM as pv_slot would, whatever they cost
-            escape = bool(escape_rng.random() < 0.1)
+            # Escape some macroblocks to I_PCM as pv_slot would, whatever they cost, but not the
+            # crafted column edges
+            escape = bool(escape_rng.random() < 0.1) and not crafted
             escaped = escape and not summary["pcm"]
             if escaped:
                 entries = np.zeros((32, 16), dtype=np.int64)
@@ -459,7 +588,8 @@ def main():
                 mb_recon_c = [np.asarray(scb, dtype=np.int64), np.asarray(scr, dtype=np.int64)]
                 stats["escaped"] += 1
 
-            # Final record
+            # Final record, with the block 1 mode where the column-edge rule decided it
+            edge_flag = 0
             rec = dict(intra_record(), qp=qp, cbp=summary["cbp"], luma_nz=summary["luma_nz"],
                        chroma_nz=summary["chroma_nz"], i16=best_luma, chroma=best_chroma, transform_8x8=0)
             empty = dict(cbp=0, luma_nz=[0] * 16, chroma_nz=[0] * 8)
@@ -471,6 +601,9 @@ def main():
                 stats["inter_pcm"] += int(not intra)
             elif intra and i8_wins:
                 rec.update(kind="I8", i8_modes=list(i8["i8_modes"]), transform_8x8=1)
+                if free_mode is not None and free_mode != i8["i8_modes"][pv_high.COLUMN_EDGE_BLOCK]:
+                    edge_flag = 1 + i8["i8_modes"][pv_high.COLUMN_EDGE_BLOCK]
+                    stats["edge_rule"][edge_flag - 1] += 1
                 rec["i4_modes"] = i4_modes_of(rec)
                 stats["i8"] += 1
                 stats["i8_left_i4"] += int(rec_left is not None and rec_left["kind"] == "I4")
@@ -526,7 +659,7 @@ def main():
             else:
                 params += [0] * 7
                 mv_words = [0] * 32
-            params += [int(mb == cols * rows - 1)] + mv_words + [int(escape), int(summary["pcm"])]
+            params += [int(mb == cols * rows - 1)] + mv_words + [int(escape), int(summary["pcm"]), edge_flag]
             words = params + [0] * (PARAM_WORDS - len(params))
             src_rows = [sy[r] for r in range(16)]
             for r in range(8):
@@ -596,6 +729,10 @@ def main():
           f"edges with an intra upper-right neighbour, Intra 8x8 {stats['i8_refresh']} under "
           f"constrained intra prediction, {stats['i8_corner_alone']} with the corner beside a hidden side "
           f"and {stats['i8_refresh_edge']} at the column edge")
+    print(f"intra model: column-edge rule of Intra 8x8 block 1: {stats['edge_i8']} sources crafted, "
+          f"block 1 decided by the rule in modes 1, 6 and 8 {stats['edge_rule'][1]}, "
+          f"{stats['edge_rule'][6]} and {stats['edge_rule'][8]}, {stats['edge_free']} High column "
+          f"edges with an inter upper-right neighbour")
     needed = dict(skip=stats["skip"], repaired=stats["repaired"], promoted=stats["promoted"],
                   column=stats["column"], constrained_hidden=stats["constrained_hidden"],
                   column_edge=stats["column_edge"],
@@ -608,6 +745,8 @@ def main():
                   i8_refresh=stats["i8_refresh"],
                   i8_refresh_edge=stats["i8_refresh_edge"], i8_corner_alone=stats["i8_corner_alone"])
     needed.update({f"Intra 8x8 mode {k}": count for k, count in enumerate(stats["i8_modes"])})
+    needed.update({f"column-edge rule in mode {k}": stats["edge_rule"][k] for k in EDGE_TARGETS})
+    needed.update(edge_free=stats["edge_free"])
     missing = [name for name, count in needed.items() if count == 0]
     if missing:
         print(f"intra model: vectors miss {', '.join(missing)}")

@@ -5,9 +5,9 @@ module tb_intra;
   import pv_s3_pkg::*;
 
   localparam int SLOT = 800;
-  localparam int MAX_PICS = 32;
-  localparam int MAX_MBS = 2048;
-  localparam int MAX_SLOTS = 2048;
+  localparam int MAX_PICS = 64;
+  localparam int MAX_MBS = 4096;
+  localparam int MAX_SLOTS = 4096;
   localparam int MB_WORDS = 1666;
   localparam int PARAM_BASE = 0;
   localparam int PARAM_MV_BASE = 16;
@@ -245,6 +245,11 @@ module tb_intra;
   // Escape decision of the S3 macroblock at its fixed cycle
   localparam int PARAM_ESCAPE = PARAM_MV_BASE + 32;
   localparam int PARAM_FALLBACK = PARAM_ESCAPE + 1;
+  localparam int PARAM_EDGE = PARAM_FALLBACK + 1;
+
+  // Least count of matching Intra 8x8 macroblocks whose block 1 mode (1, 6 or 8) the
+  // column-edge rule decides
+  localparam int EDGE_RULE_MIN = 10;
 
   always_comb begin
     coder_escape = '0;
@@ -410,6 +415,7 @@ module tb_intra;
   int kind_seen[9];
   int repaired;
   int promoted;
+  int edge_rule[9];
   string kind_name[9] = '{
       "P_Skip",
       "P_L0_16x16",
@@ -613,6 +619,9 @@ module tb_intra;
       if (mb_word(index, PARAM_BASE + 8) == int'(MB_P_16X16) && kind == int'(MB_P_SKIP)) promoted++;
     end
 
+    // Count the column-edge rule where the macroblock matched
+    if (mb_word(index, PARAM_EDGE) != 0 && errors == 0) edge_rule[mb_word(index, PARAM_EDGE)-1]++;
+
     checked++;
     kind_seen[kind]++;
     if (errors != 0) begin
@@ -641,6 +650,7 @@ module tb_intra;
       repaired     = 0;
       promoted     = 0;
       for (int k = 0; k < 9; k++) kind_seen[k] = 0;
+      for (int k = 0; k < 9; k++) edge_rule[k] = 0;
       clear_slot();
     end else if (running) begin
       if (coef_all.valid) begin
@@ -743,6 +753,8 @@ module tb_intra;
              kind_seen[MB_P_8X16], kind_seen[MB_P_8X8]);
     $display("tb_intra: %0d skip repairs, %0d skip promotions, %0d escapes", repaired, promoted,
              escaped);
+    $display("tb_intra: column-edge rule of Intra 8x8 block 1 in modes 1, 6 and 8: %0d, %0d, %0d",
+             edge_rule[1], edge_rule[6], edge_rule[8]);
     if (checked != num_mbs)
       $display("TEST FAILED: only %0d of %0d macroblocks checked", checked, num_mbs);
     else if (failures != 0)
@@ -758,6 +770,11 @@ module tb_intra;
              || escaped == 0)
       $display(
           "TEST FAILED: vectors miss a macroblock kind, a skip repair, a promotion or an escape"
+      );
+    else if (edge_rule[1] < EDGE_RULE_MIN || edge_rule[6] < EDGE_RULE_MIN
+             || edge_rule[8] < EDGE_RULE_MIN)
+      $display(
+          "TEST FAILED: column-edge rule reached fewer than %0d times in a mode", EDGE_RULE_MIN
       );
     else $display("TEST PASSED");
     $finish;
