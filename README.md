@@ -151,7 +151,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Layout | `pv_slot`, `pv_ctl` and `pv_mem` have passing layouts, each laid out whole. pv_win, pv_ime, pv_fme, pv_intra, pv_xfm, pv_syn, pv_cabac and pv_dbf have not been laid out, at full or reduced size, so release 1.0 is not named. Nearly every flop of a unit takes a hold buffer at the fast corner, because the 50 ps clock uncertainty applies to hold as well, so `syn/pnr_repair.tcl` raises the flow's repair limit to half the cell count by wrapping its repair procedure |
 | 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 621). With it, `pv_xfm_engine8` takes 162,781 cells and 18,218 flops at sign-off settings (`make synth UNIT=pv_xfm`, `syn/README.rst` Area), and the netlist holds one instance of `pv_xfm_blk8`; about 2,560 of the flops delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
 | Luma window routing | `pv_win_luma` takes most of the 194,860 cells of pv_win, because each of the 32 half-rows of a response selects one of 32 words of 128 bits. The rows of one request are consecutive, so a rotation by the top row with an edge fix-up would need a few multiplexer levels per bit instead (`syn/README.rst`, Area) |
-| Intra 8x8 with intra refresh | the column-edge rule of Intra 8x8 block 1 (modes 1, 6 and 8 only) is reached by one macroblock of `make test-intra`; `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require that rule to be reached |
+| Intra 8x8 with intra refresh | `make test-intra` reaches the column-edge rule of Intra 8x8 block 1 in 40 macroblocks (13 in mode 1, 15 in mode 6, 12 in mode 8) of six High P pictures that start a refresh sweep, and fails below 10 in a mode. Those pictures start the sweep at column 0, so the left neighbour at the edge is never a hidden inter macroblock. `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require the rule to be reached |
 | Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). The 8 chroma prediction rows that pv_intra still sends at cycles 566 to 573 are written to rows 16 to 23 of the local store. The pass reads those rows at cycles 626 and 630, but only a skip macroblock (`RES_NONE`) uses them, so the intra chroma rows never reach a result |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Row wait before an error | `cabac_err_src_slverr_row_wait` checks that a whole-slot wait happens in the frame before the failed burst, but not that the last good macroblock had already left S4 before the wait |
