@@ -313,10 +313,17 @@ gate:
 	time vvp -n $(BUILD)/gate/sim | tee $(BUILD)/gate/sim.log
 	@grep -q "^gate: passed" $(BUILD)/gate/sim.log
 
-# One short top-level case on the whole-block netlist in Verilator, outside CI
-GATE_TOP := $(BUILD)/gate/top
+# One short top-level case on a netlist in Verilator, outside CI. By default the build takes the
+# whole-block netlist GATE_NETLIST. GATE_UNITS="pv_slot pv_ctl" takes the netlists of the named
+# units from their make synth runs instead and keeps the RTL of every other module.
+GATE_UNITS         ?=
+GATE_TOP           := $(BUILD)/gate/top$(if $(strip $(GATE_UNITS)),-$(subst $(space),-,$(strip $(GATE_UNITS))))
+GATE_UNIT_NETLISTS := $(foreach unit,$(GATE_UNITS),$(BUILD)/syn/$(unit)/results/asap7/$(unit)/base/1_2_yosys.v)
+GATE_RUN           := $(PYTHON) dv/top/run_top.py --gate --build $(GATE_TOP) --simdir $(GATE_TOP)/obj \
+                      --jobs 1 --model-cache $(BUILD)/model-cache
 
 .PHONY: gate-top
+ifeq ($(strip $(GATE_UNITS)),)
 gate-top:
 	@test -f "$(GATE_NETLIST)" || { echo "gate-top: $(GATE_NETLIST) is missing, run make synth first"; exit 1; }
 	@mkdir -p $(GATE_TOP)
@@ -325,8 +332,26 @@ gate-top:
 	time $(VERILATOR) $(SIM_FLAGS) $(GATE_TOP)/obj -DPV_GATE +incdir+$(GATE_TOP) -Wno-SPECIFYIGN \
 	  rtl/pv_pkg.sv -f $(SIM_MODELS) $(GATE_CELLS) $(GATE_NETLIST) dv/top/tb_axi_mem.sv dv/top/tb_top.sv \
 	  --top-module tb_top -o sim > $(GATE_TOP)/build.log 2>&1 || { tail -40 $(GATE_TOP)/build.log; exit 1; }
-	$(PYTHON) dv/top/run_top.py --gate --build $(GATE_TOP) --simdir $(GATE_TOP)/obj --jobs 1 \
-	  --model-cache $(BUILD)/model-cache
+	$(GATE_RUN)
+else
+# Turn the width warnings back on and fail on a unit port whose netlist width differs from the
+# RTL, because Verilator would otherwise pad or cut the connection silently.
+gate-top:
+	@test -n "$(FLOW_HOME)" || { echo "gate-top: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(GATE_TOP)
+	$(PYTHON) dv/gate/units.py --units $(GATE_UNITS) --syn $(BUILD)/syn --flow-home $(FLOW_HOME) \
+	  --out $(GATE_TOP)/files.f --waiver $(GATE_TOP)/waiver.vlt
+	$(PYTHON) dv/gate/probes.py --netlist $(filter %/pv_slot/base/1_2_yosys.v,$(GATE_UNIT_NETLISTS)) \
+	  --rtl $(filter-out $(GATE_UNITS),pv_top pv_slot) --out $(GATE_TOP)/gate_probes.svh
+	@echo "gate-top: building tb_top on the netlists of $(strip $(GATE_UNITS)), log in $(GATE_TOP)/build.log"
+	time $(VERILATOR) $(SIM_FLAGS) $(GATE_TOP)/obj -DPV_GATE +incdir+$(GATE_TOP) -Wno-SPECIFYIGN \
+	  -Wwarn-WIDTHTRUNC -Wwarn-WIDTHEXPAND $(GATE_TOP)/waiver.vlt -f $(GATE_TOP)/files.f $(GATE_CELLS) \
+	  dv/top/tb_axi_mem.sv dv/top/tb_top.sv \
+	  --top-module tb_top -o sim > $(GATE_TOP)/build.log 2>&1 || { tail -40 $(GATE_TOP)/build.log; exit 1; }
+	@if grep -E "^%Warning-WIDTH(TRUNC|EXPAND): .*rtl/pv_top\.sv:.*port connection" $(GATE_TOP)/build.log; then \
+	  echo "gate-top: a unit port of a netlist differs in width from the RTL"; exit 1; fi
+	$(GATE_RUN)
+endif
 
 clean:
 	rm -rf $(BUILD)
