@@ -223,6 +223,14 @@ _INITIAL_CONTEXTS = {}
 
 def initial_contexts(slice_qp, cabac_init_idc, i_slice):
     """[pStateIdx, valMPS] of every ctxIdx (clause 9.3.1.1)"""
+    # Hand out fresh lists, which the coder changes as it goes
+    return [None if context is None else list(context)
+            for context in initial_context_table(slice_qp, cabac_init_idc, i_slice)]
+
+
+def initial_context_table(slice_qp, cabac_init_idc, i_slice):
+    """(pStateIdx, valMPS) of every ctxIdx as a shared tuple, None where a ctxIdx has no
+    initial value in the slice type"""
     qp = min(max(slice_qp, 0), 51)
     key = (qp, cabac_init_idc, bool(i_slice))
     if key not in _INITIAL_CONTEXTS:
@@ -235,9 +243,7 @@ def initial_contexts(slice_qp, cabac_init_idc, i_slice):
             pre = min(max(((m * qp) >> 4) + n, 1), 126)
             contexts.append((63 - pre, 0) if pre <= 63 else (pre - 64, 1))
         _INITIAL_CONTEXTS[key] = tuple(contexts)
-
-    # Hand out fresh lists, which the coder changes as it goes
-    return [None if context is None else list(context) for context in _INITIAL_CONTEXTS[key]]
+    return _INITIAL_CONTEXTS[key]
 
 
 class Coder:
@@ -258,6 +264,10 @@ class Coder:
         self.block = None
         self.trace = [] if trace else None
         self.stats = Counter(max_outstanding=0, max_bypass_run=0)
+
+    @staticmethod
+    def _initial_contexts(slice_qp, cabac_init_idc, i_slice):
+        return initial_contexts(slice_qp, cabac_init_idc, i_slice)
 
     # Low-level bins
     def _decision(self, ctx_idx, bin_value):
@@ -397,7 +407,7 @@ class Coder:
         else:
             self._align(1)
             self.i_slice = bool(value >> 8 & 1)
-            self.contexts = initial_contexts(value & 63, value >> 6 & 3, self.i_slice)
+            self.contexts = self._initial_contexts(value & 63, value >> 6 & 3, self.i_slice)
             self.stats['slice_init'] += 1
             if self.trace is not None:
                 self.trace.append(('contexts', None, (value & 63, value >> 6 & 3, self.i_slice)))
@@ -618,6 +628,11 @@ class BinCounter(Coder):
     The bins of a token list do not depend on the arithmetic coder's state, so stats holds
     the same decision, bypass and terminate counts as Coder's, and units stay empty of bits.
     """
+
+    # Read the shared table, since a counter never changes a context
+    @staticmethod
+    def _initial_contexts(slice_qp, cabac_init_idc, i_slice):
+        return initial_context_table(slice_qp, cabac_init_idc, i_slice)
 
     def _decision(self, ctx_idx, bin_value):
         if self.contexts[ctx_idx] is None:

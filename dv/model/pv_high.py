@@ -131,6 +131,12 @@ def neighbour_records(picture, col, row):
 
 def code_intra8(picture, col, row, luma, chroma, chroma_pred, choose):
     """Coding result of an Intra 8x8 macroblock, chroma as chosen for Intra16x16"""
+    return intra8_record(picture, intra8_luma(picture, col, row, luma, choose), chroma,
+                         chroma_pred)
+
+
+def intra8_luma(picture, col, row, luma, choose):
+    """Modes, levels and reconstruction of the four luma blocks of an Intra 8x8 macroblock"""
     availability, left, up = neighbour_records(picture, col, row)
     work = pv_intra8.work_area(picture.recon[0], 16 * col, 16 * row, *availability)
 
@@ -139,8 +145,12 @@ def code_intra8(picture, col, row, luma, chroma, chroma_pred, choose):
     refresh = getattr(picture, 'refresh', None)
     if refresh is not None and refresh.column_edge(col) and availability[2]:
         excluded = {COLUMN_EDGE_BLOCK: COLUMN_EDGE_MODES}
-    result = pv_intra8.i8_macroblock(luma, work, availability, left, up, picture.mb_qp,
-                                     picture.regs['DEADZONE_INTRA'], choose, excluded)
+    return pv_intra8.i8_macroblock(luma, work, availability, left, up, picture.mb_qp,
+                                   picture.regs['DEADZONE_INTRA'], choose, excluded)
+
+
+def intra8_record(picture, result, chroma, chroma_pred):
+    """Coding result of an Intra 8x8 macroblock from the result of intra8_luma"""
     c_dc, c_ac, c_recon, cbp_chroma = pv_macroblock.code_chroma(chroma, chroma_pred,
                                                                 picture.mb_qpc,
                                                                 picture.regs['DEADZONE_INTRA'])
@@ -201,15 +211,14 @@ def intra_stage(picture, col, row, luma, chroma, intra, s2, trace):
         trace['i8_forced'] = True
         return finish_intra8(picture, rec, intra)
 
-    # Cost the three families, Intra16x16 first on a tie, then Intra 4x4
+    # Cost the three families, Intra16x16 first on a tie, then Intra 4x4. Chroma is coded
+    # for the winner only.
     lam = LAMBDA[picture.mb_qp]
     costs4 = [None] * 16
-    rec4 = pv_intra.code_intra4(picture, col, row, luma, chroma, intra['chroma_pred'],
-                                pv_intra.cost_chooser(lam, costs4))
+    luma4 = pv_intra.intra4_luma(picture, col, row, luma, pv_intra.cost_chooser(lam, costs4))
     j_i4 = sum(min(costs.values()) for costs in costs4) + pv_intra.I4_LAMBDA_MACROBLOCK * lam
     costs8 = [None] * 4
-    rec8 = code_intra8(picture, col, row, luma, chroma, intra['chroma_pred'],
-                       cost_chooser(lam, costs8))
+    luma8 = intra8_luma(picture, col, row, luma, cost_chooser(lam, costs8))
     j_i8 = sum(min(costs.values()) for costs in costs8) + I8_LAMBDA_MACROBLOCK * lam
     j_i16 = intra['j_intra']
     j_intra = min(j_i16, j_i4, j_i8)
@@ -221,8 +230,10 @@ def intra_stage(picture, col, row, luma, chroma, intra, s2, trace):
     if j_i16 <= min(j_i4, j_i8) or not pv_macroblock.intra_wins(j_intra, s2):
         return None
     if j_i4 <= j_i8:
+        rec4 = pv_intra.intra4_record(picture, luma4, chroma, intra['chroma_pred'])
         return pv_intra.finish_intra4(picture, rec4, intra)
-    return finish_intra8(picture, rec8, intra)
+    return finish_intra8(picture, intra8_record(picture, luma8, chroma, intra['chroma_pred']),
+                         intra)
 
 
 def inter_residual(picture, luma, chroma, luma_pred, chroma_pred, rec):

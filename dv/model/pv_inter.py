@@ -25,7 +25,6 @@ COST_LIMIT = 262143
 SKIP_SATD_BASE = 256
 SKIP_SATD_LAMBDA = 64
 
-TAPS = (1, -5, 20, 20, -5, 1)
 HADAMARD = np.array([[1, 1, 1, 1], [1, 1, -1, -1], [1, -1, -1, 1], [1, -1, 1, -1]],
                     dtype=np.int64)
 
@@ -41,12 +40,18 @@ def _clip1(values):
     return clip(values, 0, 255)
 
 
+def _six_tap(at):
+    """Taps (1, -5, 20, 20, -5, 1) over the six shifted views at(0) to at(5), equal taps
+    paired"""
+    return at(0) + at(5) - 5 * (at(1) + at(4)) + 20 * (at(2) + at(3))
+
+
 def _tap_rows(area, count):
-    return sum(tap * area[..., k:k + count, :] for k, tap in enumerate(TAPS))
+    return _six_tap(lambda k: area[..., k:k + count, :])
 
 
 def _tap_cols(area, count):
-    return sum(tap * area[..., k:k + count] for k, tap in enumerate(TAPS))
+    return _six_tap(lambda k: area[..., k:k + count])
 
 
 def _area_planes(area, width, height):
@@ -58,10 +63,11 @@ def _area_planes(area, width, height):
     full = area[..., 2:2 + height, 2:2 + width]
     right = area[..., 2:2 + height, 3:3 + width]
     below = area[..., 3:3 + height, 2:2 + width]
-    b = _clip1((b1[..., 2:2 + height, :] + 16) >> 5)
-    s = _clip1((b1[..., 3:3 + height, :] + 16) >> 5)
-    h = _clip1((h1[..., 2:2 + width] + 16) >> 5)
-    m = _clip1((h1[..., 3:3 + width] + 16) >> 5)
+    # Round the half samples once, b and s and also h and m being one row or column apart
+    b_rows = _clip1((b1[..., 2:3 + height, :] + 16) >> 5)
+    h_cols = _clip1((h1[..., 2:3 + width] + 16) >> 5)
+    b, s = b_rows[..., :-1, :], b_rows[..., 1:, :]
+    h, m = h_cols[..., :-1], h_cols[..., 1:]
     j = _clip1((j1 + 512) >> 10)
 
     # Average into quarter samples
@@ -216,6 +222,17 @@ def satd4(blocks):
     return np.abs(HADAMARD @ np.asarray(blocks, dtype=np.int64) @ HADAMARD).sum(axis=(-2, -1)) >> 1
 
 
+# The 4x4 Hadamard transform of a block flattened in raster order, as one product. In
+# float32 every coefficient and every SATD4 sum of 8-bit differences is an integer below
+# 2**24, so the single-precision product is exact and takes the faster BLAS path.
+HADAMARD_FLAT = np.kron(HADAMARD, HADAMARD).astype(np.float32)
+
+
+def satd4_flat(differences):
+    """SATD4 of every flattened 4x4 difference block in (..., 16), float32 in, int64 out"""
+    return np.abs(differences @ HADAMARD_FLAT).sum(axis=-1).astype(np.int64) >> 1
+
+
 def partition_satd(source, prediction):
     """Sum of SATD4 over the 4x4 blocks of equally shaped (..., h, w) arrays"""
     diff = np.asarray(source, dtype=np.int64) - prediction
@@ -319,38 +336,38 @@ def _refine_reference(picture, source_blocks, col, row, vectors, mvp, lam):
     plane_of = np.array([distinct.index(vector) for vector in vectors])
     areas = clamped_areas(picture, [16 * col + x - 3 for x, _ in distinct],
                           [16 * row + y - 3 for _, y in distinct], 22, 22)
-    flat_planes = np.ascontiguousarray(_area_planes(areas, 17, 17)).reshape(-1)
+    flat_planes = np.ascontiguousarray(_area_planes(areas, 17, 17), dtype=np.float32).reshape(-1)
 
     integer_x = np.array([x for x, _ in vectors])
     integer_y = np.array([y for _, y in vectors])
     best_x = 4 * integer_x
     best_y = 4 * integer_y
-    entry_planes = plane_of[_ENTRY_PARTS]
-    entry_vx = integer_x[_ENTRY_PARTS]
-    entry_vy = integer_y[_ENTRY_PARTS]
-    sources = source_blocks[_ENTRY_BLOCKS]
+    sources = source_blocks[_ENTRY_BLOCKS].reshape(-1, 16).astype(np.float32)
+
+    # Offset of each block's plane and integer position in planes (vectors, 4, 4, 17, 17)
+    base = (plane_of[_ENTRY_PARTS] * 16 * 289 + (_ENTRY_Y - integer_y[_ENTRY_PARTS] + 1) * 17
+            + _ENTRY_X - integer_x[_ENTRY_PARTS] + 1)
     for step in (2, 1):
         # Candidates (9, 41) in the order of _candidates
         cand_x = best_x[np.newaxis, :] + step * _STEP_X[:, np.newaxis]
         cand_y = best_y[np.newaxis, :] + step * _STEP_Y[:, np.newaxis]
         entry_x = cand_x[:, _ENTRY_PARTS]
         entry_y = cand_y[:, _ENTRY_PARTS]
-        rows = _ENTRY_Y + (entry_y >> 2) - entry_vy + 1
-        cols = _ENTRY_X + (entry_x >> 2) - entry_vx + 1
 
-        # Gather through flat indices into planes (vectors, 4, 4, 17, 17)
-        corner = ((((entry_planes * 4 + (entry_y & 3)) * 4 + (entry_x & 3)) * 17 + rows) * 17
-                  + cols)
-        predictions = flat_planes[corner[:, :, np.newaxis] + _BLOCK_FLAT].reshape(
-            corner.shape + (4, 4))
-        satd = np.add.reduceat(satd4(sources - predictions), _PART_STARTS, axis=1)
+        # Gather through flat indices, the fraction selecting the plane
+        corner = (base + (entry_y & 3) * 4 * 289 + (entry_x & 3) * 289 + (entry_y >> 2) * 17
+                  + (entry_x >> 2))
+        # Keep the candidate axis, so that each BLAS product of satd4_flat stays small
+        # enough for a single thread
+        predictions = flat_planes[corner[:, :, np.newaxis] + _BLOCK_FLAT]
+        satd = np.add.reduceat(satd4_flat(sources - predictions), _PART_STARTS, axis=1)
         costs = satd + lam * (mv_bits(cand_x - mvp[0]) + mv_bits(cand_y - mvp[1]))
         index = np.argmin(costs, axis=0)
         parts = np.arange(len(PARTITIONS))
         best_x = cand_x[index, parts]
         best_y = cand_y[index, parts]
         best_cost = costs[index, parts]
-    return [[int(x), int(y), int(cost)] for x, y, cost in zip(best_x, best_y, best_cost)]
+    return np.stack([best_x, best_y, best_cost], axis=1).tolist()
 
 
 def refine_macroblock(pictures, source, col, row, searches, lam):

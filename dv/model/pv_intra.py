@@ -287,6 +287,9 @@ def tap_weights(taps, edge_size):
 
 _I4_WEIGHTS, _I4_ROUNDING, _I4_SHIFT = _i4_tables()
 
+# Keep the edge on the left of the product, which NumPy forms faster for one vector
+_I4_WEIGHTS_BY_EDGE = np.ascontiguousarray(_I4_WEIGHTS.T)
+
 
 def i4_predictions(top, top_right, left, corner):
     """Return {mode: 4x4 prediction} for every mode the edges allow
@@ -299,15 +302,15 @@ def i4_predictions(top, top_right, left, corner):
     t = l_edge = [0] * 4
     right = [0] * 4
     if have_top:
-        t = list(map(int, top))
-        right = list(map(int, top_right)) if top_right is not None else [t[3]] * 4
+        t = np.asarray(top).tolist()
+        right = np.asarray(top_right).tolist() if top_right is not None else [t[3]] * 4
     if have_left:
-        l_edge = list(map(int, left))
+        l_edge = np.asarray(left).tolist()
     edge = np.array(l_edge + [int(corner) if corner is not None else 0] + t + right,
                     dtype=np.int64)
 
     # Form every directional mode at once from the edge taps
-    every = ((_I4_WEIGHTS @ edge + _I4_ROUNDING) >> _I4_SHIFT).reshape(I4_MODES, 4, 4)
+    every = ((edge @ _I4_WEIGHTS_BY_EDGE + _I4_ROUNDING) >> _I4_SHIFT).reshape(I4_MODES, 4, 4)
 
     # Take the mean of the available edges
     if have_top and have_left:
@@ -354,7 +357,7 @@ def mode_sads(preds, source):
     source = np.asarray(source, dtype=np.int64)
     rows = getattr(preds, 'rows', None)
     if rows is not None and all(preds[mode] is rows.get(mode) for mode in preds):
-        sads = np.abs(source - preds.every).sum(axis=(1, 2)).tolist()
+        sads = np.abs(source - preds.every).reshape(len(preds.every), -1).sum(axis=1).tolist()
         return [sads[mode] for mode in preds]
     return [int(np.abs(source - pred).sum()) for pred in preds.values()]
 
@@ -486,6 +489,12 @@ def i4_neighbour_state(picture, col, row):
 def code_intra4(picture, col, row, luma, chroma, chroma_pred, choose):
     """Coding result of an Intra_4x4 macroblock of a model picture, chroma as chosen for
     Intra16x16"""
+    return intra4_record(picture, intra4_luma(picture, col, row, luma, choose), chroma,
+                         chroma_pred)
+
+
+def intra4_luma(picture, col, row, luma, choose):
+    """Modes, levels and reconstruction of the 16 luma blocks of an Intra_4x4 macroblock"""
     neighbours, left_modes, up_modes = i4_neighbour_state(picture, col, row)
     work = i4_work_area(picture.recon[0], 16 * col, 16 * row, *neighbours)
 
@@ -493,8 +502,12 @@ def code_intra4(picture, col, row, luma, chroma, chroma_pred, choose):
     excluded = None
     if picture.refresh.column_edge(col) and neighbours[2]:
         excluded = {pv_refresh.I4_UPPER_RIGHT_BLOCK: pv_refresh.I4_UPPER_RIGHT_MODES}
-    result = i4_macroblock(luma, work, neighbours, left_modes, up_modes, picture.mb_qp,
-                           picture.regs['DEADZONE_INTRA'], choose, excluded)
+    return i4_macroblock(luma, work, neighbours, left_modes, up_modes, picture.mb_qp,
+                         picture.regs['DEADZONE_INTRA'], choose, excluded)
+
+
+def intra4_record(picture, result, chroma, chroma_pred):
+    """Coding result of an Intra_4x4 macroblock from the result of intra4_luma"""
     levels = result['luma_levels']
     c_dc, c_ac, c_recon, cbp_chroma = pv_macroblock.code_chroma(chroma, chroma_pred,
                                                                 picture.mb_qpc,
@@ -581,10 +594,11 @@ def intra4_stage(picture, col, row, luma, chroma, intra, s2, trace):
         trace['i4_forced'] = True
         return finish_intra4(picture, rec, intra)
 
-    # Cost the 16 blocks and compare with Intra16x16, which wins a tie
+    # Cost the 16 blocks and compare with Intra16x16, which wins a tie. Chroma waits for
+    # the decision, because it only matters when Intra 4x4 wins.
     block_costs = [None] * 16
-    rec = code_intra4(picture, col, row, luma, chroma, intra['chroma_pred'],
-                      cost_chooser(LAMBDA[picture.mb_qp], block_costs))
+    result = intra4_luma(picture, col, row, luma, cost_chooser(LAMBDA[picture.mb_qp],
+                                                               block_costs))
     j_i4 = (sum(min(costs.values()) for costs in block_costs)
             + I4_LAMBDA_MACROBLOCK * LAMBDA[picture.mb_qp])
     j_i16 = intra['j_intra']
@@ -592,7 +606,8 @@ def intra4_stage(picture, col, row, luma, chroma, intra, s2, trace):
                  i4_costs=[[costs.get(mode) for mode in range(I4_MODES)] for costs in block_costs])
     if j_i4 >= j_i16 or not pv_macroblock.intra_wins(j_i4, s2):
         return None
-    return finish_intra4(picture, rec, intra)
+    return finish_intra4(picture, intra4_record(picture, result, chroma, intra['chroma_pred']),
+                         intra)
 
 
 def finish_intra4(picture, rec, intra):

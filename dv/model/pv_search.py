@@ -75,9 +75,10 @@ def _partition_matrix():
 PARTITION_MATRIX = _partition_matrix()
 
 
-def _partition_sums(grid):
-    """Sum 4x4 SADs (..., 4, 4) into the 41 partitions (..., 41)"""
-    return grid.reshape(grid.shape[:-2] + (16,)) @ PARTITION_MATRIX
+# The partitions of every sample of the 16x16 block in raster order. Sums of 8-bit
+# differences over a macroblock stay below 2**24, so float32 products are exact.
+SAMPLE_PARTITIONS = PARTITION_MATRIX[[4 * (y // 4) + x // 4 for y in range(16)
+                                      for x in range(16)]].astype(np.float32)
 
 
 def coarse_search(reference, source_decimated, col, row, search_x, search_y):
@@ -87,12 +88,18 @@ def coarse_search(reference, source_decimated, col, row, search_x, search_y):
     y0 = DEC_PAD + 8 * row - range_y
     area = reference.decimated[y0:y0 + 2 * range_y + 8, x0:x0 + 2 * range_x + 8]
 
-    # Accumulate one source sample at a time over every offset
+    # Accumulate one source sample at a time over every offset. The sum of 64 decimated
+    # differences stays below 2**15, so 16-bit arrays hold it and halve the memory traffic.
     rows, cols = 2 * range_y + 1, 2 * range_x + 1
-    costs = np.zeros((rows, cols), dtype=area.dtype)
-    for y, line in enumerate(np.asarray(source_decimated, dtype=area.dtype)):
+    narrow = area.astype(np.int16)
+    total = np.zeros((rows, cols), dtype=np.int16)
+    difference = np.empty((rows, cols), dtype=np.int16)
+    for y, line in enumerate(np.asarray(source_decimated, dtype=np.int16)):
         for x, sample in enumerate(line):
-            costs += np.abs(area[y:y + rows, x:x + cols] - sample)
+            np.subtract(narrow[y:y + rows, x:x + cols], sample, out=difference)
+            np.abs(difference, out=difference)
+            total += difference
+    costs = total.astype(area.dtype)
 
     # Rank by cost, then dy, then dx. The first minimum of the raster order gives exactly that.
     flat = costs.ravel()
@@ -128,11 +135,11 @@ def fine_search(reference, source, col, row, centers, mvp, qp, search_x, search_
         y0 = 16 * row + center_y - FINE_RANGE
         areas.append(reference.block(x0, y0, 16 + 2 * FINE_RANGE, 16 + 2 * FINE_RANGE))
 
-    # Take the 4x4 SADs of every center and offset at once
-    windows = sliding_window_view(np.stack(areas), (16, 16), axis=(-2, -1))
-    diff = np.abs(windows - source)
-    grid = diff.reshape(len(centers), span, span, 4, 4, 4, 4).sum(axis=(-3, -1))
-    sads = _partition_sums(grid)
+    # Take the partition SADs of every center and offset at once. The product keeps its
+    # batch axes, so each BLAS call is one row of offsets and stays on a single thread.
+    windows = sliding_window_view(np.stack(areas).astype(np.float32), (16, 16), axis=(-2, -1))
+    diff = np.abs(windows - np.asarray(source, dtype=np.float32))
+    sads = (diff.reshape(len(centers), span, span, 256) @ SAMPLE_PARTITIONS).astype(np.int64)
 
     offsets = np.arange(-FINE_RANGE, FINE_RANGE + 1)
     center_x = np.array([x for x, _ in clamped])[:, np.newaxis, np.newaxis]
@@ -145,9 +152,7 @@ def fine_search(reference, source, col, row, centers, mvp, qp, search_x, search_
     cost_table = (sads + lam * rate[..., np.newaxis]).reshape(len(centers) * span * span, 41)
     vector_table = np.stack([vx, vy], axis=-1).reshape(len(centers) * span * span, 2)
     best = np.argmin(cost_table, axis=0)
-    results = []
-    for part in range(41):
-        index = best[part]
-        results.append((int(vector_table[index, 0]), int(vector_table[index, 1]),
-                        int(cost_table[index, part])))
+    vectors = vector_table[best].tolist()
+    costs = cost_table[best, np.arange(41)].tolist()
+    results = [(x, y, cost) for (x, y), cost in zip(vectors, costs)]
     return results, clamped

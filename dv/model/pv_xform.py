@@ -24,13 +24,13 @@ def from_blocks(blocks, rows, cols):
 
 
 def forward(blocks):
-    return CORE @ blocks.astype(np.int64) @ CORE.T
+    return CORE @ blocks.astype(np.int64, copy=False) @ CORE.T
 
 
 
 
-def _position_table(values):
-    table = np.array(values, dtype=np.int64)[_CLASS]
+def _position_table(values, classes=_CLASS):
+    table = np.array(values, dtype=np.int64)[classes]
     table.setflags(write=False)
     return table
 
@@ -78,11 +78,11 @@ def chroma_dc_forward(dc_grid):
 
 def scale(levels, qp):
     """Scale 4x4 levels, (..., 4, 4)"""
-    return (levels.astype(np.int64) * _SCALES[qp % 6]) << (qp // 6)
+    return (levels.astype(np.int64, copy=False) * _SCALES[qp % 6]) << (qp // 6)
 
 
 def luma_dc_inverse(levels, qp):
-    f = HADAMARD @ levels.astype(np.int64) @ HADAMARD
+    f = HADAMARD @ levels.astype(np.int64, copy=False) @ HADAMARD
     scale0 = 16 * DEQUANT_V[qp % 6][0]
     if qp >= 36:
         return (f * scale0) << (qp // 6 - 6)
@@ -90,7 +90,7 @@ def luma_dc_inverse(levels, qp):
 
 
 def chroma_dc_inverse(levels, qp):
-    f = HADAMARD2 @ levels.astype(np.int64) @ HADAMARD2
+    f = HADAMARD2 @ levels.astype(np.int64, copy=False) @ HADAMARD2
     scale0 = 16 * DEQUANT_V[qp % 6][0]
     return ((f * scale0) << (qp // 6)) >> 5
 
@@ -104,7 +104,7 @@ INVERSE_HALF = np.array([[0, 0, 0, 0], [0, 1, -1, 0], [0, 0, 0, 0], [1, 0, 0, -1
 
 def inverse(coeffs):
     """Inverse core transform of (..., 4, 4) scaled coefficients, rows first"""
-    d = coeffs.astype(np.int64)
+    d = coeffs.astype(np.int64, copy=False)
 
     # Transform the rows, then the columns
     f = d @ INVERSE_FULL + (d >> 1) @ INVERSE_HALF
@@ -221,15 +221,20 @@ def _forward8_1d(x):
 
 def forward8(blocks):
     """Forward 8x8 core transform of (..., 8, 8) residuals, rows first"""
-    rows = _forward8_1d(blocks.astype(np.int64))
+    rows = _forward8_1d(blocks.astype(np.int64, copy=False))
     return _forward8_1d(rows.swapaxes(-1, -2)).swapaxes(-1, -2)
+
+
+# Multipliers and level scales of each 8x8 position by QP mod 6
+_MULTIPLIERS_8X8 = tuple(_position_table(QUANT_MF_8X8[rem], CLASS_8X8) for rem in range(6))
+_LEVEL_SCALES_8X8 = tuple(_position_table([WEIGHT_8X8 * value for value in DEQUANT_V_8X8[rem]],
+                                          CLASS_8X8) for rem in range(6))
 
 
 def quant_params8(qp, deadzone):
     qbits = 16 + qp // 6
     offset = (deadzone << qbits) >> 10
-    multiplier = np.array(QUANT_MF_8X8[qp % 6], dtype=np.int64)[CLASS_8X8]
-    return qbits, offset, multiplier
+    return qbits, offset, _MULTIPLIERS_8X8[qp % 6]
 
 
 def quantize8(coeffs, qp, deadzone):
@@ -240,8 +245,7 @@ def quantize8(coeffs, qp, deadzone):
 
 def scale8(levels, qp):
     """Scale 8x8 levels with the flat weights (clause 8.5.13.1)"""
-    level_scale = WEIGHT_8X8 * np.array(DEQUANT_V_8X8[qp % 6], dtype=np.int64)[CLASS_8X8]
-    product = levels.astype(np.int64) * level_scale
+    product = levels.astype(np.int64, copy=False) * _LEVEL_SCALES_8X8[qp % 6]
     if qp >= 36:
         return product << (qp // 6 - 6)
     return (product + (1 << (5 - qp // 6))) >> (6 - qp // 6)
@@ -272,7 +276,7 @@ def _inverse8_1d(d):
 
 def inverse8(coeffs):
     """Inverse 8x8 transform of (..., 8, 8) scaled coefficients, rows first"""
-    rows = _inverse8_1d(coeffs.astype(np.int64))
+    rows = _inverse8_1d(coeffs.astype(np.int64, copy=False))
     return (_inverse8_1d(rows.swapaxes(-1, -2)).swapaxes(-1, -2) + 32) >> 6
 
 
