@@ -246,6 +246,26 @@ def initial_context_table(slice_qp, cabac_init_idc, i_slice):
     return _INITIAL_CONTEXTS[key]
 
 
+def _map_contexts(cat):
+    """(significant_coeff_flag, last_significant_coeff_flag) ctxIdx of every levelListIdx that
+    codes them in a block of ctxBlockCat cat"""
+    pairs = []
+    for index in range(tables.MAX_NUM_COEFF[cat] - 1):
+        if cat == CAT_LUMA_8X8:
+            sig_ctx = tables.CTX_SIGNIFICANT_8X8 + tables.SIGNIFICANT_8X8_FRAME[index]
+            last_ctx = tables.CTX_LAST_8X8 + tables.LAST_8X8_FRAME[index]
+        else:
+            # Chroma DC of 4:2:0 divides levelListIdx by NumC8x8, which is 1
+            increment = min(index, 2) if cat == CAT_CHROMA_DC else index
+            sig_ctx = tables.CTX_SIGNIFICANT + tables.CAT_OFFSET_SIGNIFICANT[cat] + increment
+            last_ctx = tables.CTX_LAST + tables.CAT_OFFSET_LAST[cat] + increment
+        pairs.append((sig_ctx, last_ctx))
+    return tuple(pairs)
+
+
+MAP_CONTEXTS = tuple(_map_contexts(cat) for cat in range(len(tables.MAX_NUM_COEFF)))
+
+
 class Coder:
     """pv_cabac at transaction level: tokens in, NAL unit payloads out
 
@@ -584,18 +604,8 @@ class Coder:
         positions = {position for _, position in coefficients}
         last_position = coefficients[-1][1]
 
-        # Code the significance map in scanning order
-        for index in range(tables.MAX_NUM_COEFF[cat] - 1):
-            if index > last_position:
-                break
-            if cat == CAT_LUMA_8X8:
-                sig_ctx = tables.CTX_SIGNIFICANT_8X8 + tables.SIGNIFICANT_8X8_FRAME[index]
-                last_ctx = tables.CTX_LAST_8X8 + tables.LAST_8X8_FRAME[index]
-            else:
-                # Chroma DC of 4:2:0 divides levelListIdx by NumC8x8, which is 1
-                increment = min(index, 2) if cat == CAT_CHROMA_DC else index
-                sig_ctx = tables.CTX_SIGNIFICANT + tables.CAT_OFFSET_SIGNIFICANT[cat] + increment
-                last_ctx = tables.CTX_LAST + tables.CAT_OFFSET_LAST[cat] + increment
+        # Code the significance map in scanning order, up to the last coefficient
+        for index, (sig_ctx, last_ctx) in enumerate(MAP_CONTEXTS[cat][:last_position + 1]):
             significant = int(index in positions)
             self._decision(sig_ctx, significant)
             if significant:

@@ -1,6 +1,7 @@
 """Intra 16x16, Intra 4x4 and chroma prediction"""
 
 import functools
+import operator
 
 import numpy as np
 
@@ -356,7 +357,7 @@ def mode_sads(preds, source):
     """SAD of source against every prediction of preds, in the order of preds"""
     source = np.asarray(source, dtype=np.int64)
     rows = getattr(preds, 'rows', None)
-    if rows is not None and all(preds[mode] is rows.get(mode) for mode in preds):
+    if rows is not None and all(map(operator.is_, preds.values(), map(rows.get, preds))):
         sads = np.abs(source - preds.every).reshape(len(preds.every), -1).sum(axis=1).tolist()
         return [sads[mode] for mode in preds]
     return [int(np.abs(source - pred).sum()) for pred in preds.values()]
