@@ -13,7 +13,26 @@ prep -top pv_intra
 read_slang -DSYNTHESIS {gate}/pv_pkg.sv {gate}/pv_s3_pkg.sv {gate}/pv_cabac_tables_pkg.sv {gate}/pv_syn_pkg.sv {gate}/sim/fakeregfile_128x64.sv {gate}/sim/fakeregfile_64x64.sv {gate}/sim/fakeregfile_32x46.sv {gate}/pv_ram_1r1w.sv {gate}/pv_intra_pred.sv {gate}/pv_intra_i4.sv {gate}/pv_intra_i8.sv {gate}/pv_intra_skip.sv {gate}/pv_intra_sad.sv {gate}/pv_syn_mvp.sv {gate}/pv_intra_bins.sv {gate}/pv_intra_pcm.sv {gate}/pv_intra_nbr.sv {gate}/pv_intra_rec.sv {gate}/pv_intra.sv --top pv_intra --blackboxed-module pv_intra_i4 --blackboxed-module pv_intra_i8 --blackboxed-module pv_intra_skip --blackboxed-module pv_intra_sad --blackboxed-module pv_intra_nbr --blackboxed-module pv_intra_rec
 prep -top pv_intra
 
-# ABC merges the logic that both copies share, which sat cannot do on the plane multipliers
+# Prove each partition by induction of depth 1, which closes on every partition here.
+# The sat strategy is slow on the 8x8 predictor, the plane multipliers, the source row store
+# and the request port, so those partitions go straight to bitwuzla.
+[strategy sat]
+use sat
+depth 1
+timeout 30
+noapply pv_intra.u_pred.o_pred
+noapply pv_intra.u_pred.luma_plane_r
+noapply pv_intra.u_pred.i8_taps_r
+noapply pv_intra.u_pred.flat_r
+noapply pv_intra.src_luma_r
+noapply pv_intra.o_s3_req
+
+[strategy bitwuzla]
+use sby
+engine smtbmc bitwuzla
+depth 1
+
+# Fall back to PDR on a partition that induction leaves open
 [strategy pdr]
 use sby
 engine abc pdr
