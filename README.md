@@ -142,7 +142,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Window of `cbr_refresh_moving_176` | the stream equals the model, but the model run's worst 30-picture window is -7.79% (frames 2 to 31), outside 5%. With intra refresh no IDR picture follows the first one, so every later window spends below RC_TARGET while the rate control refills the buffer that the first IDR picture emptied. The rate control of the algorithm specification has no rule that holds the first IDR picture of such a run near its share of the bits |
 | Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed. The same strip at QP 39 (`cabac_rate60_strip_1920x32_qp39`) reaches the target and passes with a worst row latency of 3,306 cycles |
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
-| Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules, and rows 93 to 112 on pv_xfm, pv_xfm_chroma, pv_xfm_engine4 and pv_intra after the chroma moved into the Intra 4x4 loop and the 4x4 engine moved out of pv_xfm into pv_xfm_engine4. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows. Row 103 is killed only by its own test of pv_xfm_chroma alone (`dv/mutants/tests/chroma_store`), because pv_xfm never drives the store that way. The eqy proofs of rows 96 and 97 take about 530 s of processor time each |
+| Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules, and rows 93 to 112 on pv_xfm, pv_xfm_chroma, pv_xfm_engine4 and pv_intra after the chroma moved into the Intra 4x4 loop and the 4x4 engine moved out of pv_xfm into pv_xfm_engine4. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows. Row 103 is killed only by its own test of pv_xfm_chroma alone (`dv/mutants/tests/chroma_store`), because pv_xfm never drives the store that way. The eqy proofs of rows 96 and 97 cover the whole of pv_intra and take about 150 s and 120 s of processor time |
 | Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr are proved by k-induction, so the read and write routing of pv_mem holds across request-tag wraps, 16 reads in flight and 16 outstanding writes per client. The check that RLAST comes on the beat its burst length gives (`r_last_ok`) is covered only by the bounded mem_route job (12 steps), because with the order-slot invariants it needs, the induction step gave no answer within 15 minutes. The carry and first-bit rules of the CABAC engine are checked in simulation only (`dv/formal/README.rst`) |
 | Synthesis | the gate-level reset check (`make gate`) has not been run on the whole-block netlist, because Icarus needs about 17 GB to compile its 1,603,613 cells and the shared machine had less free. `make gate-top` (the 64x32 case on the netlist, in Verilator) has not been run on the whole block. The case passes, with a stream and slot log identical to the RTL run, in a build whose file list was given by hand with the netlists of the glue, pv_slot, pv_ctl and pv_mem and the RTL of the other units, because `make gate-top` takes one netlist (`GATE_NETLIST`) and no RTL (`syn/README.rst`, Gate-level check). The whole-block join and its path groups hold the earlier pv_xfm (357,866 cells, +318 ps) and pv_intra (136,585 cells, +987 ps). Both units were synthesized again after the chroma moved into the loop (390,247 cells at +135 ps and 138,521 cells at +1,010 ps, `make synth UNIT=...`), but the eleven unit runs were not joined and timed together again, so the block slack, the paths between units and the ten worst groups of `syn/README.rst` predate that change |
 | Token FIFO | order and fill level are checked by an assertion against a reference queue in every run that contains pv_cabac, by a small banked FIFO in `make test-cabac`, and by `token_fifo`, a 24-step bounded check of a 16-entry shape in 4 groups under 2 branches (`make formal`). With stage and mark invariants the induction step gave no answer within 4 minutes, so no unbounded proof exists. `o_empty` of pv_cabac_fifo can be high for a few cycles while entries are still in the read tree, after direct pushes filled the output buffer. No entry is lost. `make test-cabac` measures the cost: 1 or 2 cycles when pops follow 8 direct pushes, and up to 7 idle coder cycles per picture in directed pictures that pause the token stream after a context load; the random and Main-profile token streams of the same test show none (`doc/microarchitecture.rst`, token FIFO) |
