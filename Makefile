@@ -273,20 +273,22 @@ synth-area:
 # PNR_PARAMS overrides parameters of the unit for a run at reduced size (for example
 # PNR_PARAMS="DEPTH 16"), and such a run gets its own folder.
 PNR_PARAMS ?=
+# PNR_UTILIZATION lowers the core utilization (40 %) for a unit whose ports need a longer die edge
+PNR_UTILIZATION ?=
 empty      :=
 space      := $(empty) $(empty)
-PNR_TAG    := $(if $(PNR_PARAMS),-$(subst $(space),-,$(strip $(PNR_PARAMS))))
+PNR_TAG    := $(if $(PNR_PARAMS),-$(subst $(space),-,$(strip $(PNR_PARAMS))))$(if $(PNR_UTILIZATION),-util$(PNR_UTILIZATION))
 PNR_WORK   := $(CURDIR)/$(BUILD)/pnr/$(UNIT)$(PNR_TAG)
 PNR_FLOW   := $(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) UNIT=$(UNIT) \
-              PNR_PARAMS="$(PNR_PARAMS)" NUM_CORES=$(SYN_CORES)
+              PNR_PARAMS="$(PNR_PARAMS)" PNR_UTILIZATION=$(PNR_UTILIZATION) NUM_CORES=$(SYN_CORES)
 
 .PHONY: pnr
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test "$(UNIT)" != "$(TOP)" || { echo "pnr: give a unit with UNIT=<module>"; exit 1; }
 	@mkdir -p $(PNR_WORK)
-	@echo "pnr: $(UNIT)$(if $(PNR_PARAMS), with $(PNR_PARAMS)) on ASAP7 into $(PNR_WORK)"
+	@echo "pnr: $(UNIT)$(if $(PNR_PARAMS), with $(PNR_PARAMS))$(if $(PNR_UTILIZATION), at $(PNR_UTILIZATION) % utilization) on ASAP7 into $(PNR_WORK)"
 	@echo "pnr: flow log in $(PNR_WORK)/flow.log"
 	@rm -f $(PNR_WORK)/pnr_timing.rpt
 	TMPDIR=/tmp TERM=xterm $(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 \

@@ -87,7 +87,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE :=
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+# A sub-module laid out alone can have more ports than the die edge of a 40 %
+# floorplan holds, so such a run lowers the utilization with PNR_UTILIZATION.
+export CORE_UTILIZATION = $(if $(PNR_UTILIZATION),$(PNR_UTILIZATION),40)
 export PLACE_DENSITY    = 0.60
 
 # Repair hold with 20 ps to spare. The flow repairs hold on global-route
