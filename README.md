@@ -121,11 +121,11 @@ memory formats, timing and error outcomes. The algorithm specification
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 99.0% of branches, and 107 of 110 cover points hit in the latest clean-clone run (`dv/coverage/README.rst`, Measured figures) | `make coverage` |
 | Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +135 ps (pv_xfm), +280 ps (pv_cabac), +492 ps (pv_slot), +536 ps (pv_ime), +568 ps (pv_win, after its luma write registers), +587 ps (pv_fme), +887 ps (pv_syn), +901 ps (pv_dbf), +1,058 ps (pv_mem), +1,010 ps (pv_intra), +1,173 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
-| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +318 ps and no negative slack on the joined netlist of 1,603,613 cells (172,915 flops, 427 register file macros, 320,492 um2), paths between units +682 ps. The join holds the pv_xfm and pv_intra netlists made before the chroma moved into the Intra 4x4 loop. The present pv_xfm meets 400 MHz by +135 ps alone, but the block has not been joined again (see known issues) | `make synth` |
+| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +135 ps and no negative slack on the joined netlist of 1,637,930 cells (178,741 flops, 427 register file macros, 325,021 um2), paths between units +682 ps; every one of the ten worst path groups lies in the quantizer multipliers and shifts of pv_xfm (`syn/README.rst`, Whole block) | `make synth` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (152,931 bins in 152,931 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
-| Layout at 400 MHz: every net routed, no router violation, no negative slack at WC and BC | pass per unit | three units laid out whole pass: `pv_slot` (17,723 of 17,723 nets, no violation, WC setup +238 ps, BC hold +14.8 ps), `pv_ctl` (17,241 nets, WC setup +733 ps, BC hold +14.4 ps) and `pv_mem` (16,838 nets, WC setup +502 ps, BC hold +16.1 ps); the other eight units have not been laid out | `make pnr UNIT=pv_slot`, `make pnr UNIT=pv_ctl`, `make pnr UNIT=pv_mem` |
+| Layout at 400 MHz: every net routed, no router violation, no negative slack at WC and BC | pass per unit | three units laid out whole pass: `pv_slot` (17,723 of 17,723 nets, no violation, WC setup +238 ps, BC hold +14.8 ps), `pv_ctl` (17,241 nets, WC setup +733 ps, BC hold +14.4 ps) and `pv_mem` (16,838 nets, WC setup +502 ps, BC hold +16.1 ps). Of pv_fme, one of its nine SATD units (`pv_fme_satd`, 7,703 nets) passes alone with WC setup +1,110 ps and BC hold +15.0 ps. The other eight units have no layout (see known issues) | `make pnr UNIT=pv_slot`, `make pnr UNIT=pv_ctl`, `make pnr UNIT=pv_mem`, `make pnr UNIT=pv_fme_satd` |
 | Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | worst 30-picture window +1.57% in `cbr_still_176`, -1.61% in `cabac_cbr_still_176`, -4.17% in `cbr_moving_176`, -3.14% in `cabac_cbr_moving_176`, -4.64% in `cbr_cut_176`, -3.55% in `cabac_cbr_cut_176` and -3.36% in `high_cbr_moving_176`; `cbr_refresh_moving_176` misses the target at -7.79% (see known issues) | `make test-top` |
 | Coded picture buffer at constant bit rate | no overflow or underflow | none in the fourteen constant-bit-rate cases, checked by an independent bucket fed from the NAL sizes of the RTL stream; the lowest decoder-buffer level is 2,824 bits (`cabac_cbr_guard_cut_176`) | `make test-top` |
 
@@ -148,7 +148,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Token FIFO | order and fill level are checked by an assertion against a reference queue in every run that contains pv_cabac, by a small banked FIFO in `make test-cabac`, and by `token_fifo`, a 24-step bounded check of a 16-entry shape in 4 groups under 2 branches (`make formal`). With stage and mark invariants the induction step gave no answer within 4 minutes, so no unbounded proof exists. `o_empty` of pv_cabac_fifo can be high for a few cycles while entries are still in the read tree, after direct pushes filled the output buffer. No entry is lost. `make test-cabac` measures the cost: 1 or 2 cycles when pops follow 8 direct pushes, and up to 7 idle coder cycles per picture in directed pictures that pause the token stream after a context load; the random and Main-profile token streams of the same test show none (`doc/microarchitecture.rst`, token FIFO) |
 | cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
-| Layout | `pv_slot`, `pv_ctl` and `pv_mem` have passing layouts, each laid out whole. pv_win, pv_ime, pv_fme, pv_intra, pv_xfm, pv_syn, pv_cabac and pv_dbf have not been laid out, at full or reduced size, so release 1.0 is not named. Nearly every flop of a unit takes a hold buffer at the fast corner, because the 50 ps clock uncertainty applies to hold as well, so `syn/pnr_repair.tcl` raises the flow's repair limit to half the cell count by wrapping its repair procedure |
+| Layout | `pv_slot`, `pv_ctl` and `pv_mem` have passing layouts, each laid out whole, and of pv_fme only one SATD unit (`pv_fme_satd`) has one. pv_win, pv_ime, pv_fme, pv_intra, pv_xfm, pv_syn, pv_cabac and pv_dbf have not been laid out, so release 1.0 is not named. Only pv_syn (43,747 cells) is small enough to route whole on a machine of 23 GB, and no unit has a parameter that shrinks its logic, so the others need layouts of their sub-modules. The first try at one, `pv_intra_i4`, did not fit its 5,165 ports on the die edge at 40 % utilization and was stopped by the operating system in the detailed router at 12.3 GB at 18 % (`syn/README.rst`, Layout). Nearly every flop of a unit takes a hold buffer at the fast corner, because the 50 ps clock uncertainty applies to hold as well, so `syn/pnr_repair.tcl` raises the flow's repair limit to half the cell count by wrapping its repair procedure |
 | 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 621). With it, `pv_xfm_engine8` takes 162,781 cells and 18,218 flops at sign-off settings (`make synth UNIT=pv_xfm`, `syn/README.rst` Area), and the netlist holds one instance of `pv_xfm_blk8`; about 2,560 of the flops delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
 | Luma window routing | `pv_win_luma` takes most of the 194,860 cells of pv_win, because each of the 32 half-rows of a response selects one of 32 words of 128 bits. The rows of one request are consecutive, so a rotation by the top row with an edge fix-up would need a few multiplexer levels per bit instead (`syn/README.rst`, Area) |
 | Intra 8x8 with intra refresh | `make test-intra` reaches the column-edge rule of Intra 8x8 block 1 in 40 macroblocks (13 in mode 1, 15 in mode 6, 12 in mode 8) of six High P pictures that start a refresh sweep, and fails below 10 in a mode. Those pictures start the sweep at column 0, so the left neighbour at the edge is never a hidden inter macroblock. `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require the rule to be reached |
