@@ -303,6 +303,9 @@ pnr:
 GATE_NETLIST ?= $(SYN_BLOCK)/pv_top.v
 GATE_CELLS   := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# Verilator takes the flops from dv/gate/asap7_flops.v instead of the sequential library file,
+# because their table primitives let a flop chain shift twice in one cycle in Verilator
+GATE_CELLS_VL := $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate/asap7_flops.v
 
 .PHONY: gate
 gate:
@@ -332,7 +335,7 @@ gate-top:
 	$(PYTHON) dv/gate/probes.py --netlist $(GATE_NETLIST) --out $(GATE_TOP)/gate_probes.svh
 	@echo "gate-top: building tb_top on $(GATE_NETLIST), log in $(GATE_TOP)/build.log"
 	time $(VERILATOR) $(SIM_FLAGS) $(GATE_TOP)/obj -DPV_GATE +incdir+$(GATE_TOP) -Wno-SPECIFYIGN \
-	  rtl/pv_pkg.sv -f $(SIM_MODELS) $(GATE_CELLS) $(GATE_NETLIST) dv/top/tb_axi_mem.sv dv/top/tb_top.sv \
+	  rtl/pv_pkg.sv -f $(SIM_MODELS) $(GATE_CELLS_VL) $(GATE_NETLIST) dv/top/tb_axi_mem.sv dv/top/tb_top.sv \
 	  --top-module tb_top -o sim > $(GATE_TOP)/build.log 2>&1 || { tail -40 $(GATE_TOP)/build.log; exit 1; }
 	$(GATE_RUN)
 else
@@ -347,7 +350,7 @@ gate-top:
 	  --rtl $(filter-out $(GATE_UNITS),pv_top pv_slot) --out $(GATE_TOP)/gate_probes.svh
 	@echo "gate-top: building tb_top on the netlists of $(strip $(GATE_UNITS)), log in $(GATE_TOP)/build.log"
 	time $(VERILATOR) $(SIM_FLAGS) $(GATE_TOP)/obj -DPV_GATE +incdir+$(GATE_TOP) -Wno-SPECIFYIGN \
-	  -Wwarn-WIDTHTRUNC -Wwarn-WIDTHEXPAND $(GATE_TOP)/waiver.vlt -f $(GATE_TOP)/files.f $(GATE_CELLS) \
+	  -Wwarn-WIDTHTRUNC -Wwarn-WIDTHEXPAND $(GATE_TOP)/waiver.vlt -f $(GATE_TOP)/files.f $(GATE_CELLS_VL) \
 	  dv/top/tb_axi_mem.sv dv/top/tb_top.sv \
 	  --top-module tb_top -o sim > $(GATE_TOP)/build.log 2>&1 || { tail -40 $(GATE_TOP)/build.log; exit 1; }
 	@if grep -E "^%Warning-WIDTH(TRUNC|EXPAND): .*rtl/pv_top\.sv:.*port connection" $(GATE_TOP)/build.log; then \
