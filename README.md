@@ -72,6 +72,7 @@ are in `dv/coverage/README.rst`.
 | `make synth` | every unit, the `pv_top` glue, the join and slow-corner timing of the whole block (outside CI) |
 | `make pnr UNIT=name` | layout of one unit with the stock flow and the sign-off check at both corners (outside CI) |
 | `make gate` | reset check of the whole-block netlist from X in Icarus (outside CI) |
+| `make gate-top GATE_UNITS="a b"` | the 64x32 top-level case with the named unit netlists of `make synth` in place of their RTL, in Verilator (outside CI) |
 | `make coverage-check PLAIN_CHECK="..."` | checks that the named top-level cases reach nothing the other runs miss, before they move to the plain build |
 | `make model-speed` | processor time of the reference model's top-level encodes |
 
