@@ -124,11 +124,11 @@ memory formats, timing and error outcomes. The algorithm specification
 | Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +135 ps (pv_xfm), +280 ps (pv_cabac), +492 ps (pv_slot), +536 ps (pv_ime), +568 ps (pv_win, after its luma write registers), +587 ps (pv_fme), +887 ps (pv_syn), +901 ps (pv_dbf), +1,058 ps (pv_mem), +1,010 ps (pv_intra), +1,173 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +135 ps and no negative slack on the joined netlist of 1,637,930 cells (178,741 flops, 427 register file macros, 325,021 um2), paths between units +682 ps; every one of the ten worst path groups lies in the quantizer multipliers and shifts of pv_xfm (`syn/README.rst`, Whole block) | `make synth` |
 | Gate-level reset check from X | every control output known after reset | every AXI valid and ready output, `o_apb_pready`, `o_apb_pslverr` and `o_irq` known at the end of reset and in 200 idle cycles, and the ID register read back, on the whole-block netlist of 1,637,930 cells in Icarus | `make gate` |
-| Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of pv_slot, pv_ctl, pv_mem, pv_cabac, pv_syn, pv_dbf or pv_intra in place of its RTL, with the stream and logs of the RTL run; not run with the other four units or the whole block (see known issues) | `make gate-top GATE_UNITS=...` |
+| Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of pv_slot, pv_ctl, pv_mem, pv_cabac, pv_syn, pv_dbf, pv_intra, pv_win or pv_fme in place of its RTL, and with the first five together, with the stream and logs of the RTL run; not run with pv_ime, pv_xfm or the whole block (see known issues) | `make gate-top GATE_UNITS=...` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (152,931 bins in 152,931 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
-| Layout at 400 MHz: every net routed, no router violation, no negative slack at WC and BC | pass per unit | three units laid out whole pass: `pv_slot` (17,723 of 17,723 nets, no violation, WC setup +238 ps, BC hold +14.8 ps), `pv_ctl` (17,241 nets, WC setup +733 ps, BC hold +14.4 ps) and `pv_mem` (16,838 nets, WC setup +502 ps, BC hold +16.1 ps). Of pv_fme, one of its nine SATD units (`pv_fme_satd`, 7,703 nets) passes alone with WC setup +1,110 ps and BC hold +15.0 ps. The other eight units have no layout (see known issues) | `make pnr UNIT=pv_slot`, `make pnr UNIT=pv_ctl`, `make pnr UNIT=pv_mem`, `make pnr UNIT=pv_fme_satd` |
+| Layout at 400 MHz: every net routed, no router violation, no negative slack at WC and BC | pass per unit | three units laid out whole pass: `pv_slot` (17,723 of 17,723 nets, no violation, WC setup +238 ps, BC hold +14.8 ps), `pv_ctl` (17,241 nets, WC setup +733 ps, BC hold +14.4 ps) and `pv_mem` (16,838 nets, WC setup +502 ps, BC hold +16.1 ps). Two sub-modules pass alone: one of the nine SATD units of pv_fme (`pv_fme_satd`, 7,703 nets, WC setup +1,110 ps, BC hold +15.0 ps) and the chroma compensation of pv_xfm (`pv_xfm_mc`, 13,470 nets, +1,100 ps, +15.6 ps). The other eight units have no layout (see known issues) | `make pnr UNIT=pv_slot`, `make pnr UNIT=pv_ctl`, `make pnr UNIT=pv_mem`, `make pnr UNIT=pv_fme_satd`, `make pnr UNIT=pv_xfm_mc` |
 | Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | worst 30-picture window +1.57% in `cbr_still_176`, -1.61% in `cabac_cbr_still_176`, -4.17% in `cbr_moving_176`, -3.14% in `cabac_cbr_moving_176`, -4.64% in `cbr_cut_176`, -3.55% in `cabac_cbr_cut_176` and -3.36% in `high_cbr_moving_176`; `cbr_refresh_moving_176` misses the target at -7.79% (see known issues) | `make test-top` |
 | Coded picture buffer at constant bit rate | no overflow or underflow | none in the fourteen constant-bit-rate cases, checked by an independent bucket fed from the NAL sizes of the RTL stream; the lowest decoder-buffer level is 2,824 bits (`cabac_cbr_guard_cut_176`) | `make test-top` |
 
@@ -147,11 +147,11 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
 | Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules, and rows 93 to 112 on pv_xfm, pv_xfm_chroma, pv_xfm_engine4 and pv_intra after the chroma moved into the Intra 4x4 loop and the 4x4 engine moved out of pv_xfm into pv_xfm_engine4. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows. Row 103 is killed only by its own test of pv_xfm_chroma alone (`dv/mutants/tests/chroma_store`), because pv_xfm never drives the store that way. The eqy proofs of rows 96 and 97 cover the whole of pv_intra and take about 150 s and 120 s of processor time |
 | Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr are proved by k-induction, so the read and write routing of pv_mem holds across request-tag wraps, 16 reads in flight and 16 outstanding writes per client. The check that RLAST comes on the beat its burst length gives (`r_last_ok`) is covered only by the bounded mem_route job (12 steps), because with the order-slot invariants it needs, the induction step gave no answer within 15 minutes. The carry and first-bit rules of the CABAC engine are checked in simulation only (`dv/formal/README.rst`) |
-| Gate-level checks | `make gate` passes on the whole-block netlist, but its Icarus compile needs 16.7 GB, so it runs only on a machine with about 17 GB free. `make gate-top` runs the 64x32 case with chosen unit netlists in place of their RTL (`GATE_UNITS`); it passes with the netlists of pv_slot, pv_ctl, pv_mem, pv_cabac, pv_syn, pv_dbf and pv_intra, each alone, but has not been run with those of pv_fme, pv_win, pv_ime and pv_xfm (194,860 to 390,247 cells, about an hour of Verilator build each) or on the whole-block netlist, which neither simulator would finish on these machines (`syn/README.rst`, Gate-level check). These Verilator runs take the flop from a plain model of `DFFHQx4_ASAP7_75t_R` (`dv/gate/asap7_flops.v`), because with the table primitive of the library a flop fed from another flop can take its new value at the same edge in Verilator |
+| Gate-level checks | `make gate` passes on the whole-block netlist, but its Icarus compile needs 16.7 GB, so it runs only on a machine with about 17 GB free. `make gate-top` runs the 64x32 case with chosen unit netlists in place of their RTL (`GATE_UNITS`); it passes with the netlists of pv_slot, pv_ctl, pv_mem, pv_cabac, pv_syn, pv_dbf, pv_intra, pv_win and pv_fme, each alone, but has not been run with those of pv_ime and pv_xfm (377,584 and 390,247 cells, about 40 minutes and 8 GB of Verilator build each) or on the whole-block netlist, which neither simulator would finish on these machines (`syn/README.rst`, Gate-level check). These Verilator runs take the flop from a plain model of `DFFHQx4_ASAP7_75t_R` (`dv/gate/asap7_flops.v`), because with the table primitive of the library a flop fed from another flop can take its new value at the same edge in Verilator |
 | Token FIFO | order and fill level are checked by an assertion against a reference queue in every run that contains pv_cabac, by a small banked FIFO in `make test-cabac`, and by `token_fifo`, a 24-step bounded check of a 16-entry shape in 4 groups under 2 branches (`make formal`). With stage and mark invariants the induction step gave no answer within 4 minutes, so no unbounded proof exists. `o_empty` of pv_cabac_fifo can be high for a few cycles while entries are still in the read tree, after direct pushes filled the output buffer. No entry is lost. `make test-cabac` measures the cost: 1 or 2 cycles when pops follow 8 direct pushes, and up to 7 idle coder cycles per picture in directed pictures that pause the token stream after a context load; the random and Main-profile token streams of the same test show none (`doc/microarchitecture.rst`, token FIFO) |
 | cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
-| Layout | `pv_slot`, `pv_ctl` and `pv_mem` have passing layouts, each laid out whole, and of pv_fme only one SATD unit (`pv_fme_satd`) has one. pv_win, pv_ime, pv_fme, pv_intra, pv_xfm, pv_syn, pv_cabac and pv_dbf have not been laid out, so release 1.0 is not named. Only pv_syn (43,747 cells) is small enough to route whole on a machine of 23 GB, and no unit has a parameter that shrinks its logic, so the others need layouts of their sub-modules. The first try at one, `pv_intra_i4`, did not fit its 5,165 ports on the die edge at 40 % utilization and was stopped by the operating system in the detailed router at 12.3 GB at 18 % (`syn/README.rst`, Layout). Nearly every flop of a unit takes a hold buffer at the fast corner, because the 50 ps clock uncertainty applies to hold as well, so `syn/pnr_repair.tcl` raises the flow's repair limit to half the cell count by wrapping its repair procedure |
+| Layout | `pv_slot`, `pv_ctl` and `pv_mem` have passing layouts, each laid out whole, and of the other units only two sub-modules have one (`pv_fme_satd` and `pv_xfm_mc`). pv_win, pv_ime, pv_fme, pv_intra, pv_xfm, pv_syn, pv_cabac and pv_dbf have not been laid out, so release 1.0 is not named. Only pv_syn (43,747 cells) is small enough to route whole on a machine of 23 GB, and no unit has a parameter that shrinks its logic, so the others need layouts of their sub-modules. The first try at one, `pv_intra_i4`, did not fit its 5,165 ports on the die edge at 40 % utilization and was stopped by the operating system in the detailed router at 12.3 GB at 18 % (`syn/README.rst`, Layout). Nearly every flop of a unit takes a hold buffer at the fast corner, because the 50 ps clock uncertainty applies to hold as well, so `syn/pnr_repair.tcl` raises the flow's repair limit to half the cell count by wrapping its repair procedure |
 | 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 621). With it, `pv_xfm_engine8` takes 162,781 cells and 18,218 flops at sign-off settings (`make synth UNIT=pv_xfm`, `syn/README.rst` Area), and the netlist holds one instance of `pv_xfm_blk8`; about 2,560 of the flops delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
 | Luma window routing | `pv_win_luma` takes most of the 194,860 cells of pv_win, because each of the 32 half-rows of a response selects one of 32 words of 128 bits. The rows of one request are consecutive, so a rotation by the top row with an edge fix-up would need a few multiplexer levels per bit instead (`syn/README.rst`, Area) |
 | Intra 8x8 with intra refresh | `make test-intra` reaches the column-edge rule of Intra 8x8 block 1 in 40 macroblocks (13 in mode 1, 15 in mode 6, 12 in mode 8) of six High P pictures that start a refresh sweep, and fails below 10 in a mode. Those pictures start the sweep at column 0, so the left neighbour at the edge is never a hidden inter macroblock. `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require the rule to be reached |
