@@ -701,6 +701,16 @@ module tb_cabac;
     burst_failures++;
   endtask
 
+  // Check that a phase popped every entry, and that no entry kept a waiting reader too long
+  task automatic burst_check_phase(int phase, int entries, bit bound_latency);
+    if (phase_pops[phase] != entries) begin
+      burst_fail($sformatf("popped %0d of %0d entries", phase_pops[phase], entries));
+    end
+    if (bound_latency && phase_latency[phase] > RAM_LATENCY) begin
+      burst_fail($sformatf("kept a waiting reader %0d cycles", phase_latency[phase]));
+    end
+  endtask
+
   initial begin
     int stored_empty_max;
     int stored_empty_offset;
@@ -754,16 +764,11 @@ module tb_cabac;
         burst_want <= (step >= offset);
         @(posedge clk);
       end
-      burst_push <= 1'b0;
-      do @(posedge clk); while (burst_count != 0);
       burst_drain();
       $display(
           "tb_cabac: burst FIFO fill, reader from offset %0d: empty with entries stored in %0d cycles, latency up to %0d",
           offset, phase_stored_empty[phase], phase_latency[phase]);
-      if (phase_pops[phase] != BURST_OUT + BURST_STREAM) begin
-        burst_fail($sformatf(
-                   "popped %0d of %0d entries", phase_pops[phase], BURST_OUT + BURST_STREAM));
-      end
+      burst_check_phase(phase, BURST_OUT + BURST_STREAM, 1'b0);
       if (phase_stored_empty[phase] > ((offset < RAM_LATENCY - BURST_OUT) ?
           RAM_LATENCY - BURST_OUT - offset : 0)) begin
         burst_fail($sformatf(
@@ -792,19 +797,11 @@ module tb_cabac;
         burst_push <= (step % period == 0);
         @(posedge clk);
       end
-      burst_push <= 1'b0;
-      do @(posedge clk); while (burst_count != 0);
       burst_drain();
       $display(
           "tb_cabac: burst FIFO trickle every %0d cycles: empty with entries stored in %0d cycles, latency up to %0d",
           period, phase_stored_empty[phase], phase_latency[phase]);
-      if (phase_pops[phase] != BURST_OUT + BURST_TRICKLE) begin
-        burst_fail($sformatf(
-                   "popped %0d of %0d entries", phase_pops[phase], BURST_OUT + BURST_TRICKLE));
-      end
-      if (phase_latency[phase] > RAM_LATENCY) begin
-        burst_fail($sformatf("kept a waiting reader %0d cycles", phase_latency[phase]));
-      end
+      burst_check_phase(phase, BURST_OUT + BURST_TRICKLE, 1'b1);
     end
 
     // Fill the buffer and one entry behind it, start the reader, resume pushing after a gap
@@ -821,19 +818,11 @@ module tb_cabac;
         burst_push <= (step >= gap);
         @(posedge clk);
       end
-      burst_push <= 1'b0;
-      do @(posedge clk); while (burst_count != 0);
       burst_drain();
       $display(
           "tb_cabac: burst FIFO resume after %0d cycles: empty with entries stored in %0d cycles, latency up to %0d",
           gap, phase_stored_empty[phase], phase_latency[phase]);
-      if (phase_pops[phase] != BURST_OUT + 1 + BURST_STREAM) begin
-        burst_fail($sformatf(
-                   "popped %0d of %0d entries", phase_pops[phase], BURST_OUT + 1 + BURST_STREAM));
-      end
-      if (phase_latency[phase] > RAM_LATENCY) begin
-        burst_fail($sformatf("kept a waiting reader %0d cycles", phase_latency[phase]));
-      end
+      burst_check_phase(phase, BURST_OUT + 1 + BURST_STREAM, 1'b1);
       if (phase_stored_empty[phase] > stored_empty_max) begin
         stored_empty_max = phase_stored_empty[phase];
         stored_empty_offset = gap;
