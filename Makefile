@@ -326,6 +326,11 @@ GATE_TOP           := $(BUILD)/gate/top$(if $(strip $(GATE_UNITS)),-$(subst $(sp
 GATE_UNIT_NETLISTS := $(foreach unit,$(GATE_UNITS),$(BUILD)/syn/$(unit)/results/asap7/$(unit)/base/1_2_yosys.v)
 GATE_RUN           := $(PYTHON) dv/top/run_top.py --gate --build $(GATE_TOP) --simdir $(GATE_TOP)/obj \
                       --jobs 1 --model-cache $(BUILD)/model-cache
+# Build tb_top on the netlist files given after it
+GATE_BUILD          = time $(VERILATOR) $(SIM_FLAGS) $(GATE_TOP)/obj -DPV_GATE +incdir+$(GATE_TOP) \
+                      -Wno-SPECIFYIGN
+GATE_BUILD_END      = dv/top/tb_axi_mem.sv dv/top/tb_top.sv --top-module tb_top -o sim \
+                      > $(GATE_TOP)/build.log 2>&1 || { tail -40 $(GATE_TOP)/build.log; exit 1; }
 
 .PHONY: gate-top
 ifeq ($(strip $(GATE_UNITS)),)
@@ -334,9 +339,7 @@ gate-top:
 	@mkdir -p $(GATE_TOP)
 	$(PYTHON) dv/gate/probes.py --netlist $(GATE_NETLIST) --out $(GATE_TOP)/gate_probes.svh
 	@echo "gate-top: building tb_top on $(GATE_NETLIST), log in $(GATE_TOP)/build.log"
-	time $(VERILATOR) $(SIM_FLAGS) $(GATE_TOP)/obj -DPV_GATE +incdir+$(GATE_TOP) -Wno-SPECIFYIGN \
-	  rtl/pv_pkg.sv -f $(SIM_MODELS) $(GATE_CELLS_VL) $(GATE_NETLIST) dv/top/tb_axi_mem.sv dv/top/tb_top.sv \
-	  --top-module tb_top -o sim > $(GATE_TOP)/build.log 2>&1 || { tail -40 $(GATE_TOP)/build.log; exit 1; }
+	$(GATE_BUILD) rtl/pv_pkg.sv -f $(SIM_MODELS) $(GATE_CELLS_VL) $(GATE_NETLIST) $(GATE_BUILD_END)
 	$(GATE_RUN)
 else
 # Turn the width warnings back on and fail on a unit port whose netlist width differs from the
@@ -349,10 +352,8 @@ gate-top:
 	$(PYTHON) dv/gate/probes.py --netlist $(filter %/pv_slot/base/1_2_yosys.v,$(GATE_UNIT_NETLISTS)) \
 	  --rtl $(filter-out $(GATE_UNITS),pv_top pv_slot) --out $(GATE_TOP)/gate_probes.svh
 	@echo "gate-top: building tb_top on the netlists of $(strip $(GATE_UNITS)), log in $(GATE_TOP)/build.log"
-	time $(VERILATOR) $(SIM_FLAGS) $(GATE_TOP)/obj -DPV_GATE +incdir+$(GATE_TOP) -Wno-SPECIFYIGN \
-	  -Wwarn-WIDTHTRUNC -Wwarn-WIDTHEXPAND $(GATE_TOP)/waiver.vlt -f $(GATE_TOP)/files.f $(GATE_CELLS_VL) \
-	  dv/top/tb_axi_mem.sv dv/top/tb_top.sv \
-	  --top-module tb_top -o sim > $(GATE_TOP)/build.log 2>&1 || { tail -40 $(GATE_TOP)/build.log; exit 1; }
+	$(GATE_BUILD) -Wwarn-WIDTHTRUNC -Wwarn-WIDTHEXPAND $(GATE_TOP)/waiver.vlt -f $(GATE_TOP)/files.f \
+	  $(GATE_CELLS_VL) $(GATE_BUILD_END)
 	@if grep -E "^%Warning-WIDTH(TRUNC|EXPAND): .*rtl/pv_top\.sv:.*port connection" $(GATE_TOP)/build.log; then \
 	  echo "gate-top: a unit port of a netlist differs in width from the RTL"; exit 1; fi
 	$(GATE_RUN)
