@@ -34,29 +34,48 @@ module tb_intra;
   int num_mbs;
   int num_slots;
 
+  // Clamp every address before the read, because the settle pass before reset runs on random
+  // state and Verilator may read the array before it applies a guard around the read
   function automatic int mb_word(int index, int offset);
-    return int'(mbs[index*MB_WORDS+offset]);
+    logic in_range;
+    int   address;
+    in_range = index >= 0 && index < MAX_MBS && offset >= 0 && offset < MB_WORDS;
+    address  = in_range ? index * MB_WORDS + offset : 0;
+    return in_range ? int'(mbs[address]) : 0;
   endfunction
 
   function automatic int frame_word(int pic, int offset);
-    return int'(frames[pic*FRAME_WORDS+offset]);
+    logic in_range;
+    int   address;
+    in_range = pic >= 0 && pic < MAX_PICS && offset >= 0 && offset < FRAME_WORDS;
+    address  = in_range ? pic * FRAME_WORDS + offset : 0;
+    return in_range ? int'(frames[address]) : 0;
   endfunction
 
   function automatic int signed_mv(int value);
     return int'($signed(12'(value)));
   endfunction
 
+  function automatic int slot_address(int slot);
+    return slot >= 0 && slot < MAX_SLOTS ? slot : 0;
+  endfunction
+
   // Slot entries: macroblock entering S1 or -1, picture, frame start
   function automatic int slot_mb(int slot);
     logic [19:0] entry;
-    if (slot < 0 || slot >= num_slots) return -1;
-    entry = slots[slot][19:0];
+    if (slot < 0 || slot >= num_slots || slot >= MAX_SLOTS) return -1;
+    entry = slots[slot_address(slot)][19:0];
     return entry == 20'hFFFFF ? -1 : int'(entry);
   endfunction
 
   function automatic int slot_pic(int slot);
-    if (slot < 0 || slot >= num_slots) return 0;
-    return int'(slots[slot][31:24]);
+    if (slot < 0 || slot >= num_slots || slot >= MAX_SLOTS) return 0;
+    return int'(slots[slot_address(slot)][31:24]);
+  endfunction
+
+  function automatic logic slot_frame_start(int slot);
+    if (slot < 0 || slot >= num_slots || slot >= MAX_SLOTS) return 1'b0;
+    return slots[slot_address(slot)][20];
   endfunction
 
   // Slot sequencer with the bank toggling at every start
@@ -115,7 +134,7 @@ module tb_intra;
     frame.refresh.start   = mb_col_t'(frame_word(pic, 11));
     frame.refresh.stop    = mb_col_t'(frame_word(pic, 12));
     cfg.refresh_en        = frame_word(pic, 15) != 0;
-    frame_start           = running && cyc_r == 0 && slot_r < num_slots && slots[slot_r][20];
+    frame_start           = running && cyc_r == 0 && slot_frame_start(slot_r);
     s3.start              = running && cyc_r == 0;
     s3.bubble             = s3_mb < 0;
     if (s3_mb >= 0) begin
@@ -324,15 +343,20 @@ module tb_intra;
   end
 
   function automatic logic [7:0] ref_sample(int ref_index, int comp, int x, int y);
-    int width;
-    int height;
-    int cx;
-    int cy;
-    width  = 8 * frame_word(pic, 0);
+    int   width;
+    int   height;
+    int   cx;
+    int   cy;
+    logic in_range;
+    int   address;
+    width = 8 * frame_word(pic, 0);
     height = 8 * frame_word(pic, 1);
-    cx     = x < 0 ? 0 : (x >= width ? width - 1 : x);
-    cy     = y < 0 ? 0 : (y >= height ? height - 1 : y);
-    return refs[((pic*2+ref_index)*2+comp)*PLANE+cy*CHROMA_W+cx];
+    cx = x < 0 ? 0 : (x >= width ? width - 1 : x);
+    cy = y < 0 ? 0 : (y >= height ? height - 1 : y);
+    in_range = pic >= 0 && pic < MAX_PICS && ref_index >= 0 && ref_index <= 1 && comp >= 0
+        && comp <= 1 && cx >= 0 && cx < CHROMA_W && cy >= 0 && cy < CHROMA_H;
+    address = in_range ? ((pic * 2 + ref_index) * 2 + comp) * PLANE + cy * CHROMA_W + cx : 0;
+    return in_range ? refs[address] : '0;
   endfunction
 
   always_comb begin
