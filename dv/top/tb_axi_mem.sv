@@ -122,6 +122,12 @@ module tb_axi_mem #(
     write_beat = 0;
   end
 
+  // Clamp every address before the access, because Verilator may read the array before it
+  // applies a guard around the read
+  function automatic int unsigned mem_index(longint unsigned address);
+    return address < longint'(MEM_BYTES) ? 32'(address) : 0;
+  endfunction
+
   function automatic logic chance(int unsigned pct);
     return ($urandom_range(99, 0) < pct);
   endfunction
@@ -221,7 +227,11 @@ module tb_axi_mem #(
       if (read_busy && !chance(withhold_pct)) begin
         logic [ADDR_W-1:0] addr;
         addr = read_active.addr + ADDR_W'(read_beat * BEAT_BYTES);
-        for (int b = 0; b < BEAT_BYTES; b++) rdata[8*b+:8] <= mem[addr+b];
+        for (int b = 0; b < BEAT_BYTES; b++) begin
+          logic [ADDR_W-1:0] byte_addr;
+          byte_addr = addr + ADDR_W'(b);
+          rdata[8*b+:8] <= byte_addr < MEM_BYTES ? mem[mem_index(longint'(byte_addr))] : 8'h00;
+        end
         rid <= read_active.id;
         rresp <= read_active.resp;
         rlast <= (read_beat == read_active.beats - 1);
@@ -259,8 +269,10 @@ module tb_axi_mem #(
           logic [ADDR_W-1:0] addr;
           addr = write_queue[0].addr + ADDR_W'(write_beat * BEAT_BYTES);
           for (int b = 0; b < BEAT_BYTES; b++) begin
+            logic [ADDR_W-1:0] byte_addr;
+            byte_addr = addr + ADDR_W'(b);
             if (wstrb[b] && write_queue[0].resp == 2'b00) begin
-              mem[addr+b] = wdata[8*b+:8];
+              if (byte_addr < MEM_BYTES) mem[mem_index(longint'(byte_addr))] = wdata[8*b+:8];
               if (poisoned.exists(longint'(addr) + b)) poisoned.delete(longint'(addr) + b);
             end else if (wstrb[b]) begin
               poisoned[longint'(addr) + b] = 1'b1;

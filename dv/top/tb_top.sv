@@ -288,6 +288,10 @@ module tb_top;
     int unsigned phase;
     fd = open_input(path);
     while ($fscanf(fd, "%d %d %d %d %d\n", frame, cause, cycles, windows, phase) == 5) begin
+      if (cause >= 8) begin
+        $display("TEST FAILED: cause %0d in %s is not an interrupt cause", cause, path);
+        $finish;
+      end
       meet_frame.push_back(frame);
       meet_cause.push_back(cause);
       meet_cycles.push_back(cycles);
@@ -347,6 +351,16 @@ module tb_top;
     check(!err, $sformatf("PSLVERR on read of %h", address));
   endtask
 
+  // Clamp every model memory address before the access, because Verilator may read the array
+  // before it applies a guard around the read
+  function automatic int unsigned mem_index(longint unsigned address);
+    return address < longint'(MEM_BYTES) ? 32'(address) : 0;
+  endfunction
+
+  function automatic logic [7:0] mem_byte(longint unsigned address);
+    return address < longint'(MEM_BYTES) ? u_mem.mem[mem_index(address)] : 8'h00;
+  endfunction
+
   // Load a binary file into model memory
   task automatic load_file(string path, longint unsigned base);
     int fd;
@@ -356,7 +370,7 @@ module tb_top;
     addr = base;
     value = $fgetc(fd);
     while (value >= 0) begin
-      u_mem.mem[addr] = 8'(value);
+      if (addr < longint'(MEM_BYTES)) u_mem.mem[mem_index(addr)] = 8'(value);
       addr++;
       value = $fgetc(fd);
     end
@@ -367,7 +381,7 @@ module tb_top;
   task automatic dump_memory(string path, longint unsigned base, longint unsigned bytes);
     int fd;
     fd = $fopen(path, "wb");
-    for (longint unsigned i = 0; i < bytes; i++) $fwrite(fd, "%c", u_mem.mem[base+i]);
+    for (longint unsigned i = 0; i < bytes; i++) $fwrite(fd, "%c", mem_byte(base + i));
     $fclose(fd);
   endtask
 
@@ -394,7 +408,7 @@ module tb_top;
   task automatic drain_ring(int stream_fd, ref logic [31:0] rdptr, input logic [31:0] wrptr);
     while (rdptr != wrptr) begin
       check(!u_mem.poisoned.exists(ring_base + rdptr), $sformatf("ring byte %h published after a failed write", rdptr));
-      $fwrite(stream_fd, "%c", u_mem.mem[ring_base+rdptr]);
+      $fwrite(stream_fd, "%c", mem_byte(ring_base + rdptr));
       rdptr = (rdptr + 1 == 32'(ring_size)) ? 0 : rdptr + 1;
     end
   endtask

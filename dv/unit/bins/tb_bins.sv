@@ -109,6 +109,7 @@ module tb_bins;
       if (tag == "G") begin
         code = $fscanf(fd, "%d %d %d %d\n", cols, rows, slice_rows, value);
         if (code != 4) fail("unparsed configuration line in stim.txt");
+        if (cols <= 0 || rows <= 0 || cols * rows > MAX_MBS) fail("picture size outside MAX_MBS");
         cfg = '0;
         cfg.mb_cols = mb_col_t'(cols);
         cfg.mb_rows = mb_row_t'(rows);
@@ -119,8 +120,13 @@ module tb_bins;
         pic++;
         mb = 0;
         if (pic >= MAX_PICS) fail("too many pictures in stim.txt");
-        code = $fscanf(fd, "%d %d\n", pic_idr[pic], pic_refs[pic]);
-        if (code != 2) fail("unparsed picture line in stim.txt");
+        else begin
+          code = $fscanf(fd, "%d %d\n", pic_idr[pic], pic_refs[pic]);
+          if (code != 2) fail("unparsed picture line in stim.txt");
+        end
+      end else if (tag inside {"M", "V", "H", "C"} && (pic < 0 || pic >= MAX_PICS || mb >= MAX_MBS))
+      begin
+        fail("macroblock line outside a picture or past MAX_MBS in stim.txt");
       end else if (tag == "M") begin
         code = $fscanf(
             fd,

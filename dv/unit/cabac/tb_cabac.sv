@@ -118,6 +118,20 @@ module tb_cabac;
   int           directed_work;
   int           directed_pictures;
 
+  // Clamp every address before the read, because the settle pass before reset runs on random
+  // state and Verilator may read the array before it applies a guard around the read
+  function automatic int token_address(int index);
+    return index >= 0 && index < MAX_TOKENS ? index : 0;
+  endfunction
+
+  function automatic int nal_address(int index);
+    return index >= 0 && index < MAX_NALS ? index : 0;
+  endfunction
+
+  function automatic int pause_address(int index);
+    return index >= 0 && index < MAX_PAUSES ? index : 0;
+  endfunction
+
   function automatic int hex_nibble(byte c);
     if (c >= "0" && c <= "9") return int'(c - "0");
     return int'(c - "a") + 10;
@@ -145,6 +159,10 @@ module tb_cabac;
     )) begin
       code = $fscanf(fd, "%h %h %h %h\n", kind, nbits, value, aux);
       if (code != 4) break;
+      if (num_tokens >= MAX_TOKENS) begin
+        fail("more tokens than MAX_TOKENS");
+        break;
+      end
       tok_kind[num_tokens]  = 4'(kind);
       tok_nbits[num_tokens] = 6'(nbits);
       tok_value[num_tokens] = 32'(value);
@@ -160,6 +178,10 @@ module tb_cabac;
     )) begin
       code = $fscanf(fd, "%d %s\n", len, hex);
       if (code != 2) break;
+      if (num_nals >= MAX_NALS) begin
+        fail("more NAL units than MAX_NALS");
+        break;
+      end
       nal_len[num_nals]  = len;
       nal_data[num_nals] = new[len];
       for (int i = 0; i < len; i++) begin
@@ -203,15 +225,15 @@ module tb_cabac;
       errors++;
       return;
     end
-    if (nal_len[exp_idx] != len) begin
+    if (nal_len[nal_address(exp_idx)] != len) begin
       $display("tb_cabac: cycle %0d NAL %0d has %0d bytes, model %0d", cycle, exp_idx, len,
-               nal_len[exp_idx]);
+               nal_len[nal_address(exp_idx)]);
       errors++;
     end else begin
       for (int i = 0; i < len; i++) begin
-        if (mem[(start+i)%RING_SIZE] != nal_data[exp_idx][i]) begin
+        if (mem[(start+i)%RING_SIZE] != nal_data[nal_address(exp_idx)][i]) begin
           $display("tb_cabac: cycle %0d NAL %0d byte %0d is %h, model %h", cycle, exp_idx, i,
-                   mem[(start+i)%RING_SIZE], nal_data[exp_idx][i]);
+                   mem[(start+i)%RING_SIZE], nal_data[nal_address(exp_idx)][i]);
           errors++;
           break;
         end
@@ -273,10 +295,12 @@ module tb_cabac;
   always_comb begin
     directed_hold = 1'b0;
     if (directed_idx < num_directed) begin
-      if (next_token == directed_start[directed_idx] && (u_dut.fifo_count != 0 || tok.valid)) begin
+      int index;
+      index = pause_address(directed_idx);
+      if (next_token == directed_start[index] && (u_dut.fifo_count != 0 || tok.valid)) begin
         directed_hold = 1'b1;
       end
-      if (next_token == directed_paused[directed_idx] && cycle < directed_resume) begin
+      if (next_token == directed_paused[index] && cycle < directed_resume) begin
         directed_hold = 1'b1;
       end
     end
@@ -289,22 +313,24 @@ module tb_cabac;
       directed_idx <= 0;
       directed_resume <= 0;
     end else begin
+      int pause;
+      pause = pause_address(directed_idx);
       tok <= '0;
       if (next_token < num_tokens && u_dut.fifo_count < FIFO_LIMIT && !directed_hold
           && (burst_mode || $urandom_range(
               99
           ) >= GAP_PERCENT)) begin
-        if (directed_idx < num_directed && next_token + 1 == directed_paused[directed_idx]) begin
-          directed_resume <= cycle + 1 + directed_pause[directed_idx];
+        if (directed_idx < num_directed && next_token + 1 == directed_paused[pause]) begin
+          directed_resume <= cycle + 1 + directed_pause[pause];
         end
-        if (directed_idx < num_directed && next_token == directed_paused[directed_idx]) begin
+        if (directed_idx < num_directed && next_token == directed_paused[pause]) begin
           directed_idx <= directed_idx + 1;
         end
         tok.valid <= 1'b1;
-        tok.kind <= tok_kind_e'(tok_kind[next_token]);
-        tok.nbits <= tok_nbits[next_token];
-        tok.value <= tok_value[next_token];
-        tok.aux <= tok_aux[next_token];
+        tok.kind <= tok_kind_e'(tok_kind[token_address(next_token)]);
+        tok.nbits <= tok_nbits[token_address(next_token)];
+        tok.value <= tok_value[token_address(next_token)];
+        tok.aux <= tok_aux[token_address(next_token)];
         next_token <= next_token + 1;
       end
     end
@@ -385,6 +411,8 @@ module tb_cabac;
     if (rst_n && enable) begin
       logic bin_now;
       logic element_work;
+      int   picture;
+      int   next_start;
       bin_now = u_dut.u_coder.u_bin.op_nxt.valid
                 && u_dut.u_coder.u_bin.op_nxt.kind inside {OP_REGULAR, OP_BYPASS, OP_TERMINATE};
       element_work = u_dut.u_coder.u_bin.lvl_active_r
@@ -440,15 +468,17 @@ module tb_cabac;
       end
 
       // Report each directed picture as the coder takes its last token
-      if (u_dut.fifo_pop && directed_pictures < num_directed && tokens_taken + 1 ==
-          ((directed_pictures + 1 < num_directed) ? directed_start[directed_pictures+1] : num_tokens))
+      picture = pause_address(directed_pictures);
+      next_start = directed_pictures + 1 < num_directed ?
+          directed_start[pause_address(directed_pictures+1)] : num_tokens;
+      if (u_dut.fifo_pop && directed_pictures < num_directed && tokens_taken + 1 == next_start)
       begin
         $display(
             "tb_cabac: directed picture %0d, pause %0d cycles, coder without a token in %0d cycles while the FIFO stored some",
-            directed_pictures, directed_pause[directed_pictures], starved_picture);
+            directed_pictures, directed_pause[picture], starved_picture);
         if (starved_picture > starved_max) begin
           starved_max = starved_picture;
-          starved_max_pause = directed_pause[directed_pictures];
+          starved_max_pause = directed_pause[picture];
         end
         starved_picture = 0;
         directed_pictures++;

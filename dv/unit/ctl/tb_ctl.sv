@@ -204,7 +204,7 @@ module tb_ctl;
       $display("TEST FAILED: cannot open %s/regs.txt", builddir);
       $finish;
     end
-    while ($fscanf(
+    while (num_regs < 64 && $fscanf(
         fd, "%h %d %h %h\n", offset, access, reset_value, writable
     ) == 4) begin
       reg_offset[num_regs] = offset;

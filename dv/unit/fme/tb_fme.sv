@@ -106,10 +106,27 @@ module tb_fme;
     return v < lo ? lo : (v > hi ? hi : v);
   endfunction
 
+  // Clamp every address before the read, because a request can come before the first case sets
+  // the picture size and Verilator may read the array before it applies a guard around the read
   function automatic int ref_at(int r, int x, int y);
-    int idx;
-    idx = clip(y, 0, height - 1) * width + clip(x, 0, width - 1);
-    return r == 0 ? int'(ref0_pic[idx]) : int'(ref1_pic[idx]);
+    logic in_range;
+    int   idx;
+    int   address;
+    idx      = clip(y, 0, height - 1) * width + clip(x, 0, width - 1);
+    in_range = idx >= 0 && idx < MAX_PIX;
+    address  = in_range ? idx : 0;
+    if (!in_range) return 0;
+    return r == 0 ? int'(ref0_pic[address]) : int'(ref1_pic[address]);
+  endfunction
+
+  function automatic logic [7:0] src_at(int x, int y);
+    logic in_range;
+    int   idx;
+    int   address;
+    idx      = y * width + x;
+    in_range = idx >= 0 && idx < MAX_PIX;
+    address  = in_range ? idx : 0;
+    return in_range ? src_pic[address] : '0;
   endfunction
 
   task automatic fail(string msg);
@@ -123,9 +140,14 @@ module tb_fme;
     got = $fscanf(case_fd, "%d %d %d %d %d %d", cols, rows, refs, level, slice_rows, num_mbs);
     got += $fscanf(case_fd, "%d %d %d %d %d %d", refresh_en, search_x, refresh_start, refresh_stop,
                    refresh_end0, refresh_end1);
-    if (got != 12 || num_mbs > MAX_MBS) begin
+    if (got != 12 || num_mbs > MAX_MBS || cols <= 0 || rows <= 0 || 256 * cols * rows > MAX_PIX)
+    begin
+      // Drop the macroblocks as well, because $finish takes effect only after this time step and
+      // the caller indexes them first
       $display("TEST FAILED: bad header of case %0d", k);
       $finish;
+      num_mbs = 0;
+      return;
     end
     for (int m = 0; m < num_mbs; m++) begin
       for (int f = 0; f < MB_FIELDS; f++) begin
@@ -272,6 +294,7 @@ module tb_fme;
   // Compare a decision with the model
   task automatic check_inter();
     int m;
+    int kind;
     m = cur_mb;
     checked++;
     if (int'(inter.mb_idx) != mb_line[m][0])
@@ -297,7 +320,8 @@ module tb_fme;
       no_candidate++;
       return;
     end
-    kinds_seen[mb_line[m][F_EXP+1]]++;
+    kind = mb_line[m][F_EXP+1];
+    if (kind >= 0 && kind < 8) kinds_seen[kind]++;
     if (int'(inter.kind) != mb_line[m][F_EXP+1])
       fail($sformatf("mb %0d kind %0d, expected %0d", m, inter.kind, mb_line[m][F_EXP+1]));
     for (int q = 0; q < 4; q++) begin
@@ -366,7 +390,7 @@ module tb_fme;
         p.rsp = '0;
         p.rsp.valid = 1'b1;
         for (int j = 0; j < 16; j++)
-        p.rsp.pix[j] = src_pic[(16*cur_row+int'(src_req.row))*width+16*cur_col+j];
+        p.rsp.pix[j] = src_at(16 * cur_col + j, 16 * cur_row + int'(src_req.row));
         src_q.push_back(p);
       end
 

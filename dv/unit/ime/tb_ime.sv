@@ -67,12 +67,40 @@ module tb_ime;
     return value < low ? low : value > high ? high : value;
   endfunction
 
+  // Clamp every address before the read, because the settle pass before reset runs on random
+  // state and Verilator may read the array before it applies a guard around the read
   function automatic logic [7:0] ref_at(int sel, int x, int y);
-    return ref_pic[sel][clip(y, 0, pic_h-1)*pic_w+clip(x, 0, pic_w-1)];
+    logic in_range;
+    int   offset;
+    int   picture;
+    int   address;
+    offset   = clip(y, 0, pic_h - 1) * pic_w + clip(x, 0, pic_w - 1);
+    in_range = sel >= 0 && sel < NUM_REFS && offset >= 0 && offset < MAX_PIX;
+    picture  = in_range ? sel : 0;
+    address  = in_range ? offset : 0;
+    return in_range ? ref_pic[picture][address] : '0;
   endfunction
 
   function automatic logic [7:0] dec_at(int sel, int x, int y);
-    return dec_pic[sel][clip(y, 0, pic_h/2-1)*(pic_w/2)+clip(x, 0, pic_w/2-1)];
+    logic in_range;
+    int   offset;
+    int   picture;
+    int   address;
+    offset   = clip(y, 0, pic_h / 2 - 1) * (pic_w / 2) + clip(x, 0, pic_w / 2 - 1);
+    in_range = sel >= 0 && sel < NUM_REFS && offset >= 0 && offset < MAX_PIX / 4;
+    picture  = in_range ? sel : 0;
+    address  = in_range ? offset : 0;
+    return in_range ? dec_pic[picture][address] : '0;
+  endfunction
+
+  function automatic logic [7:0] src_at(int x, int y);
+    logic in_range;
+    int   offset;
+    int   address;
+    offset   = clip(y, 0, pic_h - 1) * pic_w + clip(x, 0, pic_w - 1);
+    in_range = offset >= 0 && offset < MAX_PIX;
+    address  = in_range ? offset : 0;
+    return in_range ? src_pic[address] : '0;
   endfunction
 
   task automatic load_set(int set_id, int width);
@@ -80,6 +108,11 @@ module tb_ime;
     pic_w = width;
     pic_h = (width == 1920) ? 32 : 144;
     base  = $sformatf("%s/set%0d_", builddir, set_id);
+    if (pic_w <= 0 || pic_w * pic_h > MAX_PIX) begin
+      $display("TEST FAILED: picture set %0d is %0d samples wide", set_id, pic_w);
+      $finish;
+      return;
+    end
     $readmemh({base, "src.hex"}, src_pic, 0, pic_w * pic_h - 1);
     $readmemh({base, "ref0.hex"}, ref0_pic, 0, pic_w * pic_h - 1);
     $readmemh({base, "ref1.hex"}, ref1_pic, 0, pic_w * pic_h - 1);
@@ -135,8 +168,7 @@ module tb_ime;
     src_rsp.valid = sq.valid === 1'b1;
     if (src_rsp.valid) begin
       for (int j = 0; j < 16; j++) begin
-        src_rsp.pix[j] =
-            src_pic[clip(16*cur_row+int'(sq.row), 0, pic_h-1)*pic_w+clip(16*cur_col+j, 0, pic_w-1)];
+        src_rsp.pix[j] = src_at(16 * cur_col + j, 16 * cur_row + int'(sq.row));
       end
     end
   end
@@ -236,8 +268,18 @@ module tb_ime;
       $finish;
     end
     code = $fscanf(fd, "%d", num_cases);
+    if (code != 1 || num_cases < 0 || num_cases > MAX_CASES) begin
+      $display("TEST FAILED: bad case count %0d", num_cases);
+      $finish;
+      return;
+    end
     for (int n = 0; n < num_cases; n++) begin
       for (int k = 0; k < 14; k++) code = $fscanf(fd, "%d", case_f[n][k]);
+      if (case_f[n][13] < 0 || case_f[n][13] > MAX_RECS) begin
+        $display("TEST FAILED: case %0d has %0d records", n, case_f[n][13]);
+        $finish;
+        return;
+      end
       for (int k = 0; k < 8 * case_f[n][13]; k++) code = $fscanf(fd, "%d", case_f[n][14+k]);
       for (int k = 0; k < 4; k++) code = $fscanf(fd, "%d", refresh_f[n][k]);
     end

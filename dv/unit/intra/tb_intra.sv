@@ -452,6 +452,12 @@ module tb_intra;
       "I_PCM"
   };
 
+  function automatic string kind_text(int kind);
+    int address;
+    address = kind >= 0 && kind < 9 ? kind : 0;
+    return kind >= 0 && kind < 9 ? kind_name[address] : "";
+  endfunction
+
   task automatic report(int index, inout int errors, input string text);
     errors++;
     if (errors < 8) $display("  macroblock %0d: %s", index, text);
@@ -461,6 +467,7 @@ module tb_intra;
     int errors;
     int kind;
     int base;
+    int edge_mode;
     errors = 0;
     base   = RECORD_BASE;
     kind   = mb_word(index, base);
@@ -644,16 +651,17 @@ module tb_intra;
     end
 
     // Count the column-edge rule where the macroblock matched
-    if (mb_word(index, PARAM_EDGE) != 0 && errors == 0) edge_rule[mb_word(index, PARAM_EDGE)-1]++;
+    edge_mode = mb_word(index, PARAM_EDGE);
+    if (edge_mode >= 1 && edge_mode <= 9 && errors == 0) edge_rule[edge_mode-1]++;
 
     checked++;
-    kind_seen[kind]++;
+    if (kind >= 0 && kind < 9) kind_seen[kind]++;
     if (errors != 0) begin
       failures++;
       $display(
           "  macroblock %0d FAILED (picture %0d, address %0d, column %0d, row %0d, %s): %0d mismatches",
           index, mb_word(index, PARAM_BASE), mb_word(index, PARAM_BASE + 1), mb_word(
-          index, PARAM_BASE + 2), mb_word(index, PARAM_BASE + 3), kind_name[kind], errors);
+          index, PARAM_BASE + 2), mb_word(index, PARAM_BASE + 3), kind_text(kind), errors);
     end
   endtask
 
@@ -682,8 +690,10 @@ module tb_intra;
         for (int k = 0; k < 16; k++) got_coef[coef_all.blk][k] = coef_all.level[k];
       end
       if (recon_all.valid && recon_all.row < 5'd24) begin
-        got_recon_seen[recon_all.row] = 1'b1;
-        for (int k = 0; k < 16; k++) got_recon[recon_all.row][k] = recon_all.pix[k];
+        int row;
+        row = recon_all.row < 5'd24 ? int'(recon_all.row) : 0;
+        got_recon_seen[row] = 1'b1;
+        for (int k = 0; k < 16; k++) got_recon[row][k] = recon_all.pix[k];
       end
       if (coder_cost.valid) begin
         cost_count++;
@@ -744,23 +754,26 @@ module tb_intra;
     end
     count = $fscanf(fd, "%d %d %d", num_pics, num_mbs, num_slots);
     $fclose(fd);
-    if (count != 3 || num_pics > MAX_PICS || num_mbs > MAX_MBS || num_slots > MAX_SLOTS) begin
+    // Load nothing after bad sizes, because $finish takes effect only after this time step
+    if (count != 3 || num_pics < 1 || num_pics > MAX_PICS || num_mbs < 1 || num_mbs > MAX_MBS
+        || num_slots < 1 || num_slots > MAX_SLOTS) begin
       $display("TEST FAILED: bad vector sizes %0d %0d %0d", num_pics, num_mbs, num_slots);
       $finish;
-    end
-    $readmemh({builddir, "/mbs.hex"}, mbs, 0, num_mbs * MB_WORDS - 1);
-    $readmemh({builddir, "/frames.hex"}, frames, 0, num_pics * FRAME_WORDS - 1);
-    $readmemh({builddir, "/refs.hex"}, refs, 0, num_pics * 4 * PLANE - 1);
-    $readmemh({builddir, "/slots.hex"}, slots, 0, num_slots - 1);
-    if ($isunknown(
-            mbs[num_mbs*MB_WORDS-1]
-        ) || $isunknown(
-            slots[num_slots-1]
-        ) || $isunknown(
-            refs[num_pics*4*PLANE-1]
-        )) begin
-      $display("TEST FAILED: vectors incomplete in %s", builddir);
-      $finish;
+    end else begin
+      $readmemh({builddir, "/mbs.hex"}, mbs, 0, num_mbs * MB_WORDS - 1);
+      $readmemh({builddir, "/frames.hex"}, frames, 0, num_pics * FRAME_WORDS - 1);
+      $readmemh({builddir, "/refs.hex"}, refs, 0, num_pics * 4 * PLANE - 1);
+      $readmemh({builddir, "/slots.hex"}, slots, 0, num_slots - 1);
+      if ($isunknown(
+              mbs[num_mbs*MB_WORDS-1]
+          ) || $isunknown(
+              slots[num_slots-1]
+          ) || $isunknown(
+              refs[num_pics*4*PLANE-1]
+          )) begin
+        $display("TEST FAILED: vectors incomplete in %s", builddir);
+        $finish;
+      end
     end
     rst_n = 1'b0;
     repeat (8) @(posedge clk);

@@ -27,8 +27,14 @@ module tb_intra8;
   logic [31:0] cases[MAX_CASES*CASE_WORDS];
   logic [31:0] case_count[1];
 
+  // Clamp every address before the read, because the engine stand-in can run before the first
+  // case is current and Verilator may read the array before it applies a guard around the read
   function automatic int word(int index, int offset);
-    return int'(cases[index*CASE_WORDS+offset]);
+    logic in_range;
+    int   address;
+    in_range = index >= 0 && index < MAX_CASES && offset >= 0 && offset < CASE_WORDS;
+    address  = in_range ? index * CASE_WORDS + offset : 0;
+    return in_range ? int'(cases[address]) : 0;
   endfunction
 
   // Inputs of the loop

@@ -101,6 +101,16 @@ module tb_nal;
   logic         b_err_q         [         $];
   int           beat_idx;
 
+  // Clamp every address before the read, because Verilator may read the array before it applies a
+  // guard around the read
+  function automatic int token_address(int index);
+    return index >= 0 && index < MAX_TOKENS ? index : 0;
+  endfunction
+
+  function automatic int nal_address(int index);
+    return index >= 0 && index < MAX_NALS ? index : 0;
+  endfunction
+
   function automatic int hex_nibble(byte c);
     if (c >= "0" && c <= "9") return int'(c - "0");
     return int'(c - "a") + 10;
@@ -129,6 +139,11 @@ module tb_nal;
     )) begin
       code = $fscanf(fd, "%h %h %h %h %d\n", kind, nbits, value, aux, phase);
       if (code != 5) break;
+      if (num_tokens >= MAX_TOKENS || phase < 0 || phase > 2) begin
+        $display("TEST FAILED: token %0d of phase %0d does not fit", num_tokens, phase);
+        $finish;
+        break;
+      end
       tok_kind[num_tokens]  = 4'(kind);
       tok_nbits[num_tokens] = 6'(nbits);
       tok_value[num_tokens] = 32'(value);
@@ -149,6 +164,11 @@ module tb_nal;
     )) begin
       code = $fscanf(fd, "%d %d %d %s %d\n", pic, slice_flag, len, hex, phase);
       if (code != 5) break;
+      if (num_nals >= MAX_NALS || phase < 0 || phase > 2) begin
+        $display("TEST FAILED: NAL unit %0d of phase %0d does not fit", num_nals, phase);
+        $finish;
+        break;
+      end
       nal_pic[num_nals]   = pic;
       nal_slice[num_nals] = slice_flag;
       nal_len[num_nals]   = len;
@@ -167,9 +187,11 @@ module tb_nal;
   endtask
 
   function automatic bit nal_matches(int index, int start, int len);
-    if (nal_len[index] != len) return 1'b0;
+    int entry;
+    entry = nal_address(index);
+    if (nal_len[entry] != len) return 1'b0;
     for (int i = 0; i < len; i++) begin
-      if (mem[(start+i)%RING_SIZE] != nal_data[index][i]) return 1'b0;
+      if (mem[(start+i)%RING_SIZE] != nal_data[entry][i]) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -179,7 +201,7 @@ module tb_nal;
     int found;
     nals_seen++;
     if (exp_idx < num_nals && nal_matches(exp_idx, start, len)) begin
-      if (nal_slice[exp_idx] != 0) slices_seen++;
+      if (nal_slice[nal_address(exp_idx)] != 0) slices_seen++;
       exp_idx++;
       aborts_at_match = aborts;
       return;
@@ -197,7 +219,7 @@ module tb_nal;
       return;
     end
     skipped += found - exp_idx;
-    if (nal_slice[found] != 0) slices_seen++;
+    if (nal_slice[nal_address(found)] != 0) slices_seen++;
     exp_idx = found + 1;
     aborts_at_match = aborts;
   endtask
@@ -240,10 +262,10 @@ module tb_nal;
       tok <= '0;
       if (next_token < phase_end && ($urandom_range(99) < 12)) begin
         tok.valid <= 1'b1;
-        tok.kind <= tok_kind_e'(tok_kind[next_token]);
-        tok.nbits <= tok_nbits[next_token];
-        tok.value <= tok_value[next_token];
-        tok.aux <= tok_aux[next_token];
+        tok.kind <= tok_kind_e'(tok_kind[token_address(next_token)]);
+        tok.nbits <= tok_nbits[token_address(next_token)];
+        tok.value <= tok_value[token_address(next_token)];
+        tok.aux <= tok_aux[token_address(next_token)];
         next_token <= next_token + 1;
       end
     end

@@ -128,7 +128,7 @@ module tb_slot;
   int   trace_final      [MAX_MB];
   int   trace_backlog    [MAX_MB];
   logic s3_live = 1'b0;
-  int   s3_mb;
+  int   s3_mb = 0;
   int   decisions = 0;
   int   escapes = 0;
   int   bins_due = -1;
@@ -631,6 +631,11 @@ module tb_slot;
     if (fields != 4) begin
       $display("TEST FAILED: escape vectors end early");
       $finish;
+    end
+    if (trace_count < 0 || trace_count > MAX_MB) begin
+      $display("TEST FAILED: %0d escape vectors, at most %0d fit", trace_count, MAX_MB);
+      $finish;
+      return;
     end
     for (int mb = 0; mb < trace_count; mb++) begin
       fields = $fscanf(

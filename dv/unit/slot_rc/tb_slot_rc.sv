@@ -146,6 +146,11 @@ module tb_slot_rc;
         );
         cols = values[0];
         rows = values[1];
+        if (cols <= 0 || rows <= 0 || cols * rows > MAX_MB) begin
+          $display("TEST FAILED: %0dx%0d macroblocks do not fit", cols, rows);
+          $finish;
+          return;
+        end
         cfg.mb_cols = mb_col_t'(cols);
         cfg.mb_rows = mb_row_t'(rows);
         cfg.profile = PROFILE_BASELINE;
@@ -173,6 +178,11 @@ module tb_slot_rc;
             values[5],
             values[6]
         );
+        if (pictures >= MAX_PICS) begin
+          $display("TEST FAILED: more than %0d pictures", MAX_PICS);
+          $finish;
+          return;
+        end
         pic_idr[pictures] = values[1];
         pic_qp[pictures] = values[2];
         pic_stream[pictures] = values[3];
@@ -182,6 +192,11 @@ module tb_slot_rc;
         pictures++;
       end else if (tag == "M") begin
         fields = $fscanf(fd, "%d %d %d %d %d", mb, values[0], values[1], values[2], values[3]);
+        if (pictures < 1 || mb < 0 || mb >= MAX_MB) begin
+          $display("TEST FAILED: macroblock %0d outside a picture", mb);
+          $finish;
+          return;
+        end
         mb_count[pictures-1][mb] = values[0];
         mb_qp[pictures-1][mb] = values[1];
         mb_search_qp[pictures-1][mb] = values[2];
@@ -242,8 +257,11 @@ module tb_slot_rc;
         repeat ($urandom_range(
             1, 2
         )) begin
-          elems[count++] = -1;
-          bubbles++;
+          // Keep room for the macroblocks still to come
+          if (count + total - n < MAX_ELEMS) begin
+            elems[count++] = -1;
+            bubbles++;
+          end
         end
       end
       elems[count++] = n;

@@ -170,6 +170,7 @@ module tb_syn;
         if (pic >= MAX_PICS) begin
           $display("TEST FAILED: stim.txt holds more than %0d pictures", MAX_PICS);
           $finish;
+          return;
         end
         code = $fscanf(
             fd,
@@ -186,6 +187,15 @@ module tb_syn;
           $display("TEST FAILED: unparsed picture line in stim.txt");
           $finish;
         end
+        if (pic_coded[pic] < 0 || pic_coded[pic] > MAX_MBS) begin
+          $display("TEST FAILED: picture %0d codes %0d macroblocks", pic, pic_coded[pic]);
+          $finish;
+          return;
+        end
+      end else if (tag inside {"M", "V", "I", "C"} && (pic < 0 || mb >= MAX_MBS)) begin
+        $display("TEST FAILED: stim.txt holds a macroblock outside a picture or past %0d", MAX_MBS);
+        $finish;
+        return;
       end else if (tag == "M") begin
         code = $fscanf(
             fd,
@@ -268,6 +278,12 @@ module tb_syn;
              cols, rows, num_pics, num_exp);
   endtask
 
+  // Clamp the entry before the read, because Verilator may read the array before it applies a
+  // guard around the read
+  function automatic int nal_address(int index);
+    return index >= 0 && index < MAX_NALS ? index : 0;
+  endfunction
+
   // Write one byte of the Annex B file with emulation prevention
   task automatic put_byte(logic [7:0] value, bit raw);
     if (pic_close[pic_now] != 0) return;
@@ -300,6 +316,8 @@ module tb_syn;
   // Check each NAL unit as it ends
   always_ff @(posedge clk) begin
     if (rst_n && tok.valid && !main_pass) begin
+      int entry;
+      entry = nal_address(nal_count);
       case (tok.kind)
         TOK_NAL_START: begin
           got_bits   = "";
@@ -317,17 +335,17 @@ module tb_syn;
         TOK_NAL_END: begin
           if (tok.value[NAL_END_TRAILING]) put_bit(1'b1);
           while (byte_fill != 0) put_bit(1'b0);
-          if (nal_count >= num_exp || exp_kind[nal_count] != "N") begin
+          if (nal_count >= num_exp || exp_kind[entry] != "N") begin
             $display("tb_syn: unexpected NAL unit at entry %0d", nal_count);
             errors++;
-          end else if (got_header != exp_header[nal_count] || got_bits != exp_bits[nal_count]
-                       || int'(tok.value[2:0]) != exp_flags[nal_count]) begin
+          end else if (got_header != exp_header[entry] || got_bits != exp_bits[entry]
+                       || int'(tok.value[2:0]) != exp_flags[entry]) begin
             $display("tb_syn: NAL unit %0d header %h/%h flags %0d/%0d differs", nal_count,
-                     got_header, exp_header[nal_count], tok.value[2:0], exp_flags[nal_count]);
-            for (int i = 0; i < got_bits.len() && i < exp_bits[nal_count].len(); i++) begin
-              if (got_bits[i] != exp_bits[nal_count][i]) begin
+                     got_header, exp_header[entry], tok.value[2:0], exp_flags[entry]);
+            for (int i = 0; i < got_bits.len() && i < exp_bits[entry].len(); i++) begin
+              if (got_bits[i] != exp_bits[entry][i]) begin
                 $display("tb_syn: first bit difference at %0d of %0d/%0d", i, got_bits.len(),
-                         exp_bits[nal_count].len());
+                         exp_bits[entry].len());
                 break;
               end
             end
@@ -340,7 +358,7 @@ module tb_syn;
         end
         TOK_FRAME_END: begin
           frame_end_tokens++;
-          if (nal_count >= num_exp || exp_kind[nal_count] != "E") begin
+          if (nal_count >= num_exp || exp_kind[entry] != "E") begin
             $display("tb_syn: unexpected frame end token at entry %0d", nal_count);
             errors++;
           end else begin

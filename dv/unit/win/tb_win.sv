@@ -118,13 +118,23 @@ module tb_win;
     return r == 0 ? cur.ref0 : cur.ref1;
   endfunction
 
+  // Clamp the buffer number before the read, because a request can come before the first case
+  // sets the buffers and Verilator may read the table before it applies a guard around the read
+  function automatic logic [31:0] ref_base(int r);
+    logic in_range;
+    int   buffer;
+    in_range = ref_buf(r) >= 0 && ref_buf(r) < 3;
+    buffer   = in_range ? ref_buf(r) : 0;
+    return in_range ? REC_BASE[buffer] : '0;
+  endfunction
+
   // Reference samples with edge replication
   function automatic int ref_luma(int r, int x, int y);
     int t;
     x = clip(x, 0, width - 1);
     y = clip(y, 0, height - 1);
     t = (y / 16) * cur.cols + x / 16;
-    return rd8(REC_BASE[ref_buf(r)] + t * 256 + (y % 16) * 16 + x % 16);
+    return rd8(ref_base(r) + t * 256 + (y % 16) * 16 + x % 16);
   endfunction
 
   function automatic int ref_dec(int r, int x, int y);
@@ -146,7 +156,7 @@ module tb_win;
     x = clip(x, 0, width / 2 - 1);
     y = clip(y, 0, height / 2 - 1);
     t = (y / 8) * cur.cols + x / 8;
-    return rd8(REC_BASE[ref_buf(r)] + total * 256 + t * 128 + (y % 8) * 16 + 2 * (x % 8) + comp);
+    return rd8(ref_base(r) + total * 256 + t * 128 + (y % 8) * 16 + 2 * (x % 8) + comp);
   endfunction
 
   // Source samples, repeating the last visible column and line
@@ -270,7 +280,7 @@ module tb_win;
       int unsigned tile;
       tile = (client == RD_LUMA) ? 256 : 128;
       for (int r = 0; r < cur.refs; r++) begin
-        lo   = REC_BASE[ref_buf(r)] + ((client == RD_CHROMA) ? total * 256 : 0);
+        lo   = ref_base(r) + ((client == RD_CHROMA) ? total * 256 : 0);
         size = total * tile;
         if (a >= lo && a < lo + size && (a - lo) % tile == 0) ok = 1'b1;
       end

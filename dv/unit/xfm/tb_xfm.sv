@@ -52,11 +52,25 @@ module tb_xfm;
   int cur;
   int next;
 
-  assign cur  = (slot_r < NUM_SLOTS) ? slot_case[slot_r] : -1;
-  assign next = (slot_r + 1 < NUM_SLOTS) ? slot_case[slot_r+1] : -1;
+  // Clamp every address before the read, because the settle pass before reset runs on random
+  // state and Verilator may read the array before it applies a guard around the read
+  function automatic int slot_entry(int slot);
+    logic in_range;
+    int   address;
+    in_range = slot >= 0 && slot < NUM_SLOTS;
+    address  = in_range ? slot : 0;
+    return in_range ? slot_case[address] : -1;
+  endfunction
+
+  assign cur  = slot_entry(slot_r);
+  assign next = slot_entry(slot_r + 1);
 
   function automatic int word(int index, int offset);
-    return int'(cases[index*CASE_WORDS+offset]);
+    logic in_range;
+    int   address;
+    in_range = index >= 0 && index < NUM_CASES && offset >= 0 && offset < CASE_WORDS;
+    address  = in_range ? index * CASE_WORDS + offset : 0;
+    return in_range ? int'(cases[address]) : 0;
   endfunction
 
   // DUT connections
@@ -448,9 +462,13 @@ module tb_xfm;
         for (int k = 0; k < 16; k++) got_coef[coef_wr.blk][k] = coef_wr.level[k];
       end
       if (recon_wr.valid) begin
-        if (!got_recon_seen[recon_wr.row]) recon_cycle[recon_wr.row] = cyc_r;
-        got_recon_seen[recon_wr.row] = 1'b1;
-        for (int k = 0; k < 16; k++) got_recon[recon_wr.row][k] = recon_wr.pix[k];
+        int row;
+        row = recon_wr.row < 5'd24 ? int'(recon_wr.row) : 0;
+        if (recon_wr.row < 5'd24) begin
+          if (!got_recon_seen[row]) recon_cycle[row] = cyc_r;
+          got_recon_seen[row] = 1'b1;
+          for (int k = 0; k < 16; k++) got_recon[row][k] = recon_wr.pix[k];
+        end
         if (s3_rsp.recon_valid != 1'b1 || s3_rsp.recon != recon_wr.pix) begin
           $display("  reconstruction copy to pv_intra differs at row %0d", recon_wr.row);
           writes_in_bubble++;

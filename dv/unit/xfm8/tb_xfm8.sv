@@ -20,8 +20,14 @@ module tb_xfm8;
 
   logic [15:0] cases[NUM_CASES*CASE_WORDS];
 
+  // Clamp every address before the read, because Verilator may read the array before it applies a
+  // guard around the read, and the driver computes a negative beat in its idle cycles
   function automatic int word(int index, int offset);
-    return int'(cases[index*CASE_WORDS+offset]);
+    logic in_range;
+    int   address;
+    in_range = index >= 0 && index < NUM_CASES && offset >= 0 && offset < CASE_WORDS;
+    address  = in_range ? index * CASE_WORDS + offset : 0;
+    return in_range ? int'(cases[address]) : 0;
   endfunction
 
   // DUT connections
@@ -76,8 +82,10 @@ module tb_xfm8;
   always_ff @(posedge clk) begin
     if (rst_n && level_valid) begin
       int index;
+      int due;
       index = level_next;
-      if (cycle_r != start_cycle[index] + LEVEL_LATENCY + int'(level_beat)) begin
+      due   = start_of(index) + LEVEL_LATENCY + int'(level_beat);
+      if (cycle_r != due) begin
         errors++;
         if (errors < 10)
           $display(
@@ -85,7 +93,7 @@ module tb_xfm8;
               index,
               level_beat,
               cycle_r,
-              start_cycle[index] + LEVEL_LATENCY + int'(level_beat)
+              due
           );
       end
       if (level_tag != 10'(index) || level_beat != 2'(level_beats % 4)) begin
@@ -125,8 +133,10 @@ module tb_xfm8;
     end
     if (rst_n && recon_valid) begin
       int index;
+      int due;
       index = recon_next;
-      if (cycle_r != start_cycle[index] + RECON_LATENCY + int'(recon_beat)) begin
+      due   = start_of(index) + RECON_LATENCY + int'(recon_beat);
+      if (cycle_r != due) begin
         errors++;
         if (errors < 10)
           $display(
@@ -134,7 +144,7 @@ module tb_xfm8;
               index,
               recon_beat,
               cycle_r,
-              start_cycle[index] + RECON_LATENCY + int'(recon_beat)
+              due
           );
       end
       if (recon_tag != 10'(index) || recon_beat != 2'(recon_beats % 4)) begin
@@ -177,6 +187,14 @@ module tb_xfm8;
   int schedule[$];
   int cycle_r;
   int start_cycle[NUM_CASES];
+
+  function automatic int start_of(int index);
+    logic in_range;
+    int   address;
+    in_range = index >= 0 && index < NUM_CASES;
+    address  = in_range ? index : 0;
+    return in_range ? start_cycle[address] : 0;
+  endfunction
 
   always_ff @(posedge clk) begin
     int entry;

@@ -94,6 +94,16 @@ module tb_nbr_ready;
     return result;
   endfunction
 
+  // Clamp every column before the read, because Verilator may read the array before it applies
+  // the guard, and the upper-right neighbour of the last column lies past the array
+  function automatic pv_mb_rec_t written_at(int column);
+    logic in_range;
+    int   address;
+    in_range = column >= 0 && column < COLUMNS;
+    address  = in_range ? column : 0;
+    return in_range ? written[address] : '0;
+  endfunction
+
   int slot_r = 0;
   int cycle_r = 0;
   int column_r = 0;
@@ -118,13 +128,13 @@ module tb_nbr_ready;
     // Check both neighbours from the first cycle after the reads
     if (slot_r >= COLUMNS && cycle_r >= READY_CYCLE && cycle_r <= RECORD_CYCLE) begin
       checks++;
-      if (above != neighbour_of(written[column_r])) begin
+      if (above != neighbour_of(written_at(column_r))) begin
         errors++;
         if (errors < 6)
           $display("  slot %0d cycle %0d column %0d: upper neighbour differs", slot_r, cycle_r,
                    column_r);
       end
-      if (above_right != neighbour_of(written[column_r+1])) begin
+      if (above_right != neighbour_of(written_at(column_r + 1))) begin
         errors++;
         if (errors < 6)
           $display("  slot %0d cycle %0d column %0d: upper-right neighbour differs", slot_r,
