@@ -337,20 +337,34 @@ module tb_xfm;
       if (got_recon_seen[r] && got_recon_seen[r-1] && recon_cycle[r] <= recon_cycle[r-1]) begin
         errors++;
         if (errors < 6)
-          $display("  case %0d: reconstruction row %0d first written at cycle %0d, row %0d at %0d",
-                   index, r, recon_cycle[r], r - 1, recon_cycle[r-1]);
+          $display(
+              "  case %0d: reconstruction row %0d first written at cycle %0d, row %0d at %0d",
+              index,
+              r,
+              recon_cycle[r],
+              r - 1,
+              recon_cycle[r-1]
+          );
       end
     end
-    if (word(index, PARAM_BASE + 10) != 0
-        && res_mode_e'(word(index, PARAM_BASE)) inside {RES_INTER, RES_INTRA4}) begin
+    if (word(
+            index, PARAM_BASE + 10
+        ) != 0 && res_mode_e'(word(
+            index, PARAM_BASE
+        )) inside {RES_INTER, RES_INTRA4}) begin
       for (int r = 0; r < 16; r++) begin
         int expected;
         expected = CODE_CYCLE + (r < 8 ? BLK8_ROWS_FIRST + r : BLK8_ROWS_SECOND + r - 8);
         if (recon_cycle[r] != expected) begin
           errors++;
           if (errors < 6)
-            $display("  case %0d: 8x8 reconstruction row %0d first written at cycle %0d, expected %0d",
-                     index, r, recon_cycle[r], expected);
+            $display(
+                "  case %0d: 8x8 reconstruction row %0d first written at cycle %0d, expected %0d",
+                index,
+                r,
+                recon_cycle[r],
+                expected
+            );
         end
       end
     end
@@ -468,6 +482,9 @@ module tb_xfm;
           if (!got_recon_seen[row]) recon_cycle[row] = cyc_r;
           got_recon_seen[row] = 1'b1;
           for (int k = 0; k < 16; k++) got_recon[row][k] = recon_wr.pix[k];
+        end else begin
+          $display("  reconstruction write to row %0d, past the 24 rows", recon_wr.row);
+          writes_in_bubble++;
         end
         if (s3_rsp.recon_valid != 1'b1 || s3_rsp.recon != recon_wr.pix) begin
           $display("  reconstruction copy to pv_intra differs at row %0d", recon_wr.row);
