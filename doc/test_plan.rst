@@ -473,12 +473,17 @@ events, which the testbench counts without IRQ_STATUS:
      - not counted, because the reads queued behind a late read can miss
        their deadlines too. Every pulse is accepted
 
-Every cause of a case must have events (pulses for DEADLINE_MISS) and at least
-one event in the cycle of a clear. A window puts its clears on even or odd
-cycles of the run (``phase``), so that a cause with a single event meets one.
-The phases are set for the present design, and a change of timing that moves
-such an event off its clear fails the case. Error causes seen
-in a window are logged for the interrupt check as in the other cases.
+Every ``irq_meet_`` case runs twice, with the clears of every window on even
+cycles of the run and then on odd cycles. The runs keep their files in the
+folders ``even`` and ``odd`` of the case folder. Each run must pass every check
+of the case, and every cause must have events (pulses for DEADLINE_MISS) in
+both. A write to IRQ_STATUS changes nothing but the status and ``o_irq``, so an
+event falls in the same cycle in both runs, and a cause with a single event
+meets a clear in one of them whatever its cycle. The runner therefore requires
+the first ``o_irq`` rise of every window in the same cycle in both runs, and at
+least one event of every cause in the cycle of a clear in either run. Error
+causes seen in a window are logged for the interrupt check as in the other
+cases.
 SLOT_OVERRUN indicates a hardware fault and has no top-level stimulus, so it
 is checked in ``make test-ctl`` alone.
 

@@ -120,6 +120,9 @@ ERROR_CAUSES = {"BUS_ERROR", "DEADLINE_MISS", "CONFIG_ERROR", "FRAME_ABANDONED",
 NAL_SLICE, NAL_IDR, NAL_SPS, NAL_PPS, NAL_FILLER = 1, 5, 7, 8, 12
 SEARCH_ROWS = 3
 
+# Plusarg that names the coverage data file of a simulation
+COVERAGE_FILE = "+verilator+coverage+file+"
+
 # Read faults whose frame is cut before the first macroblock that uses the failed burst
 READ_FAULTS = ("source", "late", "window", "chroma_window")
 WINDOW_COLS = 6
@@ -965,9 +968,9 @@ def frame_slices(values):
     return [min((r + slice_rows) * cols, cols * rows) - 1 for r in range(0, rows, slice_rows)]
 
 
-def run_case(case, args):
+def run_case(case, args, folder=None, phase=0):
     name = case.get("test", case["name"])
-    work = os.path.join(args.build, name)
+    work = os.path.join(args.build, folder or name)
     os.makedirs(work, exist_ok=True)
     _, size, _, source, extra, force_idr = GENERATOR[case["name"]]
     width, height = size
@@ -1096,7 +1099,7 @@ def run_case(case, args):
                 f"+hold_from={case['hold_from']}"]
     if case.get("meet"):
         with open(os.path.join(work, "meet.txt"), "w") as f:
-            f.writelines(irq_cases.meet_lines(case, IRQ_CAUSES))
+            f.writelines(irq_cases.meet_lines(case, IRQ_CAUSES, phase))
         sim.append(f"+meet_list={os.path.join(work, 'meet.txt')}")
     if case.get("bad_desc"):
         sim.append("+bad_desc=1")
@@ -1118,13 +1121,13 @@ def run_case(case, args):
     if fault and "injected at" not in text and "held for" not in text:
         reasons.append("the memory model injected no fault")
 
-    # Clear windows: every cause under test had events, as many pulses, and one met a clear
+    # Clear windows: every cause under test had events and as many pulses
     if case.get("meet"):
         problems, summary = irq_cases.meet_problems(case, text, IRQ_CAUSES)
         reasons += ["interrupt clear: " + problem for problem in problems]
         for bit, (events, pulses, met) in sorted(summary.items()):
-            print(f"[{name}] {IRQ_CAUSES[bit]}: {events} events, {pulses} o_irq pulses, "
-                  f"{met} in the cycle of a clear", flush=True)
+            print(f"[{name}] {IRQ_CAUSES[bit]}, {irq_cases.PHASES[phase]} clears: {events} events, "
+                  f"{pulses} o_irq pulses, {met} in the cycle of a clear", flush=True)
 
     # Writes timed against a frame start must be taken at their offset from the logged start
     if case.get("start_writes"):
@@ -1246,6 +1249,48 @@ def run_case(case, args):
         if missing:
             reasons.append(f"run does not reach {', '.join(missing)}")
     return reasons, worst
+
+
+def run_meet_case(case, args):
+    """A case with clear windows, run with its clears on even cycles and again on odd cycles
+
+    Every check of a run applies to both runs. An event in the cycle of a clear is required in
+    one of them, because a cause with a single event can meet a clear at one parity only.
+    """
+    name = case_name(case)
+    reasons = []
+    latencies = []
+    logs = []
+    coverage = [arg for arg in args.sim_args if arg.startswith(COVERAGE_FILE)]
+    for phase, parity in enumerate(irq_cases.PHASES):
+        print(f"[{name}] clearing on {parity} cycles", flush=True)
+
+        # Write the coverage of the odd run beside that of the even run
+        run_args = args
+        if phase and coverage:
+            run_args = argparse.Namespace(**vars(args))
+            run_args.sim_args = [arg + ".odd" if arg in coverage else arg for arg in args.sim_args]
+        found, worst = run_case(case, run_args, os.path.join(name, parity), phase)
+        reasons += [f"{parity} clears: {reason}" for reason in found]
+        if worst is not None:
+            latencies.append(worst)
+        path = os.path.join(args.build, name, parity, "sim.log")
+        logs.append(open(path).read() if os.path.exists(path) else "")
+    reasons += ["interrupt clear: " + problem
+                for problem in irq_cases.pair_problems(case, logs, IRQ_CAUSES)]
+
+    # Merge the coverage of the two runs into the file the coverage flow reads
+    for arg in coverage:
+        path = arg[len(COVERAGE_FILE):]
+        if os.path.exists(path) and os.path.exists(path + ".odd"):
+            merged = subprocess.run(["verilator_coverage", "--write", path + ".both", path,
+                                     path + ".odd"], capture_output=True, text=True)
+            if merged.returncode != 0:
+                reasons.append("coverage of the two runs not merged: " + merged.stderr.strip())
+                continue
+            os.replace(path + ".both", path)
+            os.remove(path + ".odd")
+    return reasons, max(latencies) if latencies else None
 
 
 def check_rate(case, name, work, values, pictures, rtl_stream, reasons):
@@ -1527,7 +1572,8 @@ def main():
     seconds = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runner = (lambda case: run_model_only if args.model_only
-                  else run_resize_case if "resize" in case else run_case)
+                  else run_resize_case if "resize" in case
+                  else run_meet_case if "meet" in case else run_case)
         futures = {pool.submit(timed, runner(case), case, args): case
                    for case in longest_first(selected, durations_path)}
         outcomes = {}

@@ -676,8 +676,9 @@ module tb_top;
       meet_pulses[cause] += meet_rises;
       meet_survived[cause] += meet_met;
       meet_windows[cause]++;
-      $display("tb: cycle %0d cause %0d clear window %0d: %0d events, %0d o_irq pulses, %0d in the cycle of a clear",
-               cycle, cause, window, expected, meet_rises, meet_met);
+      $display(
+          "tb: cycle %0d cause %0d clear window %0d: %0d events, %0d o_irq pulses, %0d in the cycle of a clear, first o_irq rise at cycle %0d",
+          cycle, cause, window, expected, meet_rises, meet_met, meet_first_rise);
 
       // Log an error cause seen in the window, which the clears kept from the interrupt poll
       if (cause >= IRQ_BUS_ERROR && meet_rises != 0) begin
@@ -689,7 +690,8 @@ module tb_top;
     apb_write(REG_IRQ_ENABLE, irq_enable);
   endtask
 
-  // Check that every cause under test had events and that one of them met a clear
+  // Check that every cause under test had events. The runner runs the clears at both parities and
+  // checks there that an event met one, because a single event meets a clear at one parity only.
   task automatic irq_meet_finish();
     for (int unsigned cause = 0; cause < 8; cause++) begin
       if (meet_windows[cause] == 0) continue;
@@ -702,7 +704,6 @@ module tb_top;
       if (cause == IRQ_DEADLINE_MISS)
         check(meet_pulses[cause] > 0, $sformatf("no o_irq pulse of cause %0d in its clear windows", cause));
       else check(meet_events[cause] > 0, $sformatf("no event of cause %0d in its clear windows", cause));
-      check(meet_survived[cause] > 0, $sformatf("no event of cause %0d fell in the cycle of a clear", cause));
     end
   endtask
 
