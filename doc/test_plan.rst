@@ -201,8 +201,11 @@ Top-level cases
      - ``shapes_2ref_qp24`` under the Main profile, 3 frames, 10,000 cycles
        between ISP rows and SLVERR on a source read in row 7 of frame 1. The
        run must take a whole-slot row wait after macroblock 0 of frame 1 and
-       before its last good macroblock (76), so the CABAC slice is closed
-       after a wait
+       before its last good macroblock (76) enters S1. Whether macroblock 76
+       has left S4 before a wait and before the read error is not checked,
+       because the specification leaves that order to the row timing. In the
+       last ``make test-top`` run the wait came before macroblock 66, and the
+       read error came while macroblock 76 was in S1
    * - ``cbr_still_176``, ``cabac_cbr_still_176``
      - 176x144, 32 frames of one detailed still picture. The model must write
        filler and reach QP_MIN
