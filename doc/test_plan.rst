@@ -201,8 +201,11 @@ Top-level cases
      - ``shapes_2ref_qp24`` under the Main profile, 3 frames, 10,000 cycles
        between ISP rows and SLVERR on a source read in row 7 of frame 1. The
        run must take a whole-slot row wait after macroblock 0 of frame 1 and
-       before its last good macroblock (76), so the CABAC slice is closed
-       after a wait
+       before its last good macroblock (76) enters S1. Whether macroblock 76
+       has left S4 before a wait and before the read error is not checked,
+       because the specification leaves that order to the row timing. In the
+       last ``make test-top`` run the wait came before macroblock 66, and the
+       read error came while macroblock 76 was in S1
    * - ``cbr_still_176``, ``cabac_cbr_still_176``
      - 176x144, 32 frames of one detailed still picture. The model must write
        filler and reach QP_MIN
@@ -473,12 +476,17 @@ events, which the testbench counts without IRQ_STATUS:
      - not counted, because the reads queued behind a late read can miss
        their deadlines too. Every pulse is accepted
 
-Every cause of a case must have events (pulses for DEADLINE_MISS) and at least
-one event in the cycle of a clear. A window puts its clears on even or odd
-cycles of the run (``phase``), so that a cause with a single event meets one.
-The phases are set for the present design, and a change of timing that moves
-such an event off its clear fails the case. Error causes seen
-in a window are logged for the interrupt check as in the other cases.
+Every ``irq_meet_`` case runs twice, with the clears of every window on even
+cycles of the run and then on odd cycles. The runs keep their files in the
+folders ``even`` and ``odd`` of the case folder. Each run must pass every check
+of the case, and every cause must have events (pulses for DEADLINE_MISS) in
+both. A write to IRQ_STATUS changes nothing but the status and ``o_irq``, so an
+event falls in the same cycle in both runs, and a cause with a single event
+meets a clear in one of them whatever its cycle. The runner therefore requires
+the first ``o_irq`` rise of every window in the same cycle in both runs, and at
+least one event of every cause in the cycle of a clear in either run. Error
+causes seen in a window are logged for the interrupt check as in the other
+cases.
 SLOT_OVERRUN indicates a hardware fault and has no top-level stimulus, so it
 is checked in ``make test-ctl`` alone.
 
