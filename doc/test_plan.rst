@@ -842,8 +842,23 @@ REFRESH_COLS 1, 2 or 3. The generator shapes the source of every column-edge
 macroblock whose upper-right neighbour is intra, so that the model takes mode
 1, 6 or 8 in block 1 where, without the rule, it would take one of the removed
 modes. Most upper-right neighbours of the edge are coded intra, and the rest
-are inter, so that block 1 of the macroblock below tries every mode. The
-testbench counts, for each of modes 1, 6 and 8, the matching Intra 8x8
-macroblocks whose block 1 mode the rule decides, and the test fails when a
-count is below 10. The rule applies only in P pictures, because an IDR
-picture has no refresh column.
+are inter, so that block 1 of the macroblock below tries every mode. The rule
+applies only in P pictures, because an IDR picture has no refresh column.
+
+Ten more High P pictures of 3 or 4 by 9 macroblocks come later in a sweep
+with REFRESH_COLS 1. Their refresh column is ``[1, 2)`` or ``[2, 3)`` and
+follows the column one to its left, so that the left neighbour of the column
+edge is a refreshed macroblock. Most of those neighbours are coded inter and
+are then hidden by constrained intra prediction, and the edge macroblocks
+take the shaped sources as above. An edge whose left neighbour stays intra
+counts with those of the first six pictures. Blocks 0 and 2 then predict without the
+left samples and take 2 as their predicted mode, while block 1 keeps its left
+samples from block 0. The inter decisions of the refreshed macroblocks keep to
+the limits of S2 for SEARCH_X 32, and the testbench drives SEARCH_X and the
+refreshed areas of both references.
+
+The testbench counts, for each of modes 1, 6 and 8, the matching Intra 8x8
+macroblocks whose block 1 mode the rule decides, separately for an available
+and for a hidden inter left neighbour. The test fails when either count is
+below 10 in a mode. With the default seed the counts are 18, 22 and 19 with
+the left neighbour available and 16, 15 and 14 with it hidden.

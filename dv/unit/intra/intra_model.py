@@ -40,7 +40,7 @@ RECORD_WORDS = 66
 MB_WORDS = PARAM_WORDS + SRC_WORDS + FME_WORDS + COEF_WORDS + RECON_WORDS + RECORD_WORDS
 
 # Word layout of one picture in frames.hex
-FRAME_WORDS = 16
+FRAME_WORDS = 17
 
 # Pictures of the run: columns, rows, slice rows, IDR, QP, QP spread, references, and High
 # profile with TRANSFORM_8X8 for the last ones
@@ -86,8 +86,7 @@ TIE_PICTURE = len(PICTURES) - 1
 INTRA_KINDS = ("I16", "I4", "I8", "PCM")
 
 # Tall High pictures that begin a sweep of rolling intra refresh, whose column edges take
-# crafted sources. A later picture of a sweep would need the vector limits of S2 for its
-# refreshed macroblocks, which the draw of inter decisions below does not follow
+# crafted sources
 EDGE_PICTURES = {len(PICTURES) + index: column
                  for index, column in enumerate([(0, 1), (0, 2), (0, 2), (0, 3), (0, 1), (0, 3)])}
 REFRESH_PICTURES.update(EDGE_PICTURES)
@@ -100,6 +99,30 @@ PICTURES += [
     (4, 9, 0, False, 36, 3, 2, True),
 ]
 EDGE_TARGETS = (1, 6, 8)
+
+# Tall High pictures later in a sweep with REFRESH_COLS 1, whose column [start, start + 1)
+# follows [start - 1, start), so that the left neighbour of the column edge is a refreshed
+# macroblock. Their refreshed macroblocks keep to the vector limits of S2 at SEARCH_X 32
+HIDDEN_PICTURES = {len(PICTURES) + index: column
+                   for index, column in enumerate([(1, 2), (1, 2), (2, 3), (1, 2), (2, 3), (1, 2),
+                                                   (1, 2), (1, 2), (1, 2), (1, 2)])}
+REFRESH_PICTURES.update(HIDDEN_PICTURES)
+PICTURES += [
+    (3, 9, 0, False, 28, 0, 1, True),
+    (3, 9, 0, False, 32, 2, 2, True),
+    (4, 9, 0, False, 30, 0, 2, True),
+    (3, 9, 4, False, 34, 0, 1, True),
+    (4, 9, 0, False, 26, 3, 1, True),
+    (3, 9, 0, False, 36, 0, 2, True),
+    (3, 9, 0, False, 30, 2, 1, True),
+    (3, 9, 0, False, 32, 0, 2, True),
+    (3, 9, 3, False, 28, 2, 1, True),
+    (3, 9, 0, False, 34, 3, 2, True),
+]
+HIDDEN_SEARCH_X = 32
+
+# Share of the refreshed left neighbours of the column edge forced inter
+HIDDEN_INTER_SHARE = 0.9
 
 # Least range of the right column of block 0 taken without a ramp
 EDGE_SPREAD = 12
@@ -138,6 +161,28 @@ def i4_modes_of(rec):
 def inter8_allowed(kind, sub_kinds):
     """No partition below 8x8, so the macroblock takes the 8x8 transform"""
     return kind in ("P_16X16", "P_16X8", "P_8X16") or (kind == "P_8X8" and not any(sub_kinds))
+
+
+def refresh_limited(kind, refs, mvs, skip, ends, col):
+    """Inter decision of a refreshed macroblock as S2 limits it, with ends the refreshed area
+    of each active reference"""
+    good = [pv_refresh.usable(end, col, HIDDEN_SEARCH_X) for end in ends]
+    count = good.index(False) if False in good else len(good)
+    if count == 0:
+        return None, refs, mvs
+    limits = [pv_refresh.vector_limit(end, col) for end in ends[:count]]
+
+    # Take P_Skip only within the limit of reference 0, P_L0_16x16 on the skip vector otherwise
+    if kind == "P_SKIP":
+        if skip[0] <= limits[0]:
+            return kind, refs, mvs
+        kind, refs, mvs = "P_16X16", [0] * 4, [tuple(skip)] * 16
+
+    # Move unusable references to reference 0 and clamp each vector to its quadrant's limit
+    refs = [ref if ref < count else 0 for ref in refs]
+    mvs = [(min(x, limits[refs[2 * (block // 8) + (block % 4) // 2]]), y)
+           for block, (x, y) in enumerate(mvs)]
+    return kind, refs, mvs
 
 
 def tie_source(recon_y, qp, deadzone, lam):
@@ -309,6 +354,7 @@ def main():
     rng = np.random.default_rng(args.seed)
     escape_rng = np.random.default_rng(args.seed + 1)
     edge_rng = np.random.default_rng(args.seed + 2)
+    hidden_rng = np.random.default_rng(args.seed + 3)
 
     mb_words = []
     frame_words = []
@@ -319,7 +365,9 @@ def main():
                  repaired_left_parts=0, skip_left_parts=0, kept_unpromoted=0, kinds={}, sub_kinds=[0] * 4,
                  i8=0, i8_ties=0, i8_vs_i4_ties=0, i8_vs_i16_ties=0, i8_modes=[0] * 9, inter8=0, i8_left_i4=0, i4_left_i8=0,
                  constrained_hidden=0, column=0, column_edge=0, i8_refresh=0, i8_refresh_edge=0,
-                 i8_corner_alone=0, edge_i8=0, edge_rule=[0] * 9, edge_free=0)
+                 i8_corner_alone=0, edge_i8=0, edge_rule=[0] * 9, edge_free=0,
+                 hidden_i8=0, hidden_rule=[0] * 9, i8_hidden_edge=0, hidden_left_inter=0,
+                 refreshed_inter=0)
     luma_modes = [0, 0, 0, 0]
     chroma_modes = [0, 0, 0, 0]
 
@@ -350,8 +398,17 @@ def main():
         first_mb = len(mb_words) // MB_WORDS
         refresh = REFRESH_PICTURES.get(pic_index)
         refresh_words = [refresh[0], refresh[1], 0, 0, 1] if refresh else [0] * 5
+        search_x = 0
+
+        # Refreshed areas of references 0 and 1 after a column [start - 1, start)
+        ends = None
+        if pic_index in HIDDEN_PICTURES:
+            ends = [refresh[0], refresh[0] - 1]
+            refresh_words[2:4] = ends
+            search_x = HIDDEN_SEARCH_X
         frame_words += [cols, rows, slice_rows, int(idr), offset & 0x1F, dz_intra, dz_inter, first_mb,
-                        cols * rows, num_refs, int(high)] + refresh_words + [0] * (FRAME_WORDS - 16)
+                        cols * rows, num_refs, int(high)] + refresh_words + [search_x]
+        frame_words += [0] * (FRAME_WORDS - 17)
         stats["pictures"] += 1
 
         recon_y = np.zeros((height, width), dtype=np.int64)
@@ -387,6 +444,8 @@ def main():
             corner_i = corner8_i and top_i and left_i
             column = refresh is not None and refresh[0] <= col < refresh[1]
             column_edge = refresh is not None and col == refresh[1] - 1 and refresh[1] < cols
+            hidden_left = refresh is not None and left_ok and not left_i
+            edge_picture = pic_index in EDGE_PICTURES or pic_index in HIDDEN_PICTURES
             if refresh is not None:
                 stats["constrained_hidden"] += int(top_ok and not top_i) + int(left_ok and not left_i)
                 stats["column"] += int(column)
@@ -395,10 +454,11 @@ def main():
             sy = src_y[16 * row:16 * row + 16, 16 * col:16 * col + 16]
             if pic_index == TIE_PICTURE and mb == 0:
                 sy[:, :] = tie_source(recon_y, qp, dz_intra, lam)
-            crafted = pic_index in EDGE_PICTURES and column_edge and right_i
+            crafted = edge_picture and column_edge and right_i
             if crafted:
-                target = EDGE_TARGETS[stats["edge_i8"] % len(EDGE_TARGETS)]
-                stats["edge_i8"] += 1
+                crafted_count = "hidden_i8" if hidden_left else "edge_i8"
+                target = EDGE_TARGETS[stats[crafted_count] % len(EDGE_TARGETS)]
+                stats[crafted_count] += 1
                 sy[:, :] = edge_source(sy, recon_y, col, row, (left_i, top_i, right_i, corner8_i),
                                        rec_left if left_i else None, rec_above if top_i else None,
                                        qp, dz_intra, lam, edge_rng, target)
@@ -481,6 +541,7 @@ def main():
 
             # S2 decision, taking the left neighbour as S2 chose it
             inter = None
+            forced_left = False
             if not idr:
                 s2_left = s2_choice.get(mb - 1) if left_ok else None
                 s2_skip = pv_inter.skip_vector(s2_left, rec_above, rec_above_right, rec_above_left)
@@ -510,6 +571,10 @@ def main():
                     kind = ["P_16X16", "P_16X8", "P_8X16", "P_8X8", "P_8X8"][int(rng.integers(0, 5))]
                     sub_kinds, refs, mvs = random_motion(rng, kind, num_refs, small_vector)
 
+                # Keep a refreshed macroblock inside the refreshed areas
+                if kind is not None and ends is not None and col < refresh[0]:
+                    kind, refs, mvs = refresh_limited(kind, refs, mvs, s2_skip, ends[:num_refs], col)
+
                 # S2 gives no inter candidate to a column macroblock, nor to one whose Intra 8x8
                 # corner is there while the upper or left side is hidden
                 if column or (high and corner8_i != corner_i):
@@ -529,9 +594,16 @@ def main():
                     cost = max(0, j_intra - int(rng.integers(1, 400)))
 
                 # Code most upper-right macroblocks of the next column edge intra
-                if (kind is not None and pic_index in EDGE_PICTURES and col == refresh[1]
+                if (kind is not None and edge_picture and col == refresh[1]
                         and row + 1 < rows and edge_rng.random() < EDGE_INTRA_SHARE):
                     cost = j_intra + int(edge_rng.integers(1, 400))
+
+                # Code most left neighbours of the column edge inter
+                if (kind is not None and pic_index in HIDDEN_PICTURES and col == refresh[0] - 1
+                        and hidden_rng.random() < HIDDEN_INTER_SHARE):
+                    cost = max(0, j_intra - int(hidden_rng.integers(1, 400)))
+                    forced_left = True
+
                 if kind is None:
                     # Vectors without a candidate are out of range, so any use of them shows
                     inter = dict(kind=None, sub_kinds=[0] * 4, refs=[1] * 4, mvs=[(2047, -2048)] * 16,
@@ -575,9 +647,9 @@ def main():
                 print(f"intra model: Intra 8x8 loop and coding pass differ in macroblock {mb}")
                 sys.exit(1)
 
-            # Escape some macroblocks to I_PCM as pv_slot would, whatever they cost, but not the
-            # crafted column edges
-            escape = bool(escape_rng.random() < 0.1) and not crafted
+            # Escape some macroblocks to I_PCM as pv_slot would, whatever they cost, but neither
+            # the crafted column edges nor the inter macroblocks forced on their left
+            escape = bool(escape_rng.random() < 0.1) and not crafted and not forced_left
             escaped = escape and not summary["pcm"]
             if escaped:
                 entries = np.zeros((32, 16), dtype=np.int64)
@@ -603,7 +675,8 @@ def main():
                 rec.update(kind="I8", i8_modes=list(i8["i8_modes"]), transform_8x8=1)
                 if free_mode is not None and free_mode != i8["i8_modes"][pv_high.COLUMN_EDGE_BLOCK]:
                     edge_flag = 1 + i8["i8_modes"][pv_high.COLUMN_EDGE_BLOCK]
-                    stats["edge_rule"][edge_flag - 1] += 1
+                    stats["hidden_rule" if hidden_left else "edge_rule"][edge_flag - 1] += 1
+                stats["i8_hidden_edge"] += int(column_edge and hidden_left)
                 rec["i4_modes"] = i4_modes_of(rec)
                 stats["i8"] += 1
                 stats["i8_left_i4"] += int(rec_left is not None and rec_left["kind"] == "I4")
@@ -644,6 +717,9 @@ def main():
                     stats["kept_unpromoted"] += 1
             records[mb] = rec
             stats["mbs"] += 1
+            if ends is not None and rec["kind"] not in INTRA_KINDS:
+                stats["refreshed_inter"] += int(col < refresh[0])
+                stats["hidden_left_inter"] += int(col == refresh[0] - 1)
 
             recon_y[16 * row:16 * row + 16, 16 * col:16 * col + 16] = mb_recon_y
             for k in range(2):
@@ -659,7 +735,8 @@ def main():
             else:
                 params += [0] * 7
                 mv_words = [0] * 32
-            params += [int(mb == cols * rows - 1)] + mv_words + [int(escape), int(summary["pcm"]), edge_flag]
+            params += [int(mb == cols * rows - 1)] + mv_words + [int(escape), int(summary["pcm"]), edge_flag,
+                                                                 int(column_edge and hidden_left)]
             words = params + [0] * (PARAM_WORDS - len(params))
             src_rows = [sy[r] for r in range(16)]
             for r in range(8):
@@ -733,6 +810,11 @@ def main():
           f"block 1 decided by the rule in modes 1, 6 and 8 {stats['edge_rule'][1]}, "
           f"{stats['edge_rule'][6]} and {stats['edge_rule'][8]}, {stats['edge_free']} High column "
           f"edges with an inter upper-right neighbour")
+    print(f"intra model: column edge beside a hidden inter left neighbour: {stats['hidden_i8']} sources "
+          f"crafted, Intra 8x8 {stats['i8_hidden_edge']}, block 1 decided by the rule in modes 1, 6 "
+          f"and 8 {stats['hidden_rule'][1]}, {stats['hidden_rule'][6]} and {stats['hidden_rule'][8]}, "
+          f"{stats['refreshed_inter']} refreshed macroblocks inter, {stats['hidden_left_inter']} of them "
+          f"left of the column")
     needed = dict(skip=stats["skip"], repaired=stats["repaired"], promoted=stats["promoted"],
                   column=stats["column"], constrained_hidden=stats["constrained_hidden"],
                   column_edge=stats["column_edge"],
@@ -747,6 +829,9 @@ def main():
     needed.update({f"Intra 8x8 mode {k}": count for k, count in enumerate(stats["i8_modes"])})
     needed.update({f"column-edge rule in mode {k}": stats["edge_rule"][k] for k in EDGE_TARGETS})
     needed.update(edge_free=stats["edge_free"])
+    needed.update(i8_hidden_edge=stats["i8_hidden_edge"])
+    needed.update({f"column-edge rule beside a hidden left neighbour in mode {k}": stats["hidden_rule"][k]
+                   for k in EDGE_TARGETS})
     missing = [name for name, count in needed.items() if count == 0]
     if missing:
         print(f"intra model: vectors miss {', '.join(missing)}")

@@ -17,7 +17,7 @@ module tb_intra;
   localparam int RECON_BASE = COEF_BASE + 512;
   localparam int RECORD_BASE = RECON_BASE + 384;
   localparam int RECORD_MV_BASE = RECORD_BASE + 32;
-  localparam int FRAME_WORDS = 16;
+  localparam int FRAME_WORDS = 17;
   localparam int CHROMA_W = 88;
   localparam int CHROMA_H = 72;
   localparam int PLANE = CHROMA_W * CHROMA_H;
@@ -129,10 +129,12 @@ module tb_intra;
     cfg.profile           = frame_word(pic, 10) != 0 ? PROFILE_HIGH : PROFILE_BASELINE;
     cfg.transform_8x8     = frame_word(pic, 10) != 0;
     cfg.slot_cycles       = slot_cycle_t'(SLOT);
+    cfg.search_x          = 7'(frame_word(pic, 16));
     frame.idr             = frame_word(pic, 3) != 0;
     frame.num_refs_active = 2'(frame_word(pic, 9));
     frame.refresh.start   = mb_col_t'(frame_word(pic, 11));
     frame.refresh.stop    = mb_col_t'(frame_word(pic, 12));
+    frame.refresh.ref_end = {mb_col_t'(frame_word(pic, 14)), mb_col_t'(frame_word(pic, 13))};
     cfg.refresh_en        = frame_word(pic, 15) != 0;
     frame_start           = running && cyc_r == 0 && slot_frame_start(slot_r);
     s3.start              = running && cyc_r == 0;
@@ -265,10 +267,12 @@ module tb_intra;
   localparam int PARAM_ESCAPE = PARAM_MV_BASE + 32;
   localparam int PARAM_FALLBACK = PARAM_ESCAPE + 1;
   localparam int PARAM_EDGE = PARAM_FALLBACK + 1;
+  localparam int PARAM_HIDDEN_LEFT = PARAM_EDGE + 1;
 
   // Least count of matching Intra 8x8 macroblocks whose block 1 mode (1, 6 or 8) the
-  // column-edge rule decides
+  // column-edge rule decides, with the left neighbour available or hidden inter
   localparam int EDGE_RULE_MIN = 10;
+  localparam int HIDDEN_RULE_MIN = 10;
 
   always_comb begin
     coder_escape = '0;
@@ -440,6 +444,7 @@ module tb_intra;
   int repaired;
   int promoted;
   int edge_rule[9];
+  int hidden_rule[9];
   string kind_name[9] = '{
       "P_Skip",
       "P_L0_16x16",
@@ -652,7 +657,10 @@ module tb_intra;
 
     // Count the column-edge rule where the macroblock matched
     edge_mode = mb_word(index, PARAM_EDGE);
-    if (edge_mode >= 1 && edge_mode <= 9 && errors == 0) edge_rule[edge_mode-1]++;
+    if (edge_mode >= 1 && edge_mode <= 9 && errors == 0) begin
+      if (mb_word(index, PARAM_HIDDEN_LEFT) != 0) hidden_rule[edge_mode-1]++;
+      else edge_rule[edge_mode-1]++;
+    end
 
     checked++;
     if (kind >= 0 && kind < 9) kind_seen[kind]++;
@@ -683,6 +691,7 @@ module tb_intra;
       promoted     = 0;
       for (int k = 0; k < 9; k++) kind_seen[k] = 0;
       for (int k = 0; k < 9; k++) edge_rule[k] = 0;
+      for (int k = 0; k < 9; k++) hidden_rule[k] = 0;
       clear_slot();
     end else if (running) begin
       if (coef_all.valid) begin
@@ -792,6 +801,8 @@ module tb_intra;
              escaped);
     $display("tb_intra: column-edge rule of Intra 8x8 block 1 in modes 1, 6 and 8: %0d, %0d, %0d",
              edge_rule[1], edge_rule[6], edge_rule[8]);
+    $display("tb_intra: the same beside a hidden inter left neighbour: %0d, %0d, %0d",
+             hidden_rule[1], hidden_rule[6], hidden_rule[8]);
     if (checked != num_mbs)
       $display("TEST FAILED: only %0d of %0d macroblocks checked", checked, num_mbs);
     else if (failures != 0)
@@ -812,6 +823,12 @@ module tb_intra;
              || edge_rule[8] < EDGE_RULE_MIN)
       $display(
           "TEST FAILED: column-edge rule reached fewer than %0d times in a mode", EDGE_RULE_MIN
+      );
+    else if (hidden_rule[1] < HIDDEN_RULE_MIN || hidden_rule[6] < HIDDEN_RULE_MIN
+             || hidden_rule[8] < HIDDEN_RULE_MIN)
+      $display(
+          "TEST FAILED: column-edge rule beside a hidden left neighbour below %0d in a mode",
+          HIDDEN_RULE_MIN
       );
     else $display("TEST PASSED");
     $finish;
