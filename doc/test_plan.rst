@@ -528,6 +528,70 @@ targets must appear in the model trace. ``cabac_escape_default_ramp`` and
 latency check measures the latency that the escape allows at the largest
 legal watermark.
 
+``make test-slot_rc`` drives pv_slot_rc alone and checks the QP of every
+macroblock as it enters S3 and S1, every forced skip, the filler byte count of
+every picture and LAST_FRAME_BITS after every commit against the rate control
+of the model (``pv_rate.py``). Both count ports are driven in every profile, the
+bit count at cycle 777 of the S4 slot and the bins with the I_PCM flag at cycle
+686 of the S3 slot, so every run also checks that the port of the other profile
+is ignored. Under PROFILE 1 and 2 the model count of a macroblock comes from
+``macroblock_count`` in ``pv_cabac_syntax.py``. A P_Skip macroblock reports 2
+bins, and an I_PCM macroblock reports 3 bins in an IDR picture and 5 in a P
+picture. The size of a CABAC picture in the ring is drawn between 0.65 and 0.88
+bits per bin plus its headers and PCM samples, so the exact size that replaces
+the estimate two pictures later differs from it. Every run starts with
+``rc_restart`` once all pictures of the run before it are committed, and all
+counts come from fixed seeds. The vector script fails when a run no longer
+reaches the conditions listed for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 20 50
+
+   * - Run
+     - PROFILE
+     - Pictures
+     - Counts and conditions
+   * - ``cavlc``
+     - 0
+     - 26 of 11x9
+     - random bit counts, bins port idle. Forced skips, QP_MAX in IDR
+       pictures, filler and the floor of a later IDR picture are reached
+   * - ``cavlc_bins``
+     - 0
+     - 7 of 11x9
+     - random bit counts, with random bins and I_PCM flags on the bins port
+   * - ``main``, ``high``
+     - 1, 2
+     - 26 of 11x9 and of 12x10
+     - random bins over the plan of ``cavlc`` with 3% I_PCM, and random bit
+       counts on the other port. Every condition of ``cavlc`` is reached
+   * - ``main_fine``, ``high_fine``
+     - 1, 2
+     - 11 of 6x4
+     - directed, GAIN_SHIFT 0. Each count brings the level two macroblocks
+       later to within 14 bits of Mid, the last two bring the start level of
+       the next picture to within 11 bits, and the bins are drawn among those
+       with the same seven eighths. Four I_PCM macroblocks are each followed
+       by one-bin macroblocks that count 0. At least 8 start levels of each
+       run must lie within 11 bits of Mid
+   * - ``high_wide``
+     - 2
+     - 6 of 11x9
+     - bins up to 65,535, RC_TARGET 4,000,000, RC_CPB 16 times RC_TARGET,
+       a 1 MB ring for pictures of up to 500 KB
+   * - ``main_top``
+     - 1
+     - 5 of 11x9
+     - as ``high_wide`` with RC_CPB and RC_INIT at 2^32 - 1, so the level
+       within a picture exceeds 32 bits. Every P macroblock is forced to skip
+       and every IDR macroblock takes QP_MAX
+
+With GAIN_SHIFT 0 every level within 11 bits of Mid has its own QP, so in the
+``_fine`` runs the QP of macroblock 0 shows the start level exactly, and an
+error of one bit in a count, in the seven eighths or in the exact size changes
+a QP. In the last run the testbench made 33,037 checks over 118 pictures.
+
 Features
 --------
 
@@ -706,7 +770,8 @@ cover points of their own.
    * - Constant bit rate with a QP per macroblock, forced P_Skip and QP_MAX
        near overflow, filler near underflow
      - ``make test-slot_rc`` (QP, forced skips, filler and picture sizes
-       against the model with random bubbles and delayed commits), the
+       against the model under PROFILE 0, 1 and 2 with random bubbles and
+       delayed commits), the
        top-level ``cbr_``, ``cabac_cbr_`` and ``high_cbr_`` cases
      - ``c_cbr_high``, ``c_cbr_refresh``
 

@@ -6,11 +6,23 @@ import sys
 import types
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
+import pv_cabac  # noqa: E402
+import pv_cabac_syntax  # noqa: E402
 import pv_rate  # noqa: E402
 
 COLS, ROWS = 11, 9
 MACROBLOCKS = COLS * ROWS
 TARGET = 20000
+RING_BYTES = 65536
+CLIP32 = (1 << 32) - 1
+DELAYS = (50, 2000, 30000, 120000)
+
+# Bins of a macroblock without residual: P_Skip, and I_PCM in an I and in a P slice
+SKIP_BINS = 2
+PCM_BINS_I = 3
+PCM_BINS_P = 5
+BINS_MAX = 65535
+PCM_STREAM_BYTES = 388
 
 # Registers of the run, a buffer of 6 pictures started half full
 REGS = {'RC_CPB': 6 * TARGET, 'RC_TARGET': TARGET, 'RC_INIT': 3 * TARGET,
@@ -28,48 +40,239 @@ PLAN = [(True, 3.0), (False, 1.0), (False, 0.8), (False, 2.5), (False, 2.0), (Tr
         (False, 0.0), (False, 0.0), (False, 0.0), (False, 0.0), (False, 0.0), (False, 0.0),
         (True, 1.0), (False, 0.9)]
 
+# Short CAVLC run with bin counts on the unused port
+SHORT_PLAN = [(True, 3.0), (False, 2.5), (False, 2.5), (False, 0.0), (True, 1.0), (False, 0.5),
+              (False, 0.0)]
 
-def main():
-    out = sys.argv[1]
-    rng = random.Random(7)
-    rate = pv_rate.RateControl()
-    lines = ['R %d %d %d %d %d %d %d %d %d %d %d' % (
-        COLS, ROWS, REGS['RC_CPB'], REGS['RC_TARGET'], REGS['RC_INIT'], REGS['MB_TARGET'],
-        REGS['GAIN_SHIFT'], REGS['QP_I'], REGS['QP_P'], REGS['QP_MIN'], REGS['QP_MAX'])]
-    forced = qp_max = filler = 0
-    idr_qps = []
-    for index, (idr, scale) in enumerate(PLAN):
-        picture = types.SimpleNamespace(regs=REGS, idr=idr, rows=ROWS, cols=COLS)
+# Directed CABAC run on a small picture. GAIN_SHIFT 0 maps every level within 11 bits of Mid
+# to its own QP, so the QP of each macroblock shows its level and that of macroblock 0 shows
+# the start level exactly.
+FINE_COLS, FINE_ROWS = 6, 4
+FINE_TARGET = 4800
+FINE_REGS = {'RC_CPB': 10 * FINE_TARGET, 'RC_TARGET': FINE_TARGET,
+             'RC_INIT': 5 * FINE_TARGET + 5,
+             'MB_TARGET': 16 * FINE_TARGET // (FINE_COLS * FINE_ROWS), 'GAIN_SHIFT': 0,
+             'QP_I': 33, 'QP_P': 30, 'QP_MIN': 10, 'QP_MAX': 48}
+FINE_IDR = [True, False, False, False, False, True, False, False, False, False, False]
+FINE_PCM = {2: 3, 4: 5, 5: 0, 8: 1}
+
+# Directed CABAC runs with the largest bin counts, one in the middle of a large buffer and one
+# that starts at the top of a buffer of 2^32 - 1 bits, where the level within a picture exceeds
+# 32 bits
+WIDE_TARGET = 4000000
+WIDE_REGS = {'RC_CPB': 16 * WIDE_TARGET, 'RC_TARGET': WIDE_TARGET, 'RC_INIT': 8 * WIDE_TARGET,
+             'MB_TARGET': 16 * WIDE_TARGET // MACROBLOCKS, 'GAIN_SHIFT': 17,
+             'QP_I': 30, 'QP_P': 28, 'QP_MIN': 6, 'QP_MAX': 51}
+WIDE_PLAN = [(True, 1.2), (False, 1.0), (False, 1.3), (False, 0.6), (True, 1.0), (False, 1.1)]
+TOP_REGS = dict(WIDE_REGS, RC_CPB=CLIP32, RC_INIT=CLIP32, GAIN_SHIFT=20)
+TOP_PLAN = [(True, 1.0), (False, 1.0), (False, 1.0), (True, 1.2), (False, 1.0)]
+WIDE_RING_BYTES = 1 << 20
+
+
+def cabac_count(bins, pcm):
+    """M(m) of a Main or High profile macroblock from the model"""
+    tokens = [pv_cabac.Token(pv_cabac.TOK_PCM_ALIGN)] if pcm else []
+    return pv_cabac_syntax.macroblock_count(None, tokens, bins)
+
+
+def bins_for(rng, count):
+    """One of the bin counts whose seven eighths round down to count"""
+    low = -(-8 * count // 7)
+    high = (8 * count + 7) // 7
+    return rng.randint(max(1, low), max(1, high))
+
+
+class Vectors:
+    """Runs of pictures through the model and the lines of rc_vectors.txt"""
+
+    def __init__(self):
+        self.lines = []
+        self.pictures = 0
+        self.failures = []
+
+    def start_run(self, name, profile, cols, rows, regs, ring):
+        self.name = name
+        self.profile = profile
+        self.cols = cols
+        self.rows = rows
+        self.regs = regs
+        self.rate = pv_rate.RateControl()
+        self.lines.append('R %s %d %d %d %d %d %d %d %d %d %d %d %d %d' % (
+            name, profile, cols, rows, regs['RC_CPB'], regs['RC_TARGET'], regs['RC_INIT'],
+            regs['MB_TARGET'], regs['GAIN_SHIFT'], regs['QP_I'], regs['QP_P'], regs['QP_MIN'],
+            regs['QP_MAX'], ring))
+        self.stats = {'forced': 0, 'qp_max': 0, 'filler': 0, 'pcm': 0, 'clipped': 0,
+                      'shown': 0, 'idr_qps': []}
+
+    def picture(self, idr, choose):
+        """Code one picture, choose(picture, n) gives the bits, bins and pcm of macroblock n"""
+        rate = self.rate
+        picture = types.SimpleNamespace(regs=self.regs, idr=idr, rows=self.rows, cols=self.cols)
         rate.start_picture(picture)
-        mean = scale * TARGET / MACROBLOCKS
+        self.stats['shown'] += -12 < (rate.start - rate.mid) >> self.regs['GAIN_SHIFT'] < 12
         macroblocks = []
-        for n in range(MACROBLOCKS):
+        for n in range(self.rows * self.cols):
             qp, search_qp = rate.macroblock_qp(picture, n)
+            level = rate.level(n)
             skip = rate.forced_skip(picture, n)
-            count = 0 if skip else min(3200, int(rng.uniform(0.2, 1.8) * mean))
+            bits, bins, pcm, count = choose(picture, n, skip)
             rate.macroblock_coded(picture, n, count)
-            macroblocks.append((n, count, qp, search_qp, int(skip)))
-            forced += skip
-            qp_max += idr and qp == REGS['QP_MAX']
+            macroblocks.append((n, bits, bins, pcm, qp, search_qp, int(skip), level))
+            self.stats['forced'] += skip
+            self.stats['qp_max'] += idr and qp == self.regs['QP_MAX']
+            self.stats['pcm'] += pcm
+            offset = (level - rate.mid) >> self.regs['GAIN_SHIFT']
+            self.stats['clipped'] += offset > 12 or offset < -12
+        return picture, macroblocks
+
+    def end_picture(self, picture, macroblocks, stream_bytes, delay):
+        rate = self.rate
+        units = rate.end_picture(picture, b'\x00' * stream_bytes)
+        self.stats['filler'] += rate.filler > 0
+        if picture.idr:
+            self.stats['idr_qps'].append(picture.qp)
+        self.lines.append('P %d %d %d %d %d %d %d' % (self.pictures, int(picture.idr), picture.qp,
+                                                      stream_bytes, rate.filler, len(units),
+                                                      delay))
+        self.lines += ['M %d %d %d %d %d %d %d %d' % m for m in macroblocks]
+        self.pictures += 1
+
+    def end_run(self, needs):
+        stats = self.stats
+        idr_qps = stats['idr_qps']
+        floors = sum(1 for before, after in zip(idr_qps, idr_qps[1:]) if after == before - 1)
+        reached = {'forced': stats['forced'] > 0, 'qp_max': stats['qp_max'] > 0,
+                   'filler': stats['filler'] > 0, 'floor': floors > 0, 'pcm': stats['pcm'] > 0,
+                   'shown': stats['shown'] >= 8}
+        print('rc_vectors: run %s, PROFILE %d, %d forced skips, %d IDR macroblocks at QP_MAX, '
+              '%d pictures with filler, %d I_PCM, %d levels past the QP clip, %d start levels '
+              'within it, IDR picture QPs %s'
+              % (self.name, self.profile, stats['forced'], stats['qp_max'], stats['filler'],
+                 stats['pcm'], stats['clipped'], stats['shown'],
+                 ' '.join(str(qp) for qp in idr_qps)))
+        missing = [need for need in needs if not reached[need]]
+        if missing:
+            self.failures.append('%s misses %s' % (self.name, ', '.join(missing)))
+
+
+def cavlc_run(vectors, name, seed, plan, bins_port):
+    """PROFILE 0 counts, with random bin counts on the bins port when bins_port is set"""
+    rng = random.Random(seed)
+    other = random.Random(seed + 1000)
+    vectors.start_run(name, 0, COLS, ROWS, REGS, RING_BYTES)
+    for idr, scale in plan:
+        mean = scale * TARGET / MACROBLOCKS
+
+        def choose(picture, n, skip):
+            count = 0 if skip else min(3200, int(rng.uniform(0.2, 1.8) * mean))
+            if bins_port:
+                return count, other.randint(1, 4000), int(other.random() < 0.1), count
+            return count, -1, 0, count
+
+        picture, macroblocks = vectors.picture(idr, choose)
 
         # Size of the picture in the ring, a little above its counts for headers and start codes
         stream_bytes = (sum(m[1] for m in macroblocks) + 7) // 8 + 40 + 25 * idr
-        units = rate.end_picture(picture, b'\x00' * stream_bytes)
-        filler += rate.filler > 0
-        if idr:
-            idr_qps.append(picture.qp)
-        delay = rng.choice((50, 2000, 30000, 120000))
-        lines.append('P %d %d %d %d %d %d %d' % (index, int(idr), picture.qp, stream_bytes,
-                                                 rate.filler, len(units), delay))
-        lines += ["M %d %d %d %d %d" % m for m in macroblocks]
+        vectors.end_picture(picture, macroblocks, stream_bytes, rng.choice(DELAYS))
+    vectors.end_run(['forced', 'qp_max', 'filler', 'floor'] if not bins_port else ['forced'])
+
+
+def stream_size(rng, macroblocks, idr):
+    """Bytes of a CABAC picture at 0.65 to 0.88 bits per bin, with its headers and PCM samples"""
+    bins = sum(m[2] for m in macroblocks if not m[3])
+    pcm = sum(m[3] for m in macroblocks)
+    return int(bins * rng.uniform(0.65, 0.88)) // 8 + PCM_STREAM_BYTES * pcm + 40 + 25 * idr
+
+
+def cabac_run(vectors, name, profile, seed, cols, rows, regs, plan, ring, bins_range, needs):
+    """Random bin counts around the plan, some I_PCM, and CAVLC counts on the unused port"""
+    rng = random.Random(seed)
+    vectors.start_run(name, profile, cols, rows, regs, ring)
+    for idr, scale in plan:
+        mean_bins = scale * regs['RC_TARGET'] / (cols * rows) * 8 / 7
+
+        def choose(picture, n, skip):
+            bits = rng.randint(0, 3200)
+            if skip:
+                bins, pcm = SKIP_BINS, 0
+            elif scale > 0 and rng.random() < 0.03:
+                bins, pcm = PCM_BINS_I if idr else PCM_BINS_P, 1
+            elif bins_range and rng.random() < 0.05:
+                bins, pcm = rng.choice(bins_range), 0
+            else:
+                bins, pcm = min(BINS_MAX, max(1, int(rng.uniform(0.2, 1.8) * mean_bins))), 0
+            return bits, bins, pcm, cabac_count(bins, pcm)
+
+        picture, macroblocks = vectors.picture(idr, choose)
+        vectors.end_picture(picture, macroblocks, stream_size(rng, macroblocks, idr),
+                            rng.choice(DELAYS))
+    vectors.end_run(needs)
+
+
+def fine_run(vectors, name, profile, seed):
+    """Counts steered to keep every level within 14 bits of Mid, so that the QP shows it
+
+    Macroblock n sets the level of macroblock n+2, and the last two set the start level of the
+    next picture, which takes the exact size of the picture before the previous one. An I_PCM
+    macroblock throws the level far up, and the macroblocks after it count 0 from one bin each.
+    """
+    rng = random.Random(seed)
+    regs = FINE_REGS
+    total = FINE_COLS * FINE_ROWS
+    vectors.start_run(name, profile, FINE_COLS, FINE_ROWS, regs, RING_BYTES)
+    rate = vectors.rate
+    for k, idr in enumerate(FINE_IDR):
+        next_start = (regs['RC_CPB'] >> 1) + rng.randint(-11, 11)
+
+        def choose(picture, n, skip):
+            bits = rng.randint(0, 3200)
+            if FINE_PCM.get(k) == n:
+                bins, pcm = PCM_BINS_I if idr else PCM_BINS_P, 1
+                return bits, bins, pcm, cabac_count(bins, pcm)
+            spent = rate.sums[n]
+            if n <= total - 3:
+                plan = (rate.mb_target * (n + 1)) >> 4
+                count = rate.mid + rng.randint(-14, 14) - (rate.start + spent - plan)
+            else:
+                # Split what the picture still needs between the last two macroblocks
+                exact = rate.exact
+                if k >= 1:
+                    exact = pv_rate.clip32(exact + rate.sizes[k - 1] - rate.target)
+                count = next_start - exact + rate.target - spent
+                if n == total - 2:
+                    count = rng.randint(0, max(0, count))
+            bins = bins_for(rng, max(0, count))
+            return bits, bins, 0, cabac_count(bins, 0)
+
+        picture, macroblocks = vectors.picture(idr, choose)
+        vectors.end_picture(picture, macroblocks, stream_size(rng, macroblocks, idr),
+                            rng.choice(DELAYS))
+    vectors.end_run(['pcm', 'shown'])
+
+
+def main():
+    out = sys.argv[1]
+    vectors = Vectors()
+    cavlc_run(vectors, 'cavlc', 7, PLAN, False)
+    cavlc_run(vectors, 'cavlc_bins', 5, SHORT_PLAN, True)
+    cabac_run(vectors, 'main', 1, 11, COLS, ROWS, REGS, PLAN, RING_BYTES, (),
+              ['forced', 'qp_max', 'filler', 'floor', 'pcm'])
+    high_regs = dict(REGS, MB_TARGET=16 * TARGET // 120, GAIN_SHIFT=11, QP_I=31, QP_P=26)
+    cabac_run(vectors, 'high', 2, 13, 12, 10, high_regs, PLAN, RING_BYTES, (),
+              ['forced', 'qp_max', 'filler', 'floor', 'pcm'])
+    fine_run(vectors, 'main_fine', 1, 17)
+    fine_run(vectors, 'high_fine', 2, 19)
+    wide_bins = (BINS_MAX, BINS_MAX - 1, 40000, 57000)
+    cabac_run(vectors, 'high_wide', 2, 23, COLS, ROWS, WIDE_REGS, WIDE_PLAN, WIDE_RING_BYTES,
+              wide_bins, ['pcm'])
+    cabac_run(vectors, 'main_top', 1, 29, COLS, ROWS, TOP_REGS, TOP_PLAN, WIDE_RING_BYTES,
+              wide_bins, ['forced', 'qp_max'])
     with open(os.path.join(out, 'rc_vectors.txt'), 'w') as f:
-        f.write('\n'.join(lines) + '\n')
-    floors = sum(1 for before, after in zip(idr_qps, idr_qps[1:]) if after == before - 1)
-    print('rc_vectors: %d pictures, %d forced skips, %d IDR macroblocks at QP_MAX, %d pictures '
-          'with filler, IDR picture QPs %s' % (len(PLAN), forced, qp_max, filler,
-                                               ' '.join(str(qp) for qp in idr_qps)))
-    if not (forced and qp_max and filler and floors):
-        print('rc_vectors: the plan no longer reaches every guard')
+        f.write('\n'.join(vectors.lines) + '\n')
+    print('rc_vectors: %d pictures in %d runs' % (
+        vectors.pictures, sum(1 for line in vectors.lines if line.startswith('R'))))
+    if vectors.failures:
+        print('rc_vectors: the runs no longer reach every guard: %s' % '; '.join(vectors.failures))
         sys.exit(1)
 
 

@@ -3,13 +3,49 @@ module tb_slot_rc;
   import pv_pkg::*;
 
   localparam int SLOT = 800;
+  localparam int BINS_CYCLE = 686;
   localparam int COUNT_CYCLE = 777;
   localparam int DRAIN = 2;
-  localparam int MAX_PICS = 32;
+  localparam int MAX_RUNS = 16;
+  localparam int MAX_PICS = 160;
   localparam int MAX_MB = 128;
   localparam int MAX_ELEMS = 256;
-  localparam int RING_BYTES = 65536;
-  localparam longint WATCHDOG_CYCLES = 64'd60_000_000;
+  localparam longint WATCHDOG_CYCLES = 64'd120_000_000;
+
+  // Words of a run, a picture and a macroblock in the vector arrays
+  localparam int RUN_WORDS = 14;
+  localparam int RUN_PROFILE = 0;
+  localparam int RUN_COLS = 1;
+  localparam int RUN_ROWS = 2;
+  localparam int RUN_CPB = 3;
+  localparam int RUN_TARGET = 4;
+  localparam int RUN_INIT = 5;
+  localparam int RUN_MB_TARGET = 6;
+  localparam int RUN_SHIFT = 7;
+  localparam int RUN_QP_I = 8;
+  localparam int RUN_QP_P = 9;
+  localparam int RUN_QP_MIN = 10;
+  localparam int RUN_QP_MAX = 11;
+  localparam int RUN_RING = 12;
+  localparam int RUN_FIRST = 13;
+
+  localparam int PIC_WORDS = 8;
+  localparam int PIC_IDR = 0;
+  localparam int PIC_QP = 1;
+  localparam int PIC_STREAM = 2;
+  localparam int PIC_FILLER = 3;
+  localparam int PIC_UNITS = 4;
+  localparam int PIC_DELAY = 5;
+  localparam int PIC_RUN = 6;
+
+  localparam int MB_WORDS = 8;
+  localparam int MB_BITS = 0;
+  localparam int MB_BINS = 1;
+  localparam int MB_PCM = 2;
+  localparam int MB_QP = 3;
+  localparam int MB_SEARCH_QP = 4;
+  localparam int MB_FORCED = 5;
+  localparam int MB_LEVEL = 6;
 
   logic                     clk = 1'b0;
   logic                     rst_n = 1'b0;
@@ -28,6 +64,10 @@ module tb_slot_rc;
   logic                     bits_valid = 1'b0;
   logic      [        15:0] bits = '0;
   mb_idx_t                  bits_idx = '0;
+  logic                     bins_valid = 1'b0;
+  logic      [        15:0] bin_count = '0;
+  logic                     bins_pcm = 1'b0;
+  mb_idx_t                  bins_idx = '0;
   logic      [        31:0] ring_wrptr = '0;
   logic                     bs_frame_done = 1'b0;
   logic      [FILLER_W-1:0] filler_bytes;
@@ -39,22 +79,18 @@ module tb_slot_rc;
   int                       checks = 0;
 
   // Vectors from the reference model
+  longint                   runs_data            [        MAX_RUNS * RUN_WORDS];
+  string                    run_name             [                    MAX_RUNS];
+  longint                   pics                 [        MAX_PICS * PIC_WORDS];
+  longint                   mbs                  [MAX_PICS * MAX_MB * MB_WORDS];
+  int                       runs = 0;
+  int                       pictures = 0;
   int                       cols;
   int                       rows;
-  int                       pictures = 0;
-  int                       pic_idr              [MAX_PICS];
-  int                       pic_qp               [MAX_PICS];
-  int                       pic_stream           [MAX_PICS];
-  int                       pic_filler           [MAX_PICS];
-  int                       pic_units            [MAX_PICS];
-  int                       pic_delay            [MAX_PICS];
-  int                       mb_count             [MAX_PICS] [MAX_MB];
-  int                       mb_qp                [MAX_PICS] [MAX_MB];
-  int                       mb_search_qp         [MAX_PICS] [MAX_MB];
-  int                       mb_forced            [MAX_PICS] [MAX_MB];
+  int                       ring_bytes = 65536;
 
   // Commits in picture order
-  longint                   commit_due           [MAX_PICS];
+  longint                   commit_due           [                    MAX_PICS];
   int                       committed = 0;
   int                       ended = 0;
   int                       bubbles = 0;
@@ -78,10 +114,10 @@ module tb_slot_rc;
       .i_bits_valid     (bits_valid),
       .i_bits           (bits),
       .i_bits_idx       (bits_idx),
-      .i_bins_valid     (1'b0),
-      .i_bins           (16'd0),
-      .i_bins_pcm       (1'b0),
-      .i_bins_idx       ('0),
+      .i_bins_valid     (bins_valid),
+      .i_bins           (bin_count),
+      .i_bins_pcm       (bins_pcm),
+      .i_bins_idx       (bins_idx),
       .i_ring_wrptr     (ring_wrptr),
       .i_bs_frame_done  (bs_frame_done),
       .o_filler_bytes   (filler_bytes),
@@ -99,6 +135,46 @@ module tb_slot_rc;
     $finish;
   end
 
+  // Clamp every address before the read, because the settle pass before reset runs on random
+  // state and Verilator may read the array before it applies a guard around the read
+  function automatic longint run_word(int run, int offset);
+    logic in_range;
+    int   address;
+    in_range = run >= 0 && run < MAX_RUNS && offset >= 0 && offset < RUN_WORDS;
+    address  = in_range ? run * RUN_WORDS + offset : 0;
+    return in_range ? runs_data[address] : 0;
+  endfunction
+
+  function automatic longint pic_word(int pic, int offset);
+    logic in_range;
+    int   address;
+    in_range = pic >= 0 && pic < MAX_PICS && offset >= 0 && offset < PIC_WORDS;
+    address  = in_range ? pic * PIC_WORDS + offset : 0;
+    return in_range ? pics[address] : 0;
+  endfunction
+
+  function automatic longint mb_word(int pic, int mb, int offset);
+    logic in_range;
+    int   address;
+    in_range = pic >= 0 && pic < MAX_PICS && mb >= 0 && mb < MAX_MB && offset >= 0 &&
+        offset < MB_WORDS;
+    address = in_range ? (pic * MAX_MB + mb) * MB_WORDS + offset : 0;
+    return in_range ? mbs[address] : 0;
+  endfunction
+
+  function automatic longint due_at(int pic);
+    logic in_range;
+    int   address;
+    in_range = pic >= 0 && pic < MAX_PICS;
+    address  = in_range ? pic : 0;
+    return in_range ? commit_due[address] : 0;
+  endfunction
+
+  // Committed bytes of a picture, its slices and its filler units
+  function automatic int pic_bytes(int pic);
+    return int'(pic_word(pic, PIC_STREAM) + pic_word(pic, PIC_UNITS));
+  endfunction
+
   task automatic check(input logic condition, input string message);
     checks++;
     if (!condition) begin
@@ -107,22 +183,26 @@ module tb_slot_rc;
     end
   endtask
 
-  // Read the registers and pictures written by rc_vectors.py
+  task automatic fail_load(input string message);
+    $display("TEST FAILED: %s", message);
+    $finish;
+  endtask
+
+  // Read the runs, pictures and macroblocks written by rc_vectors.py
   task automatic load_vectors();
     string builddir;
     string tag;
+    string name;
     int fd;
     int fields;
-    int values[11];
+    longint values[14];
     int mb;
+    int total;
     if (!$value$plusargs("builddir=%s", builddir)) builddir = ".";
     fd = $fopen({builddir, "/rc_vectors.txt"}, "r");
-    if (fd == 0) begin
-      $display("TEST FAILED: cannot open %s/rc_vectors.txt", builddir);
-      $finish;
-    end
-    cfg   = '0;
-    frame = '0;
+    if (fd == 0) fail_load($sformatf("cannot open %s/rc_vectors.txt", builddir));
+    foreach (mbs[i]) mbs[i] = -1;
+    total = 0;
     while (!$feof(
         fd
     )) begin
@@ -131,7 +211,8 @@ module tb_slot_rc;
       if (tag == "R") begin
         fields = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %d %d %d",
+            "%s %d %d %d %d %d %d %d %d %d %d %d %d %d",
+            name,
             values[0],
             values[1],
             values[2],
@@ -142,30 +223,22 @@ module tb_slot_rc;
             values[7],
             values[8],
             values[9],
-            values[10]
+            values[10],
+            values[11],
+            values[12]
         );
-        cols = values[0];
-        rows = values[1];
-        if (cols <= 0 || rows <= 0 || cols * rows > MAX_MB) begin
-          $display("TEST FAILED: %0dx%0d macroblocks do not fit", cols, rows);
-          $finish;
-          return;
+        if (fields != 14) fail_load($sformatf("run line %0d has %0d fields", runs, fields));
+        if (runs >= MAX_RUNS) fail_load($sformatf("more than %0d runs", MAX_RUNS));
+        if (values[1] <= 0 || values[2] <= 0 || values[1] * values[2] > MAX_MB) begin
+          fail_load($sformatf("%0dx%0d macroblocks do not fit", values[1], values[2]));
         end
-        cfg.mb_cols = mb_col_t'(cols);
-        cfg.mb_rows = mb_row_t'(rows);
-        cfg.profile = PROFILE_BASELINE;
-        cfg.rc_cbr = 1'b1;
-        cfg.rc_cpb_bits = values[2];
-        cfg.rc_target_bits = values[3];
-        cfg.rc_init_bits = values[4];
-        cfg.rc_mb_target = RC_MB_TARGET_W'(values[5]);
-        cfg.rc_gain_shift = RC_SHIFT_W'(values[6]);
-        cfg.qp_i = qp_t'(values[7]);
-        cfg.qp_p = qp_t'(values[8]);
-        cfg.qp_min = qp_t'(values[9]);
-        cfg.qp_max = qp_t'(values[10]);
-        cfg.slot_cycles = slot_cycle_t'(SLOT);
-        cfg.ring_size = RING_BYTES;
+        if (runs > 0 && values[12] < run_word(runs - 1, RUN_RING)) begin
+          fail_load($sformatf("run %s has a smaller ring than the run before", name));
+        end
+        for (int i = 0; i < RUN_FIRST; i++) runs_data[runs*RUN_WORDS+i] = values[i];
+        runs_data[runs*RUN_WORDS+RUN_FIRST] = pictures;
+        run_name[runs] = name;
+        runs++;
       end else if (tag == "P") begin
         fields = $fscanf(
             fd,
@@ -178,47 +251,83 @@ module tb_slot_rc;
             values[5],
             values[6]
         );
-        if (pictures >= MAX_PICS) begin
-          $display("TEST FAILED: more than %0d pictures", MAX_PICS);
-          $finish;
-          return;
-        end
-        pic_idr[pictures] = values[1];
-        pic_qp[pictures] = values[2];
-        pic_stream[pictures] = values[3];
-        pic_filler[pictures] = values[4];
-        pic_units[pictures] = values[5];
-        pic_delay[pictures] = values[6];
+        if (fields != 7) fail_load($sformatf("picture line %0d has %0d fields", pictures, fields));
+        if (runs < 1) fail_load("picture before the first run");
+        if (pictures >= MAX_PICS) fail_load($sformatf("more than %0d pictures", MAX_PICS));
+        for (int i = 0; i < PIC_RUN; i++) pics[pictures*PIC_WORDS+i] = values[i+1];
+        pics[pictures*PIC_WORDS+PIC_RUN] = runs - 1;
         pictures++;
       end else if (tag == "M") begin
-        fields = $fscanf(fd, "%d %d %d %d %d", mb, values[0], values[1], values[2], values[3]);
+        fields = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d",
+            mb,
+            values[0],
+            values[1],
+            values[2],
+            values[3],
+            values[4],
+            values[5],
+            values[6]
+        );
+        if (fields != 8) fail_load($sformatf("macroblock line %0d has %0d fields", total, fields));
         if (pictures < 1 || mb < 0 || mb >= MAX_MB) begin
-          $display("TEST FAILED: macroblock %0d outside a picture", mb);
-          $finish;
-          return;
+          fail_load($sformatf("macroblock %0d outside a picture", mb));
         end
-        mb_count[pictures-1][mb] = values[0];
-        mb_qp[pictures-1][mb] = values[1];
-        mb_search_qp[pictures-1][mb] = values[2];
-        mb_forced[pictures-1][mb] = values[3];
+        for (int i = 0; i < MB_WORDS - 1; i++) begin
+          mbs[((pictures-1)*MAX_MB+mb)*MB_WORDS+i] = values[i];
+        end
+        total++;
       end else begin
-        $display("TEST FAILED: unknown vector line %s", tag);
-        $finish;
+        fail_load($sformatf("unknown vector line %s", tag));
       end
     end
     $fclose(fd);
-    $display("[%0d] loaded %0d pictures of %0dx%0d macroblocks", cycle, pictures, cols, rows);
+    $display("[%0d] loaded %0d runs, %0d pictures and %0d macroblocks", cycle, runs, pictures,
+             total);
+  endtask
+
+  // Set the registers of a run
+  task automatic apply_run(input int run);
+    cols = int'(run_word(run, RUN_COLS));
+    rows = int'(run_word(run, RUN_ROWS));
+    ring_bytes = int'(run_word(run, RUN_RING));
+    cfg = '0;
+    cfg.mb_cols = mb_col_t'(cols);
+    cfg.mb_rows = mb_row_t'(rows);
+    cfg.profile = profile_e'(run_word(run, RUN_PROFILE));
+    cfg.transform_8x8 = cfg.profile == PROFILE_HIGH;
+    if (cfg.profile != PROFILE_BASELINE) cfg.escape_watermark = 16'd5400;
+    cfg.rc_cbr = 1'b1;
+    cfg.rc_cpb_bits = 32'(run_word(run, RUN_CPB));
+    cfg.rc_target_bits = 32'(run_word(run, RUN_TARGET));
+    cfg.rc_init_bits = 32'(run_word(run, RUN_INIT));
+    cfg.rc_mb_target = RC_MB_TARGET_W'(run_word(run, RUN_MB_TARGET));
+    cfg.rc_gain_shift = RC_SHIFT_W'(run_word(run, RUN_SHIFT));
+    cfg.qp_i = qp_t'(run_word(run, RUN_QP_I));
+    cfg.qp_p = qp_t'(run_word(run, RUN_QP_P));
+    cfg.qp_min = qp_t'(run_word(run, RUN_QP_MIN));
+    cfg.qp_max = qp_t'(run_word(run, RUN_QP_MAX));
+    cfg.slot_cycles = slot_cycle_t'(SLOT);
+    cfg.ring_size = 32'(ring_bytes);
+    $display("[%0d] run %s, PROFILE %0d, %0dx%0d macroblocks, RC_CPB %0d, GAIN_SHIFT %0d", cycle,
+             run_name[(run>=0&&run<MAX_RUNS)?run : 0], cfg.profile, cols, rows, cfg.rc_cpb_bits,
+             cfg.rc_gain_shift);
   endtask
 
   // Commit each picture to the ring after its delay, in two pointer steps
   always @(posedge clk) begin
     bs_frame_done <= 1'b0;
-    if (committed < ended && cycle == commit_due[committed] - 20) begin
-      ring_wrptr <= (ring_wrptr + 32'(pic_stream[committed] / 2)) % RING_BYTES;
+    if (committed < ended && cycle == due_at(committed) - 20) begin
+      ring_wrptr <=
+          32'((longint'(ring_wrptr) + longint'(pic_word(committed, PIC_STREAM) / 2)) % ring_bytes);
     end
-    if (committed < ended && cycle == commit_due[committed]) begin
-      ring_wrptr <= (ring_wrptr + 32'(pic_stream[committed] - pic_stream[committed] / 2 +
-                                      pic_units[committed])) % RING_BYTES;
+    if (committed < ended && cycle == due_at(committed)) begin
+      ring_wrptr <= 32'((longint'(ring_wrptr) + longint'(pic_bytes(
+          committed
+      )) - pic_word(
+          committed, PIC_STREAM
+      ) / 2) % ring_bytes);
       bs_frame_done <= 1'b1;
       committed <= committed + 1;
     end
@@ -230,18 +339,20 @@ module tb_slot_rc;
   always @(posedge clk) begin
     if (bs_frame_done) begin
       @(negedge clk);
-      check(last_frame_bits == 32'(8 * (pic_stream[sizes_seen] + pic_units[sizes_seen])), $sformatf(
+      check(last_frame_bits == 32'(8 * pic_bytes(sizes_seen)), $sformatf(
             "picture %0d: LAST_FRAME_BITS %0d, expected %0d",
             sizes_seen,
             last_frame_bits,
-            8 * (pic_stream[sizes_seen] + pic_units[sizes_seen])
+            8 * pic_bytes(
+                sizes_seen
+            )
             ));
       sizes_seen++;
     end
   end
 
   // Run one picture through the positions of pv_slot, with random bubbles
-  task automatic run_picture(input int k);
+  task automatic run_picture(input int k, input logic restart);
     int elems[MAX_ELEMS];
     int count;
     int last_slot;
@@ -270,8 +381,8 @@ module tb_slot_rc;
 
     // Start the picture
     @(negedge clk);
-    frame.idr = pic_idr[k] != 0;
-    frame.rc_restart = k == 0;
+    frame.idr = pic_word(k, PIC_IDR) != 0;
+    frame.rc_restart = restart;
     frame_start = 1'b1;
     @(negedge clk);
     frame_start = 1'b0;
@@ -283,14 +394,29 @@ module tb_slot_rc;
         cand_valid = entrant >= 0 && entrant < count && elems[entrant] >= 0;
         cand_idx = cand_valid ? mb_idx_t'(elems[entrant]) : '0;
 
-        // Report the count of the S4 macroblock
+        // Report the bins of the S3 macroblock, after its final record
+        entrant = slot - 7;
+        bins_valid = 1'b0;
+        if (c == BINS_CYCLE && entrant >= 0 && entrant < count && elems[entrant] >= 0) begin
+          mb = elems[entrant];
+          if (mb_word(k, mb, MB_BINS) >= 0) begin
+            bins_valid = 1'b1;
+            bin_count  = 16'(mb_word(k, mb, MB_BINS));
+            bins_pcm   = mb_word(k, mb, MB_PCM) != 0;
+            bins_idx   = mb_idx_t'(mb);
+          end
+        end
+
+        // Report the bit count of the S4 macroblock
         entrant = slot - 8;
         bits_valid = 1'b0;
         if (c == COUNT_CYCLE && entrant >= 0 && entrant < count && elems[entrant] >= 0) begin
           mb = elems[entrant];
-          bits_valid = 1'b1;
-          bits = 16'(mb_count[k][mb]);
-          bits_idx = mb_idx_t'(mb);
+          if (mb_word(k, mb, MB_BITS) >= 0) begin
+            bits_valid = 1'b1;
+            bits = 16'(mb_word(k, mb, MB_BITS));
+            bits_idx = mb_idx_t'(mb);
+          end
         end
 
         // Check the boundary
@@ -308,29 +434,43 @@ module tb_slot_rc;
           entrant = slot + 1 - 7;
           if (issue) begin
             mb = elems[entrant];
-            check(int'(qp_s3) == mb_qp[k][mb], $sformatf(
-                  "picture %0d macroblock %0d: QP %0d, expected %0d", k, mb, qp_s3, mb_qp[k][mb]));
+            check(longint'(qp_s3) == mb_word(k, mb, MB_QP), $sformatf(
+                  "picture %0d macroblock %0d: QP %0d, expected %0d at level %0d",
+                  k,
+                  mb,
+                  qp_s3,
+                  mb_word(
+                      k, mb, MB_QP
+                  ),
+                  mb_word(
+                      k, mb, MB_LEVEL
+                  )
+                  ));
           end
           entrant = slot + 1 - 5;
           if (entrant >= 0 && entrant < count && elems[entrant] >= 0) begin
             mb = elems[entrant];
-            check(int'(qp_s1) == mb_search_qp[k][mb], $sformatf(
+            check(longint'(qp_s1) == mb_word(k, mb, MB_SEARCH_QP), $sformatf(
                   "picture %0d macroblock %0d: S1 QP %0d, expected %0d",
                   k,
                   mb,
                   qp_s1,
-                  mb_search_qp[k][mb]
+                  mb_word(
+                      k, mb, MB_SEARCH_QP
+                  )
                   ));
           end
           entrant = slot + 1 - 6;
           if (entrant >= 0 && entrant < count && elems[entrant] >= 0) begin
             mb = elems[entrant];
-            check(int'(force_skip) == mb_forced[k][mb], $sformatf(
+            check(longint'(force_skip) == mb_word(k, mb, MB_FORCED), $sformatf(
                   "picture %0d macroblock %0d: forced skip %0b, expected %0d",
                   k,
                   mb,
                   force_skip,
-                  mb_forced[k][mb]
+                  mb_word(
+                      k, mb, MB_FORCED
+                  )
                   ));
           end
         end
@@ -341,23 +481,39 @@ module tb_slot_rc;
     // End the picture and check its filler
     frame_end = 1'b1;
     #0.5;
-    check(int'(filler_bytes) == pic_filler[k], $sformatf(
-          "picture %0d: %0d filler bytes, expected %0d", k, filler_bytes, pic_filler[k]));
-    commit_due[k] = cycle + longint'(pic_delay[k]);
-    if (k > 0 && commit_due[k] < commit_due[k-1] + 40) commit_due[k] = commit_due[k-1] + 40;
+    check(longint'(filler_bytes) == pic_word(k, PIC_FILLER), $sformatf(
+          "picture %0d: %0d filler bytes, expected %0d", k, filler_bytes, pic_word(k, PIC_FILLER)));
+    commit_due[k] = cycle + pic_word(k, PIC_DELAY);
+    if (k > 0 && commit_due[k] < due_at(k - 1) + 40) commit_due[k] = due_at(k - 1) + 40;
     ended = k + 1;
     @(negedge clk);
     frame_end = 1'b0;
   endtask
 
   initial begin
+    int   run;
+    logic restart;
+
     $display("[%0d] tb_slot_rc starting", cycle);
     load_vectors();
+    apply_run(0);
+    frame = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
 
+    run = 0;
     for (int k = 0; k < pictures; k++) begin
+      // Start a new run once every picture of the run before it is committed
+      restart = k == 0;
+      if (k > 0 && pic_word(k, PIC_RUN) != run) begin
+        while (committed < k) @(negedge clk);
+        repeat (SLOT) @(negedge clk);
+        run = int'(pic_word(k, PIC_RUN));
+        apply_run(run);
+        restart = 1'b1;
+      end
+
       // Wait for the drain slots, then for the commit of the picture before the previous one
       repeat (DRAIN * SLOT) @(negedge clk);
       while (hold_start) begin
@@ -370,9 +526,9 @@ module tb_slot_rc;
         check(committed >= k - 1, $sformatf(
               "picture %0d starts before picture %0d is committed", k, k - 2));
       end
-      $display("[%0d] picture %0d, %s, picture QP %0d, %0d committed", cycle, k,
-               pic_idr[k] ? "IDR" : "P", pic_qp[k], committed);
-      run_picture(k);
+      $display("[%0d] picture %0d, %s, picture QP %0d, %0d committed", cycle, k, pic_word(
+               k, PIC_IDR) != 0 ? "IDR" : "P", pic_word(k, PIC_QP), committed);
+      run_picture(k, restart);
     end
 
     // Let every commit land
