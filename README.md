@@ -140,7 +140,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Item | Reason |
 |---|---|
 | QP_MIN target of `cbr_cut_176` | the case expects the model run to reach QP_MIN 24 in its 12 still pictures, but the lowest QP is 25, so the case is listed as failed. Its stream equals the model and its windows are inside 5% (-4.64%, the closest to the limit of the seven 32-frame cases inside it, together with -4.17% in `cbr_moving_176`). The margin left comes from the size of the first IDR picture, coded at the configured starting QP, against the IDR picture at frame 30 |
-| Rate control | pv_slot_rc is synthesized only as part of pv_slot, whose worst path (+492 ps) runs from `i_ring_wrptr` to the picture sizes of the rate control. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` drives PROFILE 0 only, so the CABAC count is checked at the top level alone |
+| Rate control | pv_slot_rc is synthesized only as part of pv_slot, whose worst path (+492 ps) runs from `i_ring_wrptr` to the picture sizes of the rate control. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` drives the count of every profile against the model (eight runs, with PROFILE 1 and 2 picture sizes at 0.65 to 0.88 bits per bin), but the bin count of a coded macroblock that feeds it is checked at the top level alone |
 | Bin count comparison | the top-level runner compares the bin count of every macroblock only in Main- and High-profile cases whose pictures are not cut, dropped or changed, so `cabac_err_src_late` and `cabac_err_src_slverr_row_wait` are not compared. The bin count of a coded macroblock, its mb_qp_delta bins included, is checked only at the top level, because the pv_intra testbench checks the bin count of I_PCM macroblocks alone |
 | Window of `cbr_refresh_moving_176` | the stream equals the model, but the model run's worst 30-picture window is -7.79% (frames 2 to 31), outside 5%. With intra refresh no IDR picture follows the first one, so every later window spends below RC_TARGET while the rate control refills the buffer that the first IDR picture emptied. The rate control of the algorithm specification has no rule that holds the first IDR picture of such a run near its share of the bits |
 | Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed. The same strip at QP 39 (`cabac_rate60_strip_1920x32_qp39`) reaches the target and passes with a worst row latency of 3,306 cycles |
@@ -154,7 +154,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Layout | `pv_slot`, `pv_ctl` and `pv_mem` have passing layouts, each laid out whole, and of the other units only two sub-modules have one (`pv_fme_satd` and `pv_xfm_mc`). pv_win, pv_ime, pv_fme, pv_intra, pv_xfm, pv_syn, pv_cabac and pv_dbf have not been laid out, so release 1.0 is not named. Only pv_syn (43,747 cells) is small enough to route whole on a machine of 23 GB, and no unit has a parameter that shrinks its logic, so the others need layouts of their sub-modules. The first try at one, `pv_intra_i4`, did not fit its 5,165 ports on the die edge at 40 % utilization and was stopped by the operating system in the detailed router at 12.3 GB at 18 % (`syn/README.rst`, Layout). Nearly every flop of a unit takes a hold buffer at the fast corner, because the 50 ps clock uncertainty applies to hold as well, so `syn/pnr_repair.tcl` raises the flow's repair limit to half the cell count by wrapping its repair procedure |
 | 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 621). With it, `pv_xfm_engine8` takes 162,781 cells and 18,218 flops at sign-off settings (`make synth UNIT=pv_xfm`, `syn/README.rst` Area), and the netlist holds one instance of `pv_xfm_blk8`; about 2,560 of the flops delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
 | Luma window routing | `pv_win_luma` takes most of the 194,860 cells of pv_win, because each of the 32 half-rows of a response selects one of 32 words of 128 bits. The rows of one request are consecutive, so a rotation by the top row with an edge fix-up would need a few multiplexer levels per bit instead (`syn/README.rst`, Area) |
-| Intra 8x8 with intra refresh | `make test-intra` reaches the column-edge rule of Intra 8x8 block 1 in 40 macroblocks (13 in mode 1, 15 in mode 6, 12 in mode 8) of six High P pictures that start a refresh sweep, and fails below 10 in a mode. Those pictures start the sweep at column 0, so the left neighbour at the edge is never a hidden inter macroblock. `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require the rule to be reached |
+| Intra 8x8 with intra refresh | `make test-intra` reaches the column-edge rule of Intra 8x8 block 1 in 59 macroblocks (18 in mode 1, 22 in mode 6, 19 in mode 8) beside an available left neighbour and in 45 (16, 15 and 14) beside a hidden inter left neighbour, and fails below 10 in a mode of either group. `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require the rule to be reached |
 | Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). The 8 chroma prediction rows that pv_intra still sends at cycles 566 to 573 are written to rows 16 to 23 of the local store. The pass reads those rows at cycles 626 and 630, but only a skip macroblock (`RES_NONE`) uses them, so the intra chroma rows never reach a result |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Row wait before an error | `cabac_err_src_slverr_row_wait` checks that a whole-slot wait happens in the frame before the failed burst. Its rows arrive 10,000 cycles apart, so each wait lasts about one slot and the read error comes while the last good macroblock is still in S1. No case has the last good macroblock leave S4 during the wait before the error arrives |
