@@ -1103,6 +1103,10 @@ def run_case(case, args, folder=None, phase=0):
         sim.append(f"+meet_list={os.path.join(work, 'meet.txt')}")
     if case.get("bad_desc"):
         sim.append("+bad_desc=1")
+    if case.get("slow_row"):
+        slow = case["slow_row"]
+        sim += [f"+slow_frame={slow['frame']}", f"+slow_row={slow['row']}",
+                f"+slow_gap={slow['gap']}"]
     if fault:
         sim += fault_plusargs(fault, values, stride, frame_bytes, pictures)
     sim += case.get("plusargs", [])
@@ -1246,6 +1250,13 @@ def run_case(case, args, folder=None, phase=0):
                                  count, fault["frame"], first_failed_mb(fault, mb_cols), reasons)
         missing = escape_cases.missing_row_wait(name, os.path.join(work, "timing.txt"),
                                                 fault["frame"], first_failed_mb(fault, mb_cols))
+        drained, summary = escape_cases.missing_drain(name, os.path.join(work, "timing.txt"), text,
+                                                      fault["frame"],
+                                                      first_failed_mb(fault, mb_cols),
+                                                      values["SLOT_CYCLES"])
+        if summary:
+            print(f"[{name}] {summary}", flush=True)
+        missing += drained
         if missing:
             reasons.append(f"run does not reach {', '.join(missing)}")
     return reasons, worst

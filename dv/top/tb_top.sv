@@ -161,6 +161,9 @@ module tb_top;
   longint unsigned ring_base = 64'h00F0_0000;
   longint unsigned ring_size = 64'h0001_0000;
   int unsigned row_gap = 0;
+  int unsigned slow_frame = 0;
+  int unsigned slow_row = 0;
+  int unsigned slow_gap = 0;
   longint unsigned max_cycles = 64'd50_000_000;
   longint unsigned reset_at = 0;
   int unsigned toggle_high = 0;
@@ -852,7 +855,9 @@ module tb_top;
             wait (released > frame || my_generation != generation);
             continue;
           end
-          repeat ((row_gap > 8) ? row_gap : 8) @(posedge clk);
+          // Hold back one row when asked
+          if (slow_gap != 0 && frame == slow_frame && row == slow_row) repeat (slow_gap) @(posedge clk);
+          else repeat ((row_gap > 8) ? row_gap : 8) @(posedge clk);
           if (my_generation == generation) begin
             row_toggle <= ~row_toggle;
             if (timing_fd != 0) $fwrite(timing_fd, "TOGGLE %0d %0d %0d\n", frame, row, cycle);
@@ -1023,6 +1028,9 @@ module tb_top;
     void'($value$plusargs("ring_base=%h", ring_base));
     void'($value$plusargs("ring_size=%h", ring_size));
     void'($value$plusargs("row_gap=%d", row_gap));
+    void'($value$plusargs("slow_frame=%d", slow_frame));
+    void'($value$plusargs("slow_row=%d", slow_row));
+    void'($value$plusargs("slow_gap=%d", slow_gap));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("toggle_high=%d", toggle_high));

@@ -2,6 +2,7 @@
 
 import json
 import os
+import re
 
 import numpy as np
 
@@ -65,6 +66,15 @@ TOP_CASES = [
      "regs": {"PROFILE": 1}, "row_gap": 10000,
      "fault": {"kind": "source", "frame": 1, "row": 7, "resp": 2},
      "causes": ["BUS_ERROR"], "info": {"client": 2, "kind": 1}},
+    # Row 7 of frame 1 comes 16,000 cycles after row 6, so macroblock 76 leaves S4 before its read
+    {"name": "shapes_2ref_qp24", "test": "cabac_err_src_slverr_long_wait", "frames": 3,
+     "regs": {"PROFILE": 1}, "row_gap": 10000, "slow_row": {"frame": 1, "row": 7, "gap": 16000},
+     "fault": {"kind": "source", "frame": 1, "row": 7, "resp": 2},
+     "causes": ["BUS_ERROR"], "info": {"client": 2, "kind": 1}},
+    {"name": "shapes_2ref_qp24", "test": "err_src_slverr_long_wait", "frames": 3,
+     "regs": {"PROFILE": 0}, "row_gap": 10000, "slow_row": {"frame": 1, "row": 7, "gap": 16000},
+     "fault": {"kind": "source", "frame": 1, "row": 7, "resp": 2},
+     "causes": ["BUS_ERROR"], "info": {"client": 2, "kind": 1}},
     {"name": "cabac_zero_words_noise", "frames": 3, "ring_size": 0x10000},
     {"name": "cabac_escape_default_ramp", "frames": 3, "ring_size": 0x10000},
 ]
@@ -82,10 +92,15 @@ TARGETS = {
     'cabac_rate60_strip_1920x32': ('rate_60',),
     'cabac_rate60_strip_1920x32_qp39': ('rate_60',),
     'cabac_err_src_slverr_row_wait': ('row_wait_before_error',),
+    'cabac_err_src_slverr_long_wait': ('row_wait_before_error', 'drained_before_error'),
+    'err_src_slverr_long_wait': ('row_wait_before_error', 'drained_before_error'),
     'cabac_zero_words_noise': ('zero_words',),
     'cabac_escape_default_ramp': ('escape_mid_slice', 'escape_p_picture'),
     'main_zero_words_noise': ('zero_words',),
 }
+
+# Targets that only the simulation's timing log can show
+TIMING_TARGETS = ('row_wait_before_error', 'drained_before_error')
 
 
 def trailing_zero_words(nal):
@@ -136,8 +151,8 @@ def gen_split_nals(data):
 
 
 def missing_targets(name, trace, stream, mb_count):
-    """Targets of a case that its model run does not reach; row waits are checked elsewhere"""
-    wanted = [target for target in TARGETS.get(name, ()) if target != 'row_wait_before_error']
+    """Targets of a case that its model run does not reach; timing targets are checked elsewhere"""
+    wanted = [target for target in TARGETS.get(name, ()) if target not in TIMING_TARGETS]
     if not wanted:
         return []
     features = reached(trace, stream, mb_count)
@@ -172,6 +187,48 @@ def missing_row_wait(name, timing_path, frame, stop_mb):
     first = min(cycle for cycle, mb in entries if begin <= cycle < end and mb == 0)
     bubbles = [cycle for cycle in slots if first < cycle <= last_good[0] and cycle not in entered]
     return [] if bubbles else ['row_wait_before_error']
+
+
+def missing_drain(name, timing_path, log_text, frame, stop_mb, slot_cycles):
+    """Whether the last good macroblock of the faulted frame was still in the pipeline when the
+    failed read was issued; returns the missing target and a line with the cycles
+    """
+    if 'drained_before_error' not in TARGETS.get(name, ()):
+        return [], None
+    starts = []
+    s4 = []
+    slots = []
+    commits = []
+    for line in open(timing_path).read().splitlines():
+        parts = line.split()
+        if parts[0] == 'FRAMESTART':
+            starts.append(int(parts[1]))
+        elif parts[0] == 'S4':
+            s4.append((int(parts[2]), int(parts[1])))
+        elif parts[0] == 'SLOT':
+            slots.append(int(parts[1]))
+        elif parts[0] == 'ROWDONE':
+            commits.append(int(parts[1]))
+    injected = re.search(r'mem: cycle (\d+) read error \d+ injected at', log_text)
+    if injected is None:
+        return ['drained_before_error (no read error injected)'], None
+    if frame >= len(starts):
+        return ['drained_before_error (frame %d never started)' % frame], None
+    begin = starts[frame]
+    end = starts[frame + 1] if frame + 1 < len(starts) else float('inf')
+    last_good = [cycle for cycle, mb in s4 if begin <= cycle < end and mb == stop_mb - 1]
+    if not last_good:
+        return ['drained_before_error (macroblock %d never entered S4)' % (stop_mb - 1)], None
+
+    # Require the last good macroblock to leave S4 by the cycle the failed read is issued
+    error = int(injected.group(1))
+    left = last_good[0] + slot_cycles
+    empty = [cycle for cycle in slots if left <= cycle < error]
+    commit = min((cycle for cycle in commits if cycle >= error), default=None)
+    summary = ('macroblock %d in S4 from %d to %d, read error injected at %d, '
+               '%d slots between, slice committed at %s'
+               % (stop_mb - 1, last_good[0], left, error, len(empty), commit))
+    return ([] if left <= error else ['drained_before_error']), summary
 
 
 def backlog_errors(trace, regs):
