@@ -151,7 +151,8 @@ Second review
      - close_slice in ``make test-slot``, and ``make test-top`` case
        ``cabac_err_src_slverr_row_wait``, which must take whole-slot row
        waits in frame 1 before the SLVERR in row 7 and close the CABAC slice
-       after macroblock 76
+       after macroblock 76, and ``cabac_err_src_slverr_long_wait``, in which
+       macroblock 76 has left S4 before that read fails
    * - Rolling intra refresh leaves decoder errors alive, because refreshed
        columns can predict from damaged ones
      - medium

@@ -13,8 +13,9 @@ spends exactly one slot in each stage and that each slice is committed within
 the row latency limit. With PROFILE 1 or 2 the final bins and coder cycles of every
 macroblock, as S3 reports them to the escape, must also equal those that the
 model's own coder counts. This comparison is skipped in runs with a cut or
-dropped picture, so ``cabac_err_src_late`` and
-``cabac_err_src_slverr_row_wait`` are not compared. The ``mode_`` cases,
+dropped picture, so ``cabac_err_src_late``,
+``cabac_err_src_slverr_row_wait`` and ``cabac_err_src_slverr_long_wait`` are
+not compared. The ``mode_`` cases,
 whose registers change, are compared against the sequence model's trace. In every Main and High case
 the runner also recomputes the coder cost, virtual backlog and escape decision
 of each macroblock from the model trace, and any disagreement fails the case.
@@ -202,10 +203,23 @@ Top-level cases
        between ISP rows and SLVERR on a source read in row 7 of frame 1. The
        run must take a whole-slot row wait after macroblock 0 of frame 1 and
        before its last good macroblock (76) enters S1. Whether macroblock 76
-       has left S4 before a wait and before the read error is not checked,
-       because the specification leaves that order to the row timing. In the
-       last ``make test-top`` run the wait came before macroblock 66, and the
-       read error came while macroblock 76 was in S1
+       has left S4 before a wait and before the read error is not checked
+       here, because the specification leaves that order to the row timing.
+       In the last ``make test-top`` run the wait came before macroblock 66,
+       and the read error came while macroblock 76 was in S1
+   * - ``cabac_err_src_slverr_long_wait``, ``err_src_slverr_long_wait``
+     - ``cabac_err_src_slverr_row_wait`` under the Main and the Baseline
+       profile, except that row 7 of frame 1 is toggled 16,000 cycles after
+       row 6. Macroblock 76 must leave S4 no later than the cycle in which the
+       memory model accepts the failed read, so the pipeline is empty and
+       only the end of the slice remains to be coded when the error comes.
+       The runner prints the S4 slot of macroblock 76, the cycle of the failed
+       read and the commit of the cut slice. In the last ``make test-top`` run
+       macroblock 76 left S4 at cycle 173,290, the read failed at 176,523 and
+       the slice was committed at 177,366 (177,376 under CAVLC). The wait
+       also lengthens the row latency of the cut slice (7,276 cycles against
+       the limit of 8,800), so a gap above about 17,500 cycles would fail the
+       latency check
    * - ``cbr_still_176``, ``cabac_cbr_still_176``
      - 176x144, 32 frames of one detailed still picture. The model must write
        filler and reach QP_MIN
@@ -785,7 +799,8 @@ checks its fix.
      - ``make test-slot`` (escapes at the largest watermark with late rows),
        ``make test-slot_rc`` (QP, forced skips and filler against the model
        with random bubbles and delayed commits), top-level
-       ``cabac_err_src_slverr_row_wait`` (whole-slot row waits with the
+       ``cabac_err_src_slverr_row_wait`` and
+       ``cabac_err_src_slverr_long_wait`` (whole-slot row waits with the
        escape on)
      - none
    * - Row latency varies with bus load because macroblock 0 waited for
@@ -798,7 +813,9 @@ checks its fix.
      - ``c_rec_overflow``
    * - A CABAC slice cannot be closed after a later read error
      - ``make test-slot`` (close_slice), top-level
-       ``cabac_err_src_slverr_row_wait``
+       ``cabac_err_src_slverr_row_wait`` and
+       ``cabac_err_src_slverr_long_wait`` (the last good macroblock has left
+       S4 before the read error)
      - ``c_close_slice``
    * - Rolling intra refresh leaves decoder errors alive
      - top-level ``refresh_pan_176``, ``cabac_refresh_pan_176`` and
