@@ -401,6 +401,12 @@ row's last macroblock), at rates up to 60 Mb/s scaled
 to the picture size, provided the ring has room and the bus is within its
 stated load.
 
+A slice cut by a read error ends at its last good macroblock, and the block
+learns which macroblock that is only when the error response arrives, which
+can be any number of row waits later. The limit of such a slice therefore
+counts from the later of two cycles: its last good macroblock entering the
+integer search, and the error response.
+
 Coder backlog
 -------------
 

@@ -410,7 +410,10 @@ on, and every frame that was not cut is compared with the model's
 reconstruction. Every macroblock of the other frames, and every one before the
 cut in the failed frame, must pass the four stages exactly one slot apart.
 Every committed slice, the cut one included, must meet the row latency limit,
-counted from the last macroblock it holds.
+counted from the last macroblock it holds. For the cut slice this is stricter
+than the interface specification, which counts from the error response when
+that comes later. The long-wait cases hold their row for 16,000 cycles, so the
+cut slice still meets the stricter limit (7,276 cycles against 8,800).
 
 The ``mode_`` cases change shadowed registers between pictures. Before each
 change the testbench holds the next descriptor until the frame before it has

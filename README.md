@@ -157,7 +157,6 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Intra 8x8 with intra refresh | `make test-intra` reaches the column-edge rule of Intra 8x8 block 1 in 59 macroblocks (18 in mode 1, 22 in mode 6, 19 in mode 8) beside an available left neighbour and in 45 (16, 15 and 14) beside a hidden inter left neighbour, and fails below 10 in a mode of either group. `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require the rule to be reached |
 | Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). The 8 chroma prediction rows that pv_intra still sends at cycles 566 to 573 are written to rows 16 to 23 of the local store. The pass reads those rows at cycles 626 and 630, but only a skip macroblock (`RES_NONE`) uses them, so the intra chroma rows never reach a result |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
-| Row wait before an error | `cabac_err_src_slverr_row_wait` checks that a whole-slot wait happens in the frame before the failed burst. Its rows arrive 10,000 cycles apart, so each wait lasts about one slot and the read error comes while the last good macroblock is still in S1. No case has the last good macroblock leave S4 during the wait before the error arrives |
 | CI time | the latest clean-clone `.ci/run`, of the present suite (82 top-level cases, 21 of them in the plain build, and 108 mutant rows), passed in 1,717 s on 8 cores, but its steps took 11,370 s of processor time (coverage 7,732 s, mutants 2,669 s, model-check 645 s, formal 222 s, elab 85 s, lint 17 s), against the aim of 10,000 s and half an hour. On two cores that is about 1 h 35 min, inside CI's limit of 120 minutes. Fourteen more cases in the plain build, a faster reference model and cheaper proofs of mutant rows 96 and 97 took 2,329 s off the run before (`dv/coverage/README.rst`, CI time) |
 | Interrupt clears at the top level | the `irq_meet_*` cases clear ROW_DONE, FRAME_DONE, RING_NEAR_FULL, BUS_ERROR, DEADLINE_MISS, CONFIG_ERROR and FRAME_ABANDONED in the cycle of one of their events, and every bit stays set. Each case runs twice, with its clears on even and then on odd cycles, and a cause needs an event in the cycle of a clear in one of the two runs. SLOT_OVERRUN needs a hardware fault and is checked in `make test-ctl` only. DEADLINE_MISS events are not counted on their own, because the reads queued behind a late read also miss their deadlines |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
