@@ -187,13 +187,15 @@ module pv_win_luma
   end
 
   // Stage B: one row per bank, two column slots by parity
-  logic                    luma_rd_en;
-  logic  [LUMA_ADDR_W-1:0] luma_rd_addr[ 2] [ROW_BANKS];
-  logic  [            3:0] lb_bank     [16];
-  logic  [            3:0] lb_bank_r   [16];
-  logic                    lb_valid_r;
-  logic                    lb_parity_r [ 2];
-  edge_e                   lb_edge_r   [ 2];
+  logic                   luma_rd_en;
+  logic [LUMA_ADDR_W-1:0] luma_rd_addr    [ 2] [ROW_BANKS];
+  logic [            2:0] lb_row_pick     [16];
+  logic [            2:0] lb_row_pick_r   [16];
+  logic [            3:0] lb_keep_r;
+  logic [            3:0] lb_move_r;
+  logic                   lb_valid_r;
+  logic [            1:0] lb_parity_pick_r[ 2];
+  logic [            2:0] lb_column_pick_r[ 2];
 
   assign luma_rd_en = la_valid_r;
 
@@ -213,10 +215,12 @@ module pv_win_luma
     end
     for (int i = 0; i < 16; i++) begin
       pos_t row;
+      logic above;
+      logic below;
       row = la_y_r + pos_t'(i);
-      if (row < la_top_r) row = la_top_r;
-      if (row > la_bottom_r) row = la_bottom_r;
-      lb_bank[i] = row[3:0];
+      above = row < la_top_r;
+      below = row > la_bottom_r;
+      lb_row_pick[i] = {below, above, !above && !below};
     end
   end
 
@@ -230,10 +234,14 @@ module pv_win_luma
 
   always_ff @(posedge i_clk) begin
     if (la_valid_r) begin
-      lb_bank_r <= lb_bank;
+      lb_keep_r <= ~la_y_r[3:0];
+      lb_move_r <= la_y_r[3:0];
+      lb_row_pick_r <= lb_row_pick;
       for (int h = 0; h < 2; h++) begin
-        lb_parity_r[h] <= la_slot_r[h][0];
-        lb_edge_r[h]   <= la_edge_r[h];
+        lb_parity_pick_r[h] <= {la_slot_r[h][0], !la_slot_r[h][0]};
+        lb_column_pick_r[h] <= {
+          la_edge_r[h] == EDGE_RIGHT, la_edge_r[h] == EDGE_LEFT, la_edge_r[h] == EDGE_NONE
+        };
       end
     end
   end
@@ -260,7 +268,54 @@ module pv_win_luma
     end
   end
 
-  // Stage C: route rows and replicate edge columns
+  // Stage C: pick the column parity of each half
+  // Every select below is a one-hot pick held in its own flop, and every step is an AND-OR of
+  // the picks. The flow maps a two-input multiplexer to two cells, but such an AND-OR to a
+  // single AO22 or AO222 cell.
+  line_t half_line[2][ROW_BANKS];
+  line_t rotated_line[2][16];
+  line_t row_line[2][16];
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      for (int b = 0; b < ROW_BANKS; b++) begin
+        half_line[h][b] = (luma_rd_data[0][b] & {AXI_DATA_W{lb_parity_pick_r[h][0]}}) |
+            (luma_rd_data[1][b] & {AXI_DATA_W{lb_parity_pick_r[h][1]}});
+      end
+    end
+  end
+
+  // Rotate the banks so that row i comes from bank y + i
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      line_t level  [16];
+      line_t shifted[16];
+      level = half_line[h];
+      for (int k = 0; k < 4; k++) begin
+        for (int i = 0; i < 16; i++) begin
+          shifted[i] = (level[i] & {AXI_DATA_W{lb_keep_r[k]}}) |
+              (level[(i+(1<<k))%16] & {AXI_DATA_W{lb_move_r[k]}});
+        end
+        level = shifted;
+      end
+      rotated_line[h] = level;
+    end
+  end
+
+  // Repeat the edge rows
+  // A row above the picture takes picture row 0 from bank 0, and a row below it takes the last
+  // row from bank 15, because the coded height is a whole number of macroblocks.
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      for (int i = 0; i < 16; i++) begin
+        row_line[h][i] = (rotated_line[h][i] & {AXI_DATA_W{lb_row_pick_r[i][0]}}) |
+            (half_line[h][0] & {AXI_DATA_W{lb_row_pick_r[i][1]}}) |
+            (half_line[h][ROW_BANKS-1] & {AXI_DATA_W{lb_row_pick_r[i][2]}});
+      end
+    end
+  end
+
+  // Replicate edge columns
   pv_lwin_rsp_t lwin_rsp_r;
 
   always_ff @(posedge i_clk) begin
@@ -271,19 +326,18 @@ module pv_win_luma
     end
   end
 
+  // Load the samples in every cycle
+  // The RAMs replay their last word and the stage B picks hold until the next read, so the
+  // register keeps the last response between reads as a load enable would, without its
+  // multiplexer.
   always_ff @(posedge i_clk) begin
-    if (lb_valid_r) begin
-      for (int i = 0; i < 16; i++) begin
-        for (int h = 0; h < 2; h++) begin
-          line_t line;
-          line = luma_rd_data[lb_parity_r[h]][lb_bank_r[i]];
-          for (int j = 0; j < 16; j++) begin
-            case (lb_edge_r[h])
-              EDGE_LEFT: lwin_rsp_r.pix[i][16*h+j] <= line[0+:PIX_W];
-              EDGE_RIGHT: lwin_rsp_r.pix[i][16*h+j] <= line[15*PIX_W+:PIX_W];
-              default: lwin_rsp_r.pix[i][16*h+j] <= line[PIX_W*j+:PIX_W];
-            endcase
-          end
+    for (int i = 0; i < 16; i++) begin
+      for (int h = 0; h < 2; h++) begin
+        for (int j = 0; j < 16; j++) begin
+          lwin_rsp_r.pix[i][16*h+j] <=
+              (row_line[h][i][PIX_W*j+:PIX_W] & {PIX_W{lb_column_pick_r[h][0]}}) |
+              (row_line[h][i][0+:PIX_W] & {PIX_W{lb_column_pick_r[h][1]}}) |
+              (row_line[h][i][15*PIX_W+:PIX_W] & {PIX_W{lb_column_pick_r[h][2]}});
         end
       end
     end
@@ -383,6 +437,45 @@ module pv_win_luma
   end
 
   assign o_dwin_rsp = dwin_rsp_r;
+
+`ifndef SYNTHESIS
+  // Select rows directly for the routing check
+  logic [                3:0] check_bank    [16];
+  logic [                3:0] check_bank_r  [16];
+  logic                       check_parity_r[ 2];
+  logic [2*16*AXI_DATA_W-1:0] routed_rows;
+  logic [2*16*AXI_DATA_W-1:0] direct_rows;
+
+  always_comb begin
+    for (int i = 0; i < 16; i++) begin
+      pos_t row;
+      row = la_y_r + pos_t'(i);
+      if (row < la_top_r) row = la_top_r;
+      if (row > la_bottom_r) row = la_bottom_r;
+      check_bank[i] = row[3:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (la_valid_r) begin
+      check_bank_r <= check_bank;
+      for (int h = 0; h < 2; h++) check_parity_r[h] <= la_slot_r[h][0];
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      for (int i = 0; i < 16; i++) begin
+        routed_rows[(16*h+i)*AXI_DATA_W+:AXI_DATA_W] = row_line[h][i];
+        direct_rows[(16*h+i)*AXI_DATA_W+:AXI_DATA_W] =
+            luma_rd_data[check_parity_r[h]][check_bank_r[i]];
+      end
+    end
+  end
+
+  // Rotated rows match the direct selection
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lb_valid_r |-> routed_rows == direct_rows);
+`endif
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
