@@ -11,6 +11,11 @@ read_slang {gate}/pv_pkg.sv {gate}/sim/fakeregfile_128x64.sv {gate}/sim/fakeregf
 prep -top pv_ctl
 memory_map
 
+# Prove each signal as one partition, because a partition for every bit of the 462-bit
+# configuration and the register file gives about 1,500 yosys runs
+[collect *]
+join *
+
 [strategy sat]
 use sat
 depth 5

@@ -10,6 +10,10 @@ prep -top pv_fme_satd
 read_slang {gate}/pv_pkg.sv {gate}/pv_fme_pkg.sv {gate}/pv_fme_satd.sv --top pv_fme_satd
 prep -top pv_fme_satd
 
+# Prove each signal as one partition instead of each bit
+[collect *]
+join *
+
 [strategy sat]
 use sat
 depth 5

@@ -10,6 +10,10 @@ prep -top pv_slot_escape
 read_slang {gate}/pv_pkg.sv {gate}/pv_slot_escape.sv --top pv_slot_escape
 prep -top pv_slot_escape
 
+# Prove each signal as one partition instead of each bit
+[collect *]
+join *
+
 [strategy sat]
 use sat
 depth 5
