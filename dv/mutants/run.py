@@ -292,12 +292,7 @@ def main():
 
     # Compile every generated file on its own, because with the files grouped one changed line
     # recompiles half of the model and misses the compiler cache
-    flags += ["--output-groups", "0"]
-
-    # Leave out the scoped DFG pass. It numbers its temporaries across the whole model, so a
-    # changed line renumbers them in the class header and every file of the model is compiled
-    # again.
-    flags += ["-fno-dfg-scoped", "--Mdir"]
+    flags += ["--output-groups", "0", "--Mdir"]
 
     # Read the table and the waivers
     rows = read_tsv(args.table, COLUMNS)
