@@ -122,8 +122,8 @@ memory formats, timing and error outcomes. The algorithm specification
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 99.0% of branches, and 107 of 110 cover points hit in the latest clean-clone run (`dv/coverage/README.rst`, Measured figures) | `make coverage` |
 | Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +135 ps (pv_xfm), +280 ps (pv_cabac), +492 ps (pv_slot), +536 ps (pv_ime), +587 ps (pv_fme), +696 ps (pv_win), +887 ps (pv_syn), +901 ps (pv_dbf), +1,058 ps (pv_mem), +1,010 ps (pv_intra), +1,173 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
-| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +135 ps and no negative slack on the joined netlist of 1,637,930 cells (178,741 flops, 427 register file macros, 325,021 um2), paths between units +682 ps; every one of the ten worst path groups lies in the quantizer multipliers and shifts of pv_xfm (`syn/README.rst`, Whole block) | `make synth` |
-| Gate-level reset check from X | every control output known after reset | every AXI valid and ready output, `o_apb_pready`, `o_apb_pslverr` and `o_irq` known at the end of reset and in 200 idle cycles, and the ID register read back, on the whole-block netlist of 1,637,930 cells in Icarus | `make gate` |
+| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +135 ps and no negative slack on the joined netlist of 1,535,526 cells (178,741 flops, 427 register file macros, 316,567 um2), paths between units +682 ps; every one of the ten worst path groups lies in the quantizer multipliers and shifts of pv_xfm (`syn/README.rst`, Whole block) | `make synth` |
+| Gate-level reset check from X | every control output known after reset | every AXI valid and ready output, `o_apb_pready`, `o_apb_pslverr` and `o_irq` known at the end of reset and in 200 idle cycles, and the ID register read back, in Icarus on the whole-block netlist of 1,637,930 cells from before the rotated row routing of pv_win_luma, and not repeated on the present one | `make gate` |
 | Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of pv_slot, pv_ctl, pv_mem, pv_cabac, pv_syn, pv_dbf, pv_intra, pv_win or pv_fme in place of its RTL, and with the first five together, with the stream and logs of the RTL run; not run with pv_ime, pv_xfm or the whole block (see known issues) | `make gate-top GATE_UNITS=...` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (152,931 bins in 152,931 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
