@@ -132,6 +132,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of pv_slot, pv_ctl, pv_mem, pv_cabac, pv_syn, pv_dbf, pv_intra, pv_win or pv_fme in place of its RTL, and with the first five together, with the stream and logs of the RTL run; not run with pv_ime, pv_xfm or the whole block (see known issues) | `make gate-top GATE_UNITS=...` |
 | Proofs of ordering, exclusive ownership, credits, routing, coder range and outstanding bits, and the absence of start code emulation | every job passes | 11 of 11 SymbiYosys jobs pass: the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr prove by k-induction, mem_route is bounded at 12 steps and token_fifo at 24 (`dv/formal/README.rst`) | `make formal` |
 | Mutants: one-line RTL faults against the test that should catch them | every row killed, proved equivalent or waived (two waivers at most) | 108 rows (deliberate test bugs, each applied to a copy of the RTL): 101 killed by their test, 5 proved equivalent with eqy (rows 4, 41, 66, 96 and 97) and 2 waived (rows 5 and 14) | `make mutants` |
+| CI run, `make ci` on 8 cores | half an hour and 10,000 s of processor time | 1,124 s of wall time and 7,536 s of processor time (coverage 5,333 s, mutants 1,579 s, model-check 421 s, formal 136 s, elab 56 s, lint 11 s) in the latest clean-clone run, with 84 top-level cases, 18 unit tests, 108 mutant rows and 11 proofs (`dv/coverage/README.rst`, CI time) | `.ci/run` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (152,931 bins in 152,931 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
@@ -163,6 +164,5 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Intra 8x8 with intra refresh | `make test-intra` reaches the column-edge rule of Intra 8x8 block 1 in 59 macroblocks (18 in mode 1, 22 in mode 6, 19 in mode 8) beside an available left neighbour and in 45 (16, 15 and 14) beside a hidden inter left neighbour, and fails below 10 in a mode of either group. `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require the rule to be reached |
 | Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). The 8 chroma prediction rows that pv_intra still sends at cycles 566 to 573 are written to rows 16 to 23 of the local store. The pass reads those rows at cycles 626 and 630, but only a skip macroblock (`RES_NONE`) uses them, so the intra chroma rows never reach a result |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
-| CI time | the latest clean-clone `.ci/run`, of the present suite (82 top-level cases, 21 of them in the plain build, and 108 mutant rows), passed in 1,717 s on 8 cores, but its steps took 11,370 s of processor time (coverage 7,732 s, mutants 2,669 s, model-check 645 s, formal 222 s, elab 85 s, lint 17 s), against the aim of 10,000 s and half an hour. On two cores that is about 1 h 35 min, inside CI's limit of 120 minutes. Fourteen more cases in the plain build, a faster reference model and cheaper proofs of mutant rows 96 and 97 took 2,329 s off the run before (`dv/coverage/README.rst`, CI time) |
 | Interrupt clears at the top level | the `irq_meet_*` cases clear ROW_DONE, FRAME_DONE, RING_NEAR_FULL, BUS_ERROR, DEADLINE_MISS, CONFIG_ERROR and FRAME_ABANDONED in the cycle of one of their events, and every bit stays set. Each case runs twice, with its clears on even and then on odd cycles, and a cause needs an event in the cycle of a clear in one of the two runs. SLOT_OVERRUN needs a hardware fault and is checked in `make test-ctl` only. DEADLINE_MISS events are not counted on their own, because the reads queued behind a late read also miss their deadlines |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
