@@ -159,21 +159,25 @@ def missing_targets(name, trace, stream, mb_count):
     return [target for target in wanted if target not in features]
 
 
+def timing_events(timing_path):
+    """Frame starts, slot starts and slice commits of a timing log by cycle, and the S1 and S4
+    entries as (cycle, macroblock)"""
+    events = {'FRAMESTART': [], 'SLOT': [], 'ROWDONE': [], 'S1': [], 'S4': []}
+    for line in open(timing_path).read().splitlines():
+        parts = line.split()
+        if parts[0] in ('FRAMESTART', 'SLOT', 'ROWDONE'):
+            events[parts[0]].append(int(parts[1]))
+        elif parts[0] in ('S1', 'S4'):
+            events[parts[0]].append((int(parts[2]), int(parts[1])))
+    return events
+
+
 def missing_row_wait(name, timing_path, frame, stop_mb):
     """Whether the faulted frame took no whole-slot wait before its first discarded macroblock"""
     if 'row_wait_before_error' not in TARGETS.get(name, ()):
         return []
-    starts = []
-    slots = []
-    entries = []
-    for line in open(timing_path).read().splitlines():
-        parts = line.split()
-        if parts[0] == 'FRAMESTART':
-            starts.append(int(parts[1]))
-        elif parts[0] == 'SLOT':
-            slots.append(int(parts[1]))
-        elif parts[0] == 'S1':
-            entries.append((int(parts[2]), int(parts[1])))
+    events = timing_events(timing_path)
+    starts, slots, entries = events['FRAMESTART'], events['SLOT'], events['S1']
     if frame >= len(starts):
         return ['row_wait_before_error (frame %d never started)' % frame]
     begin = starts[frame]
@@ -195,20 +199,9 @@ def missing_drain(name, timing_path, log_text, frame, stop_mb, slot_cycles):
     """
     if 'drained_before_error' not in TARGETS.get(name, ()):
         return [], None
-    starts = []
-    s4 = []
-    slots = []
-    commits = []
-    for line in open(timing_path).read().splitlines():
-        parts = line.split()
-        if parts[0] == 'FRAMESTART':
-            starts.append(int(parts[1]))
-        elif parts[0] == 'S4':
-            s4.append((int(parts[2]), int(parts[1])))
-        elif parts[0] == 'SLOT':
-            slots.append(int(parts[1]))
-        elif parts[0] == 'ROWDONE':
-            commits.append(int(parts[1]))
+    events = timing_events(timing_path)
+    starts, s4, slots, commits = (events['FRAMESTART'], events['S4'], events['SLOT'],
+                                  events['ROWDONE'])
     injected = re.search(r'mem: cycle (\d+) read error \d+ injected at', log_text)
     if injected is None:
         return ['drained_before_error (no read error injected)'], None
