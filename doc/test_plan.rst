@@ -910,8 +910,9 @@ that no top-level case reaches are checked by unit tests:
      - ``make test-ctl`` (configuration checks, unmapped addresses)
    * - ``c_slot_not_800``
      - ``make test-slot`` (1,000-cycle slots). The ``mode_`` cases, added
-       after that run, code 1,000-cycle slots at the top level and hit it in
-       a build with the cover points alone (see ``dv/coverage/README.rst``)
+       after that run, code 1,000-cycle slots at the top level, and the
+       latest clean-clone coverage run hits it (``dv/coverage/README.rst``,
+       Measured figures)
 
 The cover points ``c_cbr_high``, ``c_cbr_refresh`` and
 ``c_empty_p16x16_after_intra`` were added after that run and have not been
