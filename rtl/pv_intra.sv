@@ -44,6 +44,7 @@ module pv_intra
   localparam int unsigned I4_CHOOSE_CYCLE = I4_END_CYCLE;
   localparam int unsigned DECIDE_CYCLE = I4_CHOOSE_CYCLE + 1;
   localparam int unsigned PRED_GEN_CYCLE = INTRA_PRED_CYCLE - PRED_LATENCY;
+  localparam int unsigned LUMA_PRED_ROWS = 16;
   localparam int unsigned SAD_W = 16;
 
   typedef logic [15:0][PIX_W-1:0] row_t;
@@ -223,7 +224,7 @@ module pv_intra
   logic                        sad_issue_r;
   logic [            6:0]      sad_step_r;
   logic                        pred_gen_r;
-  logic [            4:0]      pred_gen_step_r;
+  logic [            3:0]      pred_gen_step_r;
   logic                        chroma_gen_r;
   logic [            2:0]      chroma_gen_row_r;
   logic [SRC_LATENCY-1:0]      src_pending_r;
@@ -241,12 +242,12 @@ module pv_intra
       sad_issue_r <= active_r && i_slot_cycle >= slot_cycle_t'(LUMA_SAD_CYCLE - 1)
           && i_slot_cycle < slot_cycle_t'(SAD_END_CYCLE - 1);
       pred_gen_r <= active_r && i_slot_cycle >= slot_cycle_t'(PRED_GEN_CYCLE - 1)
-          && i_slot_cycle < slot_cycle_t'(PRED_GEN_CYCLE - 1 + S3_ROWS);
+          && i_slot_cycle < slot_cycle_t'(PRED_GEN_CYCLE - 1 + LUMA_PRED_ROWS);
       chroma_gen_r <= active_r && i_slot_cycle >= slot_cycle_t'(CHROMA_GEN_CYCLE - 1)
           && i_slot_cycle < slot_cycle_t'(CHROMA_GEN_CYCLE - 1 + 8);
     end
     sad_step_r       <= 7'(i_slot_cycle - slot_cycle_t'(LUMA_SAD_CYCLE - 1));
-    pred_gen_step_r  <= 5'(i_slot_cycle - slot_cycle_t'(PRED_GEN_CYCLE - 1));
+    pred_gen_step_r  <= 4'(i_slot_cycle - slot_cycle_t'(PRED_GEN_CYCLE - 1));
     chroma_gen_row_r <= 3'(i_slot_cycle - slot_cycle_t'(CHROMA_GEN_CYCLE - 1));
   end
 
@@ -278,9 +279,9 @@ module pv_intra
   // Share the generator between the walk and the chosen modes
   always_comb begin
     if (pred_gen_r) begin
-      gen_chroma = pred_gen_step_r >= 5'd16;
-      gen_mode   = gen_chroma ? chroma_mode_r : luma_mode_r;
-      gen_row    = gen_chroma ? {1'b0, pred_gen_step_r[2:0]} : pred_gen_step_r[3:0];
+      gen_chroma = 1'b0;
+      gen_mode   = luma_mode_r;
+      gen_row    = pred_gen_step_r;
     end else if (chroma_gen_r) begin
       gen_chroma = 1'b1;
       gen_mode   = chroma_mode_r;
@@ -565,7 +566,7 @@ module pv_intra
       // Intra chroma rows of the loop go to rows 24 to 31
       pred_stage_r <= pred_gen_r && intra_r || chroma_gen_r;
       pred_stage_row_r <= '0;
-      if (pred_gen_r && intra_r) pred_stage_row_r <= pred_gen_step_r;
+      if (pred_gen_r && intra_r) pred_stage_row_r <= {1'b0, pred_gen_step_r};
       else if (chroma_gen_r) pred_stage_row_r <= 5'(CHROMA_INTRA_ROW) + 5'(chroma_gen_row_r);
 
       // Code the chroma of both alternatives in the loop
@@ -700,6 +701,14 @@ module pv_intra
   a_i8_recon_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s3_rsp.loop8_valid |-> i_slot_cycle < slot_cycle_t'(I8_END_CYCLE));
+
+  // Only the 16 luma rows go to the pass, row n at cycle 550 + n, because the
+  // pass takes the intra chroma from the stores of the loop
+  a_pred_rows_luma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s3_req.pred_valid && i_slot_cycle >= slot_cycle_t'(INTRA_PRED_CYCLE)
+        |-> o_s3_req.pred_row < 5'(LUMA_PRED_ROWS)
+        && i_slot_cycle == slot_cycle_t'(INTRA_PRED_CYCLE) + slot_cycle_t'(o_s3_req.pred_row));
 
   // pv_intra_bins counts the levels of a pass that starts at this cycle
   a_code_cycle :
