@@ -413,6 +413,8 @@ module tb_intra;
   int stray_writes;
   int chroma_pred_rows;
   int chroma_pred_stray;
+  int luma_pred_rows;
+  int luma_pred_stray;
 
   function automatic void clear_slot();
     for (int e = 0; e < 32; e++) got_coef_seen[e] = 1'b0;
@@ -428,6 +430,8 @@ module tb_intra;
     xfm_done_count    = 0;
     chroma_pred_rows  = 0;
     chroma_pred_stray = 0;
+    luma_pred_rows    = 0;
+    luma_pred_stray   = 0;
   endfunction
 
   // Coder cost and final bins of the slot
@@ -579,6 +583,17 @@ module tb_intra;
              chroma_pred_stray
              ));
 
+    // Luma prediction rows of the pass, row k at cycle 550 + k, none for an inter
+    // macroblock and none to rows 16 to 23
+    if (luma_pred_stray != 0 || kind < int'(MB_I4) && luma_pred_rows != 0
+        || kind >= int'(MB_I4) && kind <= int'(MB_I16) && luma_pred_rows != 16
+        || kind == int'(MB_PCM) && luma_pred_rows != 0 && luma_pred_rows != 16)
+      report(index, errors, $sformatf(
+             "%0d luma prediction rows in their cycles and %0d other rows below 24",
+             luma_pred_rows,
+             luma_pred_stray
+             ));
+
     // Coefficient entries
     for (int e = 0; e < 32; e++) begin
       if (!got_coef_seen[e])
@@ -725,6 +740,13 @@ module tb_intra;
         if (cyc_r == int'(CHROMA_GEN_CYCLE) + 2 + int'(s3_req.pred_row) - int'(CHROMA_INTRA_ROW))
           chroma_pred_rows++;
         else chroma_pred_stray++;
+      end
+
+      // Count the luma prediction rows written in their own cycles, 550 to 565
+      if (s3_req.pred_valid && s3_req.pred_row < 5'(CHROMA_INTRA_ROW)) begin
+        if (s3_req.pred_row < 5'd16 && cyc_r == int'(INTRA_PRED_CYCLE) + int'(s3_req.pred_row))
+          luma_pred_rows++;
+        else luma_pred_stray++;
       end
       if (s3_mb < 0 && (coef_all.valid || recon_all.valid || rec.valid || intra_done || xfm_done
           || coder_cost.valid || coder_final.valid)) begin

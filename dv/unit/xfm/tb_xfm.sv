@@ -153,7 +153,8 @@ module tb_xfm;
         s3_req.chroma_valid = 1'b1;
         s3_req.chroma_intra = cyc_r == CHROMA_INTRA_REQUEST;
       end
-      if (cyc_r >= PRED_CYCLE && cyc_r < PRED_CYCLE + 24 && (mode == RES_INTRA16 || mode == RES_INTRA4))
+      // Luma prediction rows of an intra pass, as pv_intra sends them
+      if (cyc_r >= PRED_CYCLE && cyc_r < PRED_CYCLE + 16 && (mode == RES_INTRA16 || mode == RES_INTRA4))
       begin
         s3_req.pred_valid = 1'b1;
         s3_req.pred_row   = 5'(cyc_r - PRED_CYCLE);
