@@ -620,13 +620,11 @@ two-cycle latency is the same in every configuration.
    * - 542, 543
      - Intra 4x4 against Intra16x16 (and Intra 8x8 against both), then intra
        against the S2 inter cost
-   * - 550 to 573
-     - intra macroblock only: prediction rows to pv_xfm, 16 luma rows
-       (Intra16x16 rows from the generator, or the kept Intra 4x4 or Intra
-       8x8 prediction) and then the 8 intra chroma rows, which go to rows 16
-       to 23. The pass reads those rows at 626 and 630 but uses them only
-       for a skip macroblock (``RES_NONE``), so the intra chroma rows reach
-       no result
+   * - 550 to 565
+     - intra macroblock only: the 16 luma prediction rows to rows 0 to 15 of
+       the pv_xfm prediction store (Intra16x16 rows from the generator, or
+       the kept Intra 4x4 or Intra 8x8 prediction). No chroma row is sent,
+       because the pass takes the intra chroma from the stores of the loop
    * - 580 to 672
      - pv_xfm codes the luma and takes the chroma of the chosen alternative
        from its stores (93 cycles), summary at cycle 673
@@ -720,11 +718,12 @@ The units assert the schedule. pv_intra checks that the Intra 4x4 loop ends at
 cycle 542, that no reconstruction beat of the Intra 8x8 loop comes after cycle
 545, that the code request leaves at cycle 580 and that the record comes
 before ``STAGE_DONE_CYCLE``. It also checks that the chroma requests come in
-every macroblock exactly at cycles 154 and 235, the intra one at 235, and that
-the intra chroma rows find the generator free. pv_xfm checks that the code
-request comes no later than cycle 582 and that no level reaches the
-coefficient buffer after cycle 621, the last cycle in which the bin counter
-takes levels. The unit testbench checks that the record and both done pulses
+every macroblock exactly at cycles 154 and 235, the intra one at 235, that
+the intra chroma rows find the generator free, and that from cycle 550 it
+sends only luma prediction rows, row ``n`` at cycle ``550 + n``. pv_xfm
+checks that the code request comes no later than cycle 582 and that no level
+reaches the coefficient buffer after cycle 621, the last cycle in which the
+bin counter takes levels. The unit testbench checks that the record and both done pulses
 come once per macroblock, inside the slot (``make test-intra``).
 
 Chroma in the loop
@@ -805,8 +804,7 @@ instead. The store is written and read at these cycles:
        transform
    * - 16 to 23
      - compensated chroma from pv_xfm_mc at 20, 21, 32, 33, 44, 45, 56 and
-       57, when compensation runs. Intra chroma prediction from pv_intra at
-       566 to 573, intra macroblock only
+       57, when compensation runs
      - by the inter request at 155 and 159 (forward) and 172 and 176
        (inverse), and by the pass at 626 and 630, where only ``RES_NONE``
        uses them
@@ -821,9 +819,10 @@ The chroma source rows 16 to 23 land in the source store at cycles 19 to
 The reads of a chroma request never meet a write of their rows. The inter
 reads come after the last compensated row at cycle 57, and pv_xfm asserts
 that compensation has finished when the inter request comes. The intra reads
-come after the last intra chroma row at cycle 217. The pass writes rows 0 to
-23 from cycle 550, after the last chroma read at cycle 257, and the next
-slot writes rows 16 to 23 from cycle 20 and rows 24 to 31 from cycle 210.
+come after the last intra chroma row at cycle 217. pv_intra writes rows 0 to
+15 for the pass from cycle 550, after the last chroma read at cycle 257, and
+the next slot writes rows 16 to 23 from cycle 20 and rows 24 to 31 from cycle
+210. Rows 16 to 23 are written by compensation alone.
 pv_xfm asserts that compensation and pv_intra never write the store in the
 same cycle. Note that the store returns the old row when a row is read in
 the cycle in which it is written, so a read must come at least one cycle
