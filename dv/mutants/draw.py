@@ -610,6 +610,8 @@ def main():
     parser.add_argument("--rows", type=int, default=10, help="rows appended with --files, half control")
     parser.add_argument("--per-file", type=int, metavar="N",
                         help="with --files, draw N rows from every named file instead of --rows in all")
+    parser.add_argument("--lines", type=int, nargs="+", metavar="LINE",
+                        help="with one file in --files, draw only from these line numbers")
     args = parser.parse_args()
     removed_path = args.table.with_name(REMOVED.name)
 
@@ -641,6 +643,13 @@ def main():
         if unknown:
             sys.exit(f"draw: no candidate lines in {', '.join(sorted(unknown))}")
         found = [c for c in found if c["file"] in wanted_files]
+    if args.lines:
+        if len(wanted_files) != 1:
+            sys.exit("draw: --lines needs exactly one file in --files")
+        missing = sorted(set(args.lines) - {c["line"] for c in found})
+        if missing:
+            sys.exit(f"draw: no candidate on line(s) {', '.join(map(str, missing))}")
+        found = [c for c in found if c["line"] in set(args.lines)]
     for unit in sorted(UNIT_TESTS):
         own = [c for c in found if c["unit"] == unit]
         control = sum(1 for c in own if c["class"] == "control")
