@@ -744,10 +744,12 @@ cover points of their own.
        reconstructed by the engines of pv_xfm, the chroma of both
        alternatives coded in the loop, also in IDR pictures and macroblocks
        without an inter candidate, the assertions that no engine has two
-       clients in one cycle), ``make test-xfm`` (chroma requests before the
-       code request, the chosen alternative's levels and rows against the
-       model, the other alternative coded from rows left by the case
-       before), top-level ``i4_tiles_qp30``, ``cabac_i4_tiles_slices`` and
+       clients in one cycle, the 16 luma prediction rows of an intra pass in
+       their cycles and no other row below 24), ``make test-xfm`` (chroma
+       requests before the code request, the chosen alternative's levels and
+       rows against the model, the other alternative coded from rows left by
+       the case before, intra passes with the luma prediction rows alone),
+       top-level ``i4_tiles_qp30``, ``cabac_i4_tiles_slices`` and
        ``high_i8_stripes_qp40``
      - none yet
    * - Main profile with CABAC, the coder at one bin per cycle, the banked
