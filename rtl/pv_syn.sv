@@ -227,6 +227,11 @@ module pv_syn
       mode = luma_modes[(b8/2)*8+(b8%2)*2];
       avail_a = (b8 % 2 != 0) || avail_left;
       avail_b = (b8 / 2 != 0) || avail_up;
+
+      // Take an inter neighbour as unavailable under constrained intra prediction
+      if (i_cfg.refresh_en && b8 % 2 == 0 && !left.intra) avail_a = 1'b0;
+      if (i_cfg.refresh_en && b8 / 2 == 0 && !up.intra) avail_b = 1'b0;
+
       if (b8 % 2 != 0) mode_a = luma_modes[(b8/2)*8];
       else mode_a = left_i4 ? left_modes[(b8/2)*2] : 4'd2;
       if (b8 / 2 != 0) mode_b = luma_modes[(b8%2)*2];
