@@ -229,20 +229,81 @@ def predict_i8_modes(picture, rec, col, row):
     """predIntra8x8PredMode of every 8x8 block from the neighbours already in the picture"""
     if rec["kind"] != "I8":
         return
+    import pv_high
     import pv_intra8
 
-    left = picture.record(col - 1, row, row)
-    up = picture.upper_records(col, row)[0]
+    _, left, up = pv_high.neighbour_records(picture, col, row)
     rec["i8_predicted"] = [pv_intra8.predicted_modes(b8, rec["i8_modes"], left, up)
                            for b8 in range(4)]
 
 
-def i8_allowed(b8, has_left, has_up, has_up_right):
+def inter_class(mb):
+    """Name of an inter neighbour as the Intra NxN patterns count it"""
+    if mb["kind"] == "P_16X16" and mb["cbp"] == 0:
+        return "P_L0_16x16 with cbp 0"
+    return "P_Skip" if mb["kind"] == "P_SKIP" else "other inter"
+
+
+def coded_modes(rec, left, up):
+    """(prev_intra_pred_mode_flag, rem_intra_pred_mode) of every block, from the neighbour
+    records that mode prediction sees"""
+    import pv_intra8
+
+    if rec["kind"] == "I8":
+        return [pv_intra8.mode_syntax(mode,
+                                      pv_intra8.predicted_modes(b8, rec["i8_modes"], left, up))
+                for b8, mode in enumerate(rec["i8_modes"])]
+
+    def modes(neighbour):
+        if neighbour is None:
+            return None
+        return list(neighbour["i4_modes"]) if neighbour["kind"] in ("I4", "I8") else -1
+
+    return [pv_intra.i4_mode_syntax(rec["i4_modes"][raster], pv_intra.i4_predicted_mode(
+        *pv_intra.i4_neighbour_modes(raster, rec["i4_modes"], modes(left), modes(up))))
+            for raster in range(16)]
+
+
+def note_nxn_neighbours(patterns, mbs, cfg, constrained):
+    """Count the Intra NxN macroblocks of a P picture beside an inter macroblock, and those
+    whose coded modes change when that neighbour follows the other value of
+    constrained_intra_pred_flag"""
+    for mb in mbs:
+        if mb["kind"] not in ("I4", "I8"):
+            continue
+        col, row = mb["col"], mb["row"]
+        left = mbs[row * cfg["cols"] + col - 1] if col > 0 else None
+        up = mbs[(row - 1) * cfg["cols"] + col] if row % cfg["slice_rows"] != 0 else None
+
+        # Hide an inter neighbour as the flag asks
+        def seen(neighbour, hidden):
+            if neighbour is None or (hidden and neighbour["kind"] not in INTRA):
+                return None
+            return model_record(neighbour)
+
+        rec = model_record(mb)
+        coded = coded_modes(rec, seen(left, constrained), seen(up, constrained))
+        for side, neighbour in (("left", left), ("upper", up)):
+            if neighbour is None or neighbour["kind"] in INTRA:
+                continue
+            name = (f"{mb['kind']} beside {inter_class(neighbour)} on the {side}, "
+                    f"constrained_intra_pred_flag {int(constrained)}")
+            patterns[name] = patterns.get(name, 0) + 1
+            flipped = (seen(left, constrained != (side == "left")),
+                       seen(up, constrained != (side == "upper")))
+            if coded_modes(rec, *flipped) != coded:
+                name += ", modes depend on the flag"
+                patterns[name] = patterns.get(name, 0) + 1
+
+
+def i8_allowed(b8, has_left, has_up, has_up_right, has_corner=None):
     """Intra 8x8 modes whose samples are available"""
     import pv_intra8
 
+    if has_corner is None:
+        has_corner = has_left and has_up
     top, _, left, corner = pv_intra8.i8_availability(b8, has_left, has_up, has_up_right,
-                                                     has_left and has_up)
+                                                     has_corner)
     return [2] + [0, 3, 7] * top + [1, 8] * left + [4, 5, 6] * (top and left and corner)
 
 
@@ -627,6 +688,16 @@ KINDS_HIGH = ["P_SKIP", "P_16X16", "P_16X8", "P_8X16", "P_8X8", "P_8X8_8X8", "P_
 # Kinds of the mb_qp_delta sweep, IDR then P
 KINDS_QP_IDR = ["I16"]
 KINDS_QP = ["P_SKIP", "P_16X16", "P_16X16", "I16", "I16"]
+# Kinds of the Intra NxN pictures beside inter macroblocks. Their P pictures place inter
+# macroblocks at the X positions of NXN_LAYOUT, taking the three classes in turn, so every
+# Intra NxN macroblock has an inter neighbour and some have an intra one on the other side
+KINDS_NXN_IDR = ["I4", "I16"]
+KINDS_NXN = ["I4"]
+KINDS_NXN_HIGH_IDR = ["I8", "I4", "I16"]
+KINDS_NXN_HIGH = ["I8", "I8", "I4"]
+KINDS_NXN_INTER = [["P_SKIP"], ["P_16X16_CBP0"], ["P_16X16", "P_16X8", "P_8X16", "P_8X8"]]
+NXN_LAYOUT = ("XNXXX", "XNNNN", "XNXNX")
+NXN_PICTURES = 10
 # Context increments that only the High-profile stimulus reaches
 INCREMENTS_HIGH = [("SE 11", inc) for inc in range(3)] + [("block cat 5", 0)]
 
@@ -740,16 +811,35 @@ def main():
     plan += [(True, 0, sweep_id, 1, 51, total, 0, KINDS_QP_IDR, {})]
     plan += [(False, frame_num, 0, 1, qp, total, 0, KINDS_QP, {})
              for frame_num, qp in enumerate((0, 26, 45, 3, 20), 1)]
+    sweep_to = len(plan)
+
+    # Intra NxN beside P_Skip, P_L0_16x16 with cbp 0 and other inter macroblocks, first with
+    # constrained_intra_pred_flag 0 after the sweep, then with the flag set after an IDR picture
+    nxn_from = len(plan)
+    nxn_kinds = KINDS_NXN_HIGH if args.high else KINDS_NXN
+    nxn_idr_kinds = KINDS_NXN_HIGH_IDR if args.high else KINDS_NXN_IDR
+    plan += [(False, plan[-1][1] + 1 + k, 0, 1 + k % 2, 26 + 2 * k, total, 0, nxn_kinds, {})
+             for k in range(NXN_PICTURES)]
+    nxn_constrained_from = len(plan)
+    plan += [(True, 0, sweep_id + 1, 1, 28, total, 0, nxn_idr_kinds, {})]
+    plan += [(False, 1 + k, 0, 1 + k % 2, 27 + 2 * k, total, 0, nxn_kinds, {})
+             for k in range(NXN_PICTURES)]
+    nxn_patterns = {}
     wanted_deltas = list(QP_DELTAS)
     constrained_neighbours = 0
     for number, (idr, frame_num, idr_pic_id, refs, qp, coded, close, kinds, worst) in enumerate(plan):
-        refresh = int(refresh_from <= number < refresh_to)
-        sweep = number >= sweep_from
+        refresh = int(refresh_from <= number < refresh_to or number >= nxn_constrained_from)
+        sweep = sweep_from <= number < sweep_to
+        nxn = number >= nxn_from
         pred = qp
         mbs = []
+        inter_turn = number
         for row in range(cfg["rows"]):
             for col in range(cfg["cols"]):
-                if idr:
+                if nxn and not idr and NXN_LAYOUT[row][col] == "X":
+                    kind = rng.choice(KINDS_NXN_INTER[inter_turn % 3])
+                    inter_turn += 1
+                elif idr:
                     kind = "PCM" if (row, col) == (1, 2) else "I16"
                     if kinds is not None:
                         kind = rng.choice(kinds)
@@ -771,6 +861,11 @@ def main():
                     else:
                         kind = "P_16X16" if kinds is KINDS_16X16 else "P_8X8"
                     mb = worst_mb(rng, kind, col, row, qp, worst[(row, col)], refs)
+                elif kind == "P_16X16_CBP0":
+                    mb = random_mb(rng, "P_16X16", col, row, qp, refs, False, args.high)
+                    mb["coef"] = [[0] * 16 for _ in range(32)]
+                    mb["cbp"] = 0
+                    mb["transform"] = False
                 else:
                     mb = random_mb(rng, kind, col, row, qp, refs, dense, args.high)
                 has_up = row % cfg["slice_rows"] != 0
@@ -799,22 +894,39 @@ def main():
                 else:
                     mb["qp"] = macroblock_qp(qp_rng, qp, slice_first)
 
+                # Take modes 0 to 2 most of the time in the Intra NxN pictures, since
+                # predicted modes below 2 are what the neighbour rules change
+                def pick_mode(allowed):
+                    low = [mode for mode in allowed if mode <= 2]
+                    return rng.choice(low if nxn and rng.random() < 0.7 else allowed)
+
                 mb["i4_modes"] = [0] * 16
-                if kind == "I8":
+                if kind == "I8" and not nxn:
                     mb["i8_modes"] = [rng.choice(i8_allowed(b8, has_left, has_up,
                                                             has_up and col + 1 < cfg["cols"]))
                                       for b8 in range(4)]
+                elif kind == "I8":
+                    mb["i8_modes"] = [pick_mode(i8_allowed(b8, has_left, has_up, has_up_right,
+                                                           has_corner))
+                                      for b8 in range(4)]
+                if kind == "I8":
                     mb["i4_modes"] = [mb["i8_modes"][2 * (raster // 8) + (raster % 4) // 2]
                                       for raster in range(16)]
-                if kind == "I4":
+                if kind == "I4" and not nxn:
                     mb["i4_modes"] = [rng.choice(i4_allowed(raster, has_left, has_up, has_up_right,
                                                             has_corner))
                                       for raster in range(16)]
+                elif kind == "I4":
+                    mb["i4_modes"] = [pick_mode(i4_allowed(raster, has_left, has_up, has_up_right,
+                                                           has_corner))
+                                      for raster in range(16)]
                 mbs.append(mb)
-        if not idr and frame_num == 8:
+        if not idr and frame_num == 8 and not nxn:
             single_quadrant(mbs)
         pic = {"idr": idr, "frame_num": frame_num, "idr_pic_id": idr_pic_id, "num_refs": refs,
                "coded": coded, "close": close, "refresh": refresh}
+        if not idr and coded == total:
+            note_nxn_neighbours(nxn_patterns, mbs, cfg, refresh)
         for mb in mbs if refresh else ():
             if mb["kind"] != "I4":
                 continue
@@ -871,6 +983,17 @@ def main():
     missing += [name for name in qp_wanted if name not in qp_seen]
     if baseline and constrained_neighbours == 0:
         missing.append("Intra 4x4 next to an inter macroblock under constrained intra prediction")
+
+    # Every Intra NxN kind beside every inter class on both sides, with both flag values, and
+    # modes that the flag changes
+    nxn_wanted = [f"{kind} beside {name} on the {side}, constrained_intra_pred_flag {flag}{tail}"
+                  for kind in ("I4", "I8") if kind == "I4" or args.high
+                  for name in ("P_L0_16x16 with cbp 0", "P_Skip", "other inter")
+                  for side in ("left", "upper") for flag in (0, 1)
+                  for tail in ("", ", modes depend on the flag")]
+    print(f"gen: {sum(name in nxn_patterns for name in nxn_wanted)} of {len(nxn_wanted)} "
+          f"Intra NxN patterns beside inter macroblocks reached")
+    missing += [name for name in nxn_wanted if name not in nxn_patterns]
     if args.main or args.high:
         wanted = INCREMENTS + INCREMENTS_HIGH if args.high else INCREMENTS
         seen = reached_increments(pictures)

@@ -5,8 +5,8 @@ module tb_syn;
 
   localparam int unsigned SLOT = 800;
   localparam int unsigned MAX_MBS = 64;
-  localparam int unsigned MAX_PICS = 32;
-  localparam int unsigned MAX_NALS = 96;
+  localparam int unsigned MAX_PICS = 64;
+  localparam int unsigned MAX_NALS = 128;
   localparam int unsigned WATCHDOG = 1_000_000;
 
   logic               clk = 1'b0;
