@@ -628,7 +628,12 @@ cover points of their own.
      - every top-level case. ``make test-syn`` checks CAVLC syntax against
        its model and decodes the stream with ffmpeg. Its stimulus must code
        every mb_qp_delta from -26 to 25, under CAVLC and CABAC, and wrap
-       QP_Y past 51 and below 0. ``make test-nal`` checks
+       QP_Y past 51 and below 0. It must also place Intra 4x4 macroblocks,
+       and Intra 8x8 ones under High, beside P_Skip, P_L0_16x16 with
+       coded_block_pattern 0 and other inter macroblocks on the left and
+       above, with constrained_intra_pred_flag 0 and 1, and in each case code
+       modes that the other flag value would code differently. ``make
+       test-nal`` checks
        start codes, emulation prevention and ring commits
      - ``c_row_done``, ``c_frame_done``, ``c_ring_wrap``
    * - IDR and P pictures, one or two references, IDR period, forced IDR
@@ -919,6 +924,14 @@ that no top-level case reaches are checked by unit tests:
 The cover points ``c_cbr_high``, ``c_cbr_refresh`` and
 ``c_empty_p16x16_after_intra`` were added after that run and have not been
 through ``make coverage`` yet.
+
+No top-level case codes an Intra 8x8 macroblock beside an inter neighbour
+under constrained intra prediction. The model trace of
+``high_refresh_pan_176`` holds Intra 4x4 macroblocks beside inter ones, but
+no Intra 8x8 macroblock of its P pictures has an inter neighbour. The
+predicted Intra 8x8 mode beside an inter neighbour is therefore checked by
+``make test-syn`` alone, in 20 High P pictures, 10 with each value of
+constrained_intra_pred_flag.
 
 Only ``cbr_refresh_moving_176`` combines rolling intra refresh with constant
 bit rate, and its model run forces no skip, so the forced skip under the
