@@ -684,9 +684,11 @@ RC_MB.MB_TARGET (bits per macroblock in sixteenths) and ``s`` is
 RC_MB.GAIN_SHIFT, all from the shadowed configuration of the picture being
 coded. Every value computed at the start of picture ``k`` uses the parameters
 of picture ``k``, the step from ``X(k-2)`` to ``X(k-1)`` included. The
-marks are ``Mid = C >> 1``, ``High = C - (C >> 3)``, ``Low = C >> 3`` and
-``Fill = max(Low, Mid - (T >> 1))``, and the distances from Mid are ``Near = T
->> 2`` and ``Far = 2 * T``. ``Clip32(x)`` is ``Clip3(0, 2^32 - 1, x)``.
+marks are ``Mid = C >> 1``, ``High = C - (C >> 3)``, ``Low = C >> 3``,
+``Top = min(Mid + T, (Mid + High) >> 1)`` and ``Fill = max(Low, Aim(k) - (T >>
+1))``, where ``Aim(k)`` is the level that picture ``k`` aims at (below), and
+the distances from it are ``Near = T >> 2`` and ``Far = 2 * T``.
+``Clip32(x)`` is ``Clip3(0, 2^32 - 1, x)``.
 
 Bucket level. The level counts coded bits that have not yet left on the
 channel. Each picture adds its bits and the channel removes ``T`` per picture,
@@ -727,13 +729,31 @@ does not start until every picture before the previous one has been committed
 to the ring, so ``A(k-2)`` is always known in time. The wait only delays the
 start, so it never changes the stream.
 
+Working level. A picture aims at ``Aim(k) = Mid``, except in a refresh run.
+A refresh run begins at an IDR picture ``j`` of the run coded with REFRESH_EN
+set and holds the P pictures after it, up to the next IDR picture or the
+first picture with REFRESH_EN clear. No later IDR picture spreads the excess
+of picture ``j`` over a period, so the level that picture ``j`` leaves stays
+in the buffer as the working level instead of being paid back in the next
+pictures. For a P picture ``k`` of a refresh run that begins at ``j``,
+
+- ``Aim(k) = Clip3(Mid, Top, P(j+1))``,
+
+where ``P(j+1)`` is the start level of the first P picture after ``j`` and
+``Mid`` and ``Top`` take the parameters of picture ``k``. The upper bound
+keeps the bits of the first 30 pictures within one picture's target of 30
+times ``T`` (a picture target is about 3.3% of a window), and the lower
+bound keeps a small first picture from leaving a level so low that the P
+pictures after it empty the decoder's buffer. ``Top`` also stays halfway
+below High, so that a small buffer does not aim into the guard band.
+
 Picture QP. ``Qb`` moves by at most two per picture:
 
 - ``Qb(0) = Clip3(QP_MIN, QP_MAX, QP_P)``,
 - ``Qb(k) = Clip3(QP_MIN, QP_MAX, Qb(k-1) + d)`` for ``k >= 1``, where ``d``
-  is the first that applies of +2 when ``P(k) > Mid + Far``, +1 when ``P(k) >
-  Mid + Near``, -2 when ``P(k) < Mid - Far``, -1 when ``P(k) < Mid - Near``,
-  and 0 otherwise.
+  is the first that applies of +2 when ``P(k) > Aim(k) + Far``, +1 when
+  ``P(k) > Aim(k) + Near``, -2 when ``P(k) < Aim(k) - Far``, -1 when ``P(k) <
+  Aim(k) - Near``, and 0 otherwise.
 
 The bits of any 30 pictures are 30 times ``T`` plus the change of the level
 over them, so these marks are set in units of ``T`` rather than of ``C``.
@@ -752,10 +772,13 @@ picture. For macroblock ``n``:
 - ``S(n)`` is the sum of ``M(m)`` for ``m = 0`` to ``n-2`` (0 for ``n < 2``),
 - ``plan(n) = (t * max(0, n - 1)) >> 4``,
 - ``v(n) = P(k) + S(n) - plan(n)``, a signed value,
-- ``off(n) = Clip3(-12, 12, (v(n) - Mid) >> s)``,
+- ``off(n) = Clip3(-12, 12, (v(n) - Aim(k)) >> s)``,
 - ``QP(n) = Clip3(QP_MIN, QP_MAX, Qp + off(n))``.
 
-In an IDR picture, ``QP(n)`` is QP_MAX instead when ``v(n) >= High``.
+In an IDR picture, ``QP(n)`` is QP_MAX instead when ``v(n) >= High``, or,
+when the picture is coded with REFRESH_EN set, when ``v(n) >= Top``. That
+guard keeps the level that the picture leaves, and so the working level of
+the refresh run it begins, close to ``Top``.
 
 Forced skip. In a P picture, macroblock ``n`` is forced to P_Skip as it
 enters S2 when ``g(n) >= High``, with ``g(0) = P(k)`` and ``g(n) = v(n-1)``.
@@ -767,7 +790,7 @@ S2 decides as it would otherwise.
 Filler. At the end of picture ``k`` the level estimate is ``Lend = P(k) + E0
 - T``, where ``E0`` is the sum of ``M(m)`` over its coded macroblocks. When
 ``Lend < Fill``, ``FB(k) = min(4096, (Fill - Lend + 7) >> 3)``, else
-``FB(k) = 0``. Filler holds the level a little below Mid, so the bits of any
+``FB(k) = 0``. Filler holds the level a little below Aim(k), so the bits of any
 30 pictures stay close to 30 times ``T`` when the QP can go no lower. Fill
 lies below the mark at which ``Qb`` steps down, so a scene that gets easier
 first lowers the QP. The ``FB(k)`` filler bytes (0xFF) are written after the
