@@ -79,7 +79,8 @@ class RateControl:
     """Constant bit rate control of the Algorithm specification, one run of pictures
 
     Picture k starts from the level P(k), which takes the exact sizes of the pictures up to
-    k-2 and the macroblock counts of picture k-1.
+    k-2 and the macroblock counts of picture k-1. It aims at Mid, or in a refresh run at the
+    start level of the run's first P picture, held between Mid and Top.
     """
 
     def __init__(self):
@@ -90,6 +91,8 @@ class RateControl:
         self.base_qp = None
         self.idr_qp = None
         self.pictures = []
+        self.refresh_idr = None
+        self.working = None
 
     def start_picture(self, picture):
         regs = picture.regs
@@ -101,7 +104,7 @@ class RateControl:
         self.mid = self.buffer >> 1
         self.high = self.buffer - (self.buffer >> 3)
         self.low = self.buffer >> 3
-        self.fill = max(self.low, self.mid - (self.target >> 1))
+        self.top = min(self.mid + self.target, (self.mid + self.high) >> 1)
         near = self.target >> 2
         far = 2 * self.target
         low_qp, high_qp = regs['QP_MIN'], regs['QP_MAX']
@@ -116,17 +119,35 @@ class RateControl:
                 self.exact = clip32(self.exact + self.sizes[k - 2] - self.target)
             self.start = clip32(self.exact + self.estimates[k - 1] - self.target)
 
-        # Picture QP, one or two steps by the distance of the level from Mid
+        # Follow the refresh run, which begins at an IDR picture coded with REFRESH_EN set
+        self.refresh = bool(regs['REFRESH_EN'])
+        if picture.idr:
+            self.refresh_idr = k if self.refresh else None
+            self.working = None
+        elif not self.refresh:
+            self.refresh_idr = None
+            self.working = None
+        elif self.refresh_idr is not None and k == self.refresh_idr + 1:
+            self.working = self.start
+
+        # Aim at the working level of the run with the present Mid and Top, else at Mid
+        if self.working is None:
+            self.aim = self.mid
+        else:
+            self.aim = clip3(self.mid, self.top, self.working)
+        self.fill = max(self.low, self.aim - (self.target >> 1))
+
+        # Picture QP, one or two steps by the distance of the level from the aim
         if k == 0:
             self.base_qp = clip3(low_qp, high_qp, regs['QP_P'])
         else:
-            if self.start > self.mid + far:
+            if self.start > self.aim + far:
                 step = QP_STEP_FAR
-            elif self.start > self.mid + near:
+            elif self.start > self.aim + near:
                 step = QP_STEP_NEAR
-            elif self.start < self.mid - far:
+            elif self.start < self.aim - far:
                 step = -QP_STEP_FAR
-            elif self.start < self.mid - near:
+            elif self.start < self.aim - near:
                 step = -QP_STEP_NEAR
             else:
                 step = 0
@@ -148,7 +169,7 @@ class RateControl:
         self.qps = []
         self.filler = 0
         self.pictures.append({'k': k, 'start': self.start, 'exact': self.exact,
-                              'base_qp': self.base_qp, 'qp': self.picture_qp})
+                              'aim': self.aim, 'base_qp': self.base_qp, 'qp': self.picture_qp})
 
     def level(self, n):
         """v(n), from the counts of macroblocks 0 to n-2"""
@@ -158,9 +179,11 @@ class RateControl:
     def qp_of(self, n):
         regs = self.regs
         level = self.level(n)
-        if self.idr and level >= self.high:
+
+        # Guard an IDR picture at High, or at Top when it begins a refresh run
+        if self.idr and (level >= self.high or (self.refresh and level >= self.top)):
             return regs['QP_MAX']
-        offset = clip3(-12, 12, (level - self.mid) >> self.shift)
+        offset = clip3(-12, 12, (level - self.aim) >> self.shift)
         return clip3(regs['QP_MIN'], regs['QP_MAX'], self.picture_qp + offset)
 
     def macroblock_qp(self, picture, n):
