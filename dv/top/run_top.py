@@ -1306,7 +1306,9 @@ def run_meet_case(case, args):
 
 def check_rate(case, name, work, values, pictures, rtl_stream, reasons):
     """Bucket and 30-frame windows of the RTL stream, and the features the model run reaches"""
-    with open(os.path.join(work, "model_trace.jsonl")) as f:
+    sequence = case.get("sequence") or case.get("changes")
+    with open(os.path.join(work, "model_sequence_trace.jsonl" if sequence
+                           else "model_trace.jsonl")) as f:
         trace = [json.loads(line) for line in f]
     units = [nal for picture in pictures for nal in picture]
     missing = rc_cases.missing_rate_features(name, trace, units, values)
@@ -1335,29 +1337,54 @@ def run_model_only(case, args):
     """The model run of a case without simulation: its targets and, at constant bit rate, the
     bucket and windows of the model stream"""
     name = case_name(case)
-    if ("resize" in case or "fault" in case or "change" in case or "changes" in case
+    if ("resize" in case or "fault" in case or ("change" in case and not case.get("sequence"))
             or case.get("abandon")):
-        return ["the model-only run covers cases without faults, changes or resizes"], None
+        return ["the model-only run covers cases without faults, resizes or spliced changes"], None
     work = os.path.join(args.build, name)
     os.makedirs(work, exist_ok=True)
     _, size, _, source, extra, force_idr = GENERATOR[case["name"]]
     width, height = size
     count = case["frames"]
+    ring_size = case.get("ring_size", 0x4000)
     print(f"[{name}] generating {count} frames of {case['name']} at {width}x{height}", flush=True)
     made = gen_cases.make_case(work, "input", size, count, source, extra, force_idr)
+    yuv_path = os.path.join(work, made["input"])
     regs = json.load(open(os.path.join(work, made["regs"])))
     regs.update(case.get("regs", {}))
-    values, _, _ = field_regs(regs, width, height, case.get("ring_size", 0x4000))
+    values, _, _ = field_regs(regs, width, height, ring_size)
+    force = {k for k in force_idr if k < count}
     print(f"[{name}] running the reference model", flush=True)
-    model, error = run_model(work, "model", values, os.path.join(work, made["input"]), width,
-                             height, count, {k for k in force_idr if k < count},
-                             args.model_cache)
-    if error:
-        return [error], None
-    reasons = check_targets(case, work, width, height)
+
+    # Code a case with register changes through the sequence model, as run_case does
+    changes = list(case.get("changes", []))
+    if case.get("change"):
+        changes.append(case["change"])
+    if changes:
+        frame_values = frame_registers(regs, changes, count, width, height, ring_size)
+        with open(os.path.join(work, "model_regs.json"), "w") as f:
+            json.dump(values, f)
+        plan = [{"regs": frame_values[k], "input": yuv_path, "width": width, "height": height,
+                 "index": k, "force_idr": k in force} for k in range(count)]
+        sequence, error = run_sequence_model(work, "model_sequence", plan, args.model_cache,
+                                             trace=True)
+        if error:
+            return [error], None
+        pictures = [split_nals(picture) for picture in sequence[0]]
+        reasons = check_targets(case, work, width, height, "model_sequence_trace.jsonl",
+                                "model_sequence.264",
+                                frame_values if case.get("changes") else None)
+        stream_name = "model_sequence.264"
+    else:
+        model, error = run_model(work, "model", values, yuv_path, width, height, count, force,
+                                 args.model_cache)
+        if error:
+            return [error], None
+        pictures = model[0]
+        reasons = check_targets(case, work, width, height)
+        stream_name = "model.264"
     if case.get("rate"):
-        stream = open(os.path.join(work, "model.264"), "rb").read()
-        check_rate(case, name, work, values, model[0], stream, reasons)
+        stream = open(os.path.join(work, stream_name), "rb").read()
+        check_rate(case, name, work, values, pictures, stream, reasons)
     return reasons, None
 
 
