@@ -27,7 +27,11 @@ PCM_STREAM_BYTES = 388
 # Registers of the run, a buffer of 6 pictures started half full
 REGS = {'RC_CPB': 6 * TARGET, 'RC_TARGET': TARGET, 'RC_INIT': 3 * TARGET,
         'MB_TARGET': 16 * TARGET // MACROBLOCKS, 'GAIN_SHIFT': 12,
-        'QP_I': 30, 'QP_P': 27, 'QP_MIN': 12, 'QP_MAX': 44}
+        'QP_I': 30, 'QP_P': 27, 'QP_MIN': 12, 'QP_MAX': 44, 'REFRESH_EN': 0}
+
+# Registers that a picture line carries, in its order
+PICTURE_REGS = ('REFRESH_EN', 'RC_CPB', 'RC_TARGET', 'MB_TARGET', 'GAIN_SHIFT', 'QP_I', 'QP_P',
+                'QP_MIN', 'QP_MAX')
 
 # Pictures of the run: IDR or not, and the bits per macroblock relative to the target. The
 # large pictures push the level past the high mark, so the guard forces skips and an IDR picture
@@ -52,7 +56,7 @@ FINE_TARGET = 4800
 FINE_REGS = {'RC_CPB': 10 * FINE_TARGET, 'RC_TARGET': FINE_TARGET,
              'RC_INIT': 5 * FINE_TARGET + 5,
              'MB_TARGET': 16 * FINE_TARGET // (FINE_COLS * FINE_ROWS), 'GAIN_SHIFT': 0,
-             'QP_I': 33, 'QP_P': 30, 'QP_MIN': 10, 'QP_MAX': 48}
+             'QP_I': 33, 'QP_P': 30, 'QP_MIN': 10, 'QP_MAX': 48, 'REFRESH_EN': 0}
 FINE_IDR = [True, False, False, False, False, True, False, False, False, False, False]
 FINE_PCM = {2: 3, 4: 5, 5: 0, 8: 1}
 
@@ -62,17 +66,68 @@ FINE_PCM = {2: 3, 4: 5, 5: 0, 8: 1}
 WIDE_TARGET = 4000000
 WIDE_REGS = {'RC_CPB': 16 * WIDE_TARGET, 'RC_TARGET': WIDE_TARGET, 'RC_INIT': 8 * WIDE_TARGET,
              'MB_TARGET': 16 * WIDE_TARGET // MACROBLOCKS, 'GAIN_SHIFT': 17,
-             'QP_I': 30, 'QP_P': 28, 'QP_MIN': 6, 'QP_MAX': 51}
+             'QP_I': 30, 'QP_P': 28, 'QP_MIN': 6, 'QP_MAX': 51, 'REFRESH_EN': 0}
 WIDE_PLAN = [(True, 1.2), (False, 1.0), (False, 1.3), (False, 0.6), (True, 1.0), (False, 1.1)]
 TOP_REGS = dict(WIDE_REGS, RC_CPB=CLIP32, RC_INIT=CLIP32, GAIN_SHIFT=20)
 TOP_PLAN = [(True, 1.0), (False, 1.0), (False, 1.0), (True, 1.2), (False, 1.0)]
 WIDE_RING_BYTES = 1 << 20
+
+# Refresh runs, each begun by an IDR picture with REFRESH_EN set. The first IDR picture is three
+# times the target, so the guard at Top caps it and the run aims at Top. A smaller buffer then
+# moves Mid and Top under the same working level and the old buffer moves them back, a smaller
+# target lowers Top, and the empty pictures after it need filler up to the aim. Refresh is
+# switched off and on again with a first picture that leaves the level below Mid, so the next
+# run aims at Mid, and forced IDR pictures begin runs in the middle of one, the first aiming
+# halfway between Mid and Top. A plan entry may carry the register changes that apply from its
+# picture on.
+REFRESH_PLAN = [
+    (True, 3.0, {'REFRESH_EN': 1}), (False, 1.0), (False, 1.0), (False, 1.1), (False, 0.9),
+    (False, 1.0, {'RC_CPB': 5 * TARGET}), (False, 1.0), (False, 1.0, {'RC_CPB': 6 * TARGET}),
+    (False, 1.0, {'RC_TARGET': 16000, 'GAIN_SHIFT': 11}), (False, 0.4), (False, 0.0),
+    (False, 0.0), (False, 0.0), (False, 0.0),
+    (True, 1.0, {'REFRESH_EN': 0, 'RC_TARGET': TARGET, 'GAIN_SHIFT': 12}), (False, 0.6),
+    (False, 0.6), (True, ('aim', -0.5), {'REFRESH_EN': 1}), (False, 1.0), (False, 1.0), (False, 1.0),
+    (True, ('aim', 0.5)), (False, 1.0), (False, 1.2), (False, 0.8), (True, 2.5), (False, 1.0),
+    (False, 1.0)]
+
+# A run that starts at a P picture with REFRESH_EN set right after a run that ended aiming above
+# Mid. No refresh run has begun, so it aims at Mid until its IDR picture.
+RESTART_PLAN = [(False, 1.0, {'REFRESH_EN': 1}), (False, 1.2), (False, 0.9), (True, 2.0),
+                (False, 1.0), (False, 1.0)]
+REFRESH_NEEDS = ['top_guard', 'aim_top', 'aim_mid', 'aim_inside', 'aim_moved', 'aim_reset',
+                 'aim_qp', 'aim_step', 'aim_filler']
+RESTART_NEEDS = ['restart_mid', 'top_guard', 'aim_top']
 
 
 def cabac_count(bins, pcm):
     """M(m) of a Main or High profile macroblock from the model"""
     tokens = [pv_cabac.Token(pv_cabac.TOK_PCM_ALIGN)] if pcm else []
     return pv_cabac_syntax.macroblock_count(None, tokens, bins)
+
+
+def qp_step(start, aim, target):
+    """Step of the picture QP from the start level and the level aimed at"""
+    for limit, step in ((aim + 2 * target, 2), (aim + (target >> 2), 1)):
+        if start > limit:
+            return step
+    for limit, step in ((aim - 2 * target, -2), (aim - (target >> 2), -1)):
+        if start < limit:
+            return step
+    return 0
+
+
+def picture_mean(vectors, scale):
+    """Mean count of a macroblock: a share of the target, or for a plan entry ('aim', f) what
+    brings the start level of the next picture to Mid plus f times the distance to Top"""
+    rate = vectors.rate
+    macroblocks = vectors.cols * vectors.rows
+    if not isinstance(scale, tuple):
+        return scale * vectors.regs['RC_TARGET'] / macroblocks
+    exact = rate.exact
+    if rate.count >= 1:
+        exact = pv_rate.clip32(exact + rate.sizes[rate.count - 1] - rate.target)
+    goal = rate.mid + scale[1] * (rate.top - rate.mid)
+    return max(0, goal - exact + rate.target) / macroblocks
 
 
 def bins_for(rng, count):
@@ -89,27 +144,61 @@ class Vectors:
         self.lines = []
         self.pictures = 0
         self.failures = []
+        self.previous = None
 
     def start_run(self, name, profile, cols, rows, regs, ring):
         self.name = name
         self.profile = profile
         self.cols = cols
         self.rows = rows
-        self.regs = regs
+        self.regs = dict(regs)
         self.rate = pv_rate.RateControl()
         self.lines.append('R %s %d %d %d %d %d %d %d %d %d %d %d %d %d' % (
             name, profile, cols, rows, regs['RC_CPB'], regs['RC_TARGET'], regs['RC_INIT'],
             regs['MB_TARGET'], regs['GAIN_SHIFT'], regs['QP_I'], regs['QP_P'], regs['QP_MIN'],
             regs['QP_MAX'], ring))
         self.stats = {'forced': 0, 'qp_max': 0, 'filler': 0, 'pcm': 0, 'clipped': 0,
-                      'shown': 0, 'idr_qps': []}
+                      'shown': 0, 'idr_qps': [], 'aims': [], 'top_guard': 0, 'aim_top': 0,
+                      'aim_mid': 0, 'aim_inside': 0, 'aim_moved': 0, 'aim_reset': 0,
+                      'aim_qp': 0, 'aim_step': 0, 'aim_filler': 0, 'restart_mid': 0}
+        self.carried = self.previous is not None and self.previous[1] != self.previous[2]
+
+    def change(self, changes):
+        """Registers that apply from the next picture on, MB_TARGET following RC_TARGET"""
+        self.regs.update(changes)
+        if 'RC_TARGET' in changes and 'MB_TARGET' not in changes:
+            self.regs['MB_TARGET'] = 16 * changes['RC_TARGET'] // (self.cols * self.rows)
+
+    def note_aim(self, picture):
+        """Which clamp of the working level and which effects of the aim a picture reaches"""
+        rate = self.rate
+        stats = self.stats
+        if rate.working is not None:
+            stats['aim_top'] += rate.aim == rate.top < rate.working
+            stats['aim_mid'] += rate.aim == rate.mid > rate.working
+            stats['aim_inside'] += rate.mid < rate.aim < rate.top
+            if self.previous is not None:
+                working, aim, _ = self.previous
+                stats['aim_moved'] += working == rate.working and aim != rate.aim
+            if rate.count > 0 and rate.aim != rate.mid:
+                stats['aim_step'] += (qp_step(rate.start, rate.aim, rate.target)
+                                      != qp_step(rate.start, rate.mid, rate.target))
+        elif self.previous is not None and self.previous[1] != self.previous[2]:
+            stats['aim_reset'] += 1
+        if rate.count == 0 and not picture.idr and rate.refresh and self.carried:
+            stats['restart_mid'] += rate.aim == rate.mid
+        stats['aims'].append(rate.aim - rate.mid)
+        self.previous = (rate.working, rate.aim, rate.mid)
 
     def picture(self, idr, choose):
         """Code one picture, choose(picture, n) gives the bits, bins and pcm of macroblock n"""
         rate = self.rate
-        picture = types.SimpleNamespace(regs=self.regs, idr=idr, rows=self.rows, cols=self.cols)
+        picture = types.SimpleNamespace(regs=dict(self.regs), idr=idr, rows=self.rows,
+                                        cols=self.cols)
         rate.start_picture(picture)
-        self.stats['shown'] += -12 < (rate.start - rate.mid) >> self.regs['GAIN_SHIFT'] < 12
+        self.note_aim(picture)
+        shift = self.regs['GAIN_SHIFT']
+        self.stats['shown'] += -12 < (rate.start - rate.mid) >> shift < 12
         macroblocks = []
         for n in range(self.rows * self.cols):
             qp, search_qp = rate.macroblock_qp(picture, n)
@@ -121,19 +210,27 @@ class Vectors:
             self.stats['forced'] += skip
             self.stats['qp_max'] += idr and qp == self.regs['QP_MAX']
             self.stats['pcm'] += pcm
-            offset = (level - rate.mid) >> self.regs['GAIN_SHIFT']
+            offset = (level - rate.mid) >> shift
             self.stats['clipped'] += offset > 12 or offset < -12
+
+            # Note the guard at Top, and a QP that the aim moved away from the one at Mid
+            self.stats['top_guard'] += (idr and rate.refresh and qp == self.regs['QP_MAX']
+                                        and rate.top <= level < rate.high)
+            at_mid = pv_rate.clip3(self.regs['QP_MIN'], self.regs['QP_MAX'],
+                                   rate.picture_qp + pv_rate.clip3(-12, 12, offset))
+            self.stats['aim_qp'] += not idr and qp != at_mid
         return picture, macroblocks
 
     def end_picture(self, picture, macroblocks, stream_bytes, delay):
         rate = self.rate
         units = rate.end_picture(picture, b'\x00' * stream_bytes)
         self.stats['filler'] += rate.filler > 0
+        self.stats['aim_filler'] += rate.filler > 0 and rate.aim != rate.mid
         if picture.idr:
             self.stats['idr_qps'].append(picture.qp)
-        self.lines.append('P %d %d %d %d %d %d %d' % (self.pictures, int(picture.idr), picture.qp,
-                                                      stream_bytes, rate.filler, len(units),
-                                                      delay))
+        self.lines.append('P %d %d %d %d %d %d %d %s' % (
+            self.pictures, int(picture.idr), picture.qp, stream_bytes, rate.filler, len(units),
+            delay, ' '.join(str(picture.regs[name]) for name in PICTURE_REGS)))
         self.lines += ['M %d %d %d %d %d %d %d %d' % m for m in macroblocks]
         self.pictures += 1
 
@@ -144,27 +241,41 @@ class Vectors:
         reached = {'forced': stats['forced'] > 0, 'qp_max': stats['qp_max'] > 0,
                    'filler': stats['filler'] > 0, 'floor': floors > 0, 'pcm': stats['pcm'] > 0,
                    'shown': stats['shown'] >= 8}
+        reached.update({need: stats[need] > 0 for need in REFRESH_NEEDS + RESTART_NEEDS})
         print('rc_vectors: run %s, PROFILE %d, %d forced skips, %d IDR macroblocks at QP_MAX, '
               '%d pictures with filler, %d I_PCM, %d levels past the QP clip, %d start levels '
               'within it, IDR picture QPs %s'
               % (self.name, self.profile, stats['forced'], stats['qp_max'], stats['filler'],
                  stats['pcm'], stats['clipped'], stats['shown'],
                  ' '.join(str(qp) for qp in idr_qps)))
+        if any(stats['aims']):
+            print('rc_vectors: run %s, aim above Mid by %s; %d macroblocks at QP_MAX by the guard '
+                  'at Top, %d pictures at Top, %d at Mid, %d between, %d moved by a change, '
+                  '%d back at Mid, %d restarted at Mid, %d QPs and %d picture steps set by the '
+                  'aim, %d fillers up to it'
+                  % (self.name, ' '.join(str(aim) for aim in stats['aims']), stats['top_guard'],
+                     stats['aim_top'], stats['aim_mid'], stats['aim_inside'], stats['aim_moved'],
+                     stats['aim_reset'], stats['restart_mid'], stats['aim_qp'],
+                     stats['aim_step'], stats['aim_filler']))
         missing = [need for need in needs if not reached[need]]
         if missing:
             self.failures.append('%s misses %s' % (self.name, ', '.join(missing)))
 
 
-def cavlc_run(vectors, name, seed, plan, bins_port):
+def cavlc_run(vectors, name, seed, plan, bins_port, regs=REGS, ring=RING_BYTES, needs=None):
     """PROFILE 0 counts, with random bin counts on the bins port when bins_port is set"""
     rng = random.Random(seed)
     other = random.Random(seed + 1000)
-    vectors.start_run(name, 0, COLS, ROWS, REGS, RING_BYTES)
-    for idr, scale in plan:
-        mean = scale * TARGET / MACROBLOCKS
+    vectors.start_run(name, 0, COLS, ROWS, regs, ring)
+    for idr, scale, *changes in plan:
+        if changes:
+            vectors.change(changes[0])
+        means = []
 
         def choose(picture, n, skip):
-            count = 0 if skip else min(3200, int(rng.uniform(0.2, 1.8) * mean))
+            if not means:
+                means.append(picture_mean(vectors, scale))
+            count = 0 if skip else min(3200, int(rng.uniform(0.2, 1.8) * means[0]))
             if bins_port:
                 return count, other.randint(1, 4000), int(other.random() < 0.1), count
             return count, -1, 0, count
@@ -174,7 +285,9 @@ def cavlc_run(vectors, name, seed, plan, bins_port):
         # Size of the picture in the ring, a little above its counts for headers and start codes
         stream_bytes = (sum(m[1] for m in macroblocks) + 7) // 8 + 40 + 25 * idr
         vectors.end_picture(picture, macroblocks, stream_bytes, rng.choice(DELAYS))
-    vectors.end_run(['forced', 'qp_max', 'filler', 'floor'] if not bins_port else ['forced'])
+    if needs is None:
+        needs = ['forced', 'qp_max', 'filler', 'floor'] if not bins_port else ['forced']
+    vectors.end_run(needs)
 
 
 def stream_size(rng, macroblocks, idr):
@@ -188,14 +301,19 @@ def cabac_run(vectors, name, profile, seed, cols, rows, regs, plan, ring, bins_r
     """Random bin counts around the plan, some I_PCM, and CAVLC counts on the unused port"""
     rng = random.Random(seed)
     vectors.start_run(name, profile, cols, rows, regs, ring)
-    for idr, scale in plan:
-        mean_bins = scale * regs['RC_TARGET'] / (cols * rows) * 8 / 7
+    for idr, scale, *changes in plan:
+        if changes:
+            vectors.change(changes[0])
+        means = []
 
         def choose(picture, n, skip):
+            if not means:
+                means.append(picture_mean(vectors, scale) * 8 / 7)
+            mean_bins = means[0]
             bits = rng.randint(0, 3200)
             if skip:
                 bins, pcm = SKIP_BINS, 0
-            elif scale > 0 and rng.random() < 0.03:
+            elif not isinstance(scale, tuple) and scale > 0 and rng.random() < 0.03:
                 bins, pcm = PCM_BINS_I if idr else PCM_BINS_P, 1
             elif bins_range and rng.random() < 0.05:
                 bins, pcm = rng.choice(bins_range), 0
@@ -267,6 +385,20 @@ def main():
               wide_bins, ['pcm'])
     cabac_run(vectors, 'main_top', 1, 29, COLS, ROWS, TOP_REGS, TOP_PLAN, WIDE_RING_BYTES,
               wide_bins, ['forced', 'qp_max'])
+
+    # Refresh runs in every profile, each followed by a run that starts at a P picture
+    cavlc_run(vectors, 'cavlc_refresh', 31, REFRESH_PLAN, False, REGS, WIDE_RING_BYTES,
+              REFRESH_NEEDS)
+    cavlc_run(vectors, 'cavlc_restart', 37, RESTART_PLAN, False, REGS, WIDE_RING_BYTES,
+              RESTART_NEEDS)
+    cabac_run(vectors, 'main_refresh', 1, 41, COLS, ROWS, REGS, REFRESH_PLAN, WIDE_RING_BYTES, (),
+              REFRESH_NEEDS)
+    cabac_run(vectors, 'main_restart', 1, 43, COLS, ROWS, REGS, RESTART_PLAN, WIDE_RING_BYTES,
+              (), RESTART_NEEDS)
+    cabac_run(vectors, 'high_refresh', 2, 47, 12, 10, high_regs, REFRESH_PLAN, WIDE_RING_BYTES,
+              (), REFRESH_NEEDS)
+    cabac_run(vectors, 'high_restart', 2, 53, 12, 10, high_regs, RESTART_PLAN, WIDE_RING_BYTES,
+              (), RESTART_NEEDS)
     with open(os.path.join(out, 'rc_vectors.txt'), 'w') as f:
         f.write('\n'.join(vectors.lines) + '\n')
     print('rc_vectors: %d pictures in %d runs' % (

@@ -6,8 +6,8 @@ module tb_slot_rc;
   localparam int BINS_CYCLE = 686;
   localparam int COUNT_CYCLE = 777;
   localparam int DRAIN = 2;
-  localparam int MAX_RUNS = 16;
-  localparam int MAX_PICS = 160;
+  localparam int MAX_RUNS = 24;
+  localparam int MAX_PICS = 320;
   localparam int MAX_MB = 128;
   localparam int MAX_ELEMS = 256;
   localparam longint WATCHDOG_CYCLES = 64'd120_000_000;
@@ -29,14 +29,23 @@ module tb_slot_rc;
   localparam int RUN_RING = 12;
   localparam int RUN_FIRST = 13;
 
-  localparam int PIC_WORDS = 8;
+  localparam int PIC_WORDS = 16;
   localparam int PIC_IDR = 0;
   localparam int PIC_QP = 1;
   localparam int PIC_STREAM = 2;
   localparam int PIC_FILLER = 3;
   localparam int PIC_UNITS = 4;
   localparam int PIC_DELAY = 5;
-  localparam int PIC_RUN = 6;
+  localparam int PIC_REFRESH = 6;
+  localparam int PIC_CPB = 7;
+  localparam int PIC_TARGET = 8;
+  localparam int PIC_MB_TARGET = 9;
+  localparam int PIC_SHIFT = 10;
+  localparam int PIC_QP_I = 11;
+  localparam int PIC_QP_P = 12;
+  localparam int PIC_QP_MIN = 13;
+  localparam int PIC_QP_MAX = 14;
+  localparam int PIC_RUN = 15;
 
   localparam int MB_WORDS = 8;
   localparam int MB_BITS = 0;
@@ -195,7 +204,7 @@ module tb_slot_rc;
     string name;
     int fd;
     int fields;
-    longint values[14];
+    longint values[16];
     int mb;
     int total;
     if (!$value$plusargs("builddir=%s", builddir)) builddir = ".";
@@ -242,16 +251,25 @@ module tb_slot_rc;
       end else if (tag == "P") begin
         fields = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
             values[0],
             values[1],
             values[2],
             values[3],
             values[4],
             values[5],
-            values[6]
+            values[6],
+            values[7],
+            values[8],
+            values[9],
+            values[10],
+            values[11],
+            values[12],
+            values[13],
+            values[14],
+            values[15]
         );
-        if (fields != 7) fail_load($sformatf("picture line %0d has %0d fields", pictures, fields));
+        if (fields != 16) fail_load($sformatf("picture line %0d has %0d fields", pictures, fields));
         if (runs < 1) fail_load("picture before the first run");
         if (pictures >= MAX_PICS) fail_load($sformatf("more than %0d pictures", MAX_PICS));
         for (int i = 0; i < PIC_RUN; i++) pics[pictures*PIC_WORDS+i] = values[i+1];
@@ -313,6 +331,28 @@ module tb_slot_rc;
     $display("[%0d] run %s, PROFILE %0d, %0dx%0d macroblocks, RC_CPB %0d, GAIN_SHIFT %0d", cycle,
              run_name[(run>=0&&run<MAX_RUNS)?run : 0], cfg.profile, cols, rows, cfg.rc_cpb_bits,
              cfg.rc_gain_shift);
+  endtask
+
+  // Set the registers of a picture in the cycle of its frame start, as the shadow copy does
+  task automatic apply_picture(input int k);
+    cfg.refresh_en = pic_word(k, PIC_REFRESH) != 0;
+    cfg.rc_cpb_bits = 32'(pic_word(k, PIC_CPB));
+    cfg.rc_target_bits = 32'(pic_word(k, PIC_TARGET));
+    cfg.rc_mb_target = RC_MB_TARGET_W'(pic_word(k, PIC_MB_TARGET));
+    cfg.rc_gain_shift = RC_SHIFT_W'(pic_word(k, PIC_SHIFT));
+    cfg.qp_i = qp_t'(pic_word(k, PIC_QP_I));
+    cfg.qp_p = qp_t'(pic_word(k, PIC_QP_P));
+    cfg.qp_min = qp_t'(pic_word(k, PIC_QP_MIN));
+    cfg.qp_max = qp_t'(pic_word(k, PIC_QP_MAX));
+    if (k > 0 && pic_word(k, PIC_RUN) == pic_word(k - 1, PIC_RUN)) begin
+      for (int i = PIC_REFRESH; i <= PIC_QP_MAX; i++) begin
+        if (pic_word(k, i) != pic_word(k - 1, i)) begin
+          $display("[%0d] picture %0d: registers change, REFRESH_EN %0d, RC_CPB %0d, RC_TARGET %0d",
+                   cycle, k, cfg.refresh_en, cfg.rc_cpb_bits, cfg.rc_target_bits);
+          break;
+        end
+      end
+    end
   endtask
 
   // Commit each picture to the ring after its delay, in two pointer steps
@@ -379,8 +419,9 @@ module tb_slot_rc;
     end
     last_slot = count - 1 + 8;
 
-    // Start the picture
+    // Start the picture with its registers
     @(negedge clk);
+    apply_picture(k);
     frame.idr = pic_word(k, PIC_IDR) != 0;
     frame.rc_restart = restart;
     frame_start = 1'b1;
