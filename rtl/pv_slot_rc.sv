@@ -38,7 +38,7 @@ module pv_slot_rc
 
   localparam int unsigned SW = 37;
   localparam int unsigned OUTSTANDING_W = 3;
-  localparam int unsigned FRAME_STEPS = 4;
+  localparam int unsigned FRAME_STEPS = 5;
   localparam logic signed [SW-1:0] LEVEL_MAX = SW'(64'hFFFF_FFFF);
   localparam int unsigned PCM_SAMPLE_BITS = 3072;
   localparam int unsigned NEAR_SHIFT = 2;
@@ -76,16 +76,30 @@ module pv_slot_rc
   assign near        = target >>> NEAR_SHIFT;
   assign far         = target <<< 1;
 
+  // Top of the working level, two cycles behind the configuration
+  logic [32:0] top_reach_r;
+  logic [31:0] top_half_r;
+  logic [31:0] mark_top_r;
+
+  always_ff @(posedge i_clk) begin
+    top_reach_r <= 33'(mark_mid + target);
+    top_half_r  <= 32'((mark_mid + mark_high) >>> 1);
+    mark_top_r  <= (top_reach_r < {1'b0, top_half_r}) ? top_reach_r[31:0] : top_half_r;
+  end
+
   // Picture bookkeeping
   logic                        cbr_r;
   logic                        run_r;
+  logic                        restart;
   logic                        restart_r;
   logic                        idr_r;
+  logic                        refresh_r;
   logic    [              1:0] pics_r;
   logic    [  FRAME_STEPS-1:0] step_r;
   logic    [             31:0] level_exact_r;
   logic    [             32:0] estimate_prev_r;
   logic    [             31:0] level_start_r;
+  logic    [             31:0] aim_r;
   qp_t                         qp_base_r;
   qp_t                         qp_pic_r;
   qp_t                         qp_idr_r;
@@ -151,7 +165,7 @@ module pv_slot_rc
       if (i_bs_frame_done && skip_commits_r != '0) skip_commits_r <= skip_commits_r - 1'b1;
 
       // Ignore the commits of pictures coded before the run
-      if (i_frame_start && i_cfg.rc_cbr && (!run_r || i_frame.rc_restart)) begin
+      if (i_frame_start && restart) begin
         skip_commits_r <= outstanding_r - OUTSTANDING_W'(i_bs_frame_done);
       end
 
@@ -174,7 +188,9 @@ module pv_slot_rc
     end
   end
 
-  // Start a picture in four steps
+  // Start a picture in five steps
+  assign restart = i_cfg.rc_cbr && (!run_r || i_frame.rc_restart);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r    <= '0;
@@ -182,14 +198,16 @@ module pv_slot_rc
       run_r     <= 1'b0;
       restart_r <= 1'b0;
       idr_r     <= 1'b0;
+      refresh_r <= 1'b0;
       pics_r    <= '0;
     end else begin
       step_r <= {step_r[FRAME_STEPS-2:0], i_frame_start};
       if (i_frame_start) begin
         cbr_r     <= i_cfg.rc_cbr;
         run_r     <= i_cfg.rc_cbr;
-        restart_r <= i_cfg.rc_cbr && (!run_r || i_frame.rc_restart);
+        restart_r <= restart;
         idr_r     <= i_frame.idr;
+        refresh_r <= i_cfg.refresh_en;
       end
       if (step_r[0] && cbr_r) pics_r <= restart_r ? 2'd1 : (pics_r == 2'd2 ? 2'd2 : pics_r + 2'd1);
     end
@@ -213,6 +231,41 @@ module pv_slot_rc
     end
   end
 
+  // Follow the refresh run
+  logic        refresh_open;
+  logic        refresh_open_r;
+  logic        refresh_run_r;
+  logic        refresh_first_r;
+  logic [31:0] anchor_r;
+
+  assign refresh_open = i_cfg.rc_cbr && i_cfg.refresh_en &&
+                        (i_frame.idr || (refresh_open_r && !restart));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refresh_open_r  <= 1'b0;
+      refresh_run_r   <= 1'b0;
+      refresh_first_r <= 1'b0;
+    end else if (i_frame_start) begin
+      refresh_open_r  <= refresh_open;
+      refresh_run_r   <= refresh_open && !i_frame.idr;
+      refresh_first_r <= refresh_open && !i_frame.idr && idr_r;
+    end
+  end
+
+  // Clamp the working level between Mid and Top
+  always_ff @(posedge i_clk) begin
+    logic [31:0] anchor;
+    if (step_r[2]) begin
+      // Keep the start level of the first P picture for the rest of the run
+      anchor = refresh_first_r ? level_start_r : anchor_r;
+      anchor_r <= anchor;
+      if (!refresh_run_r || wide_t'(anchor) < mark_mid) aim_r <= mark_mid[31:0];
+      else if (anchor > mark_top_r) aim_r <= mark_top_r;
+      else aim_r <= anchor;
+    end
+  end
+
   // Move the base QP and set the picture QP
   always_ff @(posedge i_clk) begin
     logic signed [7:0] step;
@@ -224,11 +277,11 @@ module pv_slot_rc
       idr_seen_r <= 1'b0;
     end else begin
       step = '0;
-      if (wide_t'(level_start_r) > mark_mid + far) step = 8'sd2;
-      else if (wide_t'(level_start_r) > mark_mid + near) step = 8'sd1;
-      else if (wide_t'(level_start_r) < mark_mid - far) step = -8'sd2;
-      else if (wide_t'(level_start_r) < mark_mid - near) step = -8'sd1;
-      if (step_r[2] && cbr_r) begin
+      if (wide_t'(level_start_r) > wide_t'(aim_r) + far) step = 8'sd2;
+      else if (wide_t'(level_start_r) > wide_t'(aim_r) + near) step = 8'sd1;
+      else if (wide_t'(level_start_r) < wide_t'(aim_r) - far) step = -8'sd2;
+      else if (wide_t'(level_start_r) < wide_t'(aim_r) - near) step = -8'sd1;
+      if (step_r[3] && cbr_r) begin
         qp_base_r <= restart_r ? clip_qp(8'(i_cfg.qp_p), i_cfg.qp_min, i_cfg.qp_max) :
             clip_qp($signed({2'b00, qp_base_r}) + step, i_cfg.qp_min, i_cfg.qp_max);
       end
@@ -240,7 +293,7 @@ module pv_slot_rc
         qp_idr = $signed({2'b00, qp_idr_r}) - 8'sd1;
       end
 
-      if (step_r[3]) begin
+      if (step_r[4]) begin
         if (!cbr_r) qp_pic_r <= idr_r ? i_cfg.qp_i : i_cfg.qp_p;
         else if (idr_r) begin
           qp_pic_r   <= clip_qp(qp_idr, i_cfg.qp_min, i_cfg.qp_max);
@@ -288,8 +341,8 @@ module pv_slot_rc
 
   always_ff @(posedge i_clk) begin
     wide_t shortfall;
-    mark_fill_r <= (mark_mid - (target >>> FILL_SHIFT) > mark_low) ?
-        mark_mid - (target >>> FILL_SHIFT) : mark_low;
+    mark_fill_r <= (wide_t'(aim_r) - (target >>> FILL_SHIFT) > mark_low) ?
+        wide_t'(aim_r) - (target >>> FILL_SHIFT) : mark_low;
     level_end_r <= wide_t'(level_start_r) + wide_t'(sum_r) - target;
     shortfall = mark_fill_r - level_end_r + wide_t'(7);
     if (level_end_r >= mark_fill_r || !cbr_r) filler_r <= '0;
@@ -319,6 +372,7 @@ module pv_slot_rc
   wide_t                      level_r;
   wide_t                      excess_r;
   logic                       high_r;
+  logic                       over_top_r;
   logic signed [         7:0] offset_r;
   qp_t                        qp_mb_r;
 
@@ -338,15 +392,16 @@ module pv_slot_rc
 
     level_r <= partial_r - wide_t'(plan_r[32:4]);
 
-    excess_r <= level_r - mark_mid;
+    excess_r <= level_r - wide_t'(aim_r);
     high_r <= level_r >= mark_high;
+    over_top_r <= level_r >= wide_t'(mark_top_r);
 
     shifted = excess_r >>> i_cfg.rc_gain_shift;
     if (shifted > wide_t'(RC_OFFSET_MAX)) offset_r <= 8'(RC_OFFSET_MAX);
     else if (shifted < -wide_t'(RC_OFFSET_MAX)) offset_r <= -8'(RC_OFFSET_MAX);
     else offset_r <= 8'(shifted);
 
-    if (idr_r && high_r) qp_mb_r <= i_cfg.qp_max;
+    if (idr_r && (high_r || (refresh_r && over_top_r))) qp_mb_r <= i_cfg.qp_max;
     else qp_mb_r <= clip_qp($signed({2'b00, qp_pic_r}) + offset_r, i_cfg.qp_min, i_cfg.qp_max);
   end
 
@@ -447,6 +502,40 @@ module pv_slot_rc
       cbr_r |-> (partial_r >= 0 && !sum_r[31] && sizes_count_r <= 2'd2 && outstanding_r != '1);
   endproperty
   assert property (p_no_wrap);
+
+  // Working level between Mid and Top, and at Mid outside a refresh run
+  property p_aim_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (cbr_r && (i_issue || i_frame_end)) |->
+      (wide_t'(aim_r) >= mark_mid && aim_r <= mark_top_r);
+  endproperty
+  assert property (p_aim_in_range);
+
+  property p_aim_mid_outside_run;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (cbr_r && !refresh_run_r && (i_issue || i_frame_end)) |-> wide_t'(aim_r) == mark_mid;
+  endproperty
+  assert property (p_aim_mid_outside_run);
+
+  // Top lies between Mid and High
+  property p_top_in_marks;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (cbr_r && i_issue) |-> (wide_t'(mark_top_r) >= mark_mid && wide_t'(mark_top_r) <= mark_high);
+  endproperty
+  assert property (p_top_in_marks);
+
+  // A refresh run holds only P pictures of the same run with REFRESH_EN set
+  property p_run_of_p_pictures;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      refresh_run_r |-> (cbr_r && refresh_r && !idr_r && !restart_r && refresh_open_r);
+  endproperty
+  assert property (p_run_of_p_pictures);
+
+  property p_run_opened;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      refresh_open_r |-> (cbr_r && refresh_r && (idr_r || refresh_run_r));
+  endproperty
+  assert property (p_run_opened);
 `endif
 
 endmodule
