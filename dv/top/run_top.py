@@ -252,6 +252,21 @@ RC_TOP_CASES = [
 RC_TOP_CASES += [dict(entry, name="cabac_" + entry["name"]) for entry in RC_TOP_CASES]
 RC_TOP_CASES += [{"name": "high_cbr_moving_176", "frames": 32},
                  {"name": "cbr_refresh_moving_176", "frames": 32}]
+
+# Refresh runs at constant bit rate. The grain and strip runs are short, because their
+# finding shows in the buffer within a few pictures. The last one switches refresh off and on
+# again while rows arrive, so the expected stream comes from the sequence model.
+RC_TOP_CASES += [
+    {"name": "cabac_cbr_refresh_moving_176", "frames": 32},
+    {"name": "high_cbr_refresh_moving_176", "frames": 32},
+    {"name": "cbr_refresh_detailed_176", "frames": 32},
+    {"name": "cbr_refresh_grain_176", "frames": 10, "windows": False},
+    {"name": "cbr_refresh_cut_176", "frames": 32},
+    {"name": "cbr_refresh_strip", "frames": 10, "windows": False},
+    {"name": "cbr_refresh_moving_176", "test": "cbr_refresh_mode_off_on", "frames": 12,
+     "windows": False, "row_gap": 9000,
+     "changes": [{"at": 4, "regs": {"REFRESH_EN": 0}}, {"at": 8, "regs": {"REFRESH_EN": 1}}]},
+]
 for entry in RC_TOP_CASES:
     entry.update(rate=True, ring_size=0x10000)
 CASES += RC_TOP_CASES

@@ -54,6 +54,19 @@ def plain_scene(size, frames):
     return [_frame(64 + x * 96 // width + y * 48 // height)] * frames
 
 
+def grain_scene(size, frames, seed, amplitude):
+    """The soft gradients of the plain scene, with fresh grain of the given amplitude in every
+    frame after the first, so the P pictures cost little at a high QP and much at a low one"""
+    width, height = size
+    rng = np.random.default_rng(seed)
+    y, x = np.mgrid[0:height, 0:width]
+    luma = 64 + x * 96 // width + y * 48 // height
+    out = [_frame(luma)]
+    for _ in range(1, frames):
+        out.append(_frame(luma + rng.integers(-amplitude, amplitude + 1, size=luma.shape)))
+    return out
+
+
 def scene_cut(size, frames, seed, cut, plain=False):
     """A still scene up to frame cut, then a different, moving scene without a forced IDR"""
     before = plain_scene(size, cut) if plain else still_scene(size, cut, seed)
@@ -64,6 +77,7 @@ def scene_cut(size, frames, seed, cut, plain=False):
 gen_cases.SOURCES['still'] = still_scene
 gen_cases.SOURCES['moving'] = moving_scene
 gen_cases.SOURCES['cut'] = scene_cut
+gen_cases.SOURCES['grain'] = grain_scene
 
 
 def cbr_regs(size, target, gain_shift, extra=None):
@@ -107,12 +121,40 @@ RC_CASES += [
      cbr_regs(QCIF, 10000, 11, {'QP_MIN': 10, 'REFRESH_EN': 1, 'REFRESH_COLS': 4}), []),
 ]
 
+# Refresh runs at constant bit rate. The Main and High profile runs take the registers of
+# cbr_refresh_moving_176. The detailed run starts from a buffer of ten pictures with a first
+# IDR picture that would take about five times the target, so the guard at Top must cap it.
+# The grain run starts from a flat first picture far below its target in a buffer of two
+# pictures, and its later pictures fill the target only at a low QP, so a working level under
+# Mid would empty the buffer faster than the largest filler can refill it. The cut run goes
+# from a still to a moving scene in the middle of the run, and the strip sweeps its refresh
+# column across 120 columns in eight pictures after the first.
+REFRESH_REGS = {'QP_MIN': 10, 'REFRESH_EN': 1, 'REFRESH_COLS': 4}
+RC_CASES += [
+    ('cabac_cbr_refresh_moving_176', QCIF, 32, ('moving', 38, (2, 1)),
+     cbr_regs(QCIF, 10000, 11, dict(REFRESH_REGS, PROFILE=1)), []),
+    ('high_cbr_refresh_moving_176', QCIF, 32, ('moving', 39, (2, 1)),
+     cbr_regs(QCIF, 10000, 11, dict(REFRESH_REGS, PROFILE=2, TRANSFORM_8X8=1)), []),
+    ('cbr_refresh_detailed_176', QCIF, 32, ('moving', 40, (2, 1)),
+     cbr_regs(QCIF, 10000, 11, dict(REFRESH_REGS, RC_CPB=100000, RC_INIT=50000, QP_I=22)), []),
+    ('cbr_refresh_grain_176', QCIF, 10, ('grain', 44, 12),
+     cbr_regs(QCIF, 150000, 13, dict(REFRESH_REGS, RC_CPB=300000, RC_INIT=150000, QP_I=36,
+                                     QP_P=30)), []),
+    ('cbr_refresh_cut_176', QCIF, 32, ('cut', 41, 12),
+     cbr_regs(QCIF, 10000, 11, REFRESH_REGS), []),
+    ('cbr_refresh_strip', STRIP, 10, ('moving', 42, (5, 0)),
+     cbr_regs(STRIP, 25000, 12, {'SLICE_ROWS': 1, 'QP_MIN': 10, 'REFRESH_EN': 1,
+                                 'REFRESH_COLS': 15}), []),
+]
+
 # What the model trace or stream of a case must reach
 RC_TARGETS = {
     'cbr_still_176': ('filler', 'qp_min'),
     'cbr_cut_176': ('qp_min',),
     'cbr_swing_cut_176': ('largest_step',),
     'cbr_guard_cut_176': ('forced_skip', 'qp_max'),
+    'cbr_refresh_detailed_176': ('qp_max',),
+    'cbr_refresh_grain_176': ('filler',),
 }
 RC_TARGETS.update({'cabac_' + name: targets for name, targets in RC_TARGETS.items()})
 

@@ -55,6 +55,13 @@ TARGETS = {
     'refresh_mode_change_on': ('column_moving', 'sweep_complete', 'limit_pressed'),
     'refresh_mode_change_off': ('column_moving', 'sweep_complete', 'limit_pressed'),
     'cbr_refresh_moving_176': ('column_moving', 'sweep_complete'),
+    'cabac_cbr_refresh_moving_176': ('column_moving', 'sweep_complete'),
+    'high_cbr_refresh_moving_176': ('column_moving', 'sweep_complete'),
+    'cbr_refresh_detailed_176': ('column_moving', 'sweep_complete'),
+    'cbr_refresh_grain_176': ('column_moving', 'sweep_complete'),
+    'cbr_refresh_cut_176': ('column_moving', 'sweep_complete'),
+    'cbr_refresh_strip': ('column_moving', 'sweep_complete'),
+    'cbr_refresh_mode_off_on': ('column_moving', 'sweep_complete'),
 }
 
 # A slice removed from this picture must leave every picture exact once the next whole sweep
