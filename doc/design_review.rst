@@ -385,3 +385,43 @@ finding was then checked against the RTL and the unit tests.
        algorithm specification) hold as written
      - document only (pv_slot_escape and pv_slot_rc compare PROFILE with
        0)
+
+Rate control of refresh runs
+----------------------------
+
+The rate control was reviewed against the requirement that the bits of every
+30 pictures at constant bit rate lie within 5% of 30 times RC_TARGET, for runs
+with rolling intra refresh, in which no IDR picture follows the first one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A large first picture breaks the first window. At 176x144 with
+       refresh, RC_CPB 100,000 and RC_INIT 50,000, a first IDR picture of
+       3.75 times RC_TARGET leaves its excess in the working level, so
+       pictures 0 to 29 come out about 9% over their target
+     - high
+     - The working level is at most Top, which is RC_INIT plus one picture's
+       target when the run starts at Mid, and the IDR picture that begins a
+       refresh run takes QP_MAX from Top on (algorithm specification, Rate
+       control)
+     - ``make test-slot_rc`` (refresh runs under PROFILE 0, 1 and 2) and
+       ``make test-top`` case ``cbr_refresh_detailed_176``, whose window
+       from picture 0 is +3.32% in the model run. The case still fails,
+       because its window from picture 2 is -8.83% (see the known issues)
+   * - A small first picture empties the buffer. At 1080p60 with refresh and
+       a buffer of two pictures' target, a flat first picture of 20 kbit
+       leaves a working level so low that the QP never steps down far enough
+       to reach it, and the bucket underflows at every cheap P picture (the
+       decoder buffer overflows)
+     - medium
+     - The working level is at least Mid, which is RC_INIT when the run
+       starts half full
+     - ``make test-slot_rc`` (refresh runs) and ``make test-top`` case
+       ``cbr_refresh_grain_176``, a flat first picture in a buffer of two
+       pictures at 176x144, with no overflow or underflow in the model run

@@ -255,9 +255,45 @@ Top-level cases
      - the same scene from another seed, Baseline profile with REFRESH_EN and
        REFRESH_COLS 4, 32 frames, QP_MIN 10. The model trace must show the
        column moving and a completed sweep. Known failure, because the model
-       run's worst 30-picture window is -7.79%. No IDR picture follows the
-       first one, so the rate control spends below RC_TARGET in every later
-       window while it refills the buffer. The stream matches the model
+       run's window from picture 2 is -8.41%. The guard at Top caps the IDR
+       picture (2.22 times RC_TARGET), the first P picture then takes 3.14
+       times RC_TARGET to recover its detail, and that excess lies above the
+       working level, so pictures 2 to 31 pay it back at 0.92 times
+       RC_TARGET on average. The window from picture 0 is +3.32%
+   * - ``cabac_cbr_refresh_moving_176``, ``high_cbr_refresh_moving_176``
+     - the registers of ``cbr_refresh_moving_176`` under PROFILE 1, and under
+       PROFILE 2 with TRANSFORM_8X8 on a scene from its own seed. Known
+       failures for the same reason, with windows from picture 2 of -6.97%
+       and -7.41%
+   * - ``cbr_refresh_detailed_176``
+     - the refresh registers with RC_CPB 100,000, RC_INIT 50,000 and QP_I 22,
+       so the first IDR picture of the moving scene would take about five
+       times RC_TARGET and must be capped by the guard at Top (QP_MAX must be
+       reached), which keeps the window from picture 0 at +3.32%. Known
+       failure, because its window from picture 2 is -8.83%
+   * - ``cbr_refresh_grain_176``
+     - 10 frames of the soft gradients of the plain scene, with fresh grain of
+       up to 12 levels in every frame after the first, RC_TARGET 150,000,
+       RC_CPB 300,000 (two pictures), RC_INIT 150,000, GAIN_SHIFT 13, QP_I 36
+       and QP_P 30. The flat IDR picture takes 0.24 times RC_TARGET, and the
+       grain fills the target only at a low QP. A working level below Mid
+       would hold the QP high, and the 4,096 filler bytes of a picture cannot
+       make up the rest, so the decoder buffer would overflow. The model must
+       write filler, and the buffer must stay within its bounds
+   * - ``cbr_refresh_cut_176``
+     - the still scene of ``cbr_cut_176`` up to frame 12, then a moving scene
+       without an IDR picture, with the refresh registers. Known failure,
+       because its window from picture 2 is -7.93%
+   * - ``cbr_refresh_strip``
+     - the 1920x32 strip of ``cbr_moving_strip`` from another seed, 10
+       frames with REFRESH_EN and REFRESH_COLS 15, so the column crosses the
+       120 columns in eight pictures
+   * - ``cbr_refresh_mode_off_on``
+     - ``cbr_refresh_moving_176``, 12 frames, with REFRESH_EN cleared for
+       frame 4 and set again for frame 8 while the rows of the frame before
+       still arrive (9,000 cycles apart). Each change makes an IDR picture,
+       so the run aims at Mid from frame 4 and takes a new working level
+       after frame 8. The expected stream comes from the sequence model
    * - ``i4_tiles_qp30``
      - 176x144, 3 frames of 16-sample tiles of oriented stripes, edges and
        flat grey, about half of them redrawn in every picture, QP 30. The model
@@ -521,8 +557,8 @@ RING_NEAR_FULL.
 Constant bit rate and the escape
 --------------------------------
 
-Every ``cbr_`` case except ``cbr_refresh_moving_176`` also runs under the Main
-profile as its ``cabac_`` version. Every rate case has a 64 KB ring. Unless
+The six ``cbr_`` cases without refresh also run under the Main profile as their
+``cabac_`` versions. Every rate case has a 64 KB ring. Unless
 its row says otherwise, a rate case codes 176x144 at RC_TARGET 10,000 (300
 kb/s at 30 frames a second) with GAIN_SHIFT 11, QP_I 30, QP_P 28, QP_MIN 24
 and QP_MAX 46. RC_CPB holds 16 times RC_TARGET, RC_INIT is half of RC_CPB, and
@@ -533,8 +569,11 @@ The runner splits the RTL stream into pictures and replays a decoder buffer
 that starts at RC_CPB minus RC_INIT, gains RC_TARGET per picture and loses
 each picture's bits at its removal time. A case fails on an underflow or when
 the buffer holds more than RC_CPB. In the 32-frame cases the bits of every 30
-consecutive pictures must also be within 5% of 30 times RC_TARGET. The
-targets of each case (filler, QP_MIN, QP_MAX, forced skips, the largest QP
+consecutive pictures must also be within 5% of 30 times RC_TARGET. Every
+window is checked, the one from picture 0 included, so the first IDR picture
+of a run always lies in one. A case with register changes takes its trace
+from the sequence model and checks the rate with the registers of its first
+frame. The targets of each case (filler, QP_MIN, QP_MAX, forced skips, the largest QP
 step) must appear in the model trace or the stream, and the stream must still
 equal the model's byte for byte.
 
@@ -558,8 +597,11 @@ picture. The size of a CABAC picture in the ring is drawn between 0.65 and 0.88
 bits per bin plus its headers and PCM samples, so the exact size that replaces
 the estimate two pictures later differs from it. Every run starts with
 ``rc_restart`` once all pictures of the run before it are committed, and all
-counts come from fixed seeds. The vector script fails when a run no longer
-reaches the conditions listed for it.
+counts come from fixed seeds. Each picture line of the vectors carries
+REFRESH_EN and the rate-control registers of the picture, which the testbench
+sets in the cycle that raises the frame start, as the shadow copy does. A
+change of them inside a run keeps the run. The vector script fails when a run
+no longer reaches the conditions listed for it.
 
 .. list-table::
    :header-rows: 1
@@ -603,11 +645,31 @@ reaches the conditions listed for it.
      - as ``high_wide`` with RC_CPB and RC_INIT at 2^32 - 1, so the level
        within a picture exceeds 32 bits. Every P macroblock is forced to skip
        and every IDR macroblock takes QP_MAX
+   * - ``cavlc_refresh``, ``main_refresh``, ``high_refresh``
+     - 0, 1, 2
+     - 28 of 11x9, 11x9 and 12x10
+     - refresh runs. The first IDR picture is three times RC_TARGET, so the
+       guard at Top caps it and the run aims at Top. RC_CPB then drops to
+       five pictures and returns to six, which moves Mid and Top under the
+       same working level, RC_TARGET drops to 16,000 with GAIN_SHIFT 11, and
+       empty pictures need filler up to the aim. REFRESH_EN is cleared at an
+       IDR picture and set again at an IDR picture that leaves the level
+       below Mid. Forced IDR pictures begin new runs, one steered to a start
+       level halfway between Mid and Top. Each run must reach the guard at
+       Top, a working level clamped at Top, one clamped at Mid and one
+       between, an aim moved by a register change, a return to Mid, and a QP,
+       a picture QP step and filler that differ from those of an aim at Mid
+   * - ``cavlc_restart``, ``main_restart``, ``high_restart``
+     - 0, 1, 2
+     - 6 of 11x9, 11x9 and 12x10
+     - a run that starts at a P picture with REFRESH_EN set after a run that
+       ended aiming at Top, so it must aim at Mid until its IDR picture,
+       which is capped at Top and begins a refresh run
 
 With GAIN_SHIFT 0 every level within 11 bits of Mid has its own QP, so in the
 ``_fine`` runs the QP of macroblock 0 shows the start level exactly, and an
 error of one bit in a count, in the seven eighths or in the exact size changes
-a QP. In the last run the testbench made 33,037 checks over 118 pictures.
+a QP. In the last run the testbench made 65,987 checks over 220 pictures.
 
 Features
 --------
@@ -788,7 +850,7 @@ cover points of their own.
        near overflow, filler near underflow
      - ``make test-slot_rc`` (QP, forced skips, filler and picture sizes
        against the model under PROFILE 0, 1 and 2 with random bubbles and
-       delayed commits), the
+       delayed commits, refresh runs included), the
        top-level ``cbr_``, ``cabac_cbr_`` and ``high_cbr_`` cases
      - ``c_cbr_high``, ``c_cbr_refresh``
 
@@ -889,6 +951,14 @@ checks its fix.
      - top-level ``refresh_pan_176``, ``cabac_refresh_pan_176`` and
        ``high_refresh_pan_176`` (a slice removed after the sweep starts)
      - none
+   * - A large first picture breaks the first window of a refresh run
+     - ``make test-slot_rc`` (the refresh runs), top-level
+       ``cbr_refresh_detailed_176``
+     - ``c_cbr_refresh``
+   * - A small first picture empties the buffer of a refresh run
+     - ``make test-slot_rc`` (the refresh runs), top-level
+       ``cbr_refresh_grain_176``
+     - ``c_cbr_refresh``
 
 Gaps
 ----
@@ -917,9 +987,9 @@ The cover points ``c_cbr_high``, ``c_cbr_refresh`` and
 ``c_empty_p16x16_after_intra`` were added after that run and have not been
 through ``make coverage`` yet.
 
-Only ``cbr_refresh_moving_176`` combines rolling intra refresh with constant
-bit rate, and its model run forces no skip, so the forced skip under the
-refresh limit is checked by an assertion in pv_fme only.
+None of the ``cbr_refresh_`` cases forces a skip in its model run, so the
+forced skip under the refresh limit is checked by an assertion in pv_fme
+only.
 
 The column-edge rule of Intra 8x8 block 1 is reached in ``make test-intra``
 by six High P pictures of 4 by 9 macroblocks that begin a sweep with
