@@ -86,9 +86,9 @@ REFRESH_PLAN = [
     (False, 1.0, {'RC_TARGET': 16000, 'GAIN_SHIFT': 11}), (False, 0.4), (False, 0.0),
     (False, 0.0), (False, 0.0), (False, 0.0),
     (True, 1.0, {'REFRESH_EN': 0, 'RC_TARGET': TARGET, 'GAIN_SHIFT': 12}), (False, 0.6),
-    (False, 0.6), (True, ('aim', -0.5), {'REFRESH_EN': 1}), (False, 1.0), (False, 1.0), (False, 1.0),
-    (True, ('aim', 0.5)), (False, 1.0), (False, 1.2), (False, 0.8), (True, 2.5), (False, 1.0),
-    (False, 1.0)]
+    (False, 0.6), (True, ('aim', -0.5), {'REFRESH_EN': 1}), (False, 1.0), (False, 1.0),
+    (False, 1.0), (True, ('aim', 0.5)), (False, 1.0), (False, 1.2), (False, 0.8), (True, 2.5),
+    (False, 1.0), (False, 1.0)]
 
 # A run that starts at a P picture with REFRESH_EN set right after a run that ended aiming above
 # Mid. No refresh run has begun, so it aims at Mid until its IDR picture.
