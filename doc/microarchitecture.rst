@@ -439,9 +439,10 @@ checks it.
        ``C(n)`` with the index one cycle later. Bubbles send nothing and
        change nothing, and the backlog is cleared at frame start
    * - pv_slot_rc
-     - The picture start takes four cycles after ``o_frame_start``: the exact
-       size of the picture two back, the start level, the base QP, then the
-       picture QP. The macroblock QP is recomputed every cycle in a pipeline of
+     - The picture start takes five cycles after ``o_frame_start``: the exact
+       size of the picture two back, the start level, the working level, the
+       base QP, then the picture QP (see "Rate controller" below). The
+       macroblock QP is recomputed every cycle in a pipeline of
        seven registers from the macroblock held in S2, so it is settled eight
        cycles after the last count and is taken at the slot boundary. Counts
        arrive at cycle 777 (PROFILE 0, from pv_syn) or one cycle after
@@ -478,6 +479,68 @@ checks it.
      - Decoupled from the slots by the token FIFO. The coder takes one bin
        per cycle and the NAL packer writes one byte per cycle, as described
        below
+
+Rate controller
+---------------
+
+pv_slot_rc holds the bucket of the rate control and starts each picture in
+five cycles. In the table below, cycle 0 is the cycle in which
+``o_frame_start`` is high, and a register takes its new value at the end of
+the cycle given. The configuration is the picture's own from cycle 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Register
+     - Cycle
+     - Contents
+   * - ``idr_r``, ``refresh_r``
+     - 0
+     - IDR flag and REFRESH_EN of the picture
+   * - ``refresh_open_r``
+     - 0
+     - A refresh run is open. It opens at an IDR picture with REFRESH_EN set
+       and closes at the next IDR picture, at a picture with REFRESH_EN or
+       RC_CBR clear, or at a restart of the run
+   * - ``refresh_run_r``, ``refresh_first_r``
+     - 0
+     - The picture is a P picture of the open run, and the first one
+   * - ``mark_top_r``
+     - 1
+     - Top, registered every cycle two cycles behind ``i_cfg`` through
+       ``top_reach_r`` (Mid + T) and ``top_half_r`` ((Mid + High) >> 1)
+   * - ``level_exact_r``
+     - 1
+     - Exact level after the picture before the previous one
+   * - ``level_start_r``
+     - 2
+     - Start level ``P(k)``
+   * - ``anchor_r``
+     - 3
+     - Start level of the first P picture of the refresh run, loaded in that
+       picture and kept for the rest of the run
+   * - ``aim_r``
+     - 3
+     - Working level ``Aim(k)``: ``anchor_r`` clamped between Mid and Top in
+       a P picture of a refresh run, otherwise Mid
+   * - ``qp_base_r``
+     - 4
+     - Base QP, stepped against ``aim_r``
+   * - ``qp_pic_r``
+     - 5
+     - Picture QP
+
+The working level has a cycle of its own after the start level, because the
+start level already ends the path from ``i_ring_wrptr`` through the picture
+sizes, which is the worst path of pv_slot. ``aim_r`` then stays fixed until
+the next picture starts, so the macroblock QP, which takes ``v(n) - aim_r``,
+and the fill mark of the filler, which takes ``aim_r - (T >> 1)``, read a
+register. In the macroblock pipeline ``over_top_r`` compares the level with
+``mark_top_r`` in the same stage as the compare with High, and an IDR
+picture with REFRESH_EN set takes QP_MAX when either is set. With REFRESH_EN
+clear, ``aim_r`` equals Mid in every picture, and the QP, forced skips and
+filler are the same as with Mid in place of the working level.
 
 Token FIFO and coder
 --------------------
