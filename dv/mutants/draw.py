@@ -591,6 +591,20 @@ def draw_per_file(ordered, files, per_file):
     return picked["control"] + picked["datapath"]
 
 
+def changed_lines(revision, files):
+    # Lines of the working tree that differ from the revision, by file
+    changed = {}
+    for relative in files:
+        diff = subprocess.run(["git", "diff", "-U0", revision, "--", relative], cwd=ROOT,
+                              capture_output=True, text=True, check=True).stdout
+        numbers = set()
+        for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+            start, count = int(match.group(1)), int(match.group(2) or 1)
+            numbers.update(range(start, start + count))
+        changed[relative] = numbers
+    return changed
+
+
 def read_rows(path):
     if not path.exists():
         return []
@@ -610,6 +624,8 @@ def main():
     parser.add_argument("--rows", type=int, default=10, help="rows appended with --files, half control")
     parser.add_argument("--per-file", type=int, metavar="N",
                         help="with --files, draw N rows from every named file instead of --rows in all")
+    parser.add_argument("--changed", metavar="REV",
+                        help="with --files, draw only from lines that differ from git revision REV")
     args = parser.parse_args()
     removed_path = args.table.with_name(REMOVED.name)
 
@@ -641,6 +657,12 @@ def main():
         if unknown:
             sys.exit(f"draw: no candidate lines in {', '.join(sorted(unknown))}")
         found = [c for c in found if c["file"] in wanted_files]
+    if args.changed:
+        if not args.files:
+            sys.exit("draw: --changed needs --files")
+        changed = changed_lines(args.changed, sorted(wanted_files))
+        found = [c for c in found if c["line"] in changed[c["file"]]]
+        print(f"draw: {len(found)} candidate lines changed since {args.changed}")
     for unit in sorted(UNIT_TESTS):
         own = [c for c in found if c["unit"] == unit]
         control = sum(1 for c in own if c["class"] == "control")
