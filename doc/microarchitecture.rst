@@ -495,9 +495,13 @@ the cycle given. The configuration is the picture's own from cycle 0.
    * - Register
      - Cycle
      - Contents
-   * - ``idr_r``, ``refresh_r``
+   * - ``idr_r``
      - 0
-     - IDR flag and REFRESH_EN of the picture
+     - The picture is an IDR picture
+   * - ``refresh_idr_r``
+     - 0
+     - The picture is an IDR picture coded with REFRESH_EN set, which takes
+       the guard at Top
    * - ``refresh_open_r``
      - 0
      - A refresh run is open. It opens at an IDR picture with REFRESH_EN set
@@ -531,16 +535,16 @@ the cycle given. The configuration is the picture's own from cycle 0.
      - 5
      - Picture QP
 
-The working level has a cycle of its own after the start level, because the
-start level already ends the path from ``i_ring_wrptr`` through the picture
-sizes, which is the worst path of pv_slot. ``aim_r`` then stays fixed until
-the next picture starts, so the macroblock QP, which takes ``v(n) - aim_r``,
-and the fill mark of the filler, which takes ``aim_r - (T >> 1)``, read a
-register. In the macroblock pipeline ``over_top_r`` compares the level with
-``mark_top_r`` in the same stage as the compare with High, and an IDR
-picture with REFRESH_EN set takes QP_MAX when either is set. With REFRESH_EN
-clear, ``aim_r`` equals Mid in every picture, and the QP, forced skips and
-filler are the same as with Mid in place of the working level.
+The working level takes a cycle of its own after the start level, so that no
+step of the picture start holds more than one wide add or compare and its
+clip. ``aim_r`` then stays fixed until the next picture starts, so the
+macroblock QP, which takes ``v(n) - aim_r``, and the fill mark of the filler,
+which takes ``aim_r - (T >> 1)``, start from a register. In the macroblock
+pipeline ``over_top_r`` compares the level with ``mark_top_r`` in the same
+stage as the compare with High, and an IDR picture with REFRESH_EN set takes
+QP_MAX when either is set. With REFRESH_EN clear, ``aim_r`` equals Mid in
+every picture, so the QP, forced skips and filler of a run without intra
+refresh do not depend on the working level.
 
 Token FIFO and coder
 --------------------

@@ -93,7 +93,7 @@ module pv_slot_rc
   logic                        restart;
   logic                        restart_r;
   logic                        idr_r;
-  logic                        refresh_r;
+  logic                        refresh_idr_r;
   logic    [              1:0] pics_r;
   logic    [  FRAME_STEPS-1:0] step_r;
   logic    [             31:0] level_exact_r;
@@ -193,21 +193,21 @@ module pv_slot_rc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_r    <= '0;
-      cbr_r     <= 1'b0;
-      run_r     <= 1'b0;
-      restart_r <= 1'b0;
-      idr_r     <= 1'b0;
-      refresh_r <= 1'b0;
-      pics_r    <= '0;
+      step_r        <= '0;
+      cbr_r         <= 1'b0;
+      run_r         <= 1'b0;
+      restart_r     <= 1'b0;
+      idr_r         <= 1'b0;
+      refresh_idr_r <= 1'b0;
+      pics_r        <= '0;
     end else begin
       step_r <= {step_r[FRAME_STEPS-2:0], i_frame_start};
       if (i_frame_start) begin
-        cbr_r     <= i_cfg.rc_cbr;
-        run_r     <= i_cfg.rc_cbr;
-        restart_r <= restart;
-        idr_r     <= i_frame.idr;
-        refresh_r <= i_cfg.refresh_en;
+        cbr_r         <= i_cfg.rc_cbr;
+        run_r         <= i_cfg.rc_cbr;
+        restart_r     <= restart;
+        idr_r         <= i_frame.idr;
+        refresh_idr_r <= i_frame.idr && i_cfg.refresh_en;
       end
       if (step_r[0] && cbr_r) pics_r <= restart_r ? 2'd1 : (pics_r == 2'd2 ? 2'd2 : pics_r + 2'd1);
     end
@@ -401,7 +401,7 @@ module pv_slot_rc
     else if (shifted < -wide_t'(RC_OFFSET_MAX)) offset_r <= -8'(RC_OFFSET_MAX);
     else offset_r <= 8'(shifted);
 
-    if (idr_r && (high_r || (refresh_r && over_top_r))) qp_mb_r <= i_cfg.qp_max;
+    if ((idr_r && high_r) || (refresh_idr_r && over_top_r)) qp_mb_r <= i_cfg.qp_max;
     else qp_mb_r <= clip_qp($signed({2'b00, qp_pic_r}) + offset_r, i_cfg.qp_min, i_cfg.qp_max);
   end
 
@@ -524,18 +524,28 @@ module pv_slot_rc
   endproperty
   assert property (p_top_in_marks);
 
-  // A refresh run holds only P pictures of the same run with REFRESH_EN set
-  property p_run_of_p_pictures;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      refresh_run_r |-> (cbr_r && refresh_r && !idr_r && !restart_r && refresh_open_r);
+  // A refresh run opens at an IDR picture and holds only P pictures of the same run after it
+  property p_refresh_idr;
+    @(posedge i_clk) disable iff (!i_rst_n) refresh_idr_r |-> idr_r;
   endproperty
-  assert property (p_run_of_p_pictures);
+  assert property (p_refresh_idr);
 
   property p_run_opened;
     @(posedge i_clk) disable iff (!i_rst_n)
-      refresh_open_r |-> (cbr_r && refresh_r && (idr_r || refresh_run_r));
+      refresh_open_r |-> (cbr_r && (refresh_idr_r || refresh_run_r));
   endproperty
   assert property (p_run_opened);
+
+  property p_run_of_p_pictures;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      refresh_run_r |-> (refresh_open_r && !idr_r && !restart_r);
+  endproperty
+  assert property (p_run_of_p_pictures);
+
+  property p_first_in_run;
+    @(posedge i_clk) disable iff (!i_rst_n) refresh_first_r |-> refresh_run_r;
+  endproperty
+  assert property (p_first_in_run);
 `endif
 
 endmodule
