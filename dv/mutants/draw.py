@@ -592,10 +592,10 @@ def draw_per_file(ordered, files, per_file):
 
 
 def changed_lines(revision, files):
-    # Lines of the working tree that differ from the revision, by file
+    # Lines of the working tree that differ from the revision in more than white space, by file
     changed = {}
     for relative in files:
-        diff = subprocess.run(["git", "diff", "-U0", revision, "--", relative], cwd=ROOT,
+        diff = subprocess.run(["git", "diff", "-U0", "-w", revision, "--", relative], cwd=ROOT,
                               capture_output=True, text=True, check=True).stdout
         numbers = set()
         for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
