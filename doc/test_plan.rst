@@ -264,7 +264,12 @@ Top-level cases
      - the registers of ``cbr_refresh_moving_176`` under PROFILE 1, and under
        PROFILE 2 with TRANSFORM_8X8 on a scene from its own seed. Known
        failures for the same reason, with windows from picture 2 of -6.97%
-       and -7.41%
+       and -7.41% in the model runs. The RTL stream of
+       ``high_cbr_refresh_moving_176`` also differs from the model in
+       pictures 2, 3 and 5 and does not decode cleanly, at Intra 8x8
+       macroblocks of P pictures whose left neighbour is P_L0_16x16 with
+       coded_block_pattern 0 under constrained_intra_pred_flag, while the
+       reconstructions and bin counts agree
    * - ``cbr_refresh_detailed_176``
      - the refresh registers with RC_CPB 100,000, RC_INIT 50,000 and QP_I 22,
        so the first IDR picture of the moving scene would take about five
