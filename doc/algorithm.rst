@@ -755,6 +755,15 @@ Picture QP. ``Qb`` moves by at most two per picture:
   ``P(k) > Aim(k) + Near``, -2 when ``P(k) < Aim(k) - Far``, -1 when ``P(k) <
   Aim(k) - Near``, and 0 otherwise.
 
+In the first P picture ``k = j + 1`` of a refresh run that begins at ``j``,
+``Qb(k)`` is raised to at least ``Clip3(QP_MIN, QP_MAX, Qm(j) - QP_I +
+QP_P)``, where ``Qm(j) = (Q + (N >> 1)) / N`` with integer division, ``Q`` is
+the sum of ``QP(n)`` over the ``N`` macroblocks of picture ``j``, and the later
+pictures step from the raised value. The guard at ``Top`` leaves much of
+picture ``j`` coded near QP_MAX, and at the QP of the level alone the first P
+picture would restore that detail in one go and take about three times ``T``,
+an excess that the working level does not hold.
+
 The bits of any 30 pictures are 30 times ``T`` plus the change of the level
 over them, so these marks are set in units of ``T`` rather than of ``C``.
 

@@ -93,6 +93,7 @@ class RateControl:
         self.pictures = []
         self.refresh_idr = None
         self.working = None
+        self.idr_mean = None
 
     def start_picture(self, picture):
         regs = picture.regs
@@ -152,6 +153,11 @@ class RateControl:
             else:
                 step = 0
             self.base_qp = clip3(low_qp, high_qp, self.base_qp + step)
+
+            # Start the first P picture of a refresh run near the QP of its IDR picture
+            if self.working is not None and k == self.refresh_idr + 1:
+                floor = self.idr_mean - regs['QP_I'] + regs['QP_P']
+                self.base_qp = clip3(low_qp, high_qp, max(self.base_qp, floor))
 
         # Hold a later IDR picture of the run at most one below the previous one
         if picture.idr:
@@ -213,5 +219,7 @@ class RateControl:
         self.sizes.append(8 * (len(stream) + len(filler)))
         self.pictures[-1].update(coded=coded, filler=self.filler, bits=self.sizes[-1],
                                  counts=list(self.counts))
+        if self.idr and self.refresh:
+            self.idr_mean = (sum(self.qps) + (len(self.qps) >> 1)) // len(self.qps)
         self.count += 1
         return filler
