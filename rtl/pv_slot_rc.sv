@@ -100,6 +100,7 @@ module pv_slot_rc
   logic    [             32:0] estimate_prev_r;
   logic    [             31:0] level_start_r;
   logic    [             31:0] aim_r;
+  qp_t                         qp_floor_r;
   qp_t                         qp_base_r;
   qp_t                         qp_pic_r;
   qp_t                         qp_idr_r;
@@ -270,6 +271,7 @@ module pv_slot_rc
   always_ff @(posedge i_clk) begin
     logic signed [7:0] step;
     logic signed [7:0] qp_idr;
+    qp_t               qp_stepped;
     if (!i_rst_n) begin
       qp_base_r  <= '0;
       qp_pic_r   <= '0;
@@ -281,9 +283,12 @@ module pv_slot_rc
       else if (wide_t'(level_start_r) > wide_t'(aim_r) + near) step = 8'sd1;
       else if (wide_t'(level_start_r) < wide_t'(aim_r) - far) step = -8'sd2;
       else if (wide_t'(level_start_r) < wide_t'(aim_r) - near) step = -8'sd1;
+      qp_stepped = restart_r ? clip_qp(8'(i_cfg.qp_p), i_cfg.qp_min, i_cfg.qp_max) :
+          clip_qp($signed({2'b00, qp_base_r}) + step, i_cfg.qp_min, i_cfg.qp_max);
+
+      // Start the first P picture of a refresh run no lower than the floor
       if (step_r[3] && cbr_r) begin
-        qp_base_r <= restart_r ? clip_qp(8'(i_cfg.qp_p), i_cfg.qp_min, i_cfg.qp_max) :
-            clip_qp($signed({2'b00, qp_base_r}) + step, i_cfg.qp_min, i_cfg.qp_max);
+        qp_base_r <= (refresh_first_r && qp_floor_r > qp_stepped) ? qp_floor_r : qp_stepped;
       end
 
       // Hold a later IDR picture of the run no more than one below the previous one
@@ -439,6 +444,51 @@ module pv_slot_rc
     end
   end
 
+  // Find the mean QP of the picture
+  // The divide restores one quotient bit per cycle after the picture ends, which is in time
+  // because the mean is taken only at the start of the next picture.
+  localparam int unsigned QP_SUM_W = MB_IDX_W + QP_W;
+
+  logic    [QP_SUM_W-1:0] qp_sum_r;
+  mb_idx_t                qp_count_r;
+  logic    [QP_SUM_W-1:0] mean_rest_r;
+  logic    [QP_SUM_W-1:0] mean_divisor_r;
+  logic    [    QP_W-1:0] mean_busy_r;
+  qp_t                    mean_qp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_frame_start) begin
+      qp_sum_r   <= '0;
+      qp_count_r <= '0;
+    end else if (i_issue) begin
+      qp_sum_r   <= qp_sum_r + QP_SUM_W'(qp_s3);
+      qp_count_r <= qp_count_r + mb_idx_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mean_busy_r <= '0;
+    end else if (i_frame_end) begin
+      mean_busy_r <= '1;
+      mean_rest_r <= qp_sum_r + QP_SUM_W'(qp_count_r >> 1);
+      mean_divisor_r <= QP_SUM_W'({qp_count_r, (QP_W - 1)'(0)});
+    end else if (mean_busy_r[0]) begin
+      mean_busy_r <= mean_busy_r >> 1;
+      mean_divisor_r <= mean_divisor_r >> 1;
+      mean_qp_r <= {mean_qp_r[QP_W-2:0], mean_rest_r >= mean_divisor_r};
+      if (mean_rest_r >= mean_divisor_r) mean_rest_r <= mean_rest_r - mean_divisor_r;
+    end
+  end
+
+  // Lower the mean QP of the IDR picture by QP_I - QP_P
+  always_ff @(posedge i_clk) begin
+    logic signed [7:0] qp_floor;
+    qp_floor = $signed({2'b00, mean_qp_r}) - $signed({2'b00, i_cfg.qp_i}) +
+        $signed({2'b00, i_cfg.qp_p});
+    if (step_r[2]) qp_floor_r <= clip_qp(qp_floor, i_cfg.qp_min, i_cfg.qp_max);
+  end
+
   // Force P_Skip on a high level
   always_comb begin
     logic high;
@@ -546,6 +596,12 @@ module pv_slot_rc
     @(posedge i_clk) disable iff (!i_rst_n) refresh_first_r |-> refresh_run_r;
   endproperty
   assert property (p_first_in_run);
+
+  // The mean QP is settled before the floor takes it
+  property p_mean_settled;
+    @(posedge i_clk) disable iff (!i_rst_n) step_r[2] |-> !mean_busy_r[0];
+  endproperty
+  assert property (p_mean_settled);
 `endif
 
 endmodule
