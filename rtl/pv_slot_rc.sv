@@ -38,7 +38,7 @@ module pv_slot_rc
 
   localparam int unsigned SW = 37;
   localparam int unsigned OUTSTANDING_W = 3;
-  localparam int unsigned FRAME_STEPS = 5;
+  localparam int unsigned FRAME_STEPS = 6;
   localparam logic signed [SW-1:0] LEVEL_MAX = SW'(64'hFFFF_FFFF);
   localparam int unsigned PCM_SAMPLE_BITS = 3072;
   localparam int unsigned NEAR_SHIFT = 2;
@@ -189,7 +189,7 @@ module pv_slot_rc
     end
   end
 
-  // Start a picture in five steps
+  // Start a picture in six steps
   assign restart = i_cfg.rc_cbr && (!run_r || i_frame.rc_restart);
 
   always_ff @(posedge i_clk) begin
@@ -268,6 +268,8 @@ module pv_slot_rc
   end
 
   // Move the base QP and set the picture QP
+  logic signed [7:0] qp_step_r;
+
   always_ff @(posedge i_clk) begin
     logic signed [7:0] step;
     logic signed [7:0] qp_idr;
@@ -283,11 +285,13 @@ module pv_slot_rc
       else if (wide_t'(level_start_r) > wide_t'(aim_r) + near) step = 8'sd1;
       else if (wide_t'(level_start_r) < wide_t'(aim_r) - far) step = -8'sd2;
       else if (wide_t'(level_start_r) < wide_t'(aim_r) - near) step = -8'sd1;
+      if (step_r[3]) qp_step_r <= step;
+
       qp_stepped = restart_r ? clip_qp(8'(i_cfg.qp_p), i_cfg.qp_min, i_cfg.qp_max) :
-          clip_qp($signed({2'b00, qp_base_r}) + step, i_cfg.qp_min, i_cfg.qp_max);
+          clip_qp($signed({2'b00, qp_base_r}) + qp_step_r, i_cfg.qp_min, i_cfg.qp_max);
 
       // Start the first P picture of a refresh run no lower than the floor
-      if (step_r[3] && cbr_r) begin
+      if (step_r[4] && cbr_r) begin
         qp_base_r <= (refresh_first_r && qp_floor_r > qp_stepped) ? qp_floor_r : qp_stepped;
       end
 
@@ -298,7 +302,7 @@ module pv_slot_rc
         qp_idr = $signed({2'b00, qp_idr_r}) - 8'sd1;
       end
 
-      if (step_r[4]) begin
+      if (step_r[5]) begin
         if (!cbr_r) qp_pic_r <= idr_r ? i_cfg.qp_i : i_cfg.qp_p;
         else if (idr_r) begin
           qp_pic_r   <= clip_qp(qp_idr, i_cfg.qp_min, i_cfg.qp_max);
