@@ -439,9 +439,10 @@ checks it.
        ``C(n)`` with the index one cycle later. Bubbles send nothing and
        change nothing, and the backlog is cleared at frame start
    * - pv_slot_rc
-     - The picture start takes five cycles after ``o_frame_start``: the exact
+     - The picture start takes six cycles after ``o_frame_start``: the exact
        size of the picture two back, the start level, the working level, the
-       base QP, then the picture QP (see "Rate controller" below). The
+       step of the base QP, the base QP, then the picture QP (see "Rate
+       controller" below). The
        macroblock QP is recomputed every cycle in a pipeline of
        seven registers from the macroblock held in S2, so it is settled eight
        cycles after the last count and is taken at the slot boundary. Counts
@@ -484,7 +485,7 @@ Rate controller
 ---------------
 
 pv_slot_rc holds the bucket of the rate control and starts each picture in
-five cycles. In the table below, cycle 0 is the cycle in which
+six cycles. In the table below, cycle 0 is the cycle in which
 ``o_frame_start`` is high, and a register takes its new value at the end of
 the cycle given. The configuration is the picture's own from cycle 0.
 
@@ -528,23 +529,43 @@ the cycle given. The configuration is the picture's own from cycle 0.
      - 3
      - Working level ``Aim(k)``: ``anchor_r`` clamped between Mid and Top in
        a P picture of a refresh run, otherwise Mid
-   * - ``qp_base_r``
+   * - ``qp_floor_r``
+     - 3
+     - Floor of the base QP in the first P picture of a refresh run, the
+       mean QP of the IDR picture less QP_I - QP_P, clipped to the QP limits
+   * - ``qp_step_r``
      - 4
-     - Base QP, stepped against ``aim_r``
-   * - ``qp_pic_r``
+     - Step of the base QP, from -2 to +2, by the distance of the start level
+       from ``aim_r``
+   * - ``qp_base_r``
      - 5
+     - Base QP, stepped by ``qp_step_r`` and raised to ``qp_floor_r`` in the
+       first P picture of a refresh run
+   * - ``qp_pic_r``
+     - 6
      - Picture QP
 
-The working level takes a cycle of its own after the start level, so that no
-step of the picture start holds more than one wide add or compare and its
-clip. ``aim_r`` then stays fixed until the next picture starts, so the
-macroblock QP, which takes ``v(n) - aim_r``, and the fill mark of the filler,
-which takes ``aim_r - (T >> 1)``, start from a register. In the macroblock
-pipeline ``over_top_r`` compares the level with ``mark_top_r`` in the same
-stage as the compare with High, and an IDR picture with REFRESH_EN set takes
-QP_MAX when either is set. With REFRESH_EN clear, ``aim_r`` equals Mid in
-every picture, so the QP, forced skips and filler of a run without intra
-refresh do not depend on the working level.
+The working level takes a cycle of its own after the start level, and the
+step of the base QP another, so that no step of the picture start holds more
+than one wide add or compare and its clip. ``aim_r`` then stays fixed until
+the next picture starts, so the macroblock QP, which takes ``v(n) - aim_r``,
+and the fill mark of the filler, which takes ``aim_r - (T >> 1)``, start from
+a register. In the macroblock pipeline ``over_top_r`` compares the level with
+``mark_top_r`` in the same stage as the compare with High, and an IDR picture
+with REFRESH_EN set takes QP_MAX when either is set. With REFRESH_EN clear,
+``aim_r`` equals Mid in every picture and the floor is never applied, so the
+QP, forced skips and filler of a run without intra refresh do not depend on
+the working level.
+
+The mean QP of a picture is formed after the picture ends. ``qp_sum_r`` and
+``qp_count_r`` add up the QP and the number of every macroblock that enters
+S3, and ``o_frame_end`` starts a restoring divide of ``qp_sum_r`` plus half
+of ``qp_count_r`` by ``qp_count_r``, which gives one bit of ``mean_qp_r`` per
+cycle for six cycles. The next picture cannot start within six cycles of the
+frame end, because at least the drain slots lie between them, and an
+assertion checks that the divide has ended when ``qp_floor_r`` takes it. The
+floor uses the mean of the picture before the first P picture of a refresh
+run, which is always the IDR picture that opened the run.
 
 Token FIFO and coder
 --------------------
