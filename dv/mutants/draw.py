@@ -431,6 +431,7 @@ def candidates():
             continue
 
         raw_lines = path.read_text().splitlines()
+        texts = [raw.strip() for raw in raw_lines]
         codes = []
         in_block = False
         for raw in raw_lines:
@@ -493,6 +494,10 @@ def candidates():
                 condition = stripped.split("(", 1)[-1].rsplit(")", 1)[0]
                 if all(name.isupper() for name in re.findall(r"(?<!')\b[A-Za-z_]\w*", condition)):
                     continue
+
+            # Skip a line whose text occurs again in the file, because run.py finds a row by its text
+            if texts.count(raw.strip()) > 1:
+                continue
 
             faults = mutations(code)
             if not faults:
