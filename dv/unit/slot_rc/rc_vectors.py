@@ -94,6 +94,12 @@ REFRESH_PLAN = [
 # Mid. No refresh run has begun, so it aims at Mid until its IDR picture.
 RESTART_PLAN = [(False, 1.0, {'REFRESH_EN': 1}), (False, 1.2), (False, 0.9), (True, 2.0),
                 (False, 1.0), (False, 1.0)]
+# Refresh runs on a picture of one macroblock that starts above Top, so that its IDR picture
+# takes QP_MAX. The mean QP of such a picture is always an exact quotient, and the floor raises
+# the first P picture of each run well above the step of its base QP.
+SINGLE_REGS = dict(REGS, MB_TARGET=16 * TARGET, RC_INIT=9 * TARGET // 2)
+SINGLE_PLAN = [(True, 3.0, {'REFRESH_EN': 1}), (False, 1.0), (False, 1.0), (True, 2.0),
+               (False, 1.0), (False, 1.0)]
 REFRESH_NEEDS = ['top_guard', 'aim_top', 'aim_mid', 'aim_inside', 'aim_moved', 'aim_reset',
                  'aim_qp', 'aim_step', 'aim_filler']
 RESTART_NEEDS = ['restart_mid', 'top_guard', 'aim_top']
@@ -399,6 +405,8 @@ def main():
               (), REFRESH_NEEDS)
     cabac_run(vectors, 'high_restart', 2, 53, 12, 10, high_regs, RESTART_PLAN, WIDE_RING_BYTES,
               (), RESTART_NEEDS)
+    cabac_run(vectors, 'main_single', 1, 59, 1, 1, SINGLE_REGS, SINGLE_PLAN, WIDE_RING_BYTES,
+              (), ['top_guard'])
     with open(os.path.join(out, 'rc_vectors.txt'), 'w') as f:
         f.write('\n'.join(vectors.lines) + '\n')
     print('rc_vectors: %d pictures in %d runs' % (
