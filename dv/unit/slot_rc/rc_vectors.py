@@ -78,8 +78,10 @@ WIDE_RING_BYTES = 1 << 20
 # target lowers Top, and the empty pictures after it need filler up to the aim. Refresh is
 # switched off and on again with a first picture that leaves the level below Mid, so the next
 # run aims at Mid, and forced IDR pictures begin runs in the middle of one, the first aiming
-# halfway between Mid and Top. A plan entry may carry the register changes that apply from its
-# picture on.
+# halfway between Mid and Top. The first IDR picture, capped at Top, lifts the QP of the P
+# picture after it to the floor from its mean QP, and in every profile a later IDR picture leaves
+# its floor below the stepped QP. A plan entry may carry the register changes that apply from
+# its picture on.
 REFRESH_PLAN = [
     (True, 3.0, {'REFRESH_EN': 1}), (False, 1.0), (False, 1.0), (False, 1.1), (False, 0.9),
     (False, 1.0, {'RC_CPB': 5 * TARGET}), (False, 1.0), (False, 1.0, {'RC_CPB': 6 * TARGET}),
@@ -95,8 +97,8 @@ REFRESH_PLAN = [
 RESTART_PLAN = [(False, 1.0, {'REFRESH_EN': 1}), (False, 1.2), (False, 0.9), (True, 2.0),
                 (False, 1.0), (False, 1.0)]
 REFRESH_NEEDS = ['top_guard', 'aim_top', 'aim_mid', 'aim_inside', 'aim_moved', 'aim_reset',
-                 'aim_qp', 'aim_step', 'aim_filler']
-RESTART_NEEDS = ['restart_mid', 'top_guard', 'aim_top']
+                 'aim_qp', 'aim_step', 'aim_filler', 'floor_raised', 'floor_below']
+RESTART_NEEDS = ['restart_mid', 'top_guard', 'aim_top', 'floor_raised']
 
 
 def cabac_count(bins, pcm):
@@ -160,8 +162,10 @@ class Vectors:
         self.stats = {'forced': 0, 'qp_max': 0, 'filler': 0, 'pcm': 0, 'clipped': 0,
                       'shown': 0, 'idr_qps': [], 'aims': [], 'top_guard': 0, 'aim_top': 0,
                       'aim_mid': 0, 'aim_inside': 0, 'aim_moved': 0, 'aim_reset': 0,
-                      'aim_qp': 0, 'aim_step': 0, 'aim_filler': 0, 'restart_mid': 0}
+                      'aim_qp': 0, 'aim_step': 0, 'aim_filler': 0, 'restart_mid': 0,
+                      'floor_raised': 0, 'floor_below': 0, 'floor_rounded': 0, 'floors': []}
         self.carried = self.previous is not None and self.previous[1] != self.previous[2]
+        self.last_qps = []
 
     def change(self, changes):
         """Registers that apply from the next picture on, MB_TARGET following RC_TARGET"""
@@ -190,6 +194,27 @@ class Vectors:
         stats['aims'].append(rate.aim - rate.mid)
         self.previous = (rate.working, rate.aim, rate.mid)
 
+    def note_floor(self, picture):
+        """Whether the floor from the mean QP of the IDR picture raises the stepped QP of the
+        first P picture of a refresh run, and that the model took the larger of the two"""
+        rate = self.rate
+        regs = self.regs
+        if picture.idr or rate.working is None or rate.count != rate.refresh_idr + 1:
+            return
+        low, high = regs['QP_MIN'], regs['QP_MAX']
+        before = rate.pictures[-2]['base_qp']
+        stepped = pv_rate.clip3(low, high, before + qp_step(rate.start, rate.aim, rate.target))
+        count = len(self.last_qps)
+        mean = (sum(self.last_qps) + (count >> 1)) // count
+        floor = pv_rate.clip3(low, high, mean - regs['QP_I'] + regs['QP_P'])
+        self.stats['floor_raised'] += floor > stepped
+        self.stats['floor_below'] += floor < stepped
+        self.stats['floor_rounded'] += mean * count > sum(self.last_qps)
+        self.stats['floors'].append('%d/%d' % (floor, stepped))
+        if rate.base_qp != max(floor, stepped):
+            self.failures.append('%s picture %d: QP %d, not the larger of floor %d and step %d'
+                                 % (self.name, rate.count, rate.base_qp, floor, stepped))
+
     def picture(self, idr, choose):
         """Code one picture, choose(picture, n) gives the bits, bins and pcm of macroblock n"""
         rate = self.rate
@@ -197,6 +222,7 @@ class Vectors:
                                         cols=self.cols)
         rate.start_picture(picture)
         self.note_aim(picture)
+        self.note_floor(picture)
         shift = self.regs['GAIN_SHIFT']
         self.stats['shown'] += -12 < (rate.start - rate.mid) >> shift < 12
         macroblocks = []
@@ -219,6 +245,7 @@ class Vectors:
             at_mid = pv_rate.clip3(self.regs['QP_MIN'], self.regs['QP_MAX'],
                                    rate.picture_qp + pv_rate.clip3(-12, 12, offset))
             self.stats['aim_qp'] += not idr and qp != at_mid
+        self.last_qps = [m[4] for m in macroblocks]
         return picture, macroblocks
 
     def end_picture(self, picture, macroblocks, stream_bytes, delay):
@@ -257,6 +284,11 @@ class Vectors:
                      stats['aim_top'], stats['aim_mid'], stats['aim_inside'], stats['aim_moved'],
                      stats['aim_reset'], stats['restart_mid'], stats['aim_qp'],
                      stats['aim_step'], stats['aim_filler']))
+        if stats['floors']:
+            print('rc_vectors: run %s, floor/stepped QP of the first P picture of each refresh '
+                  'run %s; %d raised by the floor, %d with the floor below, %d IDR means rounded up'
+                  % (self.name, ' '.join(stats['floors']), stats['floor_raised'],
+                     stats['floor_below'], stats['floor_rounded']))
         missing = [need for need in needs if not reached[need]]
         if missing:
             self.failures.append('%s misses %s' % (self.name, ', '.join(missing)))
