@@ -97,8 +97,8 @@ REFRESH_PLAN = [
 RESTART_PLAN = [(False, 1.0, {'REFRESH_EN': 1}), (False, 1.2), (False, 0.9), (True, 2.0),
                 (False, 1.0), (False, 1.0)]
 # Refresh runs on a picture of one macroblock that starts above Top, so that its IDR picture
-# takes QP_MAX. The mean QP of such a picture is always an exact quotient, and the floor raises
-# the first P picture of each run well above the step of its base QP.
+# takes QP_MAX. The mean QP of such a picture is always an exact quotient. The floor raises the
+# first P picture of the first run well above its stepped QP and lies below that of the second.
 SINGLE_REGS = dict(REGS, MB_TARGET=16 * TARGET, RC_INIT=9 * TARGET // 2)
 SINGLE_PLAN = [(True, 3.0, {'REFRESH_EN': 1}), (False, 1.0), (False, 1.0), (True, 2.0),
                (False, 1.0), (False, 1.0)]
@@ -438,7 +438,7 @@ def main():
     cabac_run(vectors, 'high_restart', 2, 53, 12, 10, high_regs, RESTART_PLAN, WIDE_RING_BYTES,
               (), RESTART_NEEDS)
     cabac_run(vectors, 'main_single', 1, 59, 1, 1, SINGLE_REGS, SINGLE_PLAN, WIDE_RING_BYTES,
-              (), ['top_guard'])
+              (), ['top_guard', 'floor_raised', 'floor_below'])
     with open(os.path.join(out, 'rc_vectors.txt'), 'w') as f:
         f.write('\n'.join(vectors.lines) + '\n')
     print('rc_vectors: %d pictures in %d runs' % (
