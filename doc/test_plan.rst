@@ -254,28 +254,33 @@ Top-level cases
    * - ``cbr_refresh_moving_176``
      - the same scene from another seed, Baseline profile with REFRESH_EN and
        REFRESH_COLS 4, 32 frames, QP_MIN 10. The model trace must show the
-       column moving and a completed sweep. Known failure, because the model
-       run's window from picture 2 is -8.41%. The guard at Top caps the IDR
-       picture (2.22 times RC_TARGET), the first P picture then takes 3.14
-       times RC_TARGET to recover its detail, and that excess lies above the
-       working level, so pictures 2 to 31 pay it back at 0.92 times
-       RC_TARGET on average. The window from picture 0 is +3.32%
+       column moving and a completed sweep. The guard at Top caps the IDR
+       picture at 2.22 times RC_TARGET, and the floor from its mean QP starts
+       the first P picture at QP 40, which takes 1.39 times RC_TARGET. In
+       ``make test-top`` the worst 30-picture window is +3.30%, the one from
+       picture 0, and the decoder buffer keeps at least 53,680 bits
    * - ``cabac_cbr_refresh_moving_176``, ``high_cbr_refresh_moving_176``
      - the registers of ``cbr_refresh_moving_176`` under PROFILE 1, and under
-       PROFILE 2 with TRANSFORM_8X8 on a scene from its own seed. Known
-       failures for the same reason, with windows from picture 2 of -6.97%
-       and -7.41% in the model runs. The RTL stream of
-       ``high_cbr_refresh_moving_176`` also differs from the model in
-       pictures 2, 3 and 5 and does not decode cleanly, at Intra 8x8
-       macroblocks of P pictures whose left neighbour is P_L0_16x16 with
-       coded_block_pattern 0 under constrained_intra_pred_flag, while the
-       reconstructions and bin counts agree
+       PROFILE 2 with TRANSFORM_8X8 on a scene from its own seed. In
+       ``make test-top`` the worst window of ``cabac_cbr_refresh_moving_176``
+       is +3.22%, the one from picture 0, and its decoder buffer keeps at
+       least 55,160 bits. ``high_cbr_refresh_moving_176`` is a known
+       failure, because its RTL stream differs from the model in pictures 2,
+       3 and 5 and does not decode cleanly, at Intra 8x8 macroblocks of P
+       pictures whose left neighbour is P_L0_16x16 with coded_block_pattern
+       0 under constrained_intra_pred_flag, while the reconstructions and bin
+       counts agree. Its RTL stream gives a worst window of +2.96% and a
+       lowest level of 55,304 bits in ``make test-top``, and its model
+       stream +3.15% and 55,304 bits (``dv/top/run_top.py --model-only``),
+       both from picture 0
    * - ``cbr_refresh_detailed_176``
      - the refresh registers with RC_CPB 100,000, RC_INIT 50,000 and QP_I 22,
        so the first IDR picture of the moving scene would take about five
        times RC_TARGET and must be capped by the guard at Top (QP_MAX must be
-       reached), which keeps the window from picture 0 at +3.32%. Known
-       failure, because its window from picture 2 is -8.83%
+       reached). QP_I is below QP_P here, so the floor of the first P picture
+       lies above QP_MAX and that picture is coded at QP_MAX. In ``make
+       test-top`` the worst window is +3.78%, the one from picture 0, and the
+       decoder buffer keeps at least 24,560 of its 100,000 bits
    * - ``cbr_refresh_grain_176``
      - 10 frames of the soft gradients of the plain scene, with fresh grain of
        up to 12 levels in every frame after the first, RC_TARGET 150,000,
@@ -283,12 +288,15 @@ Top-level cases
        and QP_P 30. The flat IDR picture takes 0.24 times RC_TARGET, and the
        grain fills the target only at a low QP. A working level below Mid
        would hold the QP high, and the 4,096 filler bytes of a picture cannot
-       make up the rest, so the decoder buffer would overflow. The model must
-       write filler, and the buffer must stay within its bounds
+       make up the rest, so the decoder buffer would overflow. The IDR picture
+       has a mean QP of 28 in the model trace, so the floor of the first P
+       picture (22) lies below any QP that picture can step to from QP_P. The
+       model must write filler, and the buffer must stay within its bounds
    * - ``cbr_refresh_cut_176``
      - the still scene of ``cbr_cut_176`` up to frame 12, then a moving scene
-       without an IDR picture, with the refresh registers. Known failure,
-       because its window from picture 2 is -7.93%
+       without an IDR picture, with the refresh registers. In ``make
+       test-top`` the worst window is +3.30%, the one from picture 0, and the
+       decoder buffer keeps at least 52,360 bits
    * - ``cbr_refresh_strip``
      - the 1920x32 strip of ``cbr_moving_strip`` from another seed, 10
        frames with REFRESH_EN and REFRESH_COLS 15, so the column crosses the
@@ -606,7 +614,10 @@ counts come from fixed seeds. Each picture line of the vectors carries
 REFRESH_EN and the rate-control registers of the picture, which the testbench
 sets in the cycle that raises the frame start, as the shadow copy does. A
 change of them inside a run keeps the run. The vector script fails when a run
-no longer reaches the conditions listed for it.
+no longer reaches the conditions listed for it. For the first P picture of
+every refresh run it also takes the rounded mean of the QPs of the IDR picture
+and fails unless the model starts that picture at the larger of the floor and
+the stepped QP.
 
 .. list-table::
    :header-rows: 1
@@ -662,19 +673,29 @@ no longer reaches the conditions listed for it.
        below Mid. Forced IDR pictures begin new runs, one steered to a start
        level halfway between Mid and Top. Each run must reach the guard at
        Top, a working level clamped at Top, one clamped at Mid and one
-       between, an aim moved by a register change, a return to Mid, and a QP,
-       a picture QP step and filler that differ from those of an aim at Mid
+       between, an aim moved by a register change, a return to Mid, a QP, a
+       picture QP step and filler that differ from those of an aim at Mid, a
+       first P picture raised by the floor and one whose floor lies below the
+       stepped QP
    * - ``cavlc_restart``, ``main_restart``, ``high_restart``
      - 0, 1, 2
      - 6 of 11x9, 11x9 and 12x10
      - a run that starts at a P picture with REFRESH_EN set after a run that
        ended aiming at Top, so it must aim at Mid until its IDR picture,
-       which is capped at Top and begins a refresh run
+       which is capped at Top, begins a refresh run and must raise the QP of
+       the next picture to its floor
+   * - ``main_single``
+     - 1
+     - 6 of 1x1
+     - two refresh runs on one macroblock, whose mean QP is an exact
+       quotient. The first IDR picture takes QP_MAX from Top, and its floor
+       must raise the next picture, while the floor of the second must lie
+       below the stepped QP
 
 With GAIN_SHIFT 0 every level within 11 bits of Mid has its own QP, so in the
 ``_fine`` runs the QP of macroblock 0 shows the start level exactly, and an
 error of one bit in a count, in the seven eighths or in the exact size changes
-a QP. In the last run the testbench made 65,987 checks over 220 pictures.
+a QP. In the last run the testbench made 66,023 checks over 226 pictures.
 
 Features
 --------
