@@ -244,8 +244,9 @@ Top-level cases
      - 176x144, 10 frames of a plain gradient up to frame 3, then a moving
        scene, RC_TARGET 6,000, QP_MIN 20, QP_MAX 30, QP_I 32. QP_MAX is too
        low for the scene after the cut, so the model must force P_Skip and
-       reach QP_MAX. ``cabac_cbr_guard_cut_176`` is a known failure, because
-       the decoder buffer underflows by 128 bits at frame 3
+       reach QP_MAX. In ``make test-top`` the decoder buffer of
+       ``cabac_cbr_guard_cut_176`` falls to 2,824 bits, the lowest level of
+       the rate cases
    * - ``high_cbr_moving_176``
      - the moving scene of ``cbr_moving_176`` from its own seed, under the
        High profile with TRANSFORM_8X8, 32 frames, QP_MIN 10. The model must
