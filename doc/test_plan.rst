@@ -266,14 +266,15 @@ Top-level cases
        ``make test-top`` the worst window of ``cabac_cbr_refresh_moving_176``
        is +3.22%, the one from picture 0, and its decoder buffer keeps at
        least 55,160 bits. ``high_cbr_refresh_moving_176`` is a known
-       failure, because its RTL stream differs from the model in pictures 2,
-       3 and 5 and does not decode cleanly, at Intra 8x8 macroblocks of P
-       pictures whose left neighbour is P_L0_16x16 with coded_block_pattern
-       0 under constrained_intra_pred_flag, while the reconstructions and bin
-       counts agree. Its RTL stream gives a worst window of +2.96% and a
-       lowest level of 55,304 bits in ``make test-top``, and its model
-       stream +3.15% and 55,304 bits (``dv/top/run_top.py --model-only``),
-       both from picture 0
+       failure, because its RTL stream differs from the model from picture 2
+       on and does not decode cleanly, at Intra 8x8 macroblocks of P pictures
+       whose left neighbour is P_L0_16x16 with coded_block_pattern 0 under
+       constrained_intra_pred_flag. The pictures then differ in size, so from
+       picture 9 the rate control takes other QPs than the model and the
+       reconstructions differ as well. Its RTL stream gives a worst window of
+       +2.96% and a lowest level of 55,304 bits in ``make test-top``, and its
+       model stream +3.15% and 55,304 bits (``dv/top/run_top.py
+       --model-only``), both windows from picture 0
    * - ``cbr_refresh_detailed_176``
      - the refresh registers with RC_CPB 100,000, RC_INIT 50,000 and QP_I 22,
        so the first IDR picture of the moving scene would take about five
