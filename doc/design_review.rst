@@ -408,12 +408,15 @@ with rolling intra refresh, in which no IDR picture follows the first one.
      - high
      - The working level is at most Top, which is RC_INIT plus one picture's
        target when the run starts at Mid, and the IDR picture that begins a
-       refresh run takes QP_MAX from Top on (algorithm specification, Rate
-       control)
-     - ``make test-slot_rc`` (refresh runs under PROFILE 0, 1 and 2) and
-       ``make test-top`` case ``cbr_refresh_detailed_176``, whose window
-       from picture 0 is +3.32% in the model run. The case still fails,
-       because its window from picture 2 is -8.83% (see the known issues)
+       refresh run takes QP_MAX from Top on. The first P picture of the run
+       starts no lower than the rounded mean QP of that IDR picture less
+       ``QP_I - QP_P``, so it does not win back the detail of the capped
+       picture in one go and leave an excess that the later pictures repay
+       (algorithm specification, Rate control)
+     - ``make test-slot_rc`` (refresh runs under PROFILE 0, 1 and 2, with
+       the floor above and below the stepped QP) and ``make test-top`` case
+       ``cbr_refresh_detailed_176``, whose worst window is +3.78%, the one
+       from picture 0
    * - A small first picture empties the buffer. At 1080p60 with refresh and
        a buffer of two pictures' target, a flat first picture of 20 kbit
        leaves a working level so low that the QP never steps down far enough
@@ -421,7 +424,10 @@ with rolling intra refresh, in which no IDR picture follows the first one.
        decoder buffer overflows)
      - medium
      - The working level is at least Mid, which is RC_INIT when the run
-       starts half full
+       starts half full. The floor of the first P picture follows the low
+       mean QP of a flat IDR picture, so it does not hold the QP up
      - ``make test-slot_rc`` (refresh runs) and ``make test-top`` case
        ``cbr_refresh_grain_176``, a flat first picture in a buffer of two
-       pictures at 176x144, with no overflow or underflow in the model run
+       pictures at 176x144, whose floor lies below the stepped QP, with no
+       overflow or underflow and a decoder buffer between 28,464 and 263,912
+       of its 300,000 bits
