@@ -385,3 +385,49 @@ finding was then checked against the RTL and the unit tests.
        algorithm specification) hold as written
      - document only (pv_slot_escape and pv_slot_rc compare PROFILE with
        0)
+
+Rate control of refresh runs
+----------------------------
+
+The rate control was reviewed against the requirement that the bits of every
+30 pictures at constant bit rate lie within 5% of 30 times RC_TARGET, for runs
+with rolling intra refresh, in which no IDR picture follows the first one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A large first picture breaks the first window. At 176x144 with
+       refresh, RC_CPB 100,000 and RC_INIT 50,000, a first IDR picture of
+       3.75 times RC_TARGET leaves its excess in the working level, so
+       pictures 0 to 29 come out about 9% over their target
+     - high
+     - The working level is at most Top, which is RC_INIT plus one picture's
+       target when the run starts at Mid, and the IDR picture that begins a
+       refresh run takes QP_MAX from Top on. The first P picture of the run
+       starts no lower than the rounded mean QP of that IDR picture less
+       ``QP_I - QP_P``, so it does not win back the detail of the capped
+       picture in one go and leave an excess that the later pictures repay
+       (algorithm specification, Rate control)
+     - ``make test-slot_rc`` (refresh runs under PROFILE 0, 1 and 2, with
+       the floor above and below the stepped QP) and ``make test-top`` case
+       ``cbr_refresh_detailed_176``, whose worst window is +3.78%, the one
+       from picture 0
+   * - A small first picture empties the buffer. At 1080p60 with refresh and
+       a buffer of two pictures' target, a flat first picture of 20 kbit
+       leaves a working level so low that the QP never steps down far enough
+       to reach it, and the bucket underflows at every cheap P picture (the
+       decoder buffer overflows)
+     - medium
+     - The working level is at least Mid, which is RC_INIT when the run
+       starts half full. The floor of the first P picture follows the low
+       mean QP of a flat IDR picture, so it does not hold the QP up
+     - ``make test-slot_rc`` (refresh runs) and ``make test-top`` case
+       ``cbr_refresh_grain_176``, a flat first picture in a buffer of two
+       pictures at 176x144, whose floor lies below the stepped QP, with no
+       overflow or underflow and a decoder buffer between 28,464 and 263,912
+       of its 300,000 bits

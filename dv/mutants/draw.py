@@ -431,6 +431,7 @@ def candidates():
             continue
 
         raw_lines = path.read_text().splitlines()
+        texts = [raw.strip() for raw in raw_lines]
         codes = []
         in_block = False
         for raw in raw_lines:
@@ -493,6 +494,10 @@ def candidates():
                 condition = stripped.split("(", 1)[-1].rsplit(")", 1)[0]
                 if all(name.isupper() for name in re.findall(r"(?<!')\b[A-Za-z_]\w*", condition)):
                     continue
+
+            # Skip a line whose text occurs again in the file, because run.py finds a row by its text
+            if texts.count(raw.strip()) > 1:
+                continue
 
             faults = mutations(code)
             if not faults:
@@ -591,6 +596,20 @@ def draw_per_file(ordered, files, per_file):
     return picked["control"] + picked["datapath"]
 
 
+def changed_lines(revision, files):
+    # Lines of the working tree that differ from the revision in more than white space, by file
+    changed = {}
+    for relative in files:
+        diff = subprocess.run(["git", "diff", "-U0", "-w", revision, "--", relative], cwd=ROOT,
+                              capture_output=True, text=True, check=True).stdout
+        numbers = set()
+        for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+            start, count = int(match.group(1)), int(match.group(2) or 1)
+            numbers.update(range(start, start + count))
+        changed[relative] = numbers
+    return changed
+
+
 def read_rows(path):
     if not path.exists():
         return []
@@ -612,6 +631,8 @@ def main():
                         help="with --files, draw N rows from every named file instead of --rows in all")
     parser.add_argument("--lines", type=int, nargs="+", metavar="LINE",
                         help="with one file in --files, draw only from these line numbers")
+    parser.add_argument("--changed", metavar="REV",
+                        help="with --files, draw only from lines that differ from git revision REV")
     args = parser.parse_args()
     removed_path = args.table.with_name(REMOVED.name)
 
@@ -650,6 +671,12 @@ def main():
         if missing:
             sys.exit(f"draw: no candidate on line(s) {', '.join(map(str, missing))}")
         found = [c for c in found if c["line"] in set(args.lines)]
+    if args.changed:
+        if not args.files:
+            sys.exit("draw: --changed needs --files")
+        changed = changed_lines(args.changed, sorted(wanted_files))
+        found = [c for c in found if c["line"] in changed[c["file"]]]
+        print(f"draw: {len(found)} candidate lines changed since {args.changed}")
     for unit in sorted(UNIT_TESTS):
         own = [c for c in found if c["unit"] == unit]
         control = sum(1 for c in own if c["class"] == "control")
