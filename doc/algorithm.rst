@@ -355,7 +355,7 @@ samples, 4, 5 and 6 the upper, left and upper-left samples, and 2 DC is always
 tried, 128 with neither side).
 
 ``predIntra8x8PredMode`` of a block follows clause 8.3.2.1 with
-constrained_intra_pred_flag 0. Its neighbour blocks A (left) and B (upper)
+constrained_intra_pred_flag 0 when REFRESH_EN is clear. Its neighbour blocks A (left) and B (upper)
 inside the macroblock give the mode already chosen for them. A neighbour in
 another macroblock gives:
 
@@ -1075,7 +1075,8 @@ significant first). intra_chroma_pred_mode, coded_block_pattern and
 mb_qp_delta follow as for Intra 4x4.
 
 ``predIntra8x8PredMode`` follows clause 8.3.2.1 with constrained_intra_pred_flag
-0. The neighbour 8x8 blocks A (left) and B (upper) give:
+0 when REFRESH_EN is clear, and as "Constrained intra prediction" gives when
+it is set. The neighbour 8x8 blocks A (left) and B (upper) give:
 
 - inside the current macroblock, the mode already chosen for that 8x8 block;
 - in an Intra 8x8 macroblock, the mode of that 8x8 block;
@@ -1325,7 +1326,9 @@ from C and are replaced by ``p[3, -1]`` when C is unavailable.
 macroblock holding neighbour block A or B is inter, dcPredModePredictedFlag
 is 1 and the predicted mode is 2, whatever the other neighbour gives. The
 syntax of rem_intra4x4_pred_mode and prev_intra4x4_pred_mode_flag uses the
-same predicted mode.
+same predicted mode. ``predIntra8x8PredMode`` follows clause 8.3.2.1 in the
+same way, for the choice and for rem_intra8x8_pred_mode and
+prev_intra8x8_pred_mode_flag.
 
 In IDR pictures every macroblock is intra, so the flag changes nothing there.
 The CAVLC nC and the CABAC context increments do not change, because their
