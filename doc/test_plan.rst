@@ -265,16 +265,12 @@ Top-level cases
        PROFILE 2 with TRANSFORM_8X8 on a scene from its own seed. In
        ``make test-top`` the worst window of ``cabac_cbr_refresh_moving_176``
        is +3.22%, the one from picture 0, and its decoder buffer keeps at
-       least 55,160 bits. ``high_cbr_refresh_moving_176`` is a known
-       failure, because its RTL stream differs from the model from picture 2
-       on and does not decode cleanly, at Intra 8x8 macroblocks of P pictures
-       whose left neighbour is P_L0_16x16 with coded_block_pattern 0 under
-       constrained_intra_pred_flag. The pictures then differ in size, so from
-       picture 9 the rate control takes other QPs than the model and the
-       reconstructions differ as well. Its RTL stream gives a worst window of
-       +2.96% and a lowest level of 55,304 bits in ``make test-top``, and its
-       model stream +3.15% and 55,304 bits (``dv/top/run_top.py
-       --model-only``), both windows from picture 0
+       least 55,160 bits. The worst window of ``high_cbr_refresh_moving_176``
+       is +3.15%, the one from picture 0, and its decoder buffer keeps at
+       least 55,304 bits. Its P pictures code Intra 8x8 macroblocks beside
+       inter left neighbours under constrained_intra_pred_flag (picture 2,
+       macroblock 80, beside P_L0_16x16 with coded_block_pattern 0), so the
+       stream checks the predicted Intra 8x8 mode of such macroblocks
    * - ``cbr_refresh_detailed_176``
      - the refresh registers with RC_CPB 100,000, RC_INIT 50,000 and QP_I 22,
        so the first IDR picture of the moving scene would take about five
@@ -1023,13 +1019,12 @@ The cover points ``c_cbr_high``, ``c_cbr_refresh`` and
 ``c_empty_p16x16_after_intra`` were added after that run and have not been
 through ``make coverage`` yet.
 
-No top-level case codes an Intra 8x8 macroblock beside an inter neighbour
-under constrained intra prediction. The model trace of
-``high_refresh_pan_176`` holds Intra 4x4 macroblocks beside inter ones, but
-no Intra 8x8 macroblock of its P pictures has an inter neighbour. The
-predicted Intra 8x8 mode beside an inter neighbour is therefore checked by
-``make test-syn`` alone, in 20 High P pictures, 10 with each value of
-constrained_intra_pred_flag.
+Among the top-level cases only ``high_cbr_refresh_moving_176`` codes Intra
+8x8 macroblocks beside inter neighbours under constrained intra prediction
+(no Intra 8x8 macroblock of the P pictures of ``high_refresh_pan_176`` has an
+inter neighbour). ``make test-syn`` checks the predicted Intra 8x8 and Intra
+4x4 modes beside every class of inter neighbour, in 20 High P pictures, 10
+with each value of constrained_intra_pred_flag.
 
 None of the ``cbr_refresh_`` cases forces a skip in its model run, so the
 forced skip under the refresh limit is checked by an assertion in pv_fme

@@ -107,7 +107,7 @@ describe each flow in full.
 | Main profile with CABAC: syntax elements with neighbour context increments, binarization, context initialization, arithmetic coder, I_PCM under CABAC | built, decoded bit-exact by ffmpeg in the `cabac_*` top-level cases; the coder runs at one bin per cycle, and the last slice NAL unit of a picture carries the cabac_zero_words of ITU-T Rec. H.264 clause 7.4.2.10 (`make test-cabac`) |
 | Intra 4x4 with all nine modes, chosen against Intra16x16 in I and P pictures | built, in the `i4_*` and `cabac_i4_*` top-level cases |
 | High profile (PROFILE 2, CABAC): High SPS and PPS, Intra 8x8 with reference sample filtering, the 8x8 transform for Intra 8x8 and for inter macroblocks without sub-8x8 partitions, transform_size_8x8_flag, 8x8 CABAC residual blocks, deblocking without the internal 4-sample edges | built, in the `high_*` top-level cases and `make test-xfm8`, `test-intra8`, `test-bins`; all three intra families are evaluated for every macroblock |
-| Constant bit rate: a leaky bucket of the coded picture buffer, a QP per macroblock, forced P_Skip and QP_MAX near overflow, filler data near underflow | built; the QP of macroblock `n` follows the counts of macroblocks up to `n-2` and the exact sizes of pictures up to two back |
+| Constant bit rate: a leaky bucket of the coded picture buffer, a QP per macroblock, forced P_Skip and QP_MAX near overflow, filler data near underflow | built; the QP of macroblock `n` follows the counts of macroblocks up to `n-2` and the exact sizes of pictures up to two back. With rolling intra refresh, the IDR picture that begins a refresh run takes QP_MAX above the upper bound of the working level, its first P picture starts no lower than the IDR picture's mean QP less QP_I - QP_P, and the P pictures of the run aim at the level that the first pictures leave, held between the middle of the buffer and one picture's target above it, instead of paying the IDR picture's excess back (`doc/algorithm.rst`, Rate control) |
 | I_PCM escape on coder backlog under CABAC | built; every Main- and High-profile top-level case whose pictures are complete compares the final bins and coder cycles of each macroblock with the model |
 | Run-time mode changes between pictures while rows arrive: slot length, search range, reference count, slice height, deblocking controls, constant QP and constant bit rate, QP limits, dead zones, escape watermark, 8x8 transform, picture size, profile, intra refresh | built, in the `mode_*`, `high_mode_*`, `cabac_mode_*`, `resize_*` and `refresh_mode_change_*` top-level cases; `mode_write_at_frame_start` writes a register in the cycle a frame starts and in the cycle before |
 | Rolling intra refresh: a column of REFRESH_COLS intra macroblock columns moving one step per picture, constrained_intra_pred_flag, horizontal vector limits that keep refreshed macroblocks inside the refreshed area of each reference | built; `refresh_pan_176` and `cabac_refresh_pan_176` remove a slice after the sweep starts and check that every picture after the next sweep decodes equal to the complete stream |
@@ -126,19 +126,19 @@ memory formats, timing and error outcomes. The algorithm specification
 | Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 99.0% of branches, and 107 of 110 cover points hit in the latest clean-clone run (`dv/coverage/README.rst`, Measured figures) | `make coverage` |
-| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +135 ps (pv_xfm), +280 ps (pv_cabac), +492 ps (pv_slot), +536 ps (pv_ime), +587 ps (pv_fme), +696 ps (pv_win), +887 ps (pv_syn), +901 ps (pv_dbf), +1,058 ps (pv_mem), +1,010 ps (pv_intra), +1,173 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
-| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +135 ps and no negative slack on the joined netlist of 1,535,526 cells (178,741 flops, 427 register file macros, 316,567 um2), paths between units +682 ps; every one of the ten worst path groups lies in the quantizer multipliers and shifts of pv_xfm (`syn/README.rst`, Whole block) | `make synth` |
+| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +135 ps (pv_xfm), +280 ps (pv_cabac), +536 ps (pv_ime), +587 ps (pv_fme), +600 ps (pv_slot), +696 ps (pv_win), +901 ps (pv_dbf), +913 ps (pv_syn), +1,007 ps (pv_intra), +1,058 ps (pv_mem), +1,173 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
+| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +135 ps and no negative slack on the joined netlist of 1,535,526 cells (178,741 flops, 427 register file macros, 316,567 um2), paths between units +682 ps; every one of the ten worst path groups lies in pv_xfm, eight of them in the quantizer multipliers and shifts. The join holds the netlists of pv_slot, pv_intra and pv_syn from before the changes of this release, whose own runs are in the row above (`syn/README.rst`, Whole block) | `make synth` |
 | Gate-level reset check from X | every control output known after reset | every AXI valid and ready output, `o_apb_pready`, `o_apb_pslverr` and `o_irq` known at the end of reset and in 200 idle cycles, and the ID register read back, in Icarus on the whole-block netlist of 1,535,526 cells | `make gate` |
 | Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of pv_slot, pv_ctl, pv_mem, pv_cabac, pv_syn, pv_dbf, pv_intra, pv_win or pv_fme in place of its RTL, and with the first five together, with the stream and logs of the RTL run; not run with pv_ime, pv_xfm or the whole block (see known issues) | `make gate-top GATE_UNITS=...` |
 | Proofs of ordering, exclusive ownership, credits, routing, coder range and outstanding bits, and the absence of start code emulation | every job passes | 11 of 11 SymbiYosys jobs pass: the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr prove by k-induction, mem_route is bounded at 12 steps and token_fifo at 24 (`dv/formal/README.rst`) | `make formal` |
-| Mutants: one-line RTL faults against the test that should catch them | every row killed, proved equivalent or waived (two waivers at most) | 108 rows (deliberate test bugs, each applied to a copy of the RTL): 101 killed by their test, 5 proved equivalent with eqy (rows 4, 41, 66, 96 and 97) and 2 waived (rows 5 and 14) | `make mutants` |
+| Mutants: one-line RTL faults against the test that should catch them | every row killed, proved equivalent or waived (two waivers at most) | 132 rows (deliberate test bugs, each applied to a copy of the RTL): 126 killed by their test, 4 proved equivalent with eqy (rows 4, 41, 66 and 97) and 2 waived (rows 5 and 14) | `make mutants` |
 | CI run, `make ci` on 8 cores | half an hour and 10,000 s of processor time | 1,124 s of wall time and 7,536 s of processor time (coverage 5,333 s, mutants 1,579 s, model-check 421 s, formal 136 s, elab 56 s, lint 11 s) in the latest clean-clone run, with 84 top-level cases, 18 unit tests, 108 mutant rows and 11 proofs (`dv/coverage/README.rst`, CI time) | `.ci/run` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (152,931 bins in 152,931 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
 | Layout at 400 MHz: every net routed, no router violation, no negative slack at WC and BC | pass per unit | four units laid out whole pass: `pv_slot` (17,723 of 17,723 nets, no violation, WC setup +238 ps, BC hold +14.8 ps), `pv_ctl` (17,241 nets, +733 ps, +14.4 ps), `pv_mem` (16,838 nets, +502 ps, +16.1 ps) and `pv_syn` (58,334 nets, +600 ps, +13.5 ps). The other seven units are laid out as sub-modules, each of which passes alone: `pv_fme_satd` of pv_fme (7,703 nets, +1,110 ps, +15.0 ps), `pv_xfm_mc` of pv_xfm (13,470 nets, +1,100 ps, +15.6 ps), `pv_ime_sad41` of pv_ime (18,371 nets, +1,108 ps, +13.0 ps), `pv_intra_sad` of pv_intra (4,648 nets, +1,273 ps, +16.6 ps), `pv_win_fetch` of pv_win (4,162 nets, +854 ps, +18.3 ps), `pv_dbf_filter` of pv_dbf (4,031 nets, +1,112 ps, +14.7 ps), and `pv_cabac_arith` (2,262 nets, +1,013 ps, +18.6 ps) and `pv_cabac_put` (4,143 nets, +310 ps, +17.4 ps) of pv_cabac. What these leave out is in the known issues (`syn/README.rst`, Layout) | `make pnr UNIT=<unit or sub-module>`, as listed in `syn/README.rst`, Layout |
-| Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | worst 30-picture window +1.57% in `cbr_still_176`, -1.61% in `cabac_cbr_still_176`, -4.17% in `cbr_moving_176`, -3.14% in `cabac_cbr_moving_176`, -4.64% in `cbr_cut_176`, -3.55% in `cabac_cbr_cut_176` and -3.36% in `high_cbr_moving_176`; `cbr_refresh_moving_176` misses the target at -7.79% (see known issues) | `make test-top` |
-| Coded picture buffer at constant bit rate | no overflow or underflow | none in the fourteen constant-bit-rate cases, checked by an independent bucket fed from the NAL sizes of the RTL stream; the lowest decoder-buffer level is 2,824 bits (`cabac_cbr_guard_cut_176`) | `make test-top` |
+| Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | worst 30-picture window +1.57% in `cbr_still_176`, -1.61% in `cabac_cbr_still_176`, -4.17% in `cbr_moving_176`, -3.14% in `cabac_cbr_moving_176`, -4.64% in `cbr_cut_176`, -3.55% in `cabac_cbr_cut_176` and -3.36% in `high_cbr_moving_176`. With rolling intra refresh the worst window is the one from picture 0: +3.30% in `cbr_refresh_moving_176`, +3.22% in `cabac_cbr_refresh_moving_176`, +3.15% in `high_cbr_refresh_moving_176`, +3.78% in `cbr_refresh_detailed_176` and +3.30% in `cbr_refresh_cut_176` | `make test-top` |
+| Coded picture buffer at constant bit rate | no overflow or underflow | none in the twenty-one constant-bit-rate cases, checked by an independent bucket fed from the NAL sizes of the RTL stream; the lowest decoder-buffer level is 2,824 bits (`cabac_cbr_guard_cut_176`), and 24,560 of 100,000 bits among the refresh cases (`cbr_refresh_detailed_176`) | `make test-top` |
 
 The QP, forced skip, filler and picture sizes of the rate control also match the reference model in `make test-slot_rc`. The area of every
 unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
@@ -148,12 +148,11 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Item | Reason |
 |---|---|
 | QP_MIN target of `cbr_cut_176` | the case expects the model run to reach QP_MIN 24 in its 12 still pictures, but the lowest QP is 25, so the case is listed as failed. Its stream equals the model and its windows are inside 5% (-4.64%, the closest to the limit of the seven 32-frame cases inside it, together with -4.17% in `cbr_moving_176`). The margin left comes from the size of the first IDR picture, coded at the configured starting QP, against the IDR picture at frame 30 |
-| Rate control | pv_slot_rc is synthesized only as part of pv_slot, whose worst path (+492 ps) runs from `i_ring_wrptr` to the picture sizes of the rate control. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` checks the rate control of every profile against the model in eight runs, but the bin count of a coded macroblock that feeds it is checked at the top level alone |
+| Rate control | pv_slot_rc is synthesized only as part of pv_slot, whose worst path (+600 ps) runs from `i_ring_wrptr` to the picture sizes of the rate control. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` checks the rate control of every profile against the model in fifteen runs, refresh runs with the QP floor among them, but the bin count of a coded macroblock that feeds it is checked at the top level alone |
 | Bin count comparison | the top-level runner compares the bin count of every macroblock only in Main- and High-profile cases whose pictures are not cut, dropped or changed, so `cabac_err_src_late` and `cabac_err_src_slverr_row_wait` are not compared. The bin count of a coded macroblock, its mb_qp_delta bins included, is checked only at the top level, because the pv_intra testbench checks the bin count of I_PCM macroblocks alone |
-| Window of `cbr_refresh_moving_176` | the stream equals the model, but the model run's worst 30-picture window is -7.79% (frames 2 to 31), outside 5%. With intra refresh no IDR picture follows the first one, so every later window spends below RC_TARGET while the rate control refills the buffer that the first IDR picture emptied. The rate control of the algorithm specification has no rule that holds the first IDR picture of such a run near its share of the bits |
 | Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed. The same strip at QP 39 (`cabac_rate60_strip_1920x32_qp39`) reaches the target and passes with a worst row latency of 3,306 cycles |
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
-| Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules, and rows 93 to 112 on pv_xfm, pv_xfm_chroma, pv_xfm_engine4 and pv_intra after the chroma moved into the Intra 4x4 loop and the 4x4 engine moved out of pv_xfm into pv_xfm_engine4. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows. Row 103 is killed only by its own test of pv_xfm_chroma alone (`dv/mutants/tests/chroma_store`), because pv_xfm never drives the store that way. The eqy proofs of rows 96 and 97 cover the whole of pv_intra and take about 150 s and 120 s of processor time |
+| Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules, and rows 93 to 112 on pv_xfm, pv_xfm_chroma, pv_xfm_engine4 and pv_intra after the chroma moved into the Intra 4x4 loop and the 4x4 engine moved out of pv_xfm into pv_xfm_engine4. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows. Row 103 is killed only by its own test of pv_xfm_chroma alone (`dv/mutants/tests/chroma_store`), because pv_xfm never drives the store that way. Rows 95 and 96 left the table when pv_intra stopped sending the intra chroma rows before the pass, rows 113 to 116 were drawn on the changed lines of pv_intra, 117 and 118 on the Intra 8x8 neighbour lines of pv_syn, and 119 to 141 on the working level and QP floor of pv_slot_rc (rows 126, 130 and 132 left as gone). These rows ran through `dv/mutants/run.py --id`. The eqy proof of row 97 covers the whole of pv_intra and takes about 90 to 120 s of processor time |
 | Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr are proved by k-induction, so the read and write routing of pv_mem holds across request-tag wraps, 16 reads in flight and 16 outstanding writes per client. The check that RLAST comes on the beat its burst length gives (`r_last_ok`) is covered only by the bounded mem_route job (12 steps), because with the order-slot invariants it needs, the induction step gave no answer within 15 minutes. The carry and first-bit rules of the CABAC engine are checked in simulation only (`dv/formal/README.rst`) |
 | Gate-level checks | `make gate` passes on the whole-block netlist, but its Icarus run peaks at 15.8 GB, so it runs only on a machine with about 17 GB free. `make gate-top` runs the 64x32 case with chosen unit netlists in place of their RTL (`GATE_UNITS`); it passes with the netlists of pv_slot, pv_ctl, pv_mem, pv_cabac, pv_syn, pv_dbf, pv_intra, pv_win and pv_fme, each alone, but has not been run with those of pv_ime and pv_xfm (377,584 and 390,247 cells, about 40 minutes and 8 GB of Verilator build each) or on the whole-block netlist, which neither simulator would finish on these machines (`syn/README.rst`, Gate-level check). These Verilator runs take the flop from a plain model of `DFFHQx4_ASAP7_75t_R` (`dv/gate/asap7_flops.v`), because with the table primitive of the library a flop fed from another flop can take its new value at the same edge in Verilator |
 | Token FIFO | order and fill level are checked by an assertion against a reference queue in every run that contains pv_cabac, by a small banked FIFO in `make test-cabac`, and by `token_fifo`, a 24-step bounded check of a 16-entry shape in 4 groups under 2 branches (`make formal`). With stage and mark invariants the induction step gave no answer within 4 minutes, so no unbounded proof exists. `o_empty` of pv_cabac_fifo can be high for a few cycles while entries are still in the read tree, after direct pushes filled the output buffer. No entry is lost. `make test-cabac` measures the cost: 1 or 2 cycles when pops follow 8 direct pushes, and up to 7 idle coder cycles per picture in directed pictures that pause the token stream after a context load; the random and Main-profile token streams of the same test show none (`doc/microarchitecture.rst`, token FIFO) |
@@ -162,7 +161,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Layout | `pv_slot`, `pv_ctl`, `pv_mem` and `pv_syn` are laid out whole. The other seven units are larger than one machine routes (60,000 cells take about 18 GB), and none has a parameter that shrinks its logic, so each is laid out as one or two sub-modules that hold a datapath of the unit. These layouts do not cover every worst synthesis path: not the coarse search of pv_ime (`pv_ime_coarse`, 130,655 cells, worst path into `rowsum_r`), not the quantizers of pv_xfm (`pv_xfm_quant`, 43,502 cells, +162 ps after synthesis, and the same multiplier in `pv_xfm_blk8` at +135 ps, about 14 GB of router memory), not `pv_intra_bins` and `pv_intra_pred` (22,149 and 26,176 cells), where the worst paths of pv_intra end, and not the chroma fetch of pv_win, where its worst path ends. `pv_intra_i4` did not fit its 5,165 ports on the die edge at 40 % utilization and was stopped by the operating system in the detailed router at 12.3 GB at 18 %. In `pv_cabac_put` the worst setup path runs from the input `i_tok_ready` to the output `o_rec_pop` (+310 ps with 500 ps port delays), which joins the token handshake to the record FIFO pop inside `pv_cabac_coder` and has no layout of its own there. Nearly every flop of a unit takes a hold buffer at the fast corner, because the 50 ps clock uncertainty applies to hold as well, so `syn/pnr_repair.tcl` raises the flow's repair limit to half the cell count by wrapping its repair procedure |
 | 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 621). With it, `pv_xfm_engine8` takes 162,781 cells and 18,218 flops at sign-off settings (`make synth UNIT=pv_xfm`, `syn/README.rst` Area), and the netlist holds one instance of `pv_xfm_blk8`; about 2,560 of the flops delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
 | Intra 8x8 with intra refresh | `make test-intra` reaches the column-edge rule of Intra 8x8 block 1 in 59 macroblocks (18 in mode 1, 22 in mode 6, 19 in mode 8) beside an available left neighbour and in 45 (16, 15 and 14) beside a hidden inter left neighbour, and fails below 10 in a mode of either group. `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require the rule to be reached |
-| Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). The 8 chroma prediction rows that pv_intra still sends at cycles 566 to 573 are written to rows 16 to 23 of the local store. The pass reads those rows at cycles 626 and 630, but only a skip macroblock (`RES_NONE`) uses them, so the intra chroma rows never reach a result |
+| Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Interrupt clears at the top level | the `irq_meet_*` cases clear ROW_DONE, FRAME_DONE, RING_NEAR_FULL, BUS_ERROR, DEADLINE_MISS, CONFIG_ERROR and FRAME_ABANDONED in the cycle of one of their events, and every bit stays set. Each case runs twice, with its clears on even and then on odd cycles, and a cause needs an event in the cycle of a clear in one of the two runs. SLOT_OVERRUN needs a hardware fault and is checked in `make test-ctl` only. DEADLINE_MISS events are not counted on their own, because the reads queued behind a late read also miss their deadlines |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
