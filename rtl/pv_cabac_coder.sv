@@ -3,7 +3,9 @@ module pv_cabac_coder
   import pv_pkg::*;
   import pv_cabac_tables_pkg::*;
   import pv_cabac_pkg::*;
-(
+#(
+    parameter int unsigned CONTEXTS = NUM_CONTEXTS
+) (
     input  logic      i_clk,
     input  logic      i_rst_n,
     input  logic      i_flush,
@@ -82,7 +84,9 @@ module pv_cabac_coder
 
   assign o_tok_ready = tok_take;
 
-  pv_cabac_ctx u_ctx (
+  pv_cabac_ctx #(
+      .CONTEXTS(CONTEXTS)
+  ) u_ctx (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),

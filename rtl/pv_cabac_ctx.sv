@@ -3,7 +3,10 @@ module pv_cabac_ctx
   import pv_pkg::*;
   import pv_cabac_tables_pkg::*;
   import pv_cabac_pkg::*;
-(
+#(
+    // A layout run can keep the first CONTEXTS entries alone
+    parameter int unsigned CONTEXTS = NUM_CONTEXTS
+) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_flush,
@@ -18,12 +21,13 @@ module pv_cabac_ctx
     output logic                        o_init_busy
 );
 
-  localparam int unsigned ROW_W = 6;
+  localparam int unsigned ROWS = (CONTEXTS + INIT_LANES - 1) / INIT_LANES;
+  localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned QP_MAX = 51;
   localparam int unsigned PROD_W = 14;
 
   // Hold the contexts in flops, because a table load writes eight of them per cycle
-  cabac_ctx_t                      ctx_r        [NUM_CONTEXTS];
+  cabac_ctx_t                      ctx_r        [  CONTEXTS];
 
   // Initialization pipeline
   logic                            init_run_r;
@@ -35,9 +39,9 @@ module pv_cabac_ctx
   logic        [16*INIT_LANES-1:0] mn_r;
   logic                            prod_valid_r;
   logic        [        ROW_W-1:0] prod_row_r;
-  logic signed [       PROD_W-1:0] prod_r       [  INIT_LANES];
-  logic signed [              7:0] n_r          [  INIT_LANES];
-  cabac_ctx_t                      init_ctx     [  INIT_LANES];
+  logic signed [       PROD_W-1:0] prod_r       [INIT_LANES];
+  logic signed [              7:0] n_r          [INIT_LANES];
+  cabac_ctx_t                      init_ctx     [INIT_LANES];
 
   // Read stage
   cabac_op_t                       op_r;
@@ -55,7 +59,7 @@ module pv_cabac_ctx
     end else begin
       if (i_op.valid && i_op.kind == OP_CTX_INIT) begin
         init_run_r <= 1'b1;
-      end else if (init_run_r && 32'(init_row_r) == INIT_ROWS - 1) begin
+      end else if (init_run_r && 32'(init_row_r) == ROWS - 1) begin
         init_run_r <= 1'b0;
       end
       mn_valid_r   <= init_run_r;
@@ -108,7 +112,7 @@ module pv_cabac_ctx
     if (i_wr_en) ctx_r[i_wr_addr] <= i_wr_ctx;
     if (prod_valid_r) begin
       for (int lane = 0; lane < INIT_LANES; lane++) begin
-        if (32'(prod_row_r) * INIT_LANES + lane < NUM_CONTEXTS) begin
+        if (32'(prod_row_r) * INIT_LANES + lane < CONTEXTS) begin
           ctx_r[32'(prod_row_r)*INIT_LANES+lane] <= init_ctx[lane];
         end
       end
