@@ -3,22 +3,24 @@ module pv_xfm_quant
   import pv_pkg::*;
   import pv_s3_pkg::*;
 #(
-    parameter int unsigned IN_W = 18
+    parameter int unsigned IN_W  = 18,
+    // A layout run can quantize positions 0 to LANES-1 alone
+    parameter int unsigned LANES = 16
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_valid,
-    input  logic        [ 4:0]              i_tag,
-    input  logic signed [15:0][   IN_W-1:0] i_coef,
-    input  logic        [ 2:0]              i_rem,
-    input  logic        [ 3:0]              i_div,
-    input  logic        [ 9:0]              i_deadzone,
-    input  logic                            i_dc,
-    input  logic                            i_skip_pos0,
-    input  logic                            i_zero,
-    output logic                            o_valid,
-    output logic        [ 4:0]              o_tag,
-    output logic signed [15:0][LEVEL_W-1:0] o_level
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_valid,
+    input  logic        [      4:0]              i_tag,
+    input  logic signed [LANES-1:0][   IN_W-1:0] i_coef,
+    input  logic        [      2:0]              i_rem,
+    input  logic        [      3:0]              i_div,
+    input  logic        [      9:0]              i_deadzone,
+    input  logic                                 i_dc,
+    input  logic                                 i_skip_pos0,
+    input  logic                                 i_zero,
+    output logic                                 o_valid,
+    output logic        [      4:0]              o_tag,
+    output logic signed [LANES-1:0][LEVEL_W-1:0] o_level
 );
 
   // Split the shift by qbits = 15 + div + dc. The fixed part is wiring only,
@@ -30,17 +32,17 @@ module pv_xfm_quant
 
   logic                                mul_valid_r;
   logic        [      4:0]             mul_tag_r;
-  logic signed [     15:0][PROD_W-1:0] mul_prod_r;
-  logic        [     15:0]             mul_neg_r;
-  logic        [     15:0]             mul_keep_r;
+  logic signed [LANES-1:0][PROD_W-1:0] mul_prod_r;
+  logic        [LANES-1:0]             mul_neg_r;
+  logic        [LANES-1:0]             mul_keep_r;
   logic        [      4:0]             mul_shift_r;
   logic        [SUM_W-1:0]             mul_offset_r;
 
   logic                                shift_valid_r;
   logic        [      4:0]             shift_tag_r;
-  logic        [     15:0][ MAG_W-1:0] shift_mag_r;
-  logic        [     15:0]             shift_neg_r;
-  logic        [     15:0]             shift_keep_r;
+  logic        [LANES-1:0][ MAG_W-1:0] shift_mag_r;
+  logic        [LANES-1:0]             shift_neg_r;
+  logic        [LANES-1:0]             shift_keep_r;
 
   // Multiply signed coefficients. Taking the magnitude waits for the next
   // stage to keep a negation out of the multiplier path.
@@ -50,7 +52,7 @@ module pv_xfm_quant
     mul_tag_r    <= i_tag;
     mul_shift_r  <= 5'(i_div) + 5'(i_dc);
     mul_offset_r <= SUM_W'(i_deadzone) << (5'(i_div) + 5'(i_dc) + 5'd5);
-    for (int p = 0; p < 16; p++) begin
+    for (int p = 0; p < LANES; p++) begin
       logic [1:0] cls;
       cls = i_dc ? 2'd0 : pos_class(p);
       mul_prod_r[p] <= PROD_W'($signed(i_coef[p])) * $signed({1'b0, quant_mf(i_rem, cls)});
@@ -68,7 +70,7 @@ module pv_xfm_quant
     shift_tag_r  <= mul_tag_r;
     shift_neg_r  <= mul_neg_r;
     shift_keep_r <= mul_keep_r;
-    for (int p = 0; p < 16; p++) begin
+    for (int p = 0; p < LANES; p++) begin
       logic [SUM_W-1:0] product;
       logic [SUM_W-1:0] sum;
       product = mul_neg_r[p] ? ~SUM_W'(mul_prod_r[p]) : SUM_W'(mul_prod_r[p]);
@@ -82,7 +84,7 @@ module pv_xfm_quant
     if (!i_rst_n) o_valid <= 1'b0;
     else o_valid <= shift_valid_r;
     o_tag <= shift_tag_r;
-    for (int p = 0; p < 16; p++) begin
+    for (int p = 0; p < LANES; p++) begin
       logic signed [LEVEL_W-1:0] magnitude;
       magnitude = (shift_mag_r[p] > MAG_W'(LEVEL_MAX)) ? LEVEL_W'(LEVEL_MAX)
                                                       : LEVEL_W'(shift_mag_r[p]);
