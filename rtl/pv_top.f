@@ -39,6 +39,7 @@ rtl/pv_intra_sad.sv
 rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv
 rtl/pv_xfm_inv.sv
+rtl/pv_xfm_quant8.sv
 rtl/pv_xfm_blk8.sv
 rtl/pv_xfm_engine8.sv
 rtl/pv_xfm_recon.sv

@@ -28,10 +28,6 @@ module pv_xfm_blk8
   localparam int unsigned FWD_W = 18;
   localparam int unsigned INV_W = 32;
   localparam int unsigned RES_W = INV_W - 6;
-  localparam int unsigned MF_W = 15;
-  localparam int unsigned PROD_W = FWD_W + MF_W;
-  localparam int unsigned QBITS_BASE = 16;
-  localparam int unsigned MAG_W = PROD_W - QBITS_BASE;
 
   // Pipeline depths, in cycles
   localparam int unsigned FWD_ROW_STAGES = 3;
@@ -208,123 +204,55 @@ module pv_xfm_blk8
   logic               col_terms_valid_r;
   block_param_t       col_terms_param_r;
   fwd_vec_t     [7:0] col_terms_r;
-  logic               coef_valid_r;
-  block_param_t       coef_param_r;
-  fwd_vec_t     [7:0] coef_col_r;
+  fwd_vec_t     [7:0] col_out;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       col_split_valid_r <= 1'b0;
       col_terms_valid_r <= 1'b0;
-      coef_valid_r      <= 1'b0;
     end else begin
       col_split_valid_r <= row_valid_r && row_beat_r == 2'd3;
       col_terms_valid_r <= col_split_valid_r;
-      coef_valid_r      <= col_terms_valid_r;
     end
     col_split_param_r <= row_param_r;
     col_terms_param_r <= col_split_param_r;
-    coef_param_r      <= col_terms_param_r;
     for (int c = 0; c < 8; c++) begin
       fwd_vec_t x;
       for (int r = 0; r < 8; r++) x[r] = row_all[r][c];
       col_split_r[c] <= fwd_split(x);
       col_terms_r[c] <= fwd_terms(col_split_r[c]);
-      if (col_terms_valid_r) coef_col_r[c] <= fwd_out(col_terms_r[c]);
     end
   end
 
-  // Issue two coefficient rows a cycle to the quantizer
-  logic               quant_busy_r;
-  logic         [1:0] quant_beat_r;
-  logic               quant_issue;
-  logic         [1:0] quant_beat;
-  block_param_t       quant_param_r;
-  block_param_t       quant_param;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      quant_busy_r <= 1'b0;
-      quant_beat_r <= '0;
-    end else if (quant_issue) begin
-      quant_busy_r <= quant_beat != 2'd3;
-      quant_beat_r <= quant_beat + 2'd1;
-    end
-    if (coef_valid_r) quant_param_r <= coef_param_r;
+  always_comb begin
+    for (int c = 0; c < 8; c++) col_out[c] = fwd_out(col_terms_r[c]);
   end
 
-  assign quant_issue = coef_valid_r || quant_busy_r;
-  assign quant_beat  = coef_valid_r ? 2'd0 : quant_beat_r;
-  assign quant_param = coef_valid_r ? coef_param_r : quant_param_r;
+  // Quantize two coefficient rows a cycle
+  logic                             quant_valid;
+  logic         [ 1:0]              quant_beat;
+  scale_param_t                     quant_param;
+  logic signed  [15:0][LEVEL_W-1:0] quant_level;
 
-  // Multiply signed coefficients
-  logic                                  mul_valid_r;
-  logic         [       1:0]             mul_beat_r;
-  scale_param_t                          mul_param_r;
-  logic signed  [      15:0][PROD_W-1:0] mul_prod_r;
-  logic         [      15:0]             mul_neg_r;
-  logic         [PROD_W-1:0]             mul_offset_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) mul_valid_r <= 1'b0;
-    else mul_valid_r <= quant_issue;
-    mul_beat_r   <= quant_beat;
-    mul_param_r  <= '{tag: quant_param.tag, rem: quant_param.rem, div: quant_param.div};
-    mul_offset_r <= PROD_W'(quant_param.deadzone) << (5'(quant_param.div) + 5'd6);
-    for (int p = 0; p < 16; p++) begin
-      int   i;
-      int   j;
-      fwd_t coef;
-      i = 2 * int'(quant_beat) + p / 8;
-      j = p % 8;
-      coef = coef_col_r[j][i];
-      mul_prod_r[p] <= PROD_W'(coef) * $signed(
-          {1'b0, quant_mf8(quant_param.rem, pos_class8(i, j))}
-      );
-      mul_neg_r[p] <= coef[FWD_W-1];
-    end
-  end
-
-  // Add the dead-zone offset to the magnitude and shift by qbits8
-  logic                           shift_valid_r;
-  logic         [ 1:0]            shift_beat_r;
-  scale_param_t                   shift_param_r;
-  logic         [15:0][MAG_W-1:0] shift_mag_r;
-  logic         [15:0]            shift_neg_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) shift_valid_r <= 1'b0;
-    else shift_valid_r <= mul_valid_r;
-    shift_beat_r  <= mul_beat_r;
-    shift_param_r <= mul_param_r;
-    shift_neg_r   <= mul_neg_r;
-    for (int p = 0; p < 16; p++) begin
-      logic [PROD_W-1:0] product;
-      logic [PROD_W-1:0] sum;
-      product = mul_neg_r[p] ? ~PROD_W'(mul_prod_r[p]) : PROD_W'(mul_prod_r[p]);
-      sum = mul_offset_r + product + PROD_W'(mul_neg_r[p]);
-      shift_mag_r[p] <= MAG_W'(sum >> QBITS_BASE) >> mul_param_r.div;
-    end
-  end
-
-  // Clip and restore the sign
-  logic                             level_valid_r;
-  logic         [ 1:0]              level_beat_r;
-  scale_param_t                     level_param_r;
-  logic signed  [15:0][LEVEL_W-1:0] level_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) level_valid_r <= 1'b0;
-    else level_valid_r <= shift_valid_r;
-    level_beat_r  <= shift_beat_r;
-    level_param_r <= shift_param_r;
-    for (int p = 0; p < 16; p++) begin
-      logic signed [LEVEL_W-1:0] magnitude;
-      magnitude = (shift_mag_r[p] > MAG_W'(LEVEL_MAX)) ? LEVEL_W'(LEVEL_MAX)
-                                                      : LEVEL_W'(shift_mag_r[p]);
-      level_r[p] <= shift_neg_r[p] ? -magnitude : magnitude;
-    end
-  end
+  pv_xfm_quant8 #(
+      .TAG_W(TAG_W),
+      .IN_W (FWD_W)
+  ) u_quant (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (col_terms_valid_r),
+      .i_tag     (col_terms_param_r.tag),
+      .i_rem     (col_terms_param_r.rem),
+      .i_div     (col_terms_param_r.div),
+      .i_deadzone(col_terms_param_r.deadzone),
+      .i_coef    (col_out),
+      .o_valid   (quant_valid),
+      .o_beat    (quant_beat),
+      .o_tag     (quant_param.tag),
+      .o_rem     (quant_param.rem),
+      .o_div     (quant_param.div),
+      .o_level   (quant_level)
+  );
 
   // Gather the levels of the block and hand them out in zig-zag order
   logic signed [     47:0][LEVEL_W-1:0] level_store_r;
@@ -338,18 +266,18 @@ module pv_xfm_blk8
   logic        [      1:0]              scan_beat;
 
   always_ff @(posedge i_clk) begin
-    if (level_valid_r && level_beat_r != 2'd3) begin
-      for (int p = 0; p < 16; p++) level_store_r[16*level_beat_r+p] <= level_r[p];
+    if (quant_valid && quant_beat != 2'd3) begin
+      for (int p = 0; p < 16; p++) level_store_r[16*quant_beat+p] <= quant_level[p];
     end
   end
 
-  assign level_all = {level_r, level_store_r};
+  assign level_all = {quant_level, level_store_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) scan_valid_r <= 1'b0;
-    else scan_valid_r <= level_valid_r && level_beat_r == 2'd3;
-    if (level_valid_r && level_beat_r == 2'd3) begin
-      scan_tag_r <= level_param_r.tag;
+    else scan_valid_r <= quant_valid && quant_beat == 2'd3;
+    if (quant_valid && quant_beat == 2'd3) begin
+      scan_tag_r <= quant_param.tag;
       for (int p = 0; p < 64; p++) scan_r[p] <= level_all[zigzag8(p)];
     end
   end
@@ -384,19 +312,19 @@ module pv_xfm_blk8
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) scale_valid_r <= 1'b0;
-    else scale_valid_r <= level_valid_r;
-    scale_beat_r <= level_beat_r;
-    scale_tag_r  <= level_param_r.tag;
+    else scale_valid_r <= quant_valid;
+    scale_beat_r <= quant_beat;
+    scale_tag_r  <= quant_param.tag;
     for (int p = 0; p < 16; p++) begin
       int   i;
       int   j;
       inv_t product;
-      i = 2 * int'(level_beat_r) + p / 8;
+      i = 2 * int'(quant_beat) + p / 8;
       j = p % 8;
-      product = inv_t'($signed(level_r[p])) *
-          $signed({1'b0, norm_adjust8(level_param_r.rem, pos_class8(i, j))});
-      if (level_param_r.div >= 4'd2) scale_r[p/8][j] <= product <<< (level_param_r.div - 4'd2);
-      else if (level_param_r.div == 4'd1) scale_r[p/8][j] <= (product + inv_t'(1)) >>> 1;
+      product = inv_t'($signed(quant_level[p])) *
+          $signed({1'b0, norm_adjust8(quant_param.rem, pos_class8(i, j))});
+      if (quant_param.div >= 4'd2) scale_r[p/8][j] <= product <<< (quant_param.div - 4'd2);
+      else if (quant_param.div == 4'd1) scale_r[p/8][j] <= (product + inv_t'(1)) >>> 1;
       else scale_r[p/8][j] <= (product + inv_t'(2)) >>> 2;
     end
   end

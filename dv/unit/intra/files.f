@@ -19,6 +19,7 @@ rtl/pv_intra.sv
 rtl/pv_xfm_fdct.sv
 rtl/pv_xfm_quant.sv
 rtl/pv_xfm_inv.sv
+rtl/pv_xfm_quant8.sv
 rtl/pv_xfm_blk8.sv
 rtl/pv_xfm_engine8.sv
 rtl/pv_xfm_recon.sv

@@ -9,6 +9,7 @@ rtl/pv_xfm_quant.sv
 rtl/pv_xfm_inv.sv
 rtl/pv_xfm_mc.sv
 rtl/pv_xfm_dc.sv
+rtl/pv_xfm_quant8.sv
 rtl/pv_xfm_blk8.sv
 rtl/pv_xfm_engine8.sv
 rtl/pv_xfm_recon.sv
