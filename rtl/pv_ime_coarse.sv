@@ -2,7 +2,8 @@
 module pv_ime_coarse
   import pv_pkg::*;
 #(
-    localparam int unsigned LANES = 16
+    // A layout run can narrow the engine to fewer candidates a cycle
+    parameter int unsigned LANES = 16
 ) (
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
@@ -389,12 +390,20 @@ module pv_ime_coarse
   logic e4_last_r;
   logic e4_ref_r;
 
+  // Give the lanes of a narrowed layout build the worst key
+  key_t [15:0] pick_key;
+
+  always_comb begin
+    pick_key = '1;
+    pick_key[LANES-1:0] = key_r;
+  end
+
   always_comb begin
     pair_t leaf[8];
     pair_t mid [2];
     for (int i = 0; i < 8; i++) begin
-      leaf[i].first  = (key_r[2*i] < key_r[2*i+1]) ? key_r[2*i] : key_r[2*i+1];
-      leaf[i].second = (key_r[2*i] < key_r[2*i+1]) ? key_r[2*i+1] : key_r[2*i];
+      leaf[i].first  = (pick_key[2*i] < pick_key[2*i+1]) ? pick_key[2*i] : pick_key[2*i+1];
+      leaf[i].second = (pick_key[2*i] < pick_key[2*i+1]) ? pick_key[2*i+1] : pick_key[2*i];
     end
     for (int i = 0; i < 4; i++) quad_nxt[i] = merge_pair(leaf[2*i], leaf[2*i+1]);
     mid[0]  = merge_pair(quad_r[0], quad_r[1]);
