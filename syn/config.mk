@@ -12,11 +12,13 @@ export DESIGN_NICKNAME = $(UNIT)
 SYN_LIST := $(addprefix $(SYN_ROOT)/,$(shell grep -vE '^\s*(#|//|$$)' $(SYN_ROOT)/rtl/pv_top.f))
 
 # A unit run also reads the RTL files that rtl/pv_top.f does not list yet,
-# because units are synthesized before the shipped list has caught up.
+# because units are synthesized before the shipped list has caught up, and the
+# layout wrappers in syn/, which join a sub-module to logic of its parent.
 ifeq ($(UNIT),pv_top)
 SYN_FILES ?= $(SYN_LIST)
 else
-SYN_FILES ?= $(SYN_LIST) $(filter-out $(SYN_LIST),$(wildcard $(SYN_ROOT)/rtl/*.sv))
+SYN_FILES ?= $(SYN_LIST) $(filter-out $(SYN_LIST),$(wildcard $(SYN_ROOT)/rtl/*.sv)) \
+             $(wildcard $(SYN_ROOT)/syn/*.sv)
 endif
 
 export VERILOG_FILES = $(SYN_FILES)
