@@ -132,7 +132,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of each of the eleven units in place of its RTL, and with those of pv_slot, pv_ctl, pv_mem, pv_cabac and pv_syn together, with the stream and logs of the RTL run; not run on the whole-block netlist (see known issues) | `make gate-top GATE_UNITS=...` |
 | Proofs of ordering, exclusive ownership, credits, routing, coder range and outstanding bits, and the absence of start code emulation | every job passes | 11 of 11 SymbiYosys jobs pass: the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr prove by k-induction, mem_route is bounded at 12 steps and token_fifo at 24 (`dv/formal/README.rst`) | `make formal` |
 | Mutants: one-line RTL faults against the test that should catch them | every row killed, proved equivalent or waived (two waivers at most) | 132 rows (deliberate test bugs, each applied to a copy of the RTL): 126 killed by their test, 4 proved equivalent with eqy (rows 4, 41, 66 and 97) and 2 waived (rows 5 and 14) | `make mutants` |
-| CI run, `make ci` on 8 cores | half an hour and 10,000 s of processor time | 1,124 s of wall time and 7,536 s of processor time (coverage 5,333 s, mutants 1,579 s, model-check 421 s, formal 136 s, elab 56 s, lint 11 s) in the latest clean-clone run, with 84 top-level cases, 18 unit tests, 108 mutant rows and 11 proofs (`dv/coverage/README.rst`, CI time) | `.ci/run` |
+| CI run, `make ci` on 8 cores | half an hour and 10,000 s of processor time | missed: 2,100 s of wall time and 10,900 s of processor time (coverage 8,192 s, mutants 1,969 s, model-check 516 s, formal 158 s, elab 56 s, lint 9 s) in a clean-clone run beside synthesis and layout runs, with 91 top-level cases, 18 unit tests, 132 mutant rows and 11 proofs; seven long cases have since moved to the plain build (see known issues, `dv/coverage/README.rst`, CI time) | `.ci/run` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (152,931 bins in 152,931 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
@@ -164,4 +164,5 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Interrupt clears at the top level | the `irq_meet_*` cases clear ROW_DONE, FRAME_DONE, RING_NEAR_FULL, BUS_ERROR, DEADLINE_MISS, CONFIG_ERROR and FRAME_ABANDONED in the cycle of one of their events, and every bit stays set. Each case runs twice, with its clears on even and then on odd cycles, and a cause needs an event in the cycle of a clear in one of the two runs. SLOT_OVERRUN needs a hardware fault and is checked in `make test-ctl` only. DEADLINE_MISS events are not counted on their own, because the reads queued behind a late read also miss their deadlines |
+| CI time | the clean-clone run of this release took 2,100 s of wall time and 10,900 s of processor time, against the aims of half an hour and 10,000 s, while synthesis and layout runs shared the machine. The seven new refresh-run rate-control cases add about 1,400 s of simulation; they have since moved to the plain build, and the run with them there had not finished when these figures were written |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
