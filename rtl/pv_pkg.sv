@@ -46,11 +46,12 @@ package pv_pkg;
   localparam int unsigned AXI_LEN_W = 8;
   localparam int unsigned BURST_LEN_W = 4;
   localparam int unsigned MAX_READS_IN_FLIGHT = 16;
-  localparam int unsigned NUM_RD_CLIENTS = 3;
+  localparam int unsigned NUM_RD_CLIENTS = 4;
   localparam int unsigned NUM_WR_CLIENTS = 2;
   localparam int unsigned RD_LUMA = 0;
   localparam int unsigned RD_CHROMA = 1;
   localparam int unsigned RD_SRC = 2;
+  localparam int unsigned RD_MAP = 3;
   localparam int unsigned WR_REC = 0;
   localparam int unsigned WR_BS = 1;
 
@@ -88,6 +89,7 @@ package pv_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RING_RDPTR = 12'h078;
   localparam logic [APB_ADDR_W-1:0] REG_RING_WRPTR = 12'h07C;
   localparam logic [APB_ADDR_W-1:0] REG_RING_NEAR_FULL = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_DESC_MAP = 12'h08C;
   localparam logic [APB_ADDR_W-1:0] REG_DESC_LUMA = 12'h090;
   localparam logic [APB_ADDR_W-1:0] REG_DESC_CHROMA = 12'h094;
   localparam logic [APB_ADDR_W-1:0] REG_DESC_PUSH = 12'h098;
@@ -107,6 +109,13 @@ package pv_pkg;
   localparam int unsigned FILLER_W = $clog2(FILLER_MAX_BYTES + 1);
   localparam logic [4:0] NAL_FILLER = 5'd12;
 
+  // Region-of-interest QP map, one 128-byte row per macroblock row
+  localparam int unsigned MAP_OFFSET_W = 7;
+  localparam int unsigned MAP_OFFSET_MAX = 51;
+  localparam int unsigned MAP_ROW_BYTES = 128;
+  localparam int unsigned DESC_PUSH_FORCE_IDR = 0;
+  localparam int unsigned DESC_PUSH_MAP_EN = 1;
+
   // Interrupt causes, bit positions of IRQ_STATUS and IRQ_ENABLE
   localparam int unsigned IRQ_ROW_DONE = 0;
   localparam int unsigned IRQ_FRAME_DONE = 1;
@@ -123,6 +132,7 @@ package pv_pkg;
   typedef logic [MB_COL_W-1:0] mb_col_t;
   typedef logic [MB_ROW_W-1:0] mb_row_t;
   typedef logic [QP_W-1:0] qp_t;
+  typedef logic signed [MAP_OFFSET_W-1:0] map_offset_t;
   typedef logic [PIX_W-1:0] pixel_t;
   typedef logic signed [COORD_W-1:0] coord_t;
   typedef logic [SLOT_CYCLE_W-1:0] slot_cycle_t;
@@ -246,6 +256,8 @@ package pv_pkg;
     logic [1:0] num_refs_active;
     logic [31:0] src_luma;
     logic [31:0] src_chroma;
+    logic map_en;
+    logic [31:0] map_addr;
     logic rc_restart;
     pv_refresh_t refresh;
   } pv_frame_t;

@@ -257,6 +257,9 @@ module pv_top
     .o_events       (events)
   );
 
+  // QP map client, driven by pv_slot once it keeps the map rows
+  assign rd_req[RD_MAP] = '0;
+
   // Stale responses took up to 719 cycles to drain at 300 cycles of latency with 40% of the bus taken
   pv_mem #(
     .QUIET_CYCLES(1024)
