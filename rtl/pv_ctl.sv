@@ -66,7 +66,8 @@ module pv_ctl
   localparam int unsigned W_RING_NEAR_FULL = 25;
   localparam int unsigned W_DESC_LUMA = 26;
   localparam int unsigned W_DESC_CHROMA = 27;
-  localparam int unsigned NUM_RW = 28;
+  localparam int unsigned W_DESC_MAP = 28;
+  localparam int unsigned NUM_RW = 29;
   localparam int unsigned NUM_CFG_WORDS = 22;
 
   localparam logic [APB_ADDR_W-1:0] RW_ADDR[NUM_RW] = '{
@@ -97,7 +98,8 @@ module pv_ctl
       REG_RING_RDPTR,
       REG_RING_NEAR_FULL,
       REG_DESC_LUMA,
-      REG_DESC_CHROMA
+      REG_DESC_CHROMA,
+      REG_DESC_MAP
   };
 
   localparam logic [31:0] RW_MASK[NUM_RW] = '{
@@ -125,6 +127,7 @@ module pv_ctl
       32'h1F0F_FFFF,
       32'h0000_0001,
       32'h0000_00FF,
+      32'hFFFF_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
@@ -159,11 +162,12 @@ module pv_ctl
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_0000,
+      32'h0000_0000,
       32'h0000_0000
   };
 
   localparam int unsigned DESC_DEPTH = 4;
-  localparam int unsigned DESC_W = 65;
+  localparam int unsigned DESC_W = 98;
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
   localparam int unsigned CREDIT_W = 8;
   localparam logic [CREDIT_W-1:0] CREDIT_MAX = '1;
@@ -174,6 +178,8 @@ module pv_ctl
   typedef struct packed {
     logic [31:0] luma;
     logic [31:0] chroma;
+    logic [31:0] map;
+    logic        map_en;
     logic        force_idr;
   } desc_t;
 
@@ -258,6 +264,7 @@ module pv_ctl
   logic                                  addr_mapped;
   logic         [  APB_DATA_W-1:0]       read_data;
 
+  desc_t                                 desc_in;
   desc_t                                 desc_head;
   logic                                  desc_push;
   logic                                  desc_pop;
@@ -401,6 +408,15 @@ module pv_ctl
   // Descriptor queue
   assign desc_push = reg_write && i_apb_paddr == REG_DESC_PUSH;
 
+  always_comb begin
+    desc_in           = '0;
+    desc_in.luma      = regs_r[W_DESC_LUMA];
+    desc_in.chroma    = regs_r[W_DESC_CHROMA];
+    desc_in.map       = regs_r[W_DESC_MAP];
+    desc_in.map_en    = i_apb_pwdata[DESC_PUSH_MAP_EN];
+    desc_in.force_idr = i_apb_pwdata[DESC_PUSH_FORCE_IDR];
+  end
+
   pv_fifo #(
       .WIDTH(DESC_W),
       .DEPTH(DESC_DEPTH)
@@ -408,7 +424,7 @@ module pv_ctl
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (desc_push),
-      .i_data ({regs_r[W_DESC_LUMA], regs_r[W_DESC_CHROMA], i_apb_pwdata[0]}),
+      .i_data (desc_in),
       .o_full (desc_full),
       .i_pop  (desc_pop),
       .o_data (desc_head),
@@ -460,6 +476,7 @@ module pv_ctl
                        cand_cfg.src_stride[6:0] != '0 ||
                        cand_cfg.src_stride < 16'({cand_cfg.mb_cols, 4'd0} - {cand_cfg.crop_right, 1'b0}) ||
                        cand_desc_r.luma[6:0] != '0 || cand_desc_r.chroma[6:0] != '0 ||
+                       (cand_desc_r.map_en && cand_desc_r.map[6:0] != '0) ||
                        cand_cfg.rec_base0[11:0] != '0 || cand_cfg.rec_base1[11:0] != '0 ||
                        cand_cfg.rec_base2[11:0] != '0 ||
                        cand_cfg.qp_i > 6'd51 || cand_cfg.qp_p > 6'd51 ||
@@ -544,6 +561,8 @@ module pv_ctl
         frame_r.refresh <= refresh_next;
         frame_r.src_luma <= cand_desc_r.luma;
         frame_r.src_chroma <= cand_desc_r.chroma;
+        frame_r.map_en <= cand_desc_r.map_en;
+        frame_r.map_addr <= cand_desc_r.map;
         frame_r.rec_buf <= next_rec_buf_r;
         frame_r.ref0_buf <= frame_r.rec_buf;
         frame_r.ref1_buf <= frame_r.ref0_buf;
@@ -727,6 +746,13 @@ module pv_ctl
       (o_frame.refresh.start == 0 || o_frame.refresh.ref_end[1] < o_frame.refresh.start));
   endproperty
   assert property (p_refresh_column);
+
+  // Start a picture with a map only from an aligned map row
+  property p_map_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n) o_frame_go |=>
+      !o_frame.map_en || o_frame.map_addr[6:0] == '0;
+  endproperty
+  assert property (p_map_aligned);
 `endif
 
 endmodule

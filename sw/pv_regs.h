@@ -36,6 +36,7 @@
 #define PV_REG_RING_RDPTR      0x078u
 #define PV_REG_RING_WRPTR      0x07Cu
 #define PV_REG_RING_NEAR_FULL  0x080u
+#define PV_REG_DESC_MAP        0x08Cu
 #define PV_REG_DESC_LUMA       0x090u
 #define PV_REG_DESC_CHROMA     0x094u
 #define PV_REG_DESC_PUSH       0x098u
@@ -92,6 +93,10 @@
 #define PV_ERROR_KIND_SLVERR       1u
 #define PV_ERROR_KIND_DECERR       2u
 #define PV_ERROR_KIND_LATE         3u
+#define PV_ERROR_CLIENT_LUMA       0u
+#define PV_ERROR_CLIENT_CHROMA     1u
+#define PV_ERROR_CLIENT_SRC        2u
+#define PV_ERROR_CLIENT_MAP        3u
 
 /* PIC_SIZE */
 #define PV_PIC_SIZE_MB_COLS_SHIFT 0
@@ -188,6 +193,8 @@
 /* DESC_PUSH */
 #define PV_DESC_PUSH_FORCE_IDR_SHIFT 0
 #define PV_DESC_PUSH_FORCE_IDR_MASK  0x00000001u
+#define PV_DESC_PUSH_MAP_EN_SHIFT    1
+#define PV_DESC_PUSH_MAP_EN_MASK     0x00000002u
 
 /* DESC_LEVEL */
 #define PV_DESC_LEVEL_SHIFT 0
@@ -196,8 +203,13 @@
 
 /* Alignment rules checked at frame start */
 #define PV_SRC_ALIGN  128u
+#define PV_MAP_ALIGN  128u
 #define PV_REC_ALIGN  4096u
 #define PV_RING_ALIGN 4096u
+
+/* QP map, one row per macroblock row, one signed byte per macroblock */
+#define PV_MAP_ROW_BYTES  128u
+#define PV_MAP_OFFSET_MAX 51
 
 /* Field access */
 #define PV_FIELD_GET(value, name) (((value) & name##_MASK) >> name##_SHIFT)
