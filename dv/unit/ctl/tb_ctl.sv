@@ -7,6 +7,7 @@ module tb_ctl;
   localparam int ACC_RO = 0;
   localparam int ACC_RW = 1;
   localparam int WATCHDOG_CYCLES = 200000;
+  localparam int MAP_DESCS = 10;
 
   // Valid frame configuration used as the base of every case
   localparam logic [31:0] GOOD_STRIDE = 32'd256;
@@ -17,6 +18,9 @@ module tb_ctl;
   localparam logic [31:0] GOOD_RING_SIZE = 32'h0001_0000;
   localparam logic [31:0] GOOD_LUMA = 32'h3000_0000;
   localparam logic [31:0] GOOD_CHROMA = 32'h3000_8000;
+  localparam logic [31:0] GOOD_MAP = 32'h3001_0000;
+  localparam logic [31:0] PUSH_FORCE_IDR = 32'(1 << DESC_PUSH_FORCE_IDR);
+  localparam logic [31:0] PUSH_MAP_EN = 32'(1 << DESC_PUSH_MAP_EN);
 
   logic                        clk = 1'b0;
   logic                        rst_n = 1'b0;
@@ -215,7 +219,7 @@ module tb_ctl;
     end
     $fclose(fd);
     $display("[%0d] loaded %0d registers from the C header", cycle, num_regs);
-    if (num_regs != 39) begin
+    if (num_regs != 40) begin
       $display("TEST FAILED: register table has %0d entries", num_regs);
       $finish;
     end
@@ -364,7 +368,8 @@ module tb_ctl;
   endtask
 
   // Expect a configuration error for the current live values
-  task automatic expect_config_error(input string what, input int rows);
+  task automatic expect_config_error(input string what, input int rows,
+                                     input logic [31:0] push = 32'h0);
     logic [31:0] count_before;
     logic [31:0] count_after;
     logic [31:0] level_before;
@@ -374,7 +379,7 @@ module tb_ctl;
     apb_write(REG_ROW_CREDIT, 32'd100);
     apb_write(REG_IRQ_STATUS, 32'hFF);
     apb_read(REG_FRAME_COUNT, count_before);
-    apb_write(REG_DESC_PUSH, 32'h0);
+    apb_write(REG_DESC_PUSH, push);
     tick(3);
     apb_read(REG_DESC_LEVEL, level_before);
     start_count = go_count;
@@ -399,12 +404,12 @@ module tb_ctl;
   endtask
 
   // Expect a frame to start for the current live values
-  task automatic expect_good(input string what);
+  task automatic expect_good(input string what, input logic [31:0] push = 32'h0);
     int start_count;
     logic [31:0] status;
     apb_write(REG_ROW_CREDIT, 32'd100);
     apb_write(REG_IRQ_STATUS, 32'hFF);
-    apb_write(REG_DESC_PUSH, 32'h0);
+    apb_write(REG_DESC_PUSH, push);
     start_count = go_count;
     @(negedge clk);
     frame_req = 1'b1;
@@ -555,6 +560,15 @@ module tb_ctl;
     events = '0;
     tick(1);
     expect_reg(REG_ERROR_INFO, (32'd3 << 16) | (32'd2 << 13) | 32'd1234, "ERROR_INFO");
+    @(negedge clk);
+    events.rd_err.valid = 1'b1;
+    events.rd_err.kind = ERR_SLVERR;
+    events.rd_err.client = 2'(RD_MAP);
+    events.rd_err.mb_idx = 13'd8159;
+    tick(1);
+    events = '0;
+    tick(1);
+    expect_reg(REG_ERROR_INFO, (32'd1 << 16) | (32'd3 << 13) | 32'd8159, "ERROR_INFO map client");
     expect_reg(REG_ROW_DONE_COUNT, 32'd3, "ROW_DONE_COUNT after three row events");
     apb_read(REG_IRQ_STATUS, value);
     apb_write(REG_IRQ_STATUS, 32'hFF);
@@ -854,6 +868,190 @@ module tb_ctl;
     apb_write(REG_CTRL, 32'h0);
     apb_write(REG_CTRL, 32'h1);
     expect_good("ring restored");
+  endtask
+
+  // Count the falling edges from a frame request to o_irq for a rejected descriptor
+  task automatic config_error_latency(input logic [31:0] push, output int latency);
+    apb_write(REG_ROW_CREDIT, 32'd100);
+    apb_write(REG_IRQ_STATUS, 32'hFF);
+    apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_CONFIG_ERROR));
+    apb_write(REG_DESC_PUSH, push);
+    tick(3);
+    @(negedge clk);
+    frame_req = 1'b1;
+    latency   = 0;
+    while (!irq && latency < 20) begin
+      @(negedge clk);
+      latency++;
+    end
+    frame_req = 1'b0;
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+    apb_write(REG_IRQ_STATUS, 32'hFF);
+  endtask
+
+  task automatic test_map_config();
+    logic [31:0] offsets[4] = '{32'h01, 32'h10, 32'h40, 32'h7F};
+    int luma_latency;
+    int map_latency;
+    $display("[%0d] map address checks", cycle);
+    do_reset();
+    ref_reset();
+    setup_good();
+
+    // Accept aligned maps
+    apb_write(REG_DESC_MAP, GOOD_MAP);
+    expect_good("aligned map", PUSH_MAP_EN);
+    check(go_frame.map_en && go_frame.map_addr == GOOD_MAP, $sformatf(
+          "aligned map: map_en %0b map_addr %08x", go_frame.map_en, go_frame.map_addr));
+    apb_write(REG_DESC_MAP, 32'hFFFF_FF80);
+    expect_good("map in the last row of the address space", PUSH_MAP_EN);
+    check(go_frame.map_en && go_frame.map_addr == 32'hFFFF_FF80, "top map: map fields");
+
+    // Check the map address only with MAP_EN
+    foreach (offsets[i]) begin
+      apb_write(REG_DESC_MAP, GOOD_MAP + offsets[i]);
+      expect_config_error($sformatf("map offset 0x%02x with MAP_EN", offsets[i]), 9, PUSH_MAP_EN);
+      expect_good($sformatf("map offset 0x%02x without MAP_EN", offsets[i]));
+      check(!go_frame.map_en, $sformatf("map offset 0x%02x without MAP_EN: map_en set", offsets[i]
+            ));
+      expect_good($sformatf("map offset 0x%02x with FORCE_IDR alone", offsets[i]), PUSH_FORCE_IDR);
+      check(!go_frame.map_en && go_frame.idr, $sformatf(
+            "map offset 0x%02x with FORCE_IDR alone: map_en %0b idr %0b", offsets[i],
+            go_frame.map_en, go_frame.idr));
+    end
+    expect_config_error("unaligned map with MAP_EN and FORCE_IDR", 9, PUSH_MAP_EN | PUSH_FORCE_IDR);
+
+    // Leave the next descriptor alone after a rejected map
+    apb_write(REG_DESC_MAP, GOOD_MAP + 32'h80);
+    expect_good("aligned map after a rejected one", PUSH_MAP_EN);
+    check(go_frame.map_en && go_frame.map_addr == GOOD_MAP + 32'h80,
+          "aligned map after a rejected one: map fields");
+
+    // Reject an unaligned map in the same cycle as an unaligned source
+    apb_write(REG_DESC_LUMA, GOOD_LUMA + 32'h40);
+    config_error_latency(32'h0, luma_latency);
+    apb_write(REG_DESC_LUMA, GOOD_LUMA);
+    apb_write(REG_DESC_MAP, GOOD_MAP + 32'h40);
+    config_error_latency(PUSH_MAP_EN, map_latency);
+    $display("[%0d] CONFIG_ERROR reaches o_irq %0d cycles after the request for the luma address, %0d for the map",
+             cycle, luma_latency, map_latency);
+    check(luma_latency < 20 && map_latency == luma_latency, $sformatf(
+          "map rejected after %0d cycles, luma after %0d", map_latency, luma_latency));
+    apb_write(REG_DESC_MAP, GOOD_MAP);
+  endtask
+
+  // Start the frame of the queue head and compare its descriptor fields
+  task automatic issue_queued(input logic [31:0] luma, input logic [31:0] map,
+                              input logic [31:0] push, input logic expect_idr,
+                              input string what);
+    int start_count;
+    start_count = go_count;
+
+    // Drop the request after the start, because the queue holds further descriptors
+    @(negedge clk);
+    frame_req = 1'b1;
+    for (int i = 0; i < 50 && !frame_go; i++) tick(1);
+    tick(1);
+    frame_req = 1'b0;
+    tick(2);
+    check(go_count == start_count + 1, $sformatf("%s: frame did not start", what));
+    check(go_frame.src_luma == luma, $sformatf(
+          "%s: src_luma %08x, expected %08x", what, go_frame.src_luma, luma));
+    check(go_frame.map_en == push[DESC_PUSH_MAP_EN], $sformatf(
+          "%s: map_en %0b, expected %0b", what, go_frame.map_en, push[DESC_PUSH_MAP_EN]));
+    if (push[DESC_PUSH_MAP_EN]) begin
+      check(go_frame.map_addr == map, $sformatf(
+            "%s: map_addr %08x, expected %08x", what, go_frame.map_addr, map));
+    end
+    check(go_frame.idr == expect_idr, $sformatf(
+          "%s: idr %0b, expected %0b", what, go_frame.idr, expect_idr));
+    $display("[%0d] %s: %s, map %0s", cycle, what, go_frame.idr ? "IDR" : "P",
+             go_frame.map_en ? $sformatf("at %08x", go_frame.map_addr) : "off");
+    tick(3);
+    frame_end = 1'b1;
+    tick(1);
+    frame_end = 1'b0;
+    tick(2);
+  endtask
+
+  task automatic test_map_queue();
+    logic [31:0] luma[MAP_DESCS];
+    logic [31:0] map[MAP_DESCS];
+    logic [31:0] push[MAP_DESCS] = '{
+        PUSH_MAP_EN,
+        32'h0,
+        PUSH_MAP_EN | PUSH_FORCE_IDR,
+        PUSH_FORCE_IDR,
+        PUSH_MAP_EN,
+        PUSH_MAP_EN,
+        32'h0,
+        PUSH_MAP_EN | PUSH_FORCE_IDR,
+        32'h0,
+        PUSH_MAP_EN
+    };
+    int pushed;
+    int issued;
+    $display("[%0d] map address and MAP_EN queued per descriptor", cycle);
+    do_reset();
+    ref_reset();
+    setup_good();
+    apb_write(REG_ROW_CREDIT, 32'd200);
+
+    // Give each descriptor its own luma and map address, unaligned where MAP_EN is clear
+    for (int i = 0; i < MAP_DESCS; i++) begin
+      luma[i] = GOOD_LUMA + 32'h0001_0000 * i;
+      map[i]  = GOOD_MAP + 32'h0000_0180 * i + (push[i][DESC_PUSH_MAP_EN] ? 32'h0 : 32'h44);
+    end
+
+    // Fill the queue, change the registers after each push, then drain it in steps
+    pushed = 0;
+    issued = 0;
+    for (int batch = 0; batch < 4; batch++) begin
+      while (pushed < MAP_DESCS && pushed - issued < 4 && (batch != 1 || pushed - issued < 3)) begin
+        apb_write(REG_DESC_LUMA, luma[pushed]);
+        apb_write(REG_DESC_MAP, map[pushed]);
+        apb_write(REG_DESC_PUSH, push[pushed]);
+        apb_write(REG_DESC_LUMA, 32'h5000_0000);
+        apb_write(REG_DESC_MAP, 32'h5000_0040);
+        pushed++;
+      end
+      tick(3);
+      expect_reg(REG_DESC_LEVEL, 32'(pushed - issued), $sformatf("batch %0d queued", batch));
+      for (int i = 0; i < 2 && issued < pushed; i++) begin
+        issue_queued(luma[issued], map[issued], push[issued],
+                     issued == 0 || push[issued][DESC_PUSH_FORCE_IDR],
+                     $sformatf("descriptor %0d", issued));
+        issued++;
+      end
+    end
+    while (issued < pushed) begin
+      issue_queued(luma[issued], map[issued], push[issued], push[issued][DESC_PUSH_FORCE_IDR],
+                   $sformatf("descriptor %0d", issued));
+      issued++;
+    end
+    check(pushed == MAP_DESCS, $sformatf("%0d of %0d descriptors pushed", pushed, MAP_DESCS));
+    expect_reg(REG_DESC_LEVEL, 32'd0, "queue empty after every descriptor");
+
+    // Push while a frame with a map runs, which leaves its frame information alone
+    apb_write(REG_DESC_LUMA, GOOD_LUMA);
+    apb_write(REG_DESC_MAP, GOOD_MAP);
+    apb_write(REG_DESC_PUSH, PUSH_MAP_EN);
+    @(negedge clk);
+    frame_req = 1'b1;
+    for (int i = 0; i < 50 && !frame_go; i++) tick(1);
+    tick(1);
+    frame_req = 1'b0;
+    tick(1);
+    apb_write(REG_DESC_MAP, GOOD_MAP + 32'h1000);
+    apb_write(REG_DESC_PUSH, 32'h0);
+    tick(3);
+    check(frame.map_en && frame.map_addr == GOOD_MAP, $sformatf(
+          "running frame: map_en %0b map_addr %08x after a push", frame.map_en, frame.map_addr));
+    frame_end = 1'b1;
+    tick(1);
+    frame_end = 1'b0;
+    tick(2);
+    issue_queued(GOOD_LUMA, GOOD_MAP + 32'h1000, 32'h0, 1'b0, "descriptor pushed during a frame");
   endtask
 
   // Measure how many cycles a toggle takes to reach o_rows_ready
@@ -1309,6 +1507,8 @@ module tb_ctl;
     test_frames();
     test_config_errors();
     test_refresh();
+    test_map_config();
+    test_map_queue();
     test_credit();
     test_reset_toggle_high();
     test_reset_mid_traffic();
