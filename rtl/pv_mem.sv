@@ -157,6 +157,14 @@ module pv_mem
       .i_axi_bready   (bready)
   );
 
+  // Note a read beat to any client for the quiet period checks
+  logic rd_beat_any;
+
+  always_comb begin
+    rd_beat_any = 1'b0;
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) rd_beat_any = rd_beat_any || o_rd_beat[c].valid;
+  end
+
 `ifdef FORMAL
   // Quiet period checks
   always_ff @(posedge i_clk) begin
@@ -164,7 +172,7 @@ module pv_mem
       assert (!o_axi_arvalid && !o_axi_awvalid);
       assert ((o_rd_ready == '0) && (o_wr_ready == '0) && !o_rd_err.valid);
       assert (!o_wr_rsp[0].valid && !o_wr_rsp[1].valid);
-      assert (!o_rd_beat[0].valid && !o_rd_beat[1].valid && !o_rd_beat[2].valid);
+      assert (!rd_beat_any);
       assert (u_rd.chk_idle && u_wr.chk_idle);
     end
   end
@@ -185,8 +193,7 @@ module pv_mem
 
   property p_quiet_no_delivery;
     @(posedge i_clk) disable iff (!i_rst_n)
-      !run_r |-> (o_wr_rsp[0].valid == 1'b0) && (o_wr_rsp[1].valid == 1'b0)
-          && !o_rd_beat[0].valid && !o_rd_beat[1].valid && !o_rd_beat[2].valid;
+      !run_r |-> (o_wr_rsp[0].valid == 1'b0) && (o_wr_rsp[1].valid == 1'b0) && !rd_beat_any;
   endproperty
   assert property (p_quiet_no_delivery);
 

@@ -128,7 +128,7 @@ module fv_mem
   end
 
   // Tag client requests and beats with their client and sequence number
-  // Slot numbers and deadlines stay below four, which still gives every order of the three heads.
+  // Slot numbers and deadlines stay below four, which still gives every order of the four heads.
   always @(*) begin
     if (init_r) assume (!i_rst_n);
     assume (i_slot_num < slot_num_t'(4));
