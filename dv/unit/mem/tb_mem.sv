@@ -104,6 +104,7 @@ module tb_mem;
   int unsigned                  lat_max = 0;
   int unsigned                  slow_lat = 1500;
   int                           live_reads;
+  int                           live_per_id                 [16];
   int                           stale_left;
   longint                       last_stale_cycle;
   int                           axi_errors;
@@ -205,6 +206,7 @@ module tb_mem;
       .o_rvalid          (rvalid),
       .i_rready          (rready),
       .o_live_reads      (live_reads),
+      .o_live_per_id     (live_per_id),
       .o_stale_left      (stale_left),
       .o_last_stale_cycle(last_stale_cycle),
       .o_errors          (axi_errors)
@@ -236,6 +238,7 @@ module tb_mem;
   bit           measure_on = 0;
   longint       min_margin = 64'sh7FFF_FFFF;
   int           max_live = 0;
+  longint       full_with_map = 0;
   bit           log_ar = 0;
   int unsigned  rec_ptr = REC_BASE;
   int unsigned  bs_ptr = BS_BASE;
@@ -271,6 +274,15 @@ module tb_mem;
     end
     offset = $urandom_range(REGION_SIZE - 1) & ~(align - 1);
     return base + offset;
+  endfunction
+
+  // Choose a map row, 128-byte aligned, or now and then one in an error range
+  function automatic int unsigned pick_map_addr();
+    int unsigned offset;
+    offset = $urandom_range(32'h1FFF) & ~32'h7F;
+    if (chance(err_pct)) return (chance(50) ? SLVERR_BASE : DECERR_BASE) + offset;
+    offset = $urandom_range(REGION_SIZE - 1) & ~32'h7F;
+    return MAP_BASE + offset;
   endfunction
 
   // Queue one read for a client
@@ -330,6 +342,10 @@ module tb_mem;
     for (int i = 0; i < 3; i++) begin
       post_read(RD_SRC, pick_addr(SRC_BASE, 128), 7, slot + 2, int'((slot + 2) % MB_WRAP));
     end
+
+    // Post a map row of 1 to 8 beats, due with the source or, as at priming, PRIME_SLOTS ahead
+    post_read(RD_MAP, pick_map_addr(), $urandom_range(7), chance(20) ? slot + PRIME_SLOTS : slot + 2,
+              int'((slot + 2) % MB_WRAP));
     rec_left = 24;
     for (int i = 0; i < 4; i++) begin
       int beats;
@@ -631,6 +647,9 @@ module tb_mem;
 
     // Bus monitors
     if (live_reads > max_live) max_live = live_reads;
+    if (measure_on && live_reads == MAX_READS_IN_FLIGHT && live_per_id[RD_MAP] != 0) begin
+      full_with_map++;
+    end
     if (live_reads > MAX_READS_IN_FLIGHT) fail($sformatf("%0d reads in flight", live_reads));
     if (axi_errors != 0) fail("AXI model reported a protocol error");
     if (log_ar && arvalid && arready) begin
@@ -719,9 +738,10 @@ module tb_mem;
     gen_on = 0;
     rst_n <= 1'b1;
     @(posedge clk);
-    for (int c = 0; c < NR; c++) first_access_read[c] = (c == RD_LUMA);
+    for (int c = 0; c < NR; c++) first_access_read[c] = (c == RD_LUMA || c == RD_MAP);
     for (int c = 0; c < NW; c++) first_access_write[c] = (c == WR_REC);
     post_read(RD_LUMA, LUMA_BASE + 32'h4000, 3, slot_abs + 6, 1);
+    post_read(RD_MAP, MAP_BASE + 32'h4000, 7, slot_abs + 6, 1);
     post_write(WR_REC, rec_ptr, 1, 1'b1);
     rec_ptr += 32;
     gap_pct = 0;
@@ -749,6 +769,8 @@ module tb_mem;
       $display(
           "[cycle %0d] %s: worst margin before the deadline slot %0d cycles, most reads in flight %0d",
           cyc, phase, min_margin, max_live);
+      $display("[cycle %0d] %s: %0d cycles so far with 16 reads in flight, a map read among them",
+               cyc, phase, full_with_map);
     end
   endtask
 
@@ -787,8 +809,8 @@ module tb_mem;
     for (int c = 0; c < NR; c++) begin
       foreach (dl[c][i]) begin
         int unsigned addr;
-        addr = (c == RD_LUMA ? LUMA_BASE : c == RD_CHROMA ? CHROMA_BASE : SRC_BASE) + 32'h8_0000 + 32'h100 * ad[c].size()
-            + 32'h1000 * (cyc % 64);
+        addr = (c == RD_LUMA ? LUMA_BASE : c == RD_CHROMA ? CHROMA_BASE : c == RD_SRC ? SRC_BASE :
+            MAP_BASE) + 32'h8_0000 + 32'h100 * ad[c].size() + 32'h1000 * (cyc % 64);
         ad[c].push_back(addr);
         post_read(c, addr, 0, slot_abs + dl[c][i], 2);
       end
@@ -829,7 +851,7 @@ module tb_mem;
     slot_num   = FIRST_SLOT_NUM;
     do_reset(10);
     drain("first access", 2000);
-    if (first_access_seen != 2) fail("first access after the quiet period not seen");
+    if (first_access_seen != 3) fail("first access after the quiet period not seen");
 
     // Grant order, deadlines across the slot number wrap
     $display("[cycle %0d] grant order: slot number %h", cyc, slot_num);
@@ -837,11 +859,20 @@ module tb_mem;
     dl[RD_LUMA] = '{8, 4};
     dl[RD_CHROMA] = '{6, 6};
     dl[RD_SRC] = '{5, 9};
+    dl[RD_MAP] = '{3, 7};
     edf_round("grant order", dl);
     dl[RD_LUMA] = '{5, 7};
     dl[RD_CHROMA] = '{5, 7};
     dl[RD_SRC] = '{5, 7};
+    dl[RD_MAP] = '{5, 7};
     edf_round("grant ties", dl);
+
+    // The map loses ties to the source and wins with an earlier deadline
+    dl[RD_LUMA] = '{};
+    dl[RD_CHROMA] = '{};
+    dl[RD_SRC] = '{4, 6};
+    dl[RD_MAP] = '{4, 5};
+    edf_round("map against source", dl);
 
     // One read per cycle on an idle bus
     $display("[cycle %0d] AR throughput: idle bus, zero latency", cyc);
@@ -855,13 +886,13 @@ module tb_mem;
     drain("AR throughput", 2000);
     log_ar  = 0;
     gap_pct = 20;
-    if (ar_log.size() != 3 * 60) begin
+    if (ar_log.size() != NR * 60) begin
       fail($sformatf("AR throughput: %0d reads issued", ar_log.size()));
     end else begin
       longint span;
-      span = ar_log[179].cycle - ar_log[0].cycle + 1;
-      $display("[cycle %0d] AR throughput: 180 reads in %0d cycles", cyc, span);
-      if (span > 184) fail("AR channel does not sustain one read per cycle");
+      span = ar_log[NR*60-1].cycle - ar_log[0].cycle + 1;
+      $display("[cycle %0d] AR throughput: %0d reads in %0d cycles", cyc, NR * 60, span);
+      if (span > NR * 60 + 4) fail("AR channel does not sustain one read per cycle");
     end
 
     // Both writers at once
@@ -884,6 +915,7 @@ module tb_mem;
     run_slots("load, random latency", 20, 1);
     lat_min = 300;
     run_slots("load, 300-cycle latency", 12, 1);
+    if (full_with_map == 0) fail("16 reads never in flight with a map read among them");
 
     // Error responses
     lat_min = 0;
@@ -905,6 +937,7 @@ module tb_mem;
     post_read(RD_LUMA, SLOW_BASE + 32'h100, 15, slot_abs + 1, 40);
     post_read(RD_CHROMA, SLOW_BASE + 32'h400, 7, slot_abs + 1, 37);
     post_read(RD_SRC, SLOW_BASE + 32'h800, 7, slot_abs + 1, 45);
+    post_read(RD_MAP, SLOW_BASE + 32'hC00, 7, slot_abs + 1, 42);
     wait_slot_start();
     wait_slot_start();
     post_read(RD_SRC, SLOW_SLVERR_BASE + 32'h80, 7, slot_abs + 1, 60);
@@ -913,9 +946,35 @@ module tb_mem;
     foreach (act_rep[i]) begin
       $display("[cycle %0d] report kind %s client %0d mb %0d", act_rep[i].cycle,
                act_rep[i].kind.name(), act_rep[i].client, act_rep[i].mb);
-      if (act_rep[i].kind == ERR_LATE && (act_rep[i].mb == 40 || act_rep[i].mb == 45)) s++;
+      if (act_rep[i].kind == ERR_LATE &&
+          (act_rep[i].mb == 40 || act_rep[i].mb == 42 || act_rep[i].mb == 45)) s++;
     end
     if (s != 0) fail("a report that shared its cycle with a smaller mb_idx was not dropped");
+
+    // Map reads that fail, miss their slot or are late at the grant, one at a time
+    $display("[cycle %0d] map read errors", cyc);
+    act_rep.delete();
+    wait_slot_start();
+    post_read(RD_MAP, SLOW_SLVERR_BASE + 32'h100, 3, slot_abs + 1, 90);
+    drain("map read late then SLVERR", 6 * SLOT_CYCLES);
+    wait_slot_start();
+    post_read(RD_MAP, DECERR_BASE + 32'h200, 7, slot_abs + 3, 95);
+    drain("map read DECERR", 6 * SLOT_CYCLES);
+    wait_slot_start();
+    post_read(RD_MAP, MAP_BASE + 32'h900, 7, slot_abs, 99);
+    drain("map read late at its grant", 6 * SLOT_CYCLES);
+    s = 0;
+    foreach (act_rep[i]) begin
+      $display("[cycle %0d] report kind %s client %0d mb %0d", act_rep[i].cycle,
+               act_rep[i].kind.name(), act_rep[i].client, act_rep[i].mb);
+      if (act_rep[i].client == RD_MAP &&
+          ((act_rep[i].kind == ERR_LATE && act_rep[i].mb == 90) ||
+           (act_rep[i].kind == ERR_SLVERR && act_rep[i].mb == 90) ||
+           (act_rep[i].kind == ERR_DECERR && act_rep[i].mb == 95) ||
+           (act_rep[i].kind == ERR_LATE && act_rep[i].mb == 99))) s++;
+    end
+    if (s != 4 || act_rep.size() != 4) fail($sformatf(
+         "map read errors: %0d of %0d reports as expected, 4 expected", s, act_rep.size()));
 
     // Reset in mid-traffic at full latency
     $display("[cycle %0d] reset in mid-traffic", cyc);
@@ -928,7 +987,7 @@ module tb_mem;
     $display("[cycle %0d] reset with %0d reads in flight", cyc, live_reads);
     do_reset(8);
     drain("after reset", 2000);
-    if (first_access_seen != 4) fail("first access after the second quiet period not seen");
+    if (first_access_seen != 6) fail("first access after the second quiet period not seen");
     lat_min = 0;
     run_slots("load after reset", 5, 1);
 

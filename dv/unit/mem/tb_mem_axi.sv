@@ -52,6 +52,7 @@ module tb_mem_axi
     input  logic                i_rready,
     // Status for the testbench
     output int                  o_live_reads,
+    output int                  o_live_per_id[16],
     output int                  o_stale_left,
     output longint              o_last_stale_cycle,
     output int                  o_errors
@@ -89,6 +90,7 @@ module tb_mem_axi
   longint             now;
   bit                 in_reset;
   int                 live_reads;
+  int                 live_per_id[NUM_IDS];
   int                 stale_left;
   int                 errors;
   longint             last_stale;
@@ -281,10 +283,12 @@ module tb_mem_axi
     live_reads = 0;
     stale_left = 0;
     for (int id = 0; id < NUM_IDS; id++) begin
+      live_per_id[id] = 0;
       foreach (read_q[id][i]) begin
         if (read_q[id][i].stale) stale_left++;
-        else live_reads++;
+        else live_per_id[id]++;
       end
+      live_reads += live_per_id[id];
       foreach (b_q[id][i]) if (b_q[id][i].stale) stale_left++;
     end
 
@@ -294,6 +298,7 @@ module tb_mem_axi
     o_awready          <= aw_ready;
     o_wready           <= w_ready;
     o_live_reads       <= live_reads;
+    o_live_per_id      <= live_per_id;
     o_stale_left       <= stale_left;
     o_errors           <= errors;
     o_last_stale_cycle <= last_stale;

@@ -9,6 +9,7 @@ package tb_mem_pkg;
   localparam int unsigned LUMA_BASE = 32'h1000_0000;
   localparam int unsigned CHROMA_BASE = 32'h1100_0000;
   localparam int unsigned SRC_BASE = 32'h1200_0000;
+  localparam int unsigned MAP_BASE = 32'h1300_0000;
   localparam int unsigned REGION_SIZE = 32'h0010_0000;
   localparam int unsigned REC_BASE = 32'h2000_0000;
   localparam int unsigned BS_BASE = 32'h3000_0000;
