@@ -32,6 +32,10 @@ module pv_slot
     input  logic                          i_s4_done,
     // Errors and bitstream progress
     input  pv_rd_err_t                    i_rd_err,
+    // QP map reads
+    output pv_rd_req_t                    o_map_req,
+    input  logic                          i_map_ready,
+    input  pv_rd_beat_t                   i_map_beat,
     input  logic                          i_rec_wr_err,
     input  logic                          i_rec_overflow,
     input  logic                          i_rec_idle,
@@ -132,6 +136,8 @@ module pv_slot
   logic                           slice_wrap;
 
   // Errors
+  pv_rd_err_t                     rd_err;
+  pv_rd_err_t                     map_late;
   logic                           discard_r;
   mb_idx_t                        discard_idx_r;
   logic                           discard_now;
@@ -144,6 +150,9 @@ module pv_slot
   logic                           close_slice;
   qp_t                            qp_s1;
   qp_t                            qp_s3;
+  map_offset_t                    s1_offset;
+  map_offset_t                    cand_offset;
+  logic                           next_live;
   logic                           force_skip;
   logic                           force_skip_r;
   logic                           rc_hold;
@@ -183,13 +192,19 @@ module pv_slot
     end
   end
 
+  // Merge the late map rows with the read errors of pv_mem
+  always_comb begin
+    rd_err = i_rd_err;
+    if (map_late.valid && (!i_rd_err.valid || map_late.mb_idx < i_rd_err.mb_idx)) rd_err = map_late;
+  end
+
   // Merge errors that arrive in the boundary cycle
   always_comb begin
     discard_now = discard_r;
     discard_idx_now = discard_idx_r;
-    if (active_r && i_rd_err.valid && (!discard_r || i_rd_err.mb_idx < discard_idx_r)) begin
+    if (active_r && rd_err.valid && (!discard_r || rd_err.mb_idx < discard_idx_r)) begin
       discard_now = 1'b1;
-      discard_idx_now = i_rd_err.mb_idx;
+      discard_idx_now = rd_err.mb_idx;
     end
     stop_now = stop_r || (active_r && (i_rec_wr_err || i_rec_overflow));
   end
@@ -258,6 +273,38 @@ module pv_slot
     else if (!active_r && drain_r != DRAIN_W'(DRAIN_SLOTS)) drain_nxt = drain_r + DRAIN_W'(1);
   end
 
+  // Read the map rows and keep their offsets
+  assign next_live = pos_r[1].valid && !stop_r && !(discard_r && pos_r[1].mb_idx >= discard_idx_r);
+
+  pv_slot_map u_map (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_mb_cols    (i_cfg.mb_cols),
+      .i_map_en     (i_frame.map_en),
+      .i_map_addr   (i_frame.map_addr),
+      .i_frame_start(frame_start_r),
+      .i_boundary   (boundary),
+      .i_slot_num   (slot_num_r),
+      .i_slot_cycle (cycle_r),
+      .i_slot_last  (slot_last_r),
+      .i_pre_start  (pre_r.start),
+      .i_pre_valid  (pos_r[POS_PRE].valid),
+      .i_pre_col    (pos_r[POS_PRE].mb_col),
+      .i_pre_row    (pos_r[POS_PRE].mb_row),
+      .i_pre_idx    (pos_r[POS_PRE].mb_idx),
+      .i_next_valid (pos_r[1].valid),
+      .i_next_live  (next_live),
+      .i_next_col   (pos_r[1].mb_col),
+      .i_next_row   (pos_r[1].mb_row),
+      .i_next_idx   (pos_r[1].mb_idx),
+      .o_req        (o_map_req),
+      .i_ready      (i_map_ready),
+      .i_beat       (i_map_beat),
+      .o_s1_offset  (s1_offset),
+      .o_cand_offset(cand_offset),
+      .o_late       (map_late)
+  );
+
   // Choose the QP of each macroblock
   pv_slot_rc u_rc (
       .i_clk            (i_clk),
@@ -268,8 +315,10 @@ module pv_slot
       .i_frame_end      (frame_end_r),
       .i_cand_valid     (pos_r[POS_S2].valid),
       .i_cand_idx       (pos_r[POS_S2].mb_idx),
+      .i_cand_offset    (cand_offset),
       .i_issue          (boundary && pos_nxt[POS_S3].valid),
       .i_s1_idx         (pos_nxt[POS_S1].mb_idx),
+      .i_s1_offset      (s1_offset),
       .i_s2_idx         (pos_nxt[POS_S2].mb_idx),
       .o_qp_s3          (qp_s3),
       .o_qp_s1          (qp_s1),
@@ -407,13 +456,13 @@ module pv_slot
       events_r <= '0;
       events_r.row_done <= i_bs_row_done;
       events_r.frame_done <= i_bs_frame_done || (boundary && frame_end && (discard_now || stop_now));
-      events_r.bus_error <= (i_rd_err.valid && i_rd_err.kind != ERR_LATE) || i_rec_wr_err ||
+      events_r.bus_error <= (rd_err.valid && rd_err.kind != ERR_LATE) || i_rec_wr_err ||
                             i_rec_overflow || i_bs_wr_err;
-      events_r.deadline_miss <= i_rd_err.valid && i_rd_err.kind == ERR_LATE;
+      events_r.deadline_miss <= rd_err.valid && rd_err.kind == ERR_LATE;
       events_r.frame_abandoned <= i_bs_abort;
       events_r.slot_overrun <= overrun;
-      events_r.rd_err <= i_rd_err;
-      force_idr_r <= i_rd_err.valid || i_rec_wr_err || i_rec_overflow || i_bs_abort;
+      events_r.rd_err <= rd_err;
+      force_idr_r <= rd_err.valid || i_rec_wr_err || i_rec_overflow || i_bs_abort;
     end
   end
 

@@ -2,38 +2,40 @@
 module pv_slot_rc
   import pv_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Only the QP and rate-control fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pv_cfg_t                  i_cfg,
-    input  pv_frame_t                i_frame,
+    input  pv_cfg_t                    i_cfg,
+    input  pv_frame_t                  i_frame,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                     i_frame_start,
-    input  logic                     i_frame_end,
+    input  logic                       i_frame_start,
+    input  logic                       i_frame_end,
     // Macroblocks at the slot boundary
-    input  logic                     i_cand_valid,
-    input  mb_idx_t                  i_cand_idx,
-    input  logic                     i_issue,
-    input  mb_idx_t                  i_s1_idx,
-    input  mb_idx_t                  i_s2_idx,
-    output qp_t                      o_qp_s3,
-    output qp_t                      o_qp_s1,
-    output logic                     o_force_skip,
+    input  logic                       i_cand_valid,
+    input  mb_idx_t                    i_cand_idx,
+    input  map_offset_t                i_cand_offset,
+    input  logic                       i_issue,
+    input  mb_idx_t                    i_s1_idx,
+    input  map_offset_t                i_s1_offset,
+    input  mb_idx_t                    i_s2_idx,
+    output qp_t                        o_qp_s3,
+    output qp_t                        o_qp_s1,
+    output logic                       o_force_skip,
     // Macroblock counts, CAVLC bits from S4 and CABAC bins from S3
-    input  logic                     i_bits_valid,
-    input  logic      [        15:0] i_bits,
-    input  mb_idx_t                  i_bits_idx,
-    input  logic                     i_bins_valid,
-    input  logic      [        15:0] i_bins,
-    input  logic                     i_bins_pcm,
-    input  mb_idx_t                  i_bins_idx,
+    input  logic                       i_bits_valid,
+    input  logic        [        15:0] i_bits,
+    input  mb_idx_t                    i_bits_idx,
+    input  logic                       i_bins_valid,
+    input  logic        [        15:0] i_bins,
+    input  logic                       i_bins_pcm,
+    input  mb_idx_t                    i_bins_idx,
     // Picture sizes from the ring
-    input  logic      [        31:0] i_ring_wrptr,
-    input  logic                     i_bs_frame_done,
-    output logic      [FILLER_W-1:0] o_filler_bytes,
-    output logic                     o_hold_start,
-    output logic      [        31:0] o_last_frame_bits
+    input  logic        [        31:0] i_ring_wrptr,
+    input  logic                       i_bs_frame_done,
+    output logic        [FILLER_W-1:0] o_filler_bytes,
+    output logic                       o_hold_start,
+    output logic        [        31:0] o_last_frame_bits
 );
 
   localparam int unsigned SW = 37;
@@ -43,6 +45,7 @@ module pv_slot_rc
   localparam int unsigned PCM_SAMPLE_BITS = 3072;
   localparam int unsigned NEAR_SHIFT = 2;
   localparam int unsigned FILL_SHIFT = 1;
+  localparam int unsigned QP_TOP = 51;
 
   typedef logic signed [SW-1:0] wide_t;
 
@@ -384,6 +387,8 @@ module pv_slot_rc
   logic                       over_top_r;
   logic signed [         7:0] offset_r;
   qp_t                        qp_mb_r;
+  logic                       forced_r;
+  logic                       guard_r;
 
   always_ff @(posedge i_clk) begin
     logic  exclude;
@@ -412,6 +417,8 @@ module pv_slot_rc
 
     if ((idr_r && high_r) || (refresh_idr_r && over_top_r)) qp_mb_r <= i_cfg.qp_max;
     else qp_mb_r <= clip_qp($signed({2'b00, qp_pic_r}) + offset_r, i_cfg.qp_min, i_cfg.qp_max);
+    forced_r <= (idr_r && high_r) || (refresh_idr_r && over_top_r);
+    guard_r  <= high_r;
   end
 
   // Issue the QP and keep the last two for S1 and S2
@@ -422,6 +429,26 @@ module pv_slot_rc
   qp_t           qp_s3;
 
   assign qp_s3 = cbr_r ? qp_mb_r : qp_pic_r;
+
+  // Add the map offsets inside the limits of the mode
+  // The rate controller keeps the QP before the offset for its S1 history and mean QP.
+  qp_t               qp_low;
+  qp_t               qp_high;
+  map_offset_t       cand_offset;
+  qp_t               qp_final;
+  logic              guard_held;
+  logic signed [7:0] final_sum;
+
+  assign qp_low  = cbr_r ? i_cfg.qp_min : '0;
+  assign qp_high = cbr_r ? i_cfg.qp_max : qp_t'(QP_TOP);
+
+  always_comb begin
+    guard_held  = cbr_r && guard_r && i_cand_offset < 0;
+    cand_offset = guard_held ? '0 : i_cand_offset;
+    final_sum   = $signed({2'b00, qp_s3}) + 8'(cand_offset);
+    if (cbr_r && forced_r) qp_final = i_cfg.qp_max;
+    else qp_final = clip_qp(final_sum, qp_low, qp_high);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_frame_start) begin
@@ -437,14 +464,23 @@ module pv_slot_rc
     end
   end
 
+  // Offset each S1 choice before the choice, so the late issue only drives the last select
+  function automatic qp_t offset_qp(input qp_t base, input map_offset_t offset, input qp_t low,
+                                    input qp_t high);
+    return clip_qp($signed({2'b00, base}) + 8'(offset), low, high);
+  endfunction
+
   always_comb begin
     mb_idx_t wanted;
     wanted  = i_s1_idx - mb_idx_t'(2);
-    o_qp_s1 = qp_pic_r;
+    o_qp_s1 = offset_qp(qp_pic_r, i_s1_offset, qp_low, qp_high);
     if (i_s1_idx >= mb_idx_t'(2)) begin
-      if (i_issue && i_cand_idx == wanted) o_qp_s1 = qp_s3;
-      else if (hist_valid_r[0] && hist_idx_r[0] == wanted) o_qp_s1 = hist_qp_r[0];
-      else if (hist_valid_r[1] && hist_idx_r[1] == wanted) o_qp_s1 = hist_qp_r[1];
+      if (i_issue && i_cand_idx == wanted) o_qp_s1 = offset_qp(qp_s3, i_s1_offset, qp_low, qp_high);
+      else if (hist_valid_r[0] && hist_idx_r[0] == wanted) begin
+        o_qp_s1 = offset_qp(hist_qp_r[0], i_s1_offset, qp_low, qp_high);
+      end else if (hist_valid_r[1] && hist_idx_r[1] == wanted) begin
+        o_qp_s1 = offset_qp(hist_qp_r[1], i_s1_offset, qp_low, qp_high);
+      end
     end
   end
 
@@ -502,7 +538,7 @@ module pv_slot_rc
     o_force_skip = cbr_r && !idr_r && high;
   end
 
-  assign o_qp_s3 = qp_s3;
+  assign o_qp_s3 = qp_final;
   assign o_filler_bytes = filler_r;
   assign o_hold_start = cbr_r && outstanding_r > OUTSTANDING_W'(1);
   assign o_last_frame_bits = last_frame_bits_r;
@@ -514,6 +550,39 @@ module pv_slot_rc
       (i_issue && cbr_r) |-> (qp_s3 >= i_cfg.qp_min && qp_s3 <= i_cfg.qp_max);
   endproperty
   assert property (p_qp_in_limits);
+
+  // Final QP inside the limits of the mode, QP_MAX when forced, and the guard only in CBR
+  property p_final_in_limits;
+    @(posedge i_clk) disable iff (!i_rst_n) i_issue |-> (qp_final >= qp_low && qp_final <= qp_high);
+  endproperty
+  assert property (p_final_in_limits);
+
+  property p_final_forced;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_issue && cbr_r && forced_r) |-> qp_final == i_cfg.qp_max;
+  endproperty
+  assert property (p_final_forced);
+
+  property p_final_without_offset;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_issue && (i_cand_offset == '0 || guard_held) && qp_s3 >= qp_low && qp_s3 <= qp_high) |->
+      qp_final == qp_s3;
+  endproperty
+  assert property (p_final_without_offset);
+
+  property p_offset_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_issue |-> (i_cand_offset <= map_offset_t'(MAP_OFFSET_MAX) &&
+                   i_cand_offset >= -map_offset_t'(MAP_OFFSET_MAX) &&
+                   i_s1_offset <= map_offset_t'(MAP_OFFSET_MAX) &&
+                   i_s1_offset >= -map_offset_t'(MAP_OFFSET_MAX));
+  endproperty
+  assert property (p_offset_in_range);
+
+  property p_s1_in_limits;
+    @(posedge i_clk) disable iff (!i_rst_n) i_issue |-> (o_qp_s1 >= qp_low && o_qp_s1 <= qp_high);
+  endproperty
+  assert property (p_s1_in_limits);
 
   // One QP per macroblock that enters S3
   property p_issue_has_macroblock;

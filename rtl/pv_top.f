@@ -7,6 +7,7 @@ rtl/pv_fifo.sv
 rtl/pv_ctl.sv
 rtl/pv_slot_rc.sv
 rtl/pv_slot_escape.sv
+rtl/pv_slot_map.sv
 rtl/pv_slot.sv
 rtl/pv_mem_stage.sv
 rtl/pv_mem_rd.sv

@@ -236,6 +236,9 @@ module pv_top
     .i_s3_done      (s3_all_done),
     .i_s4_done      (s4_all_done),
     .i_rd_err       (rd_err),
+    .o_map_req      (rd_req[RD_MAP]),
+    .i_map_ready    (rd_ready[RD_MAP]),
+    .i_map_beat     (rd_beat[RD_MAP]),
     .i_rec_wr_err   (wr_rsp[WR_REC].valid && wr_rsp[WR_REC].err),
     .i_rec_overflow (rec_overflow),
     .i_rec_idle     (rec_idle),
@@ -256,9 +259,6 @@ module pv_top
     .i_coder_final  (coder_final),
     .o_events       (events)
   );
-
-  // QP map client, driven by pv_slot once it keeps the map rows
-  assign rd_req[RD_MAP] = '0;
 
   // Stale responses took up to 719 cycles to drain at 300 cycles of latency with 40% of the bus taken
   pv_mem #(
