@@ -12,6 +12,8 @@ module fv_slot
     input logic       [MB_ROW_W:0] i_rows_ready,
     input logic       [       3:0] i_done_early,
     input pv_rd_err_t              i_rd_err,
+    input logic                    i_map_ready,
+    input pv_rd_beat_t             i_map_beat,
     input logic                    i_rec_wr_err,
     input logic                    i_rec_overflow,
     input logic                    i_rec_idle,
@@ -42,6 +44,8 @@ module fv_slot
   slot_num_t                         slot_num;
   logic                              bank;
   pv_events_t                        events;
+  pv_rd_req_t                        map_req;
+  logic        [               4:0] map_flight_r;
 
   logic                              init_r = 1'b1;
   mb_row_t                           slice_rows_r;
@@ -83,6 +87,20 @@ module fv_slot
     if (!ERRORS) assume (!i_rd_err.valid && !i_rec_wr_err && !i_rec_overflow);
   end
 
+  // Answer map reads in one beat each, since a row of four macroblocks fits one beat. Without
+  // errors no map is read, because a slot of two cycles leaves no time for a row to land.
+  always @(posedge i_clk) begin
+    if (!i_rst_n) map_flight_r <= '0;
+    else map_flight_r <= map_flight_r + 5'(map_req.valid && i_map_ready) - 5'(i_map_beat.valid);
+  end
+
+  always @(*) begin
+    if (!ERRORS) assume (!i_frame.map_en);
+    if (i_frame.map_en) assume (i_frame.map_addr[6:0] == '0);
+    if (i_map_beat.valid) assume (map_flight_r != '0 && i_map_beat.last);
+    if (map_flight_r >= 5'(MAX_READS_IN_FLIGHT)) assume (!i_map_ready);
+  end
+
   // Finish every started stage by the end of its slot, earlier when the choice says so
   always_comb begin
     for (int k = 1; k <= NUM_STAGES; k++) begin
@@ -114,7 +132,9 @@ module fv_slot
       end else if (frame_end) begin
         active_r <= 1'b0;
       end
-      if (active_r && (i_rd_err.valid || i_rec_wr_err || i_rec_overflow)) error_r <= 1'b1;
+      if (active_r && (i_rd_err.valid || u_slot.map_late.valid || i_rec_wr_err || i_rec_overflow)) begin
+        error_r <= 1'b1;
+      end
       for (int k = 1; k <= NUM_STAGES; k++) begin
         if (frame_start) count_r[k] <= '0;
         else if (stage[k].start && !stage[k].bubble) count_r[k] <= count_r[k] + 4'd1;
@@ -165,9 +185,10 @@ module fv_slot
       assert (u_slot.next_idx_r == mb_idx_t'(u_slot.next_row_r) * mb_idx_t'(COLS) +
               mb_idx_t'(u_slot.next_col_r));
       assert (u_slot.issued_all_r == (u_slot.next_idx_r == mb_idx_t'(MBS)));
-      if (!ERRORS) assert (!error_r);
+      if (!ERRORS) assert (!error_r && !u_slot.u_map.enable_r);
       if (u_slot.discard_r || u_slot.stop_r) assert (error_r);
       assert (active_r == (u_slot.active_r || frame_end));
+      assert (map_flight_r == u_slot.u_map.outstanding_r);
       for (int p = 0; p < 6; p++) begin
         if (u_slot.pos_r[p].valid) begin
           assert (u_slot.pos_r[p].mb_idx < mb_idx_t'(MBS));
@@ -220,6 +241,9 @@ module fv_slot
       .i_s3_done        (done[3]),
       .i_s4_done        (done[4]),
       .i_rd_err         (i_rd_err),
+      .o_map_req        (map_req),
+      .i_map_ready      (i_map_ready),
+      .i_map_beat       (i_map_beat),
       .i_rec_wr_err     (i_rec_wr_err),
       .i_rec_overflow   (i_rec_overflow),
       .i_rec_idle       (i_rec_idle),

@@ -7,12 +7,13 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --top fv_slot -G ERRORS=0 pv_pkg.sv pv_slot_rc.sv pv_slot_escape.sv pv_slot.sv fv_slot.sv
+read_slang -DFORMAL --top fv_slot -G ERRORS=0 pv_pkg.sv pv_slot_rc.sv pv_slot_escape.sv pv_slot_map.sv pv_slot.sv fv_slot.sv
 prep -top fv_slot
 
 [files]
 ../../rtl/pv_pkg.sv
 ../../rtl/pv_slot_rc.sv
 ../../rtl/pv_slot_escape.sv
+../../rtl/pv_slot_map.sv
 ../../rtl/pv_slot.sv
 fv_slot.sv
