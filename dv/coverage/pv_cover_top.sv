@@ -440,6 +440,23 @@ module pv_cover_top
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     frame_first_mb && previous_valid_r && cfg.transform_8x8 != previous_cfg_r.transform_8x8);
 
+  // QP map offsets at the limits, held by the guard, and map read errors
+  // The offset sums are inside pv_slot_rc, so they are taken from its instance by name.
+  c_map_qp_clip_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_slot.u_rc.i_issue && !(u_slot.u_rc.cbr_r && u_slot.u_rc.forced_r)
+    && u_slot.u_rc.final_sum < $signed({2'b00, u_slot.u_rc.qp_low}));
+  c_map_qp_clip_high :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_slot.u_rc.i_issue && !(u_slot.u_rc.cbr_r && u_slot.u_rc.forced_r)
+    && u_slot.u_rc.final_sum > $signed({2'b00, u_slot.u_rc.qp_high}));
+  c_map_guard_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_slot.u_rc.i_issue && u_slot.u_rc.guard_held && !u_slot.u_rc.forced_r);
+  c_map_read_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    events.rd_err.valid && events.rd_err.client == 2'(RD_MAP));
+
   // APB write taken at the edge where a frame is accepted, which opens the start pulse
   c_write_at_frame_start :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
