@@ -145,7 +145,9 @@ class Encoder:
         self.constrained_intra = bool(self.regs['REFRESH_EN'])
         self.refresh_previous = None
 
-    def encode_picture(self, planes, force_idr=False, coefficients=False):
+    def encode_picture(self, planes, force_idr=False, coefficients=False, qp_map=None):
+        """Code one picture. qp_map holds the signed map bytes of every macroblock as software
+        writes them (MB_ROWS x MB_COLS, -128 to 127), or None for a picture without MAP_EN."""
         regs = self.regs
         period = regs['IDR_PERIOD']
         idr = self.picture_count == 0 or force_idr or (period and self.since_idr == period
@@ -161,7 +163,8 @@ class Encoder:
         active_refs = 0 if idr else min(self.num_refs, self.since_idr)
 
         picture = Picture(self, pad_planes(planes, self.width, self.height), idr, idr_pic_id, qp,
-                          self.refs[:active_refs], coefficients)
+                          self.refs[:active_refs], coefficients,
+                          pv_rate.map_offsets(qp_map, self.mb_rows, self.mb_cols))
         stream = picture.encode()
         if self.rate is not None:
             stream += self.rate.end_picture(picture, stream)
@@ -250,7 +253,8 @@ class Encoder:
 
 
 class Picture:
-    def __init__(self, encoder, source, idr, idr_pic_id, qp, refs, coefficients):
+    def __init__(self, encoder, source, idr, idr_pic_id, qp, refs, coefficients,
+                 qp_offsets=None):
         self.encoder = encoder
         self.index = encoder.picture_count
         self.regs = encoder.regs
@@ -268,6 +272,7 @@ class Picture:
         self.luma_refs = [ref[0].astype(np.int64) for ref in refs]
         self.chroma_refs = [tuple(plane.astype(np.int64) for plane in ref[1:]) for ref in refs]
         self.coefficients = coefficients
+        self.qp_offsets = qp_offsets
 
         slice_rows = self.regs['SLICE_ROWS'] or self.rows
         self.slice_of_row = [row // slice_rows for row in range(self.rows)]
@@ -350,6 +355,10 @@ class Picture:
                  'mb': mb, 'col': col, 'row': row, 'qp': self.mb_qp}
         if self.search_qp != self.mb_qp:
             trace['search_qp'] = self.search_qp
+        if self.qp_offsets is not None:
+            trace['qp_offset'] = self.qp_offsets[mb]
+            if isinstance(self.rate, pv_rate.RateControl):
+                trace['base_qp'] = self.rate.qps[mb]
 
         s2 = None if self.idr else self.inter_stage(col, row, luma, trace)
         intra = self.intra_modes(col, row, luma, chroma, trace)
@@ -386,12 +395,23 @@ class Picture:
             trace['coefficients'] = coefficient_buffer(rec)
         self.trace.append(trace)
 
-    def set_macroblock_qp(self, mb):
+    def map_offset(self, mb):
+        return self.qp_offsets[mb] if self.qp_offsets is not None else 0
+
+    def final_qp(self, mb):
+        """QP of S3 for macroblock mb, map offset included"""
+        return self.macroblock_qps(mb)[0]
+
+    def macroblock_qps(self, mb):
         """QP of S3 and the QP that S1 and S2 used for the macroblock"""
+        offset = self.map_offset(mb)
         if self.rate is None:
-            self.mb_qp = self.search_qp = self.qp
-        else:
-            self.mb_qp, self.search_qp = self.rate.macroblock_qp(self, mb)
+            qp = pv_rate.constant_qp(self.qp, offset)
+            return qp, qp
+        return self.rate.macroblock_qp(self, mb, offset)
+
+    def set_macroblock_qp(self, mb):
+        self.mb_qp, self.search_qp = self.macroblock_qps(mb)
         self.mb_qpc = chroma_qp(self.mb_qp, self.regs['CHROMA_QP_OFFSET'])
 
     def assign_qp_delta(self, rec):
@@ -555,9 +575,7 @@ class Picture:
         if pv_cabac_syntax.is_main(regs) and not self.idr:
             writer.ue(pv_cabac_syntax.CABAC_INIT_IDC)
 
-        self.slice_qp = self.qp
-        if self.rate is not None:
-            self.slice_qp = self.rate.macroblock_qp(self, first_mb)[0]
+        self.slice_qp = self.final_qp(first_mb)
         writer.se(self.slice_qp - 26)
         self.qp_pred = self.slice_qp
         writer.ue(regs['DEBLOCK_IDC'])
@@ -696,7 +714,7 @@ class Picture:
 
 
 def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None, tokens=None,
-           rate=None, force_intra4=None, force_high=None, constrained_intra=None):
+           rate=None, force_intra4=None, force_high=None, constrained_intra=None, qp_maps=None):
     """Encode visible-size (Y, Cb, Cr) frames, return (stream, reconstruction, trace)
 
     A list passed as unfiltered receives every picture before deblocking, and a list passed
@@ -704,7 +722,8 @@ def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None, toke
     QP of every macroblock (pv_rate). force_intra4 is a model-only plan ({'seed': S,
     'share': F}) that codes a random share of the macroblocks Intra_4x4 with random modes, for
     decoder checks. constrained_intra set to True or False overrides the
-    constrained_intra_pred_flag that the registers give.
+    constrained_intra_pred_flag that the registers give. qp_maps maps a picture index to the
+    QP map of that picture (see Encoder.encode_picture).
     """
     encoder = Encoder(regs)
     if rate is not None:
@@ -722,7 +741,9 @@ def encode(regs, frames, force_idr=(), coefficients=False, unfiltered=None, toke
         if planes[0].shape != (height, width):
             raise ValueError('frame %d is %s, the registers give %dx%d'
                              % (index, planes[0].shape, width, height))
-        data, pictures, picture_trace = encoder.encode_picture(planes, index in force, coefficients)
+        qp_map = qp_maps.get(index) if qp_maps else None
+        data, pictures, picture_trace = encoder.encode_picture(planes, index in force, coefficients,
+                                                               qp_map)
         for entry in picture_trace:
             entry['frame'] = index
         stream += data

@@ -58,9 +58,14 @@ def _command_encode(args):
     rate = pv_rate.QpPattern.parse(args.qp_pattern) if args.qp_pattern else None
     force_intra4 = json.loads(args.force_intra4) if args.force_intra4 else None
     force_high = json.loads(args.force_high) if args.force_high else None
+    qp_maps = None
+    if args.qp_maps:
+        with open(args.qp_maps) as handle:
+            qp_maps = {int(index): qp_map for index, qp_map in json.load(handle).items()}
     stream, recon, trace = encode(regs, frames, force_idr, args.trace_coefficients, unfiltered,
                                   rate=rate, force_intra4=force_intra4, force_high=force_high,
-                                  constrained_intra=True if args.constrained_intra else None)
+                                  constrained_intra=True if args.constrained_intra else None,
+                                  qp_maps=qp_maps)
     with open(args.out, 'wb') as handle:
         handle.write(stream)
     if args.recon:
@@ -89,6 +94,9 @@ def main(argv=None):
                      'random share of the macroblocks Intra_4x4 with random modes')
     enc.add_argument('--force-high', help='JSON plan {"seed": S, "intra8": F} that codes a '
                      'random share F of the macroblocks Intra 8x8 with random modes')
+    enc.add_argument('--qp-maps', metavar='MAPS.json',
+                     help='JSON object from a picture index to its QP map, a list of MB_ROWS '
+                     'lists of MB_COLS signed bytes')
     enc.add_argument('--constrained-intra', action='store_true',
                      help='test hook: constrained_intra_pred_flag 1 without intra refresh')
     enc.add_argument('--out', required=True)

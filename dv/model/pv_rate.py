@@ -36,7 +36,9 @@ class QpPattern:
             qps[1:4] = (self.low, self.high, self.low)
         self.qps = [int(qp) for qp in qps]
 
-    def macroblock_qp(self, picture, mb):
+    def macroblock_qp(self, picture, mb, offset=0):
+        if offset:
+            raise ValueError('a QP pattern run takes no QP map')
         return self.qps[mb], self.qps[mb]
 
     def forced_skip(self, picture, mb):
@@ -63,6 +65,28 @@ def clip3(low, high, value):
 
 def clip32(value):
     return clip3(0, CLIP32, value)
+
+
+MAP_OFFSET_MAX = 51
+MAP_BYTE_RANGE = (-128, 127)
+
+
+def map_offsets(qp_map, rows, cols):
+    """Clamped QP offsets of a picture in raster order, from the signed bytes of its map"""
+    if qp_map is None:
+        return None
+    values = np.asarray(qp_map)
+    if values.shape != (rows, cols):
+        raise ValueError('QP map of shape %s, the picture has %dx%d macroblocks'
+                         % (values.shape, rows, cols))
+    if values.size and (values.min() < MAP_BYTE_RANGE[0] or values.max() > MAP_BYTE_RANGE[1]):
+        raise ValueError('QP map byte outside -128 to 127')
+    return [clip3(-MAP_OFFSET_MAX, MAP_OFFSET_MAX, int(value)) for value in values.ravel()]
+
+
+def constant_qp(picture_qp, offset):
+    """QP of S1 to S3 in constant-QP mode with a map offset"""
+    return clip3(0, 51, picture_qp + offset)
 
 
 def filler_units(count):
@@ -122,6 +146,7 @@ class RateControl:
 
         # Follow the refresh run, which begins at an IDR picture coded with REFRESH_EN set
         self.refresh = bool(regs['REFRESH_EN'])
+        first_p = False
         if picture.idr:
             self.refresh_idr = k if self.refresh else None
             self.working = None
@@ -129,6 +154,7 @@ class RateControl:
             self.refresh_idr = None
             self.working = None
         elif self.refresh_idr is not None and k == self.refresh_idr + 1:
+            first_p = True
             self.working = self.start
 
         # Aim at the working level of the run with the present Mid and Top, else at Mid
@@ -155,7 +181,7 @@ class RateControl:
             self.base_qp = clip3(low_qp, high_qp, self.base_qp + step)
 
             # Start the first P picture of a refresh run near the QP of its IDR picture
-            if self.working is not None and k == self.refresh_idr + 1:
+            if first_p:
                 floor = self.idr_mean - regs['QP_I'] + regs['QP_P']
                 self.base_qp = clip3(low_qp, high_qp, max(self.base_qp, floor))
 
@@ -173,6 +199,7 @@ class RateControl:
         self.counts = []
         self.sums = [0]
         self.qps = []
+        self.forced_max = []
         self.filler = 0
         self.pictures.append({'k': k, 'start': self.start, 'exact': self.exact,
                               'aim': self.aim, 'base_qp': self.base_qp, 'qp': self.picture_qp})
@@ -183,19 +210,38 @@ class RateControl:
         return self.start + spent - ((self.mb_target * max(0, n - 1)) >> 4)
 
     def qp_of(self, n):
+        """Base QP of macroblock n and whether the guard of an IDR picture forced QP_MAX"""
         regs = self.regs
         level = self.level(n)
 
         # Guard an IDR picture at High, or at Top when it begins a refresh run
         if self.idr and (level >= self.high or (self.refresh and level >= self.top)):
-            return regs['QP_MAX']
+            return regs['QP_MAX'], True
         offset = clip3(-12, 12, (level - self.aim) >> self.shift)
-        return clip3(regs['QP_MIN'], regs['QP_MAX'], self.picture_qp + offset)
+        return clip3(regs['QP_MIN'], regs['QP_MAX'], self.picture_qp + offset), False
 
-    def macroblock_qp(self, picture, n):
+    def macroblock_qp(self, picture, n, offset=0):
+        """Final QP of macroblock n and the QP that S1 and S2 used, with its map offset
+
+        The base QP stays the rate controller's own, so the S1 history and the IDR mean never
+        see the map.
+        """
         while len(self.qps) <= n:
-            self.qps.append(self.qp_of(len(self.qps)))
-        return self.qps[n], self.qps[n - 2] if n >= 2 else self.picture_qp
+            qp, forced = self.qp_of(len(self.qps))
+            self.qps.append(qp)
+            self.forced_max.append(forced)
+        low, high = self.regs['QP_MIN'], self.regs['QP_MAX']
+        search_base = self.qps[n - 2] if n >= 2 else self.picture_qp
+        if not offset:
+            return self.qps[n], search_base
+        search = clip3(low, high, search_base + offset)
+        if self.forced_max[n]:
+            return self.qps[n], search
+
+        # Hold a negative offset at 0 at or above High, where the bucket is near overflow
+        if offset < 0 and self.level(n) >= self.high:
+            offset = 0
+        return clip3(low, high, self.qps[n] + offset), search
 
     def forced_skip(self, picture, n):
         if self.idr:

@@ -11,6 +11,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import pv_cabac_syntax
+import pv_rate
 import pv_refresh
 from pv_encoder import Encoder, Picture, pad_planes, visible_size
 
@@ -53,7 +54,7 @@ class CutPicture(Picture):
         return stream
 
 
-def encode_cut_picture(encoder, planes, stop_mb, force_idr=False):
+def encode_cut_picture(encoder, planes, stop_mb, force_idr=False, qp_map=None):
     """Code one picture cut before stop_mb, and advance the encoder as a coded picture would
 
     The picture decisions follow Encoder.encode_picture. The reconstruction of a cut picture is
@@ -75,7 +76,8 @@ def encode_cut_picture(encoder, planes, stop_mb, force_idr=False):
     qp = regs['QP_I'] if idr else regs['QP_P']
     active_refs = 0 if idr else min(encoder.num_refs, encoder.since_idr)
     picture = CutPicture(stop_mb, encoder, pad_planes(planes, encoder.width, encoder.height), idr,
-                         idr_pic_id, qp, encoder.refs[:active_refs], False)
+                         idr_pic_id, qp, encoder.refs[:active_refs], False,
+                         pv_rate.map_offsets(qp_map, encoder.mb_rows, encoder.mb_cols))
     stream = picture.encode()
     pv_refresh.end_picture(encoder, picture)
 
@@ -101,7 +103,8 @@ def reconfigure(encoder, regs):
 
 
 def encode_sequence(plan, trace=None):
-    """Code a list of frames, each a dict with regs, planes and optional force_idr and stop_mb
+    """Code a list of frames, each a dict with regs, planes and optional force_idr, stop_mb and
+    qp_map (the signed map bytes, MB_ROWS x MB_COLS, of a picture coded with MAP_EN)
 
     Returns one entry per frame: (stream bytes, reconstruction or None for a cut frame). A list
     passed as trace receives the trace entries of every frame that is not cut.
@@ -124,11 +127,14 @@ def encode_sequence(plan, trace=None):
         # Code the frame whole or cut
         stop_mb = frame.get('stop_mb')
         if stop_mb is None:
-            stream, recon, entries = encoder.encode_picture(frame['planes'], force)
+            stream, recon, entries = encoder.encode_picture(frame['planes'], force,
+                                                            qp_map=frame.get('qp_map'))
             if trace is not None:
                 trace.extend(dict(entry, frame=index) for entry in entries)
         else:
-            stream, recon = encode_cut_picture(encoder, frame['planes'], stop_mb, force), None
+            stream = encode_cut_picture(encoder, frame['planes'], stop_mb, force,
+                                        frame.get('qp_map'))
+            recon = None
         out.append((stream, recon))
         after_cut = stop_mb is not None
     return out
@@ -149,7 +155,7 @@ def main(argv=None):
     parser = argparse.ArgumentParser(prog='pv_sequence.py')
     parser.add_argument('--plan', required=True,
                         help='JSON list of frames: regs, input, width, height, index, '
-                             'optional force_idr and stop_mb')
+                             'optional force_idr, stop_mb and qp_map')
     parser.add_argument('--out', required=True, help='stream of the whole sequence')
     parser.add_argument('--pictures', required=True,
                         help='JSON list of each frame\'s byte range in the stream')
