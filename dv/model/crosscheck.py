@@ -33,6 +33,11 @@ def motion_lambda(qp):
     return int(math.floor(math.sqrt(0.85 * 2 ** ((qp - 12) / 3)) + 0.5))
 
 
+def search_qp(entry):
+    """QP of S1 and S2, which the trace gives only when it differs from the QP of S3"""
+    return entry.get('search_qp', entry['qp'])
+
+
 def zigzag():
     order = []
     for diagonal in range(7):
@@ -688,7 +693,7 @@ class Checker:
         return out
 
     def check_search(self, frame, col, row, entry, source, references, decimated):
-        lam = motion_lambda(entry['qp'])
+        lam = motion_lambda(search_qp(entry))
         sx, sy = self.regs['SEARCH_X'], self.regs['SEARCH_Y']
         block = source[16 * row:16 * row + 16, 16 * col:16 * col + 16]
         small = self.decimate(block)
@@ -747,7 +752,7 @@ class Checker:
         self.counts['searches'] += 1
 
     def check_refinement(self, frame, col, row, entry, source, samplers):
-        lam = motion_lambda(entry['qp'])
+        lam = motion_lambda(search_qp(entry))
         block = source[16 * row:16 * row + 16, 16 * col:16 * col + 16].tolist()
         for ref_idx, sampler in enumerate(samplers):
             search = entry['search'][ref_idx]
@@ -894,7 +899,7 @@ class Checker:
                 'mode_costs': {mode[0]: mode[1] for mode in modes}}
 
     def check_decisions(self, frame, col, row, entry, source, samplers):
-        lam = motion_lambda(entry['qp'])
+        lam = motion_lambda(search_qp(entry))
         block = source[16 * row:16 * row + 16, 16 * col:16 * col + 16].tolist()
 
         # Take the S2 neighbours and the previous count in decoding order
@@ -917,6 +922,13 @@ class Checker:
             self.fail(frame, col, row, 'skip SATD', entry['skip_satd'], skip_satd)
         refresh = self.refresh_of(frame, col)
         expected = self.expected_choice(entry, lam, previous, skip_mv, skip_satd, refresh)
+
+        # Take a skip forced by the rate control, which the vector budget must allow
+        if entry.get('forced_skip'):
+            if expected['budget'] is not None and expected['budget'] < 1:
+                self.fail(frame, col, row, 'forced skip budget', expected['budget'], '1 or more')
+            expected.update(kind='P_SKIP', cost=0, count=1, sub_kinds=None, refs=[0] * 4,
+                            mvs=[list(skip_mv)] * 16)
         if expected != entry['s2']:
             self.fail(frame, col, row, 'S2 choice', entry['s2'], expected)
         self.counts['choices'] += 1

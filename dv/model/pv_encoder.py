@@ -359,6 +359,7 @@ class Picture:
             trace['qp_offset'] = self.qp_offsets[mb]
             if isinstance(self.rate, pv_rate.RateControl):
                 trace['base_qp'] = self.rate.qps[mb]
+                trace['rc_level'] = self.rate.level(mb)
 
         s2 = None if self.idr else self.inter_stage(col, row, luma, trace)
         intra = self.intra_modes(col, row, luma, chroma, trace)

@@ -28,7 +28,7 @@ from high_cases import model_cases as high_model_cases
 from intra4_cases import missing as intra4_missing
 from intra4_cases import model_cases as intra4_model_cases
 from pv_cabac_cases import main_cases
-from pv_rate_cases import missing_qp_features, rate_cases
+from pv_rate_cases import map_cases, map_check, missing_qp_features, rate_cases, read_maps
 from refresh_cases import missing as refresh_missing
 from refresh_cases import model_cases as refresh_model_cases
 from run_top import GENERATOR, model_encode
@@ -188,6 +188,8 @@ def run_case(case, casedir, workdir, stride, cache):
         extra += ['--force-high', json.dumps(case['force_high'])]
     if case.get('constrained_intra'):
         extra += ['--constrained-intra']
+    if case.get('qp_maps'):
+        extra += ['--qp-maps', os.path.join(casedir, case['qp_maps'])]
     outputs = {'stream.264': stream, 'recon.yuv': recon, 'unfiltered.yuv': unfiltered,
                'trace.jsonl': trace}
     error, reused = model_encode(os.path.join(casedir, case['regs']),
@@ -212,11 +214,20 @@ def run_case(case, casedir, workdir, stride, cache):
         return 'cross-check: %s (%d mismatches)' % (first, len(errors)), None
 
     # Fail a case that misses a feature it targets
+    notes = ''
     with open(trace) as handle:
         entries = [json.loads(line) for line in handle]
     missing = missing_features(case.get('targets_of', name), entries, width, height)
     if case.get('qp_pattern'):
         missing += missing_qp_features(entries)
+    if case.get('qp_maps'):
+        errors, reached = map_check(entries, regs, read_maps(os.path.join(casedir,
+                                                                         case['qp_maps'])))
+        if errors:
+            return 'QP map: %s (%d mismatches)' % (errors[0], len(errors)), None
+        missing += [target for target in case['map_targets'] if target not in reached]
+        notes = ', QP map of %d macroblocks checked, reached %s' % (
+            len(entries), ' '.join(sorted(reached)))
     errors = backlog_errors(entries, regs)
     if errors:
         return 'backlog: %s (%d mismatches)' % (errors[0], len(errors)), None
@@ -231,7 +242,6 @@ def run_case(case, casedir, workdir, stride, cache):
         return 'targets not reached: %s' % ', '.join(missing), None
 
     # Remove a slice and expect the refresh to repair every picture after the next sweep
-    recovery = ''
     if case.get('slice_loss'):
         loss = case['slice_loss']
         columns = pv_slice_loss.columns_from_trace(entries, frames)
@@ -240,7 +250,7 @@ def run_case(case, casedir, workdir, stride, cache):
                                                 loss['picture'], loss['slice'])
         if problems:
             return 'slice loss: %s' % '; '.join(problems), None
-        recovery = ', ' + summary
+        notes = ', ' + summary
     return None, ('%(source)s, %(decode)s, cross-checked %(searches)d searches, %(refinements)d refinements, '
                   '%(choices)d inter choices, %(residuals)d residuals (%(residuals8)d with the 8x8 '
                   'transform), %(intra)d intra choices, %(intra4)d Intra 4x4 and %(intra8)d Intra '
@@ -249,7 +259,7 @@ def run_case(case, casedir, workdir, stride, cache):
                   % dict(counts, source='cached encode' if reused else 'encoded',
                          decode='decoded by the top-level runner' if case.get('top_level')
                          else 'bit-exact')
-                  + recovery)
+                  + notes)
 
 
 def largest_first(case):
@@ -296,6 +306,7 @@ def main():
     with open(os.path.join(casedir, 'cases.json')) as handle:
         cases = json.load(handle)
     cases += main_cases(cases, casedir) + rate_cases(cases, casedir)
+    cases += map_cases(cases, casedir)
     cases += model_cases(cases, casedir)
     cases += intra4_model_cases(cases, casedir)
     cases += high_model_cases(cases, casedir)
