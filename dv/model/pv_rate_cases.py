@@ -181,7 +181,8 @@ def map_check(trace, regs, maps):
         else:
             offset = clip3(-51, 51, int(maps[frame][row][col]))
             if entry.get('qp_offset') != offset:
-                errors.append('%s: offset %s, expected %d' % (where, entry.get('qp_offset'), offset))
+                errors.append('%s: offset %s, expected %d'
+                              % (where, entry.get('qp_offset'), offset))
 
         # QP of S3 and of S1, by the limits of the mode
         if not cbr:

@@ -106,6 +106,47 @@ REFRESH_NEEDS = ['top_guard', 'aim_top', 'aim_mid', 'aim_inside', 'aim_moved', '
                  'aim_qp', 'aim_step', 'aim_filler', 'floor_raised', 'floor_below']
 RESTART_NEEDS = ['restart_mid', 'top_guard', 'aim_top', 'floor_raised']
 
+# QP map runs. Every macroblock takes an offset drawn over -51 to 51, in stretches of one value
+# as a region gives them, with both ends and 0 among them. The CBR runs follow the plans of cavlc
+# and main_refresh, so the guard at High, QP_MAX in IDR pictures and the guard at Top meet
+# offsets of both signs. The constant-QP run sets QP_MIN and QP_MAX inside 0 to 51, which
+# must not limit its QP, and moves QP_I and QP_P to both ends of the range.
+MAP_CBR_NEEDS = ['map_clip_low', 'map_clip_high', 'map_s1_clip_low', 'map_s1_clip_high',
+                 'map_guard', 'map_forced_max', 'map_range']
+MAP_REFRESH_NEEDS = MAP_CBR_NEEDS + ['map_forced_top', 'floor_raised']
+CONST_REGS = dict(REGS, QP_MIN=20, QP_MAX=40)
+CONST_PLAN = [(True, 1.0), (False, 1.0), (False, 1.0, {'QP_P': 0}), (False, 1.0, {'QP_P': 51}),
+              (True, 1.0, {'QP_I': 51}), (False, 1.0, {'QP_P': 5}), (True, 1.0, {'QP_I': 0}),
+              (False, 1.0, {'QP_P': 46}), (False, 1.0, {'QP_P': 27})]
+CONST_NEEDS = ['map_clip_low', 'map_clip_high', 'map_outside_limits', 'map_range']
+
+
+def map_offsets(seed, macroblocks):
+    """Offsets of the macroblocks of one picture: stretches of one value, from the ends and 0
+    as often as from anywhere in between"""
+    rng = random.Random(seed)
+    offsets = []
+    while len(offsets) < macroblocks:
+        value = rng.choice((-51, 51, 0, rng.randint(-51, 51), rng.randint(-51, 51)))
+        offsets += [value] * rng.randint(1, 6)
+    return offsets[:macroblocks]
+
+
+def expected_map_qps(regs, idr, refresh, base, search_base, level, offset):
+    """QP of S3 and of S1 at constant bit rate from the base QPs of the model, the level and the
+    offset, written from the rules of the QP map apart from pv_rate"""
+    low, high = regs['QP_MIN'], regs['QP_MAX']
+    buffer = regs['RC_CPB']
+    mid = buffer >> 1
+    high_mark = buffer - (buffer >> 3)
+    top = min(mid + regs['RC_TARGET'], (mid + high_mark) >> 1)
+    search = min(high, max(low, search_base + offset))
+    if idr and (level >= high_mark or (refresh and level >= top)):
+        return high, search
+    if offset < 0 and level >= high_mark:
+        offset = 0
+    return min(high, max(low, base + offset)), search
+
 
 def cabac_count(bins, pcm):
     """M(m) of a Main or High profile macroblock from the model"""
@@ -154,22 +195,28 @@ class Vectors:
         self.failures = []
         self.previous = None
 
-    def start_run(self, name, profile, cols, rows, regs, ring):
+    def start_run(self, name, profile, cols, rows, regs, ring, map_seed=None, cbr=True):
+        """Start a run; with map_seed every macroblock takes an offset, and cbr clear codes the
+        run at constant QP"""
         self.name = name
         self.profile = profile
         self.cols = cols
         self.rows = rows
         self.regs = dict(regs)
-        self.rate = pv_rate.RateControl()
-        self.lines.append('R %s %d %d %d %d %d %d %d %d %d %d %d %d %d' % (
+        self.rate = pv_rate.RateControl() if cbr else None
+        self.map_seed = map_seed
+        self.lines.append('R %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d' % (
             name, profile, cols, rows, regs['RC_CPB'], regs['RC_TARGET'], regs['RC_INIT'],
             regs['MB_TARGET'], regs['GAIN_SHIFT'], regs['QP_I'], regs['QP_P'], regs['QP_MIN'],
-            regs['QP_MAX'], ring))
+            regs['QP_MAX'], ring, int(cbr)))
         self.stats = {'forced': 0, 'qp_max': 0, 'filler': 0, 'pcm': 0, 'clipped': 0,
                       'shown': 0, 'idr_qps': [], 'aims': [], 'top_guard': 0, 'aim_top': 0,
                       'aim_mid': 0, 'aim_inside': 0, 'aim_moved': 0, 'aim_reset': 0,
                       'aim_qp': 0, 'aim_step': 0, 'aim_filler': 0, 'restart_mid': 0,
-                      'floor_raised': 0, 'floor_below': 0, 'floor_rounded': 0, 'floors': []}
+                      'floor_raised': 0, 'floor_below': 0, 'floor_rounded': 0, 'floors': [],
+                      'map_clip_low': 0, 'map_clip_high': 0, 'map_s1_clip_low': 0,
+                      'map_s1_clip_high': 0, 'map_guard': 0, 'map_forced_max': 0,
+                      'map_forced_top': 0, 'map_outside_limits': 0, 'map_offsets': set()}
         self.carried = self.previous is not None and self.previous[1] != self.previous[2]
         self.last_qps = []
 
@@ -226,19 +273,27 @@ class Vectors:
         rate = self.rate
         picture = types.SimpleNamespace(regs=dict(self.regs), idr=idr, rows=self.rows,
                                         cols=self.cols)
+        total = self.rows * self.cols
+        offsets = [0] * total
+        if self.map_seed is not None:
+            offsets = map_offsets(self.map_seed * 1000 + self.pictures, total)
+        if rate is None:
+            return picture, self.constant_picture(picture, offsets, choose)
         rate.start_picture(picture)
         self.note_aim(picture)
         self.note_floor(picture)
         shift = self.regs['GAIN_SHIFT']
         self.stats['shown'] += -12 < (rate.start - rate.mid) >> shift < 12
         macroblocks = []
-        for n in range(self.rows * self.cols):
-            qp, search_qp = rate.macroblock_qp(picture, n)
+        for n in range(total):
+            qp, search_qp = rate.macroblock_qp(picture, n, offsets[n])
             level = rate.level(n)
+            if offsets[n]:
+                self.note_map(picture, n, offsets[n], qp, search_qp, level)
             skip = rate.forced_skip(picture, n)
             bits, bins, pcm, count = choose(picture, n, skip)
             rate.macroblock_coded(picture, n, count)
-            macroblocks.append((n, bits, bins, pcm, qp, search_qp, int(skip), level))
+            macroblocks.append((n, bits, bins, pcm, qp, search_qp, int(skip), level, offsets[n]))
             self.stats['forced'] += skip
             self.stats['qp_max'] += idr and qp == self.regs['QP_MAX']
             self.stats['pcm'] += pcm
@@ -251,20 +306,72 @@ class Vectors:
             at_mid = pv_rate.clip3(self.regs['QP_MIN'], self.regs['QP_MAX'],
                                    rate.picture_qp + pv_rate.clip3(-12, 12, offset))
             self.stats['aim_qp'] += not idr and qp != at_mid
-        self.last_qps = [m[4] for m in macroblocks]
+        self.last_qps = list(rate.qps)
         return picture, macroblocks
+
+    def note_map(self, picture, n, offset, qp, search_qp, level):
+        """Check the QPs of a macroblock with an offset against expected_map_qps and note the
+        rule that set them"""
+        rate = self.rate
+        regs = self.regs
+        stats = self.stats
+        base = rate.qps[n]
+        search_base = rate.qps[n - 2] if n >= 2 else rate.picture_qp
+        expected = expected_map_qps(regs, picture.idr, rate.refresh, base, search_base, level,
+                                    offset)
+        if (qp, search_qp) != expected:
+            self.failures.append('%s picture %d macroblock %d: QPs %d and %d, the map rules give '
+                                 '%d and %d' % (self.name, rate.count, n, qp, search_qp,
+                                                *expected))
+        low, high = regs['QP_MIN'], regs['QP_MAX']
+        stats['map_offsets'].add(offset)
+        stats['map_s1_clip_low'] += search_base + offset < low
+        stats['map_s1_clip_high'] += search_base + offset > high
+        if picture.idr and qp == high and min(high, max(low, base + offset)) != high:
+            if level >= rate.high:
+                stats['map_forced_max'] += 1
+            else:
+                stats['map_forced_top'] += 1
+        elif offset < 0 and level >= rate.high and not picture.idr:
+            stats['map_guard'] += min(high, max(low, base + offset)) != qp
+        else:
+            stats['map_clip_low'] += base + offset < low
+            stats['map_clip_high'] += base + offset > high
+
+    def constant_picture(self, picture, offsets, choose):
+        """Macroblocks of a picture at constant QP, whose QP limits are 0 and 51"""
+        regs = self.regs
+        stats = self.stats
+        picture.qp = regs['QP_I'] if picture.idr else regs['QP_P']
+        macroblocks = []
+        for n, offset in enumerate(offsets):
+            qp = pv_rate.constant_qp(picture.qp, offset)
+            if qp != min(51, max(0, picture.qp + offset)):
+                self.failures.append('%s picture %d macroblock %d: QP %d at constant QP %d and '
+                                     'offset %d' % (self.name, self.pictures, n, qp, picture.qp,
+                                                    offset))
+            stats['map_offsets'].add(offset)
+            stats['map_clip_low'] += picture.qp + offset < 0
+            stats['map_clip_high'] += picture.qp + offset > 51
+            stats['map_outside_limits'] += not regs['QP_MIN'] <= qp <= regs['QP_MAX']
+            bits, bins, pcm, _ = choose(picture, n, False)
+            macroblocks.append((n, bits, bins, pcm, qp, qp, 0, 0, offset))
+        return macroblocks
 
     def end_picture(self, picture, macroblocks, stream_bytes, delay):
         rate = self.rate
-        units = rate.end_picture(picture, b'\x00' * stream_bytes)
-        self.stats['filler'] += rate.filler > 0
-        self.stats['aim_filler'] += rate.filler > 0 and rate.aim != rate.mid
+        filler = units = 0
+        if rate is not None:
+            units = len(rate.end_picture(picture, b'\x00' * stream_bytes))
+            filler = rate.filler
+            self.stats['aim_filler'] += rate.filler > 0 and rate.aim != rate.mid
+        self.stats['filler'] += filler > 0
         if picture.idr:
             self.stats['idr_qps'].append(picture.qp)
         self.lines.append('P %d %d %d %d %d %d %d %s' % (
-            self.pictures, int(picture.idr), picture.qp, stream_bytes, rate.filler, len(units),
+            self.pictures, int(picture.idr), picture.qp, stream_bytes, filler, units,
             delay, ' '.join(str(picture.regs[name]) for name in PICTURE_REGS)))
-        self.lines += ['M %d %d %d %d %d %d %d %d' % m for m in macroblocks]
+        self.lines += ['M %d %d %d %d %d %d %d %d %d' % m for m in macroblocks]
         self.pictures += 1
 
     def end_run(self, needs):
@@ -275,6 +382,9 @@ class Vectors:
                    'filler': stats['filler'] > 0, 'floor': floors > 0, 'pcm': stats['pcm'] > 0,
                    'shown': stats['shown'] >= 8}
         reached.update({need: stats[need] > 0 for need in REFRESH_NEEDS + RESTART_NEEDS})
+        reached.update({need: stats[need] > 0 for need in MAP_REFRESH_NEEDS + CONST_NEEDS
+                        if need.startswith('map_') and need != 'map_range'})
+        reached['map_range'] = {-51, 51} <= stats['map_offsets'] and len(stats['map_offsets']) > 60
         print('rc_vectors: run %s, PROFILE %d, %d forced skips, %d IDR macroblocks at QP_MAX, '
               '%d pictures with filler, %d I_PCM, %d levels past the QP clip, %d start levels '
               'within it, IDR picture QPs %s'
@@ -290,6 +400,16 @@ class Vectors:
                      stats['aim_top'], stats['aim_mid'], stats['aim_inside'], stats['aim_moved'],
                      stats['aim_reset'], stats['restart_mid'], stats['aim_qp'],
                      stats['aim_step'], stats['aim_filler']))
+        if self.map_seed is not None:
+            print('rc_vectors: run %s, %d offsets from %d to %d; QP clipped at %d low and %d high '
+                  'ends, S1 QP at %d and %d, %d offsets held at 0 by the guard, %d IDR '
+                  'macroblocks at QP_MAX over their offset by High and %d by Top, %d QPs outside '
+                  'QP_MIN and QP_MAX'
+                  % (self.name, len(stats['map_offsets']), min(stats['map_offsets']),
+                     max(stats['map_offsets']), stats['map_clip_low'], stats['map_clip_high'],
+                     stats['map_s1_clip_low'], stats['map_s1_clip_high'], stats['map_guard'],
+                     stats['map_forced_max'], stats['map_forced_top'],
+                     stats['map_outside_limits']))
         if stats['floors']:
             print('rc_vectors: run %s, floor/stepped QP of the first P picture of each refresh '
                   'run %s; %d raised by the floor, %d with the floor below, %d IDR means rounded up'
@@ -300,11 +420,12 @@ class Vectors:
             self.failures.append('%s misses %s' % (self.name, ', '.join(missing)))
 
 
-def cavlc_run(vectors, name, seed, plan, bins_port, regs=REGS, ring=RING_BYTES, needs=None):
+def cavlc_run(vectors, name, seed, plan, bins_port, regs=REGS, ring=RING_BYTES, needs=None,
+              map_seed=None, cbr=True):
     """PROFILE 0 counts, with random bin counts on the bins port when bins_port is set"""
     rng = random.Random(seed)
     other = random.Random(seed + 1000)
-    vectors.start_run(name, 0, COLS, ROWS, regs, ring)
+    vectors.start_run(name, 0, COLS, ROWS, regs, ring, map_seed, cbr)
     for idr, scale, *changes in plan:
         if changes:
             vectors.change(changes[0])
@@ -335,10 +456,11 @@ def stream_size(rng, macroblocks, idr):
     return int(bins * rng.uniform(0.65, 0.88)) // 8 + PCM_STREAM_BYTES * pcm + 40 + 25 * idr
 
 
-def cabac_run(vectors, name, profile, seed, cols, rows, regs, plan, ring, bins_range, needs):
+def cabac_run(vectors, name, profile, seed, cols, rows, regs, plan, ring, bins_range, needs,
+              map_seed=None):
     """Random bin counts around the plan, some I_PCM, and CAVLC counts on the unused port"""
     rng = random.Random(seed)
-    vectors.start_run(name, profile, cols, rows, regs, ring)
+    vectors.start_run(name, profile, cols, rows, regs, ring, map_seed)
     for idr, scale, *changes in plan:
         if changes:
             vectors.change(changes[0])
@@ -439,6 +561,14 @@ def main():
               (), RESTART_NEEDS)
     cabac_run(vectors, 'main_single', 1, 59, 1, 1, SINGLE_REGS, SINGLE_PLAN, WIDE_RING_BYTES,
               (), ['top_guard', 'floor_raised', 'floor_below'])
+
+    # QP map runs, at constant bit rate around a constant-QP run
+    cavlc_run(vectors, 'cavlc_map', 61, PLAN, False, REGS, WIDE_RING_BYTES,
+              ['forced', 'qp_max', 'filler'] + MAP_CBR_NEEDS, map_seed=62)
+    cavlc_run(vectors, 'const_map', 63, CONST_PLAN, True, CONST_REGS, WIDE_RING_BYTES,
+              CONST_NEEDS, map_seed=64, cbr=False)
+    cabac_run(vectors, 'main_refresh_map', 1, 65, COLS, ROWS, REGS, REFRESH_PLAN,
+              WIDE_RING_BYTES, (), MAP_REFRESH_NEEDS, map_seed=66)
     with open(os.path.join(out, 'rc_vectors.txt'), 'w') as f:
         f.write('\n'.join(vectors.lines) + '\n')
     print('rc_vectors: %d pictures in %d runs' % (

@@ -13,7 +13,7 @@ module tb_slot_rc;
   localparam longint WATCHDOG_CYCLES = 64'd120_000_000;
 
   // Words of a run, a picture and a macroblock in the vector arrays
-  localparam int RUN_WORDS = 14;
+  localparam int RUN_WORDS = 15;
   localparam int RUN_PROFILE = 0;
   localparam int RUN_COLS = 1;
   localparam int RUN_ROWS = 2;
@@ -27,7 +27,8 @@ module tb_slot_rc;
   localparam int RUN_QP_MIN = 10;
   localparam int RUN_QP_MAX = 11;
   localparam int RUN_RING = 12;
-  localparam int RUN_FIRST = 13;
+  localparam int RUN_CBR = 13;
+  localparam int RUN_FIRST = 14;
 
   localparam int PIC_WORDS = 16;
   localparam int PIC_IDR = 0;
@@ -47,7 +48,7 @@ module tb_slot_rc;
   localparam int PIC_QP_MAX = 14;
   localparam int PIC_RUN = 15;
 
-  localparam int MB_WORDS = 8;
+  localparam int MB_WORDS = 9;
   localparam int MB_BITS = 0;
   localparam int MB_BINS = 1;
   localparam int MB_PCM = 2;
@@ -55,55 +56,59 @@ module tb_slot_rc;
   localparam int MB_SEARCH_QP = 4;
   localparam int MB_FORCED = 5;
   localparam int MB_LEVEL = 6;
+  localparam int MB_OFFSET = 7;
 
-  logic                     clk = 1'b0;
-  logic                     rst_n = 1'b0;
-  pv_cfg_t                  cfg;
-  pv_frame_t                frame;
-  logic                     frame_start = 1'b0;
-  logic                     frame_end = 1'b0;
-  logic                     cand_valid = 1'b0;
-  mb_idx_t                  cand_idx = '0;
-  logic                     issue = 1'b0;
-  mb_idx_t                  s1_idx = '0;
-  mb_idx_t                  s2_idx = '0;
-  qp_t                      qp_s3;
-  qp_t                      qp_s1;
-  logic                     force_skip;
-  logic                     bits_valid = 1'b0;
-  logic      [        15:0] bits = '0;
-  mb_idx_t                  bits_idx = '0;
-  logic                     bins_valid = 1'b0;
-  logic      [        15:0] bin_count = '0;
-  logic                     bins_pcm = 1'b0;
-  mb_idx_t                  bins_idx = '0;
-  logic      [        31:0] ring_wrptr = '0;
-  logic                     bs_frame_done = 1'b0;
-  logic      [FILLER_W-1:0] filler_bytes;
-  logic                     hold_start;
-  logic      [        31:0] last_frame_bits;
+  logic                       clk = 1'b0;
+  logic                       rst_n = 1'b0;
+  pv_cfg_t                    cfg;
+  pv_frame_t                  frame;
+  logic                       frame_start = 1'b0;
+  logic                       frame_end = 1'b0;
+  logic                       cand_valid = 1'b0;
+  mb_idx_t                    cand_idx = '0;
+  map_offset_t                cand_offset = '0;
+  map_offset_t                s1_offset = '0;
+  logic                       issue = 1'b0;
+  mb_idx_t                    s1_idx = '0;
+  mb_idx_t                    s2_idx = '0;
+  qp_t                        qp_s3;
+  qp_t                        qp_s1;
+  logic                       force_skip;
+  logic                       bits_valid = 1'b0;
+  logic        [        15:0] bits = '0;
+  mb_idx_t                    bits_idx = '0;
+  logic                       bins_valid = 1'b0;
+  logic        [        15:0] bin_count = '0;
+  logic                       bins_pcm = 1'b0;
+  mb_idx_t                    bins_idx = '0;
+  logic        [        31:0] ring_wrptr = '0;
+  logic                       bs_frame_done = 1'b0;
+  logic        [FILLER_W-1:0] filler_bytes;
+  logic                       hold_start;
+  logic        [        31:0] last_frame_bits;
 
-  longint                   cycle = 0;
-  int                       errors = 0;
-  int                       checks = 0;
+  longint                     cycle = 0;
+  int                         errors = 0;
+  int                         checks = 0;
+  int                         offset_checks = 0;
 
   // Vectors from the reference model
-  longint                   runs_data            [        MAX_RUNS * RUN_WORDS];
-  string                    run_name             [                    MAX_RUNS];
-  longint                   pics                 [        MAX_PICS * PIC_WORDS];
-  longint                   mbs                  [MAX_PICS * MAX_MB * MB_WORDS];
-  int                       runs = 0;
-  int                       pictures = 0;
-  int                       cols;
-  int                       rows;
-  int                       ring_bytes = 65536;
+  longint                     runs_data            [        MAX_RUNS * RUN_WORDS];
+  string                      run_name             [                    MAX_RUNS];
+  longint                     pics                 [        MAX_PICS * PIC_WORDS];
+  longint                     mbs                  [MAX_PICS * MAX_MB * MB_WORDS];
+  int                         runs = 0;
+  int                         pictures = 0;
+  int                         cols;
+  int                         rows;
+  int                         ring_bytes = 65536;
 
   // Commits in picture order
-  longint                   commit_due           [                    MAX_PICS];
-  int                       committed = 0;
-  int                       ended = 0;
-  int                       bubbles = 0;
-  int                       held_slots = 0;
+  longint                     commit_due           [                    MAX_PICS];
+  int                         committed = 0;
+  int                         ended = 0;
+  int                         bubbles = 0;
+  int                         held_slots = 0;
 
   pv_slot_rc u_dut (
       .i_clk            (clk),
@@ -114,8 +119,10 @@ module tb_slot_rc;
       .i_frame_end      (frame_end),
       .i_cand_valid     (cand_valid),
       .i_cand_idx       (cand_idx),
+      .i_cand_offset    (cand_offset),
       .i_issue          (issue),
       .i_s1_idx         (s1_idx),
+      .i_s1_offset      (s1_offset),
       .i_s2_idx         (s2_idx),
       .o_qp_s3          (qp_s3),
       .o_qp_s1          (qp_s1),
@@ -192,6 +199,14 @@ module tb_slot_rc;
     end
   endtask
 
+  // Offset of a macroblock from the vectors, or a random one where the port carries nothing
+  function automatic map_offset_t offset_of(int pic, int mb, logic valid);
+    int value;
+    value = valid ? int'(mb_word(pic, mb, MB_OFFSET)) : $urandom_range(0, 2 * MAP_OFFSET_MAX);
+    if (!valid) value -= MAP_OFFSET_MAX;
+    return map_offset_t'(value);
+  endfunction
+
   task automatic fail_load(input string message);
     $display("TEST FAILED: %s", message);
     $finish;
@@ -220,7 +235,7 @@ module tb_slot_rc;
       if (tag == "R") begin
         fields = $fscanf(
             fd,
-            "%s %d %d %d %d %d %d %d %d %d %d %d %d %d",
+            "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
             name,
             values[0],
             values[1],
@@ -234,9 +249,10 @@ module tb_slot_rc;
             values[9],
             values[10],
             values[11],
-            values[12]
+            values[12],
+            values[13]
         );
-        if (fields != 14) fail_load($sformatf("run line %0d has %0d fields", runs, fields));
+        if (fields != 15) fail_load($sformatf("run line %0d has %0d fields", runs, fields));
         if (runs >= MAX_RUNS) fail_load($sformatf("more than %0d runs", MAX_RUNS));
         if (values[1] <= 0 || values[2] <= 0 || values[1] * values[2] > MAX_MB) begin
           fail_load($sformatf("%0dx%0d macroblocks do not fit", values[1], values[2]));
@@ -278,7 +294,7 @@ module tb_slot_rc;
       end else if (tag == "M") begin
         fields = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d",
             mb,
             values[0],
             values[1],
@@ -286,9 +302,10 @@ module tb_slot_rc;
             values[3],
             values[4],
             values[5],
-            values[6]
+            values[6],
+            values[7]
         );
-        if (fields != 8) fail_load($sformatf("macroblock line %0d has %0d fields", total, fields));
+        if (fields != 9) fail_load($sformatf("macroblock line %0d has %0d fields", total, fields));
         if (pictures < 1 || mb < 0 || mb >= MAX_MB) begin
           fail_load($sformatf("macroblock %0d outside a picture", mb));
         end
@@ -316,7 +333,7 @@ module tb_slot_rc;
     cfg.profile = profile_e'(run_word(run, RUN_PROFILE));
     cfg.transform_8x8 = cfg.profile == PROFILE_HIGH;
     if (cfg.profile != PROFILE_BASELINE) cfg.escape_watermark = 16'd5400;
-    cfg.rc_cbr = 1'b1;
+    cfg.rc_cbr = run_word(run, RUN_CBR) != 0;
     cfg.rc_cpb_bits = 32'(run_word(run, RUN_CPB));
     cfg.rc_target_bits = 32'(run_word(run, RUN_TARGET));
     cfg.rc_init_bits = 32'(run_word(run, RUN_INIT));
@@ -328,9 +345,10 @@ module tb_slot_rc;
     cfg.qp_max = qp_t'(run_word(run, RUN_QP_MAX));
     cfg.slot_cycles = slot_cycle_t'(SLOT);
     cfg.ring_size = 32'(ring_bytes);
-    $display("[%0d] run %s, PROFILE %0d, %0dx%0d macroblocks, RC_CPB %0d, GAIN_SHIFT %0d", cycle,
-             run_name[(run>=0&&run<MAX_RUNS)?run : 0], cfg.profile, cols, rows, cfg.rc_cpb_bits,
-             cfg.rc_gain_shift);
+    $display(
+        "[%0d] run %s, PROFILE %0d, RC_CBR %0d, %0dx%0d macroblocks, RC_CPB %0d, GAIN_SHIFT %0d",
+        cycle, run_name[(run>=0&&run<MAX_RUNS)?run : 0], cfg.profile, cfg.rc_cbr, cols, rows,
+        cfg.rc_cpb_bits, cfg.rc_gain_shift);
   endtask
 
   // Set the registers of a picture in the cycle of its frame start, as the shadow copy does
@@ -434,6 +452,10 @@ module tb_slot_rc;
         entrant = slot - 6;
         cand_valid = entrant >= 0 && entrant < count && elems[entrant] >= 0;
         cand_idx = cand_valid ? mb_idx_t'(elems[entrant]) : '0;
+        cand_offset = offset_of(k, cand_valid ? elems[entrant] : 0, cand_valid);
+
+        // Drive an S1 offset that only the boundary cycle carries
+        s1_offset = offset_of(k, 0, 1'b0);
 
         // Report the bins of the S3 macroblock, after its final record
         entrant = slot - 7;
@@ -468,6 +490,8 @@ module tb_slot_rc;
           entrant = slot + 1 - 5;
           s1_idx = (entrant >= 0 && entrant < count && elems[entrant] >= 0) ?
               mb_idx_t'(elems[entrant]) : '0;
+          s1_offset =
+              offset_of(k, int'(s1_idx), entrant >= 0 && entrant < count && elems[entrant] >= 0);
           entrant = slot + 1 - 6;
           s2_idx = (entrant >= 0 && entrant < count && elems[entrant] >= 0) ?
               mb_idx_t'(elems[entrant]) : '0;
@@ -475,8 +499,9 @@ module tb_slot_rc;
           entrant = slot + 1 - 7;
           if (issue) begin
             mb = elems[entrant];
+            offset_checks += mb_word(k, mb, MB_OFFSET) != 0;
             check(longint'(qp_s3) == mb_word(k, mb, MB_QP), $sformatf(
-                  "picture %0d macroblock %0d: QP %0d, expected %0d at level %0d",
+                  "picture %0d macroblock %0d: QP %0d, expected %0d at level %0d and offset %0d",
                   k,
                   mb,
                   qp_s3,
@@ -485,19 +510,26 @@ module tb_slot_rc;
                   ),
                   mb_word(
                       k, mb, MB_LEVEL
+                  ),
+                  mb_word(
+                      k, mb, MB_OFFSET
                   )
                   ));
           end
           entrant = slot + 1 - 5;
           if (entrant >= 0 && entrant < count && elems[entrant] >= 0) begin
             mb = elems[entrant];
+            offset_checks += mb_word(k, mb, MB_OFFSET) != 0;
             check(longint'(qp_s1) == mb_word(k, mb, MB_SEARCH_QP), $sformatf(
-                  "picture %0d macroblock %0d: S1 QP %0d, expected %0d",
+                  "picture %0d macroblock %0d: S1 QP %0d, expected %0d at offset %0d",
                   k,
                   mb,
                   qp_s1,
                   mb_word(
                       k, mb, MB_SEARCH_QP
+                  ),
+                  mb_word(
+                      k, mb, MB_OFFSET
                   )
                   ));
           end
@@ -577,7 +609,8 @@ module tb_slot_rc;
     repeat (5) @(negedge clk);
     check(sizes_seen == pictures, $sformatf("%0d sizes seen of %0d", sizes_seen, pictures));
     $display("[%0d] %0d bubbles, %0d slots held for commits", cycle, bubbles, held_slots);
-    $display("[%0d] %0d checks, %0d errors", cycle, checks, errors);
+    $display("[%0d] %0d checks, %0d of the QP checks with a map offset, %0d errors", cycle, checks,
+             offset_checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
     $finish;
