@@ -199,12 +199,15 @@ module tb_slot_rc;
     end
   endtask
 
-  // Offset of a macroblock from the vectors, or a random one where the port carries nothing
+  // Offset of a macroblock from the vectors, or a random one where the port carries nothing.
+  // The random offsets come from a linear congruential generator of their own, so that the
+  // bubbles of every run stay those of the runs without a map.
+  int unsigned offset_state = 32'd7;
+
   function automatic map_offset_t offset_of(int pic, int mb, logic valid);
-    int value;
-    value = valid ? int'(mb_word(pic, mb, MB_OFFSET)) : $urandom_range(0, 2 * MAP_OFFSET_MAX);
-    if (!valid) value -= MAP_OFFSET_MAX;
-    return map_offset_t'(value);
+    if (valid) return map_offset_t'(mb_word(pic, mb, MB_OFFSET));
+    offset_state = offset_state * 32'd1103515245 + 32'd12345;
+    return map_offset_t'(int'((offset_state >> 16) % (2 * MAP_OFFSET_MAX + 1)) - MAP_OFFSET_MAX);
   endfunction
 
   task automatic fail_load(input string message);
