@@ -4,7 +4,7 @@ import os
 import random
 import sys
 
-# Frames of tb_slot in order: profile, watermark and slot length
+# Frames of tb_slot in order: profile, watermark, slot length and macroblocks when not 99
 FRAMES = [
     (1, 5400, 800),
     (1, 1500, 800),
@@ -23,6 +23,16 @@ FRAMES = [
     (1, 0, 800),
     (1, 5400, 800),
     (1, 65535, 800),
+    (1, 5400, 800),
+    (1, 5400, 800, 360),
+    (0, 5400, 800),
+    (1, 3000, 800),
+    (1, 5400, 800),
+    (0, 5400, 800),
+    (1, 2000, 800),
+    (1, 5400, 800),
+    (1, 5400, 800),
+    (1, 5400, 1000),
 ]
 MACROBLOCKS = 99
 
@@ -77,9 +87,10 @@ def main():
     out = sys.argv[1]
     rng = random.Random(20)
     frames = []
-    for enable, watermark, slot_cycles in FRAMES:
-        costs = [random_cost(rng) for _ in range(MACROBLOCKS)]
-        pcm_costs = [rng.choice([403, 405, 469, 501]) for _ in range(MACROBLOCKS)]
+    for enable, watermark, slot_cycles, *size in FRAMES:
+        count = size[0] if size else MACROBLOCKS
+        costs = [random_cost(rng) for _ in range(count)]
+        pcm_costs = [rng.choice([403, 405, 469, 501]) for _ in range(count)]
         rows = decisions(enable, watermark, slot_cycles, costs, pcm_costs)
         frames.append((enable, watermark, slot_cycles, costs, pcm_costs, rows))
     cross_check(frames)

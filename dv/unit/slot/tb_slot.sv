@@ -28,7 +28,26 @@ module tb_slot;
     action_kind_e kind;
     int           value;
     err_kind_e    err_kind;
+    int           client;
   } action_t;
+
+  // Delivery of a map row
+  typedef enum int {
+    MAP_RANDOM,
+    MAP_IN_TIME,
+    MAP_LATE_CYCLE,
+    MAP_MISSING,
+    MAP_SLVERR,
+    MAP_DECERR
+  } map_mode_e;
+
+  typedef struct {
+    longint cycle;
+    int     row;
+    int     beat;
+    logic   last;
+    logic   err;
+  } map_beat_t;
 
   logic                        clk = 1'b0;
   logic                        rst_n = 1'b0;
@@ -60,6 +79,9 @@ module tb_slot;
   pv_coder_cost_t              coder_cost = '0;
   pv_escape_t                  escape;
   pv_mb_bins_t                 coder_final = '0;
+  pv_rd_req_t                  map_req;
+  logic                        map_ready = 1'b1;
+  pv_rd_beat_t                 map_beat = '0;
 
   longint                      cycle = 0;
   int                          errors = 0;
@@ -134,6 +156,50 @@ module tb_slot;
   int   bins_due = -1;
   int   backlog_due = -1;
 
+  // QP map of the frame under test, and the plan of the next frame
+  logic                        map_en = 1'b0;
+  logic             [    31:0] map_addr = '0;
+  int                          hold_percent = 0;
+  map_mode_e                   map_mode                [MAX_MB_ROWS];
+  logic signed      [     7:0] map_bytes               [MAX_MB_ROWS] [MAP_ROW_BYTES];
+  logic                        plan_map_en = 1'b0;
+  logic             [    31:0] plan_map_addr = '0;
+  int                          plan_hold_percent = 0;
+  map_mode_e                   plan_mode               [MAX_MB_ROWS];
+
+  // Map requests and beats
+  longint                      frame_start_cycle = 0;
+  slot_num_t                   frame_start_num = '0;
+  logic                        map_requested           [MAX_MB_ROWS];
+  longint                      map_landed              [MAX_MB_ROWS];
+  map_beat_t                   beat_queue              [     $];
+  longint                      last_beat_cycle = 0;
+  int                          hold_cycles = 0;
+  pv_rd_req_t                  last_req = '0;
+  logic                        last_req_waiting = 1'b0;
+  int                          req_row = -1;
+  int                          req_deadline_slot = 0;
+  longint                      map_err_cycle = -1;
+  err_kind_e                   map_err_kind = ERR_NONE;
+  int                          map_err_mb = 0;
+
+  // Late map row reported by pv_slot itself
+  int                          late_mb = -1;
+  longint                      late_until = 0;
+  logic                        late_event_seen = 1'b0;
+  logic                        late_force_seen = 1'b0;
+
+  // Map totals
+  int                          map_requests = 0;
+  int                          map_beats = 0;
+  int                          map_late_rows = 0;
+  int                          map_edge_rows = 0;
+  int                          qp_low = 0;
+  int                          qp_high = 0;
+  int                          offset_clamped = 0;
+  int                          map_mbs = 0;
+  pv_rd_err_t                  exp_rd_err_q = '0;
+
   always #5 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -180,6 +246,9 @@ module tb_slot;
       .i_coder_cost   (coder_cost),
       .o_escape       (escape),
       .i_coder_final  (coder_final),
+      .o_map_req      (map_req),
+      .i_map_ready    (map_ready),
+      .i_map_beat     (map_beat),
       .o_events       (events)
   );
 
@@ -214,6 +283,41 @@ module tb_slot;
   function automatic logic is_slice_last(input int mb);
     return mb_col(mb) == cols - 1 &&
         (mb_row(mb) == rows - 1 || mb_row(mb) % slice_height() == slice_height() - 1);
+  endfunction
+
+  // Map offset and QP of a macroblock
+  function automatic int map_offset(input int mb);
+    int entry;
+    int limit;
+    entry = int'(map_bytes[mb_row(mb)][mb_col(mb)]);
+    limit = int'(MAP_OFFSET_MAX);
+    if (entry > limit) return limit;
+    if (entry < -limit) return -limit;
+    return entry;
+  endfunction
+
+  function automatic int expected_qp(input int mb);
+    int qp;
+    if (!map_en) return frame_qp;
+    qp = frame_qp + map_offset(mb);
+    if (qp < 0) return 0;
+    if (qp > 51) return 51;
+    return qp;
+  endfunction
+
+  function automatic int map_beats_per_row();
+    return (cols + 15) / 16;
+  endfunction
+
+  function automatic longint slot_start_cycle(input int slot);
+    return frame_start_cycle + longint'(slot) * longint'(slot_cycles);
+  endfunction
+
+  // Map row requested in a slot: row 0 at priming, row r with (r, 0) in prefetch
+  function automatic int map_row_due(input int slot);
+    if (slot == 0) return 0;
+    for (int row = 1; row < rows; row++) if (entry_slot[row*cols] == slot) return row;
+    return -1;
   endfunction
 
   // A macroblock holds position 0 (prefetch), 1 (between) or 2 to 5 (S1 to S4)
@@ -260,8 +364,25 @@ module tb_slot;
           "slot %0d %s: slice_last of %0d", frame_slot, stage, mb));
     check(strobe.frame_last == (mb == cols * rows - 1), $sformatf(
           "slot %0d %s: frame_last of %0d", frame_slot, stage, mb));
-    check(int'(strobe.qp) == frame_qp, $sformatf(
-          "slot %0d %s: qp %0d, expected %0d", frame_slot, stage, strobe.qp, frame_qp));
+    // The prefetch QP is left open with a map, because the row may not have landed
+    if (stage != "pre" || !map_en) begin
+      check(int'(strobe.qp) == expected_qp(mb), $sformatf(
+            "slot %0d %s: qp %0d of macroblock %0d, expected %0d",
+            frame_slot,
+            stage,
+            strobe.qp,
+            mb,
+            expected_qp(mb)
+            ));
+    end
+
+    // Count the clipped and limited offsets once per macroblock
+    if (stage == "S1" && map_en) begin
+      map_mbs++;
+      if (frame_qp + map_offset(mb) < 0) qp_low++;
+      if (frame_qp + map_offset(mb) > 51) qp_high++;
+      if (map_offset(mb) != int'(map_bytes[mb_row(mb)][mb_col(mb)])) offset_clamped++;
+    end
   endtask
 
   // Step the reference schedule at each slot start of a frame
@@ -270,6 +391,17 @@ module tb_slot;
     logic any_alive;
     logic close_expected;
     logic is_end;
+    int due_row;
+
+    // Check that the map row due in the last slot was requested
+    if (map_en && frame_slot >= 1) begin
+      due_row = map_row_due(frame_slot - 1);
+      if (due_row >= 0 && kill_after[due_row*cols] > frame_slot - 1 &&
+          stop_slot > frame_slot - 1) begin
+        check(map_requested[due_row], $sformatf(
+              "slot %0d: map row %0d not requested", frame_slot - 1, due_row));
+      end
+    end
 
     // Enter the next macroblock into prefetch
     if (may_enter(frame_slot)) begin
@@ -327,6 +459,156 @@ module tb_slot;
     end
   endtask
 
+  // Discard every macroblock from the given one on
+  task automatic kill_from(input int first_mb);
+    for (int mb = first_mb; mb < cols * rows; mb++) begin
+      if (kill_after[mb] > frame_slot) kill_after[mb] = frame_slot;
+    end
+  endtask
+
+  // A map row must be complete one cycle before the last cycle of the slot before S1
+  task automatic map_landing();
+    int row;
+    if (!in_frame || !map_en || frame_slot < 1 || int'(slot_cycle) != slot_cycles - 1) return;
+    row = -1;
+    for (int r = 0; r < rows; r++) if (entry_slot[r*cols] == frame_slot - 1) row = r;
+    if (row < 0 || kill_after[row*cols] <= frame_slot || stop_slot <= frame_slot) return;
+    if (map_landed[row] == cycle - 1) map_edge_rows++;
+    if (map_landed[row] >= 0) return;
+
+    // Expect a late read of the row from pv_slot, in one of the next cycles
+    late_mb = row * cols;
+    late_until = cycle + 5;
+    late_event_seen = 1'b0;
+    late_force_seen = 1'b0;
+    frame_had_error = 1'b1;
+    injected_force++;
+    map_late_rows++;
+    kill_from(late_mb);
+    $display("[%0d] map row %0d not complete in slot %0d", cycle, row, frame_slot);
+  endtask
+
+  // Place the beats of a map row that was just taken
+  task automatic schedule_map_row(input int row);
+    int     beats;
+    int     gap;
+    longint latest;
+    longint first;
+    longint last;
+    beats  = map_beats_per_row();
+    latest = slot_start_cycle(req_deadline_slot) - 2;
+    first  = cycle + 1 + longint'($urandom_range(0, 20));
+    if (first <= last_beat_cycle) first = last_beat_cycle + 1;
+    case (map_mode[row])
+      MAP_IN_TIME: last = latest;
+      MAP_LATE_CYCLE: last = latest + 1;
+      MAP_MISSING: last = latest + 2 + 200;
+      MAP_SLVERR, MAP_DECERR: begin
+        last = first + beats - 1;
+        if (latest - 20 > last) last += longint'($urandom_range(0, int'(latest - 20 - last)));
+      end
+      default: begin
+        last = first + beats - 1;
+        if (latest > last) last += longint'($urandom_range(0, int'(latest - last)));
+      end
+    endcase
+    if (last - (beats - 1) < first) begin
+      $display("[%0d] map row %0d taken too late for its plan", cycle, row);
+      last = first + beats - 1;
+    end
+    gap = (last - 2 * (beats - 1) >= first && $urandom_range(0, 1) == 1) ? 2 : 1;
+    for (int beat = 0; beat < beats; beat++) begin
+      map_beat_t entry;
+      entry.cycle = last - longint'((beats - 1 - beat) * gap);
+      entry.row = row;
+      entry.beat = beat;
+      entry.last = beat == beats - 1;
+      entry.err = map_mode[row] == MAP_SLVERR || map_mode[row] == MAP_DECERR;
+      beat_queue.push_back(entry);
+    end
+    last_beat_cycle = last;
+
+    // pv_mem reports a failed burst after its beats, a missing one after the deadline
+    if (map_mode[row] == MAP_SLVERR || map_mode[row] == MAP_DECERR) begin
+      map_err_cycle = last + 1 + longint'($urandom_range(0, 3));
+      map_err_kind = map_mode[row] == MAP_SLVERR ? ERR_SLVERR : ERR_DECERR;
+      map_err_mb = row * cols;
+    end else if (map_mode[row] == MAP_MISSING) begin
+      map_err_cycle = slot_start_cycle(req_deadline_slot) + 8;
+      map_err_kind = ERR_LATE;
+      map_err_mb = row * cols;
+    end
+  endtask
+
+  // Check a new map request against the schedule
+  task automatic check_map_request();
+    int row;
+    slot_num_t deadline;
+    req_row = -1;
+    if (!in_frame || !map_en) begin
+      check(1'b0, $sformatf("map request for macroblock %0d in a frame without a map",
+                            map_req.mb_idx));
+      return;
+    end
+    row = map_row_due(frame_slot);
+    if (row < 0 || map_requested[row]) begin
+      check(1'b0, $sformatf("slot %0d: map request for macroblock %0d not due", frame_slot,
+                            map_req.mb_idx));
+      return;
+    end
+    map_requested[row] = 1'b1;
+    map_requests++;
+    req_row = row;
+    req_deadline_slot = (row == 0) ? PRIME : frame_slot + 2;
+    deadline = frame_start_num + slot_num_t'(req_deadline_slot);
+    check(map_req.addr == map_addr + 32'(MAP_ROW_BYTES * row), $sformatf(
+          "map row %0d: address %h, expected %h", row, map_req.addr,
+          map_addr + 32'(MAP_ROW_BYTES * row)));
+    check(int'(map_req.len) == map_beats_per_row() - 1, $sformatf(
+          "map row %0d: len %0d, expected %0d", row, map_req.len, map_beats_per_row() - 1));
+    check(int'(map_req.mb_idx) == row * cols, $sformatf(
+          "map row %0d: mb_idx %0d, expected %0d", row, map_req.mb_idx, row * cols));
+    check(map_req.deadline == deadline, $sformatf(
+          "map row %0d: deadline %0d, expected %0d", row, map_req.deadline, deadline));
+  endtask
+
+  // Request handshake and beats of the map client
+  task automatic map_client();
+    logic fresh;
+    if (hold_cycles > 0) hold_cycles--;
+
+    // A request not taken stays as it was
+    if (last_req_waiting) begin
+      check(map_req.valid && map_req == last_req, "map request dropped or changed before taken");
+    end
+    fresh = map_req.valid && !last_req_waiting;
+    if (fresh) begin
+      check_map_request();
+      if ($urandom_range(0, 99) < hold_percent) hold_cycles = $urandom_range(1, 300);
+    end
+    map_ready = hold_cycles == 0;
+    if (map_req.valid && map_ready && req_row >= 0) schedule_map_row(req_row);
+    if (map_req.valid && map_ready) req_row = -1;
+    last_req = map_req;
+    last_req_waiting = map_req.valid && !map_ready;
+
+    // Drive the beat due in this cycle
+    map_beat = '0;
+    if (beat_queue.size() > 0 && beat_queue[0].cycle == cycle) begin
+      map_beat_t entry;
+      entry = beat_queue.pop_front();
+      map_beat.valid = 1'b1;
+      map_beat.last  = entry.last;
+      map_beat.err   = entry.err;
+      for (int i = 0; i < 16; i++) begin
+        map_beat.data[8*i+:8] = map_bytes[entry.row][16*entry.beat+i];
+      end
+      if (entry.last) map_landed[entry.row] = cycle;
+      map_beats++;
+    end
+    check(beat_queue.size() == 0 || beat_queue[0].cycle > cycle, "map beat schedule out of order");
+  endtask
+
   // Check every cycle on the falling edge, after the outputs settle
   always @(negedge clk) begin
     if (rst_n) begin
@@ -380,7 +662,9 @@ module tb_slot;
       check(!frame_start || s1.start, "frame_start without a slot start");
       if (frame_start) begin
         frame_slot = 0;
-        in_frame   = 1'b1;
+        in_frame = 1'b1;
+        frame_start_cycle = cycle;
+        frame_start_num = slot_num;
       end else if (s1.start && frame_slot >= 0) begin
         frame_slot++;
       end
@@ -396,10 +680,45 @@ module tb_slot;
       req_q = frame_req;
       if (in_frame) check(!frame_req, "frame_req high during a frame");
 
-      // Events one cycle after their cause
-      check(force_idr == exp_force_q, "force_idr mismatch");
+      // Events one cycle after their cause, a late map row once in its window
+      map_landing();
+      if (late_mb >= 0 && force_idr && !exp_force_q && !late_force_seen) begin
+        late_force_seen = 1'b1;
+      end else begin
+        check(force_idr == exp_force_q, "force_idr mismatch");
+      end
       check(events.bus_error == exp_bus_q, "bus_error event mismatch");
-      check(events.deadline_miss == exp_late_q, "deadline_miss event mismatch");
+      if (late_mb >= 0 && events.deadline_miss && !exp_late_q && !late_event_seen) begin
+        late_event_seen = 1'b1;
+        check(
+            events.rd_err.valid && events.rd_err.kind == ERR_LATE &&
+              int'(events.rd_err.client) == RD_MAP && int'(events.rd_err.mb_idx) == late_mb,
+            $sformatf(
+                "late map row reported as kind %0d, client %0d, macroblock %0d, expected %0d",
+                events.rd_err.kind,
+                events.rd_err.client,
+                events.rd_err.mb_idx,
+                late_mb
+            ));
+      end else begin
+        check(events.deadline_miss == exp_late_q, "deadline_miss event mismatch");
+        if (exp_rd_err_q.valid) begin
+          check(events.rd_err == exp_rd_err_q, $sformatf(
+                "read error reported as kind %0d, client %0d, macroblock %0d, expected %0d, %0d, %0d",
+                events.rd_err.kind,
+                events.rd_err.client,
+                events.rd_err.mb_idx,
+                exp_rd_err_q.kind,
+                exp_rd_err_q.client,
+                exp_rd_err_q.mb_idx
+                ));
+        end
+      end
+      if (late_mb >= 0 && cycle >= late_until) begin
+        check(late_event_seen, $sformatf("no late report of map macroblock %0d", late_mb));
+        check(late_force_seen, $sformatf("no force_idr for late map macroblock %0d", late_mb));
+        late_mb = -1;
+      end
       check(events.frame_abandoned == exp_abort_q, "frame_abandoned event mismatch");
       check(events.row_done == exp_row_q, "row_done event mismatch");
       check(!events.config_error, "config_error event from pv_slot");
@@ -475,6 +794,14 @@ module tb_slot;
           end
         end
       end
+
+      // Map requests, beats and the error report of pv_mem
+      map_client();
+      if (map_err_cycle == cycle) begin
+        apply_action(make_action(frame_slot, int'(slot_cycle), ACT_RD_ERR, map_err_mb,
+                                 map_err_kind, RD_MAP));
+        map_err_cycle = -1;
+      end
     end
   end
 
@@ -484,15 +811,13 @@ module tb_slot;
       ACT_RD_ERR: begin
         rd_err.valid = 1'b1;
         rd_err.kind = action.err_kind;
-        rd_err.client = 2'd1;
+        rd_err.client = 2'(action.client);
         rd_err.mb_idx = mb_idx_t'(action.value);
         frame_had_error = 1'b1;
         injected_force++;
-        for (int mb = action.value; mb < cols * rows; mb++) begin
-          if (kill_after[mb] > frame_slot) kill_after[mb] = frame_slot;
-        end
-        $display("[%0d] read error for macroblock %0d in slot %0d", cycle, action.value,
-                 frame_slot);
+        kill_from(action.value);
+        $display("[%0d] read error for macroblock %0d, client %0d, in slot %0d", cycle,
+                 action.value, action.client, frame_slot);
       end
       ACT_REC_ERR, ACT_REC_OVERFLOW: begin
         if (action.kind == ACT_REC_ERR) rec_wr_err = 1'b1;
@@ -534,6 +859,7 @@ module tb_slot;
     exp_abort_q <= rst_n && bs_abort;
     exp_row_q <= rst_n && bs_row_done;
     exp_bs_done_q <= rst_n && bs_frame_done;
+    exp_rd_err_q <= rst_n ? rd_err : '0;
   end
 
   // Run one frame to its end and through the drain slots
@@ -549,6 +875,7 @@ module tb_slot;
     int trace_slot_cycles;
     $display("[%0d] %s: %0dx%0d macroblocks, slice rows %0d, %0d cycles per slot", cycle, name,
              frame_cols, frame_rows, frame_slices, frame_slot_cycles);
+    if (plan_map_en) $display("[%0d] map at %h", cycle, plan_map_addr);
 
     // Wait for the request
     limit = 0;
@@ -590,6 +917,22 @@ module tb_slot;
     bubble_slots = 0;
     end_slot = NEVER;
     frame_had_error = 1'b0;
+
+    // Take the planned map and fill it with random entries
+    check(beat_queue.size() == 0, $sformatf("%s: map beats of the last frame pending", name));
+    beat_queue.delete();
+    map_en = plan_map_en;
+    map_addr = plan_map_addr;
+    hold_percent = plan_hold_percent;
+    for (int row = 0; row < MAX_MB_ROWS; row++) begin
+      map_mode[row] = plan_mode[row];
+      map_requested[row] = 1'b0;
+      map_landed[row] = -1;
+      for (int i = 0; i < MAP_ROW_BYTES; i++) map_bytes[row][i] = 8'($urandom);
+    end
+    last_beat_cycle = 0;
+    map_err_cycle = -1;
+    if (hold_percent > 0) hold_cycles = $urandom_range(0, 400);
     @(negedge clk);
     #1;
     frame_go = 1'b0;
@@ -607,6 +950,8 @@ module tb_slot;
     next_cfg.escape_watermark = 16'(trace_watermark);
     next_frame = '0;
     next_frame.idr = idr;
+    next_frame.map_en = plan_map_en;
+    next_frame.map_addr = plan_map_addr;
     cfg = next_cfg;
     frame = next_frame;
     slot_cycles = frame_slot_cycles;
@@ -622,6 +967,17 @@ module tb_slot;
     end
     check(!in_frame, $sformatf("%s: frame did not end", name));
     actions.delete();
+    plan_map_en = 1'b0;
+    plan_map_addr = '0;
+    plan_hold_percent = 0;
+    foreach (plan_mode[row]) plan_mode[row] = MAP_RANDOM;
+  endtask
+
+  // Plan a map for the next frame
+  task automatic plan_map(input logic [31:0] addr, input int hold);
+    plan_map_en = 1'b1;
+    plan_map_addr = addr;
+    plan_hold_percent = hold;
   endtask
 
   // Read the costs and expected decisions of the next frame
@@ -658,13 +1014,15 @@ module tb_slot;
 
   function automatic action_t make_action(input int slot, input int slot_cycle,
                                           input action_kind_e kind, input int value,
-                                          input err_kind_e err_kind = ERR_NONE);
+                                          input err_kind_e err_kind = ERR_NONE,
+                                          input int client = RD_CHROMA);
     action_t action;
     action.slot = slot;
     action.slot_cycle = slot_cycle;
     action.kind = kind;
     action.value = value;
     action.err_kind = err_kind;
+    action.client = client;
     return action;
   endfunction
 
@@ -683,7 +1041,13 @@ module tb_slot;
       stage_busy[k] = 1'b0;
       stage_reported[k] = 1'b0;
     end
-    $display("[%0d] tb_slot starting", cycle);
+    foreach (plan_mode[row]) plan_mode[row] = MAP_RANDOM;
+    begin
+      int unsigned seed;
+      if (!$value$plusargs("seed=%d", seed)) seed = 1;
+      void'($urandom(seed));
+      $display("[%0d] tb_slot starting, seed %0d", cycle, seed);
+    end
     begin
       string builddir;
       if (!$value$plusargs("builddir=%s", builddir)) builddir = ".";
@@ -767,6 +1131,70 @@ module tb_slot;
     check(decisions > 500 && escapes > 100 && escapes < decisions, $sformatf(
           "%0d decisions with %0d escapes", decisions, escapes));
     $display("[%0d] %0d escape decisions, %0d escapes", cycle, decisions, escapes);
+
+    // Map rows of one beat, every row ready, request held off now and then
+    plan_map(32'h1000_0000, 50);
+    run_frame("4x3 map, slices of 1", 4, 3, 1, 800, 1'b1, 3);
+    check(bubble_slots == 0 && map_late_rows == 0, "4x3 map frame waited or was cut");
+
+    // Full-width rows of eight beats with rows late, row 1 landing in the last allowed cycle
+    plan_map(32'h2345_6780, 50);
+    plan_mode[1] = MAP_IN_TIME;
+    actions.push_back(make_action(150, 400, ACT_ROWS, 2));
+    actions.push_back(make_action(300, 400, ACT_ROWS, 3));
+    run_frame("120x3 map, slices of 2, rows late", 120, 3, 2, 800, 1'b0, 1);
+
+    // Two beats at the top of the address space, rows 0 and 2 in the last allowed cycle
+    plan_map(32'hFFFF_FE00, 30);
+    plan_mode[0] = MAP_IN_TIME;
+    plan_mode[2] = MAP_IN_TIME;
+    run_frame("17x4 map, slices of 3", 17, 4, 3, 800, 1'b0, 4);
+    check(map_late_rows == 0 && map_edge_rows >= 3, $sformatf(
+          "%0d map rows late and %0d in the last cycle, expected 0 and at least 3",
+          map_late_rows, map_edge_rows));
+
+    // An unaligned map address without MAP_EN is never read
+    plan_map_addr = 32'h0000_1234;
+    plan_hold_percent = 50;
+    run_frame("11x4 map address without MAP_EN", 11, 4, 2, 800, 1'b0, 4);
+
+    // Map row 2 lands one cycle late
+    plan_map(32'h0040_0000, 0);
+    plan_mode[2] = MAP_LATE_CYCLE;
+    run_frame("11x4 map row 2 one cycle late", 11, 4, 2, 800, 1'b0, 4);
+    check(map_late_rows == 1, "map row 2 not found late");
+
+    // Map row 1 still missing at its deadline, reported by pv_mem as well
+    plan_map(32'h0040_0200, 50);
+    plan_mode[1] = MAP_MISSING;
+    run_frame("11x4 map row 1 missing", 11, 4, 0, 800, 1'b1, 4);
+    check(map_late_rows == 2, "map row 1 not found late");
+
+    // SLVERR on map row 2, DECERR on map row 0
+    plan_map(32'h0040_0400, 50);
+    plan_mode[2] = MAP_SLVERR;
+    run_frame("11x4 map row 2 SLVERR", 11, 4, 3, 800, 1'b0, 4);
+    plan_map(32'h0040_0600, 0);
+    plan_mode[0] = MAP_DECERR;
+    run_frame("4x2 map row 0 DECERR", 4, 2, 0, 800, 1'b1, 2);
+
+    // Map row 0 lands one cycle late during priming
+    plan_map(32'h0040_0800, 0);
+    plan_mode[0] = MAP_LATE_CYCLE;
+    run_frame("4x2 map row 0 one cycle late", 4, 2, 0, 800, 1'b1, 2);
+    check(map_late_rows == 3, "map row 0 not found late");
+
+    // Longer slot with a map
+    plan_map(32'h0040_0A00, 50);
+    for (int r = 2; r <= 3; r++) actions.push_back(make_action(10 * r, 600, ACT_ROWS, r));
+    run_frame("8x3 map, longer slot, rows late", 8, 3, 1, 1000, 1'b0, 1);
+
+    check(map_requests > 0 && map_beats > 0 && qp_low > 0 && qp_high > 0 && offset_clamped > 0,
+          "map frames reached no clipped QP or limited offset");
+    $display("[%0d] %0d map requests, %0d beats, %0d late rows, %0d macroblocks with a map",
+             cycle, map_requests, map_beats, map_late_rows, map_mbs);
+    $display("[%0d] QP clipped at 0 in %0d, at 51 in %0d, offset limited in %0d", cycle, qp_low,
+             qp_high, offset_clamped);
 
     repeat (10) @(negedge clk);
     check(count_force == injected_force, $sformatf(
