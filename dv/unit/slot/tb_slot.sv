@@ -1184,10 +1184,11 @@ module tb_slot;
     run_frame("4x2 map row 0 one cycle late", 4, 2, 0, 800, 1'b1, 2);
     check(map_late_rows == 3, "map row 0 not found late");
 
-    // Longer slot with a map
+    // Sixteen columns in one beat, longer slot
     plan_map(32'h0040_0A00, 50);
-    for (int r = 2; r <= 3; r++) actions.push_back(make_action(10 * r, 600, ACT_ROWS, r));
-    run_frame("8x3 map, longer slot, rows late", 8, 3, 1, 1000, 1'b0, 1);
+    actions.push_back(make_action(25, 600, ACT_ROWS, 2));
+    actions.push_back(make_action(50, 600, ACT_ROWS, 3));
+    run_frame("16x3 map, longer slot, rows late", 16, 3, 1, 1000, 1'b0, 1);
 
     check(map_requests > 0 && map_beats > 0 && qp_low > 0 && qp_high > 0 && offset_clamped > 0,
           "map frames reached no clipped QP or limited offset");
