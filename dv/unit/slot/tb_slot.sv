@@ -157,48 +157,48 @@ module tb_slot;
   int   backlog_due = -1;
 
   // QP map of the frame under test, and the plan of the next frame
-  logic                        map_en = 1'b0;
-  logic             [    31:0] map_addr = '0;
-  int                          hold_percent = 0;
-  map_mode_e                   map_mode                [MAX_MB_ROWS];
-  logic signed      [     7:0] map_bytes               [MAX_MB_ROWS] [MAP_ROW_BYTES];
-  logic                        plan_map_en = 1'b0;
-  logic             [    31:0] plan_map_addr = '0;
-  int                          plan_hold_percent = 0;
-  map_mode_e                   plan_mode               [MAX_MB_ROWS];
+  logic               map_en = 1'b0;
+  logic        [31:0] map_addr = '0;
+  int                 hold_percent = 0;
+  map_mode_e          map_mode                [MAX_MB_ROWS];
+  logic signed [ 7:0] map_bytes               [MAX_MB_ROWS] [MAP_ROW_BYTES];
+  logic               plan_map_en = 1'b0;
+  logic        [31:0] plan_map_addr = '0;
+  int                 plan_hold_percent = 0;
+  map_mode_e          plan_mode               [MAX_MB_ROWS];
 
   // Map requests and beats
-  longint                      frame_start_cycle = 0;
-  slot_num_t                   frame_start_num = '0;
-  logic                        map_requested           [MAX_MB_ROWS];
-  longint                      map_landed              [MAX_MB_ROWS];
-  map_beat_t                   beat_queue              [     $];
-  longint                      last_beat_cycle = 0;
-  int                          hold_cycles = 0;
-  pv_rd_req_t                  last_req = '0;
-  logic                        last_req_waiting = 1'b0;
-  int                          req_row = -1;
-  int                          req_deadline_slot = 0;
-  longint                      map_err_cycle = -1;
-  err_kind_e                   map_err_kind = ERR_NONE;
-  int                          map_err_mb = 0;
+  longint             frame_start_cycle = 0;
+  slot_num_t          frame_start_num = '0;
+  logic               map_requested           [MAX_MB_ROWS];
+  longint             map_landed              [MAX_MB_ROWS];
+  map_beat_t          beat_queue              [          $];
+  longint             last_beat_cycle = 0;
+  int                 hold_cycles = 0;
+  pv_rd_req_t         last_req = '0;
+  logic               last_req_waiting = 1'b0;
+  int                 req_row = -1;
+  int                 req_deadline_slot = 0;
+  longint             map_err_cycle = -1;
+  err_kind_e          map_err_kind = ERR_NONE;
+  int                 map_err_mb = 0;
 
   // Late map row reported by pv_slot itself
-  int                          late_mb = -1;
-  longint                      late_until = 0;
-  logic                        late_event_seen = 1'b0;
-  logic                        late_force_seen = 1'b0;
+  int                 late_mb = -1;
+  longint             late_until = 0;
+  logic               late_event_seen = 1'b0;
+  logic               late_force_seen = 1'b0;
 
   // Map totals
-  int                          map_requests = 0;
-  int                          map_beats = 0;
-  int                          map_late_rows = 0;
-  int                          map_edge_rows = 0;
-  int                          qp_low = 0;
-  int                          qp_high = 0;
-  int                          offset_clamped = 0;
-  int                          map_mbs = 0;
-  pv_rd_err_t                  exp_rd_err_q = '0;
+  int                 map_requests = 0;
+  int                 map_beats = 0;
+  int                 map_late_rows = 0;
+  int                 map_edge_rows = 0;
+  int                 qp_low = 0;
+  int                 qp_high = 0;
+  int                 offset_clamped = 0;
+  int                 map_mbs = 0;
+  pv_rd_err_t         exp_rd_err_q = '0;
 
   always #5 clk = ~clk;
 
@@ -338,6 +338,7 @@ module tb_slot;
   endfunction
 
   task automatic check_strobe(input pv_strobe_t strobe, input int mb, input string stage);
+    int qp;
     if (mb < 0) begin
       check(strobe.bubble, $sformatf(
             "slot %0d %s: macroblock %0d, expected a bubble", frame_slot, stage, strobe.mb_idx));
@@ -365,14 +366,15 @@ module tb_slot;
     check(strobe.frame_last == (mb == cols * rows - 1), $sformatf(
           "slot %0d %s: frame_last of %0d", frame_slot, stage, mb));
     // The prefetch QP is left open with a map, because the row may not have landed
+    qp = expected_qp(mb);
     if (stage != "pre" || !map_en) begin
-      check(int'(strobe.qp) == expected_qp(mb), $sformatf(
+      check(int'(strobe.qp) == qp, $sformatf(
             "slot %0d %s: qp %0d of macroblock %0d, expected %0d",
             frame_slot,
             stage,
             strobe.qp,
             mb,
-            expected_qp(mb)
+            qp
             ));
     end
 
@@ -520,10 +522,10 @@ module tb_slot;
     for (int beat = 0; beat < beats; beat++) begin
       map_beat_t entry;
       entry.cycle = last - longint'((beats - 1 - beat) * gap);
-      entry.row = row;
-      entry.beat = beat;
-      entry.last = beat == beats - 1;
-      entry.err = map_mode[row] == MAP_SLVERR || map_mode[row] == MAP_DECERR;
+      entry.row   = row;
+      entry.beat  = beat;
+      entry.last  = beat == beats - 1;
+      entry.err   = map_mode[row] == MAP_SLVERR || map_mode[row] == MAP_DECERR;
       beat_queue.push_back(entry);
     end
     last_beat_cycle = last;
@@ -546,14 +548,14 @@ module tb_slot;
     slot_num_t deadline;
     req_row = -1;
     if (!in_frame || !map_en) begin
-      check(1'b0, $sformatf("map request for macroblock %0d in a frame without a map",
-                            map_req.mb_idx));
+      check(1'b0, $sformatf(
+            "map request for macroblock %0d in a frame without a map", map_req.mb_idx));
       return;
     end
     row = map_row_due(frame_slot);
     if (row < 0 || map_requested[row]) begin
-      check(1'b0, $sformatf("slot %0d: map request for macroblock %0d not due", frame_slot,
-                            map_req.mb_idx));
+      check(1'b0, $sformatf(
+            "slot %0d: map request for macroblock %0d not due", frame_slot, map_req.mb_idx));
       return;
     end
     map_requested[row] = 1'b1;
@@ -562,8 +564,11 @@ module tb_slot;
     req_deadline_slot = (row == 0) ? PRIME : frame_slot + 2;
     deadline = frame_start_num + slot_num_t'(req_deadline_slot);
     check(map_req.addr == map_addr + 32'(MAP_ROW_BYTES * row), $sformatf(
-          "map row %0d: address %h, expected %h", row, map_req.addr,
-          map_addr + 32'(MAP_ROW_BYTES * row)));
+          "map row %0d: address %h, expected %h",
+          row,
+          map_req.addr,
+          map_addr + 32'(MAP_ROW_BYTES * row)
+          ));
     check(int'(map_req.len) == map_beats_per_row() - 1, $sformatf(
           "map row %0d: len %0d, expected %0d", row, map_req.len, map_beats_per_row() - 1));
     check(int'(map_req.mb_idx) == row * cols, $sformatf(
@@ -598,8 +603,8 @@ module tb_slot;
       map_beat_t entry;
       entry = beat_queue.pop_front();
       map_beat.valid = 1'b1;
-      map_beat.last  = entry.last;
-      map_beat.err   = entry.err;
+      map_beat.last = entry.last;
+      map_beat.err = entry.err;
       for (int i = 0; i < 16; i++) begin
         map_beat.data[8*i+:8] = map_bytes[entry.row][16*entry.beat+i];
       end
@@ -694,11 +699,11 @@ module tb_slot;
             events.rd_err.valid && events.rd_err.kind == ERR_LATE &&
               int'(events.rd_err.client) == RD_MAP && int'(events.rd_err.mb_idx) == late_mb,
             $sformatf(
-                "late map row reported as kind %0d, client %0d, macroblock %0d, expected %0d",
-                events.rd_err.kind,
-                events.rd_err.client,
-                events.rd_err.mb_idx,
-                late_mb
+            "late map row reported as kind %0d, client %0d, macroblock %0d, expected %0d",
+            events.rd_err.kind,
+            events.rd_err.client,
+            events.rd_err.mb_idx,
+            late_mb
             ));
       end else begin
         check(events.deadline_miss == exp_late_q, "deadline_miss event mismatch");
@@ -798,8 +803,8 @@ module tb_slot;
       // Map requests, beats and the error report of pv_mem
       map_client();
       if (map_err_cycle == cycle) begin
-        apply_action(make_action(frame_slot, int'(slot_cycle), ACT_RD_ERR, map_err_mb,
-                                 map_err_kind, RD_MAP));
+        apply_action(make_action(
+                     frame_slot, int'(slot_cycle), ACT_RD_ERR, map_err_mb, map_err_kind, RD_MAP));
         map_err_cycle = -1;
       end
     end
@@ -931,7 +936,7 @@ module tb_slot;
       for (int i = 0; i < MAP_ROW_BYTES; i++) map_bytes[row][i] = 8'($urandom);
     end
     last_beat_cycle = 0;
-    map_err_cycle = -1;
+    map_err_cycle   = -1;
     if (hold_percent > 0) hold_cycles = $urandom_range(0, 400);
     @(negedge clk);
     #1;
@@ -1012,10 +1017,9 @@ module tb_slot;
              watermark, trace_count);
   endtask
 
-  function automatic action_t make_action(input int slot, input int slot_cycle,
-                                          input action_kind_e kind, input int value,
-                                          input err_kind_e err_kind = ERR_NONE,
-                                          input int client = RD_CHROMA);
+  function automatic action_t make_action(
+      input int slot, input int slot_cycle, input action_kind_e kind, input int value,
+      input err_kind_e err_kind = ERR_NONE, input int client = RD_CHROMA);
     action_t action;
     action.slot = slot;
     action.slot_cycle = slot_cycle;
@@ -1151,7 +1155,9 @@ module tb_slot;
     run_frame("17x4 map, slices of 3", 17, 4, 3, 800, 1'b0, 4);
     check(map_late_rows == 0 && map_edge_rows >= 3, $sformatf(
           "%0d map rows late and %0d in the last cycle, expected 0 and at least 3",
-          map_late_rows, map_edge_rows));
+          map_late_rows,
+          map_edge_rows
+          ));
 
     // An unaligned map address without MAP_EN is never read
     plan_map_addr = 32'h0000_1234;
@@ -1192,8 +1198,8 @@ module tb_slot;
 
     check(map_requests > 0 && map_beats > 0 && qp_low > 0 && qp_high > 0 && offset_clamped > 0,
           "map frames reached no clipped QP or limited offset");
-    $display("[%0d] %0d map requests, %0d beats, %0d late rows, %0d macroblocks with a map",
-             cycle, map_requests, map_beats, map_late_rows, map_mbs);
+    $display("[%0d] %0d map requests, %0d beats, %0d late rows, %0d macroblocks with a map", cycle,
+             map_requests, map_beats, map_late_rows, map_mbs);
     $display("[%0d] QP clipped at 0 in %0d, at 51 in %0d, offset limited in %0d", cycle, qp_low,
              qp_high, offset_clamped);
 
