@@ -198,6 +198,8 @@ module tb_slot;
   int                 qp_high = 0;
   int                 offset_clamped = 0;
   int                 map_mbs = 0;
+  int                 late_rows;
+  int                 edge_rows;
   pv_rd_err_t         exp_rd_err_q = '0;
 
   always #5 clk = ~clk;
@@ -1046,6 +1048,8 @@ module tb_slot;
       stage_reported[k] = 1'b0;
     end
     foreach (plan_mode[row]) plan_mode[row] = MAP_RANDOM;
+    late_rows = 0;
+    edge_rows = 0;
     begin
       int unsigned seed;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1140,6 +1144,8 @@ module tb_slot;
     plan_map(32'h1000_0000, 50);
     run_frame("4x3 map, slices of 1", 4, 3, 1, 800, 1'b1, 3);
     check(bubble_slots == 0 && map_late_rows == 0, "4x3 map frame waited or was cut");
+    late_rows = map_late_rows;
+    edge_rows = map_edge_rows;
 
     // Full-width rows of eight beats with rows late, row 1 landing in the last allowed cycle
     plan_map(32'h2345_6780, 50);
@@ -1147,16 +1153,23 @@ module tb_slot;
     actions.push_back(make_action(150, 400, ACT_ROWS, 2));
     actions.push_back(make_action(300, 400, ACT_ROWS, 3));
     run_frame("120x3 map, slices of 2, rows late", 120, 3, 2, 800, 1'b0, 1);
+    check(map_late_rows == late_rows && map_edge_rows > edge_rows, $sformatf(
+          "120x3 map frame: %0d rows late and %0d in the last cycle, expected 0 and 1",
+          map_late_rows - late_rows,
+          map_edge_rows - edge_rows
+          ));
+    late_rows = map_late_rows;
+    edge_rows = map_edge_rows;
 
     // Two beats at the top of the address space, rows 0 and 2 in the last allowed cycle
     plan_map(32'hFFFF_FE00, 30);
     plan_mode[0] = MAP_IN_TIME;
     plan_mode[2] = MAP_IN_TIME;
     run_frame("17x4 map, slices of 3", 17, 4, 3, 800, 1'b0, 4);
-    check(map_late_rows == 0 && map_edge_rows >= 3, $sformatf(
-          "%0d map rows late and %0d in the last cycle, expected 0 and at least 3",
-          map_late_rows,
-          map_edge_rows
+    check(map_late_rows == late_rows && map_edge_rows >= edge_rows + 2, $sformatf(
+          "17x4 map frame: %0d rows late and %0d in the last cycle, expected 0 and 2",
+          map_late_rows - late_rows,
+          map_edge_rows - edge_rows
           ));
 
     // An unaligned map address without MAP_EN is never read
@@ -1167,14 +1180,16 @@ module tb_slot;
     // Map row 2 lands one cycle late
     plan_map(32'h0040_0000, 0);
     plan_mode[2] = MAP_LATE_CYCLE;
+    late_rows = map_late_rows;
     run_frame("11x4 map row 2 one cycle late", 11, 4, 2, 800, 1'b0, 4);
-    check(map_late_rows == 1, "map row 2 not found late");
+    check(map_late_rows == late_rows + 1, "map row 2 not found late");
 
     // Map row 1 still missing at its deadline, reported by pv_mem as well
     plan_map(32'h0040_0200, 50);
     plan_mode[1] = MAP_MISSING;
+    late_rows = map_late_rows;
     run_frame("11x4 map row 1 missing", 11, 4, 0, 800, 1'b1, 4);
-    check(map_late_rows == 2, "map row 1 not found late");
+    check(map_late_rows == late_rows + 1, "map row 1 not found late");
 
     // SLVERR on map row 2, DECERR on map row 0
     plan_map(32'h0040_0400, 50);
@@ -1187,8 +1202,9 @@ module tb_slot;
     // Map row 0 lands one cycle late during priming
     plan_map(32'h0040_0800, 0);
     plan_mode[0] = MAP_LATE_CYCLE;
+    late_rows = map_late_rows;
     run_frame("4x2 map row 0 one cycle late", 4, 2, 0, 800, 1'b1, 2);
-    check(map_late_rows == 3, "map row 0 not found late");
+    check(map_late_rows == late_rows + 1, "map row 0 not found late");
 
     // Sixteen columns in one beat, longer slot
     plan_map(32'h0040_0A00, 50);
