@@ -4,25 +4,25 @@ module fv_slot
 #(
     parameter bit ERRORS = 1'b1
 ) (
-    input logic                    i_clk,
-    input logic                    i_rst_n,
-    input pv_cfg_t                 i_cfg,
-    input pv_frame_t               i_frame,
-    input logic                    i_frame_go,
-    input logic       [MB_ROW_W:0] i_rows_ready,
-    input logic       [       3:0] i_done_early,
-    input pv_rd_err_t              i_rd_err,
-    input logic                    i_map_ready,
-    input pv_rd_beat_t             i_map_beat,
-    input logic                    i_rec_wr_err,
-    input logic                    i_rec_overflow,
-    input logic                    i_rec_idle,
-    input logic                    i_bs_abort,
-    input logic                    i_bs_wr_err,
-    input logic                    i_bs_row_done,
-    input logic                    i_bs_frame_done,
-    input logic                    i_mb_bits_valid,
-    input logic       [      15:0] i_mb_bits
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input pv_cfg_t                  i_cfg,
+    input pv_frame_t                i_frame,
+    input logic                     i_frame_go,
+    input logic        [MB_ROW_W:0] i_rows_ready,
+    input logic        [       3:0] i_done_early,
+    input pv_rd_err_t               i_rd_err,
+    input logic                     i_map_ready,
+    input pv_rd_beat_t              i_map_beat,
+    input logic                     i_rec_wr_err,
+    input logic                     i_rec_overflow,
+    input logic                     i_rec_idle,
+    input logic                     i_bs_abort,
+    input logic                     i_bs_wr_err,
+    input logic                     i_bs_row_done,
+    input logic                     i_bs_frame_done,
+    input logic                     i_mb_bits_valid,
+    input logic        [      15:0] i_mb_bits
 );
 
   localparam int unsigned COLS = 4;
@@ -45,7 +45,7 @@ module fv_slot
   logic                              bank;
   pv_events_t                        events;
   pv_rd_req_t                        map_req;
-  logic        [               4:0] map_flight_r;
+  logic        [           4:0]      map_flight_r;
 
   logic                              init_r = 1'b1;
   mb_row_t                           slice_rows_r;
