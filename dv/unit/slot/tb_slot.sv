@@ -470,10 +470,10 @@ module tb_slot;
     end
   endtask
 
-  // A map row must be complete one cycle before the last cycle of the slot before S1
+  // A map row must be complete two cycles before the last cycle of the slot before S1
   task automatic map_landing();
     int row;
-    if (!in_frame || !map_en || frame_slot < 1 || int'(slot_cycle) != slot_cycles - 1) return;
+    if (!in_frame || !map_en || frame_slot < 1 || int'(slot_cycle) != slot_cycles - 2) return;
     row = -1;
     for (int r = 0; r < rows; r++) if (entry_slot[r*cols] == frame_slot - 1) row = r;
     if (row < 0 || kill_after[row*cols] <= frame_slot || stop_slot <= frame_slot) return;
@@ -500,7 +500,7 @@ module tb_slot;
     longint first;
     longint last;
     beats  = map_beats_per_row();
-    latest = slot_start_cycle(req_deadline_slot) - 2;
+    latest = slot_start_cycle(req_deadline_slot) - 3;
     first  = cycle + 1 + longint'($urandom_range(0, 20));
     if (first <= last_beat_cycle) first = last_beat_cycle + 1;
     case (map_mode[row])
