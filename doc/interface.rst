@@ -147,8 +147,9 @@ IDR picture with a new SPS and PPS.
    * - 0x018
      - ERROR_INFO
      - RO
-     - [12:0] macroblock, [14:13] read client, [17:16] kind of the last read
-       error (1 SLVERR, 2 DECERR, 3 late)
+     - [12:0] macroblock, [14:13] read client (0 luma window, 1 chroma
+       window, 2 source, 3 QP map), [17:16] kind of the last read error
+       (1 SLVERR, 2 DECERR, 3 late)
    * - 0x01C
      - FRAME_COUNT
      - RO
@@ -186,11 +187,11 @@ IDR picture with a new SPS and PPS.
    * - 0x038
      - QP
      - RW, shadowed
-     - [5:0] QP_I (28), [13:8] QP_P (28), [16] RC_CBR (0)
+     - [5:0] QP_I, 0 to 51 (28); [13:8] QP_P, 0 to 51 (28); [16] RC_CBR (0)
    * - 0x03C
      - QP_LIMITS
      - RW, shadowed
-     - [5:0] QP_MIN (0), [13:8] QP_MAX (51)
+     - [5:0] QP_MIN, 0 to 51 (0); [13:8] QP_MAX, 0 to 51 (51)
    * - 0x040
      - RC_TARGET
      - RW, shadowed
@@ -245,6 +246,10 @@ IDR picture with a new SPS and PPS.
      - RING_NEAR_FULL
      - RW
      - used bytes at which the ring-nearly-full cause is set, 0 disables (0)
+   * - 0x08C
+     - DESC_MAP
+     - RW
+     - QP map address of the next descriptor (0)
    * - 0x090
      - DESC_LUMA
      - RW
@@ -256,8 +261,8 @@ IDR picture with a new SPS and PPS.
    * - 0x098
      - DESC_PUSH
      - WO
-     - any write queues DESC_LUMA, DESC_CHROMA and [0] FORCE_IDR, whatever
-       the byte enables
+     - any write queues DESC_LUMA, DESC_CHROMA, DESC_MAP, [0] FORCE_IDR and
+       [1] MAP_EN, whatever the byte enables
    * - 0x09C
      - DESC_LEVEL
      - RO
@@ -325,7 +330,8 @@ or above.
 Frames
 ------
 
-You queue a frame by writing DESC_LUMA and DESC_CHROMA and then DESC_PUSH.
+You queue a frame by writing DESC_LUMA and DESC_CHROMA, and DESC_MAP for a
+picture with a QP map, and then DESC_PUSH.
 The queue holds four descriptors. A frame starts when ENABLE is set, a
 descriptor is queued, the previous frame's last macroblock has left the
 pipeline at least two slots earlier, and the row credit is at least 1. At that
@@ -340,7 +346,9 @@ when PROFILE is 1 or 2 and ESCAPE.WATERMARK exceeds 5,400,
 when REFRESH_EN is set and REFRESH_COLS is 0,
 when SRC_STRIDE is below the visible width or not a multiple of 128,
 when TRANSFORM_8X8 is set and PROFILE is 0 or 1,
-when a descriptor address is not a multiple of 128, when QP_MIN exceeds QP_MAX,
+when a source address of the descriptor is not a multiple of 128,
+when MAP_EN is set and the map address is not a multiple of 128,
+when QP_MIN exceeds QP_MAX,
 when a buffer address or the ring size breaks its alignment, or when RC_CBR is
 set and RC_TARGET, RC_CPB or MB_TARGET is 0 or RC_INIT exceeds RC_CPB.
 
@@ -431,6 +439,56 @@ or 2.
 With PROFILE 0 the field is ignored and never makes a configuration invalid.
 A smaller watermark escapes more macroblocks and shortens the backlog.
 
+QP map
+------
+
+A QP map moves the QP of every macroblock of a picture by an offset of its
+own, so that you can spend more bits on some regions of the picture and fewer
+on others. The map belongs to one picture. You write its address to DESC_MAP
+and set MAP_EN in the DESC_PUSH write that queues the picture, and both are
+queued with the source addresses. A picture is coded with a map exactly when
+its own descriptor has MAP_EN set. Without MAP_EN the map address is neither
+checked nor read, and every offset is 0.
+
+Each entry of the map is a signed byte. Entries below -51 are taken as -51
+and entries above 51 as 51. The offset is added to the QP that the macroblock
+would take without a map, and the sum is clipped to the limits of the mode:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - QP without a map
+     - Limits
+   * - constant QP
+     - QP_I or QP_P
+     - 0 to 51
+   * - RC_CBR set
+     - QP of the rate control
+     - QP_MIN to QP_MAX
+
+The overflow guard of the rate control wins over the map. A macroblock that
+the guard forces to P_Skip stays P_Skip, and one that it forces to QP_MAX
+takes QP_MAX. While the bucket level is at or above the High mark, a negative
+offset counts as 0, so the map can raise the QP there but not lower it.
+Without this rule a large negative region over the refresh column, which is
+never forced to skip, would be coded near QP 0 and overflow the coded picture
+buffer in every picture. The rate control keeps its own QP and its bit
+feedback, so at constant bit rate the map moves bits between regions while
+the bucket holds the total. The integer search and the refinement of a
+macroblock apply its offset too. The exact rules are given under "Rate
+control" in the algorithm specification.
+
+The block reads map row ``r`` as one burst of ``ceil(MB_COLS / 16)`` beats
+(1 to 8) with ARID 3. Row 0 is requested when the frame's priming starts, and
+every later row in the slot in which macroblock ``(r, 0)`` is prefetched, two
+slots before it enters the integer search. The deadline of a map row is the
+slot in which macroblock ``(r, 0)`` enters the integer search, as for the
+first source group of the row, but the map row must land three cycles
+earlier. Its last beat must be accepted on R at least three cycles before
+that slot starts, or the read is late. The map adds at most 128 bytes per
+macroblock row to the bus.
+
 Memory formats
 --------------
 
@@ -446,6 +504,11 @@ row * MB_COLS + col`` the luma tile (16 lines of 16 bytes) is at
 pairs) at ``REC_BASEk + 256 N + 128 t``, where ``N = MB_COLS * MB_ROWS``. Frame
 ``j`` after ENABLE writes buffer ``j mod 3``, counting only frames that start.
 Reference 0 is the previous frame's buffer and reference 1 the one before.
+
+A QP map holds one row of 128 bytes per macroblock row, row ``r`` at the
+map address plus ``128 r``. Byte ``c`` of a row is the entry of macroblock
+``(r, c)`` in two's complement. The block reads the first ``16 *
+ceil(MB_COLS / 16)`` bytes of each row and uses bytes 0 to ``MB_COLS - 1``.
 
 The bitstream ring is byte-packed from RING_BASE over RING_SIZE bytes. The
 block writes NAL units in order and moves RING_WRPTR past a NAL unit only once
@@ -469,6 +532,12 @@ Errors
        ends, BUS_ERROR is set with ERROR_INFO, and the next frame is IDR
    * - Read not landed by its deadline
      - As a read error on that burst, with DEADLINE_MISS instead of BUS_ERROR
+   * - SLVERR, DECERR or a late read on map row ``r``
+     - As a read error on a burst first used by macroblock ``(r, 0)``, with
+       read client 3 in ERROR_INFO
+   * - MAP_EN set with a map address that is not a multiple of 128
+     - As an invalid configuration. The block does not code the picture
+       without its map instead
    * - SLVERR or DECERR on a reconstruction write
      - No new macroblock enters the pipeline. Those in it finish and the slice
        closes after them, the frame ends, BUS_ERROR is set and the next frame
@@ -519,6 +588,10 @@ Concurrent requests
        next cycle
    * - Reads of a reference buffer and writes of the frame being coded
      - Never the same buffer, because three buffers rotate
-   * - Source reads and ISP writes
-     - Software and the ISP must not overwrite a picture until its frame has
-       ended (FRAME_DONE)
+   * - DESC_PUSH with MAP_EN while earlier pictures are coded or queued
+     - The map applies to the pushed picture alone. The other pictures keep
+       their own MAP_EN and map address, and a later write to DESC_MAP
+       changes only the next push
+   * - Source and map reads and ISP or software writes
+     - Software and the ISP must not overwrite a picture or its QP map until
+       its frame has ended (FRAME_DONE)
