@@ -10,7 +10,8 @@ current release: Baseline with CAVLC, Main and High with CABAC,
 Intra16x16, Intra 4x4, Intra 8x8 and chroma intra, P_Skip and every P
 partition down to 4x4 with quarter-sample vectors on one or two references,
 the 8x8 transform, I_PCM fallback, deblocking, constant QP, constant bit rate,
-rolling intra refresh and, with CABAC, the I_PCM escape on coder backlog.
+the QP map, rolling intra refresh and, with CABAC, the I_PCM escape on coder
+backlog.
 
 Notation
 --------
@@ -37,10 +38,10 @@ The motion cost factor is ``L = LAMBDA[QP]`` with this table for QP 0 to 51
 
 In constant-QP mode every macroblock of a picture has QP_I (IDR pictures) or
 QP_P (P pictures). With RC_CBR set, the QP of each macroblock comes from the
-rate control below. S1 and S2 of macroblock ``n`` use ``QP(n-2)``, the QP that
-macroblock ``n-2`` of the same picture took in S3, and the picture QP ``Qp``
-for ``n < 2``. In constant-QP mode both are the picture's QP. S3 uses
-``L = LAMBDA[QP(n)]``.
+rate control below. In a picture with a QP map, the offset of each macroblock
+moves its QP. S1 and S2 of macroblock ``n`` use ``L = LAMBDA[Qs(n)]`` and S3
+uses ``L = LAMBDA[QP(n)]``, with both QPs given under "QP map" in the Rate
+control section.
 
 Pictures, slices and references
 -------------------------------
@@ -758,7 +759,7 @@ Picture QP. ``Qb`` moves by at most two per picture:
 In the first P picture ``k = j + 1`` of a refresh run that begins at ``j``,
 ``Qb(k)`` is raised to at least ``Clip3(QP_MIN, QP_MAX, Qm(j) - QP_I +
 QP_P)``, where ``Qm(j) = (Q + (N >> 1)) / N`` with integer division, ``Q`` is
-the sum of ``QP(n)`` over the ``N`` macroblocks of picture ``j``, and the later
+the sum of ``Qr(n)`` over the ``N`` macroblocks of picture ``j``, and the later
 pictures step from the raised value. The guard at ``Top`` leaves much of
 picture ``j`` coded near QP_MAX, and at the QP of the level alone the first P
 picture would restore that detail in one go and take about three times ``T``,
@@ -782,9 +783,9 @@ picture. For macroblock ``n``:
 - ``plan(n) = (t * max(0, n - 1)) >> 4``,
 - ``v(n) = P(k) + S(n) - plan(n)``, a signed value,
 - ``off(n) = Clip3(-12, 12, (v(n) - Aim(k)) >> s)``,
-- ``QP(n) = Clip3(QP_MIN, QP_MAX, Qp + off(n))``.
+- ``Qr(n) = Clip3(QP_MIN, QP_MAX, Qp + off(n))``, the base QP.
 
-In an IDR picture, ``QP(n)`` is QP_MAX instead when ``v(n) >= High``, or,
+In an IDR picture, ``Qr(n)`` is QP_MAX instead when ``v(n) >= High``, or,
 when the picture is coded with REFRESH_EN set, when ``v(n) >= Top``. That
 guard keeps the level that the picture leaves, and so the working level of
 the refresh run it begins, close to ``Top``.
@@ -807,6 +808,35 @@ last slice NAL unit of the picture, in ``ceil(FB(k) / 1024)`` filler data NAL un
 (nal_ref_idc 0, nal_unit_type 12). Each carries 1,024 bytes except the last,
 which carries the rest, and ends with rbsp_trailing_bits (one byte 0x80). The
 last of them ends the picture. With RC_CBR clear no filler is written.
+
+QP map. In both modes, a picture whose descriptor has MAP_EN set moves the
+QP of each macroblock by its entry in the map (interface specification, Memory
+formats). ``map(n)`` is that entry of macroblock ``n`` as a signed byte,
+limited to ``[-51, 51]``, and it is 0 for every macroblock of a picture
+without a map. ``Qc`` is QP_I in an IDR picture and QP_P in a P picture.
+S1 and S2 of macroblock ``n`` use
+
+- ``Qs(n) = Clip3(0, 51, Qc + map(n))`` in constant-QP mode,
+- ``Qs(n) = Clip3(QP_MIN, QP_MAX, Qr(n-2) + map(n))`` with RC_CBR set, with
+  ``Qp`` in place of ``Qr(n-2)`` for ``n < 2``.
+
+S2 takes the value that its macroblock had in S1. S3 and S4 of macroblock
+``n``, its syntax and the deblocking filter use the final QP, which is the
+first that applies of
+
+- ``QP(n) = Clip3(0, 51, Qc + map(n))`` in constant-QP mode,
+- ``QP(n) = QP_MAX`` when the guard of an IDR picture above sets ``Qr(n)``
+  to QP_MAX,
+- ``QP(n) = Qr(n)`` when ``map(n) < 0`` and ``v(n) >= High``,
+- ``QP(n) = Clip3(QP_MIN, QP_MAX, Qr(n) + map(n))``.
+
+The third rule keeps a negative offset from lowering the QP while the buffer
+is near overflow, where the column macroblocks of a refresh run, which are
+never forced to P_Skip, would otherwise take it in full. A macroblock forced to P_Skip stays
+P_Skip whatever its offset. The rate control itself takes no offset.
+``Qs(n)`` and the mean ``Qm(j)`` take ``Qr``, which is QP_MAX for a
+macroblock forced by the guard, and the counts ``M(m)`` are those of the
+macroblocks as coded.
 
 QP of the decoder. mb_qp_delta is coded, when present, as ``QP(n)`` minus
 ``QP_Y,PRED`` brought into ``[-26, 25]`` by adding or subtracting 52.
