@@ -2,7 +2,7 @@ AXI manager (pv_mem)
 ====================
 
 pv_mem is the only AXI4 manager of the block. It takes burst requests from
-three read clients and two write clients, issues them on one 128-bit AXI4 port
+four read clients and two write clients, issues them on one 128-bit AXI4 port
 and returns the data and responses to the client that asked. Reads are granted
 earliest deadline first and are tracked until their last beat, so that a read
 that misses its slot or fails can be reported against the first macroblock
@@ -89,6 +89,9 @@ Clients
    * - ``RD_SRC``
      - read
      - ARID 2
+   * - ``RD_MAP``
+     - read
+     - ARID 3
    * - ``WR_REC``
      - write
      - AWID 0
@@ -109,11 +112,12 @@ whenever that stage has room, so you can present a request every cycle and it
 is taken in any cycle with ``valid`` and ``ready``. ``o_rd_ready`` never
 depends on the request in the same cycle.
 
-At most one request per cycle is granted from the heads of the three stages. The
+At most one request per cycle is granted from the heads of the four stages. The
 head with the smallest ``deadline - i_slot_num``, taken as a signed 16-bit
 difference, wins. Equal differences go to the lower client number (luma, then
-chroma, then source). The signed difference keeps the order correct across the
-wrap of the slot number. A grant also needs a free tracking entry and room in
+chroma, then source, then map), so a map row gives way to the source group
+that shares its deadline. The signed difference keeps the order correct
+across the wrap of the slot number. A grant also needs a free tracking entry and room in
 the AR stage. With ARREADY high, one read is issued every cycle, and ARVALID
 rises two cycles after the request is taken on an idle port.
 

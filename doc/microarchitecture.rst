@@ -47,7 +47,8 @@ Every macroblock spends exactly one slot of ``SLOT_CYCLES`` clocks in each stage
      - token FIFO, coder or bit writer, NAL packer, ring writes
 
 pv_ctl holds the registers and issues frames. pv_slot counts the slot, raises the
-strobes and runs the rate control. pv_mem is the only AXI manager.
+strobes, runs the rate control and reads the QP map. pv_mem is the only AXI
+manager.
 
 Slot strobes
 ------------
@@ -84,9 +85,9 @@ writes nothing into a buffer or neighbour row.
        an error discards the rest of the slice. pv_syn codes the end of a slice
        only on this flag, so a slice is never closed early
    * - ``qp``
-     - QP of the macroblock. S3 gets ``QP(n)`` from the rate control, S4 the
-       same value one slot later, and S1 and S2 get ``QP(n-2)`` of the
-       same picture (the picture QP for macroblocks 0 and 1)
+     - QP of the macroblock. S3 gets the final QP ``QP(n)``, S4 the same
+       value one slot later, S1 gets ``Qs(n)`` and S2 the same value one
+       slot later (algorithm specification, Rate control)
 
 Every unit pulses ``o_done`` once per non-bubble slot when its work for the
 slot is complete. It must come before cycle ``STAGE_DONE_CYCLE`` (780). pv_slot
@@ -234,9 +235,9 @@ prefetch slot fills column ``c+8``.
 Memory clients
 --------------
 
-Read clients are the luma window (ARID 0), the chroma window (ARID 1) and the
-source (ARID 2). Write clients are the reconstruction (AWID 0) and the
-bitstream (AWID 1).
+Read clients are the luma window (ARID 0), the chroma window (ARID 1), the
+source (ARID 2) and the QP map of pv_slot (ARID 3). Write clients are the
+reconstruction (AWID 0) and the bitstream (AWID 1).
 
 A read client raises ``pv_rd_req_t.valid`` with a 16-byte aligned address, a
 length of ``len + 1`` beats (1 to 16), the slot number by whose start the data
@@ -246,6 +247,13 @@ A client raises a request only when it has room for every beat, so beats
 (``pv_rd_beat_t``) are delivered without back-pressure, in request order per
 client. ``err`` is set on every beat of a burst that returned SLVERR or
 DECERR. pv_mem reports a failed or late burst once on ``o_rd_err``.
+
+With two references a slot issues 31 read bursts: 14 luma window bursts of 16
+beats and 14 chroma window and 3 source bursts of 8 beats. At 300 cycles of
+read latency a burst holds its tracking entry for about 320 cycles, two
+fifths of an 800-cycle slot, so these reads keep about 12.4 of the 16 entries
+of pv_mem busy. The map row adds one burst of at most 8 beats in the first
+slot of a macroblock row, which gives about 12.8 entries.
 
 A write client raises ``pv_wr_req_t`` (address, ``len + 1`` beats) and then
 supplies the beats on ``pv_wr_beat_t`` with a valid and ready handshake, in
@@ -558,14 +566,70 @@ QP, forced skips and filler of a run without intra refresh do not depend on
 the working level.
 
 The mean QP of a picture is formed after the picture ends. ``qp_sum_r`` and
-``qp_count_r`` add up the QP and the number of every macroblock that enters
-S3, and ``o_frame_end`` starts a restoring divide of ``qp_sum_r`` plus half
-of ``qp_count_r`` by ``qp_count_r``, which gives one bit of ``mean_qp_r`` per
-cycle for six cycles. The next picture cannot start within six cycles of the
+``qp_count_r`` add up the base QP ``Qr(n)`` and the number of every
+macroblock that enters S3, and ``o_frame_end`` starts a restoring divide of
+``qp_sum_r`` plus half of ``qp_count_r`` by ``qp_count_r``, which gives one
+bit of ``mean_qp_r`` per cycle for six cycles. The next picture cannot start within six cycles of the
 frame end, because at least the drain slots lie between them, and an
 assertion checks that the divide has ended when ``qp_floor_r`` takes it. The
 floor uses the mean of the picture before the first P picture of a refresh
 run, which is always the IDR picture that opened the run.
+
+QP map rows
+-----------
+
+pv_slot reads the QP map of a picture whose ``pv_frame_t`` has ``map_en``
+set, as read client ``RD_MAP`` of pv_mem (``o_map_req``, ``i_map_ready``
+and ``i_map_beat``). Map row ``r`` is one request of ``ceil(MB_COLS / 16)``
+beats from ``map_addr + 128 r``, with ``mb_idx`` set to ``r * MB_COLS``.
+A picture without ``map_en`` makes no request and gives every macroblock an
+offset of 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Requested in
+     - Deadline
+   * - 0
+     - the slot in which priming starts
+     - that slot plus PRIME_SLOTS, as ``prime_slot_r`` of pv_win_srcfetch
+   * - ``r`` from 1 on
+     - the slot in which macroblock ``(r, 0)`` is in the prefetch stage
+     - that slot plus 2, the slot in which ``(r, 0)`` enters S1, as the first
+       source group of the row (``anchor_slot_r``)
+
+The map and the first source group of a row share their deadline, so pv_mem
+grants the source first.
+
+pv_slot keeps two map rows of up to 120 offsets of type ``map_offset_t``,
+and the parity of the row selects the buffer. Each byte is limited to
+``[-MAP_OFFSET_MAX, MAP_OFFSET_MAX]`` as its beat lands. A register loaded in
+every cycle holds the offset of the macroblock that enters S1 at the next
+boundary, and pv_slot_rc takes it on ``i_s1_offset`` in the boundary cycle.
+From S1 on the offset moves with its macroblock, and pv_slot_rc takes the
+offset of the S3 candidate on ``i_cand_offset``, which is stable while
+``i_cand_valid`` is high. Two rows are enough, because an entry is read only
+as its macroblock enters S1, and the request for row ``r + 1`` comes when S1
+already holds a macroblock of row ``r``.
+
+The register needs the whole row one cycle before the boundary, so a map row
+must be complete in pv_slot by cycle ``SLOT_CYCLES - 2`` of the slot before
+the one in which ``(r, 0)`` enters S1. Its last R beat must then be accepted
+at least three cycles before that slot starts. pv_mem would pass a later
+beat up to the slot start, so pv_slot checks the row itself. A row that is
+not complete in that cycle is reported as a read error with kind
+``ERR_LATE``, client ``RD_MAP`` and ``mb_idx`` ``r * MB_COLS``, merged with
+``i_rd_err`` by the lower ``mb_idx``, and it cuts the frame and sets the
+events as a late source read does. pv_mem can report the same burst late
+too, but both reports name the same macroblock, so the outcome is one.
+
+pv_slot_rc gives ``Qs(n)`` on ``o_qp_s1`` and the final QP ``QP(n)`` on
+``o_qp_s3``. It holds a negative ``i_cand_offset`` at 0 when the level of the
+candidate is at or above High, the compare that forces QP_MAX and P_Skip,
+and gives QP_MAX to a macroblock that the guard of an IDR picture forces,
+whatever its offset. The S1 history (``hist_qp_r``) and ``qp_sum_r`` take
+the base QP. With both offsets 0 every output is the same as without a map.
 
 Token FIFO and coder
 --------------------
