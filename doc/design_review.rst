@@ -431,3 +431,49 @@ with rolling intra refresh, in which no IDR picture follows the first one.
        pictures at 176x144, whose floor lies below the stepped QP, with no
        overflow or underflow and a decoder buffer between 28,464 and 263,912
        of its 300,000 bits
+
+QP map review
+-------------
+
+The QP map was given an independent review before design work, against the
+requirements, the plan and the interface and algorithm specifications, with
+no RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Negative offsets defeat the overflow guard. At constant bit rate with
+       rolling intra refresh and a map of -51 over most rows, the macroblocks
+       of the refresh column, which are never forced to P_Skip, take QP 0,
+       fall back to I_PCM and overflow the buffer in every picture
+     - high
+     - While the bucket level is at or above its guard level (High), a
+       negative offset counts as 0 (algorithm specification, Rate control)
+     - ``make test-slot_rc`` (negative offsets at and above High) and
+       ``make test-top`` case ``cbr_refresh_map_neg_176``, which must not
+       overflow
+   * - The enable and the map address are bound at different times. When
+       the enable is a shadowed register, pictures already queued without a
+       map address start after it is set and read a map at address 0 or
+       stale data
+     - medium
+     - MAP_EN is a bit of DESC_PUSH, and the map address is queued with the
+       descriptor, so both belong to one picture
+     - ``make test-top`` case ``map_queue_rows`` (maps on some queued
+       descriptors and not on others, pushed while rows arrive)
+   * - Checks that held: the map adds at most 128 bytes per macroblock row,
+       one more burst in the first slot of a row (about 12.8 of the 16 read
+       credits at 300 cycles of latency). A map burst never crosses 4 KB.
+       Two map rows cover the prefetch stage to S3 in pictures at least four
+       macroblocks wide. An entry is first needed when the first macroblock
+       of its row enters S1, the deadline of the source. The row latency and
+       the largest escape watermark are unchanged
+     - none
+     - none
+     - the read budget under "Memory clients" in the microarchitecture
+       document
