@@ -250,12 +250,20 @@ an AXI4 memory model with a sparse byte memory, random read latency per burst,
 40% of cycles in which AR, R, AW, W and B are all withheld as if other masters
 held the bus, a further 10% random stall on every channel, and SLVERR and DECERR
 decided per beat by address range. The model checks the burst attributes, the
-4 KB rule and that no W beat comes before its AW. Three reader models and two
+4 KB rule and that no W beat comes before its AW. Four reader models and two
 writer models check every read beat against the memory model, the order per
 client, every error report with its timing and every write response. Written
 bytes are compared with the memory model at the end. The margin of a read is
 the number of cycles from the delivery of its last beat to the start of its
 deadline slot.
+
+The fourth reader stands for the QP map. It posts bursts of 1 to 8 beats from
+128-byte aligned addresses, due with the source or, as at priming, five slots
+ahead, and the test fails unless 16 reads are in flight with a map read among
+them. It also checks that a map read loses a deadline tie to the source and
+wins with an earlier deadline, and that a map read reports SLVERR, DECERR, a
+late read and a read late at its grant. The results below were measured
+before the map client was added.
 
 .. list-table:: Results over seeds 1 to 8 (``make test-mem`` runs seed 1)
    :header-rows: 1
