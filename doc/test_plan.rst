@@ -448,6 +448,8 @@ schedules and expects it in ERROR_INFO:
      - ``max(0, r - 3) * MB_COLS + max(0, c - 6)``. The first row whose
        window holds the tile is ``r - 3``, and in it the macroblock six
        columns to the left is the first whose window reaches column ``c``
+   * - QP map row ``r``
+     - ``r * MB_COLS``
 
 The expected stream of a read-error case comes from ``pv_sequence.py`` in the
 reference model, which closes the open slice of the failed frame after the
@@ -689,11 +691,104 @@ the stepped QP.
        quotient. The first IDR picture takes QP_MAX from Top, and its floor
        must raise the next picture, while the floor of the second must lie
        below the stepped QP
+   * - ``cavlc_map``, ``main_refresh_map``
+     - 0, 1
+     - 26 and 28 of 11x9
+     - the plans of ``cavlc`` and ``main_refresh`` with a QP map. Every
+       macroblock takes an offset from -51 to 51, in runs of one value as a
+       region gives them, with both ends and 0 among them. The final and the
+       S1 QP must be clipped at both limits, a negative offset must be held
+       at 0 at or above High, and QP_MAX must be forced in an IDR picture
+       over an offset. In ``main_refresh_map`` the guard at Top must force
+       it too, and the floor from the mean base QP of the IDR picture must
+       raise a first P picture
+   * - ``const_map``
+     - 0
+     - 9 of 11x9
+     - constant QP with QP_I and QP_P moved to 0 and 51 and offsets as
+       above. The QP must be clipped at 0 and 51 and must reach values
+       outside QP_MIN 20 and QP_MAX 40, which apply only at constant bit
+       rate
 
 With GAIN_SHIFT 0 every level within 11 bits of Mid has its own QP, so in the
 ``_fine`` runs the QP of macroblock 0 shows the start level exactly, and an
 error of one bit in a count, in the seven eighths or in the exact size changes
 a QP. In the last run the testbench made 66,023 checks over 226 pictures.
+
+QP map
+------
+
+A map case places the map of each picture that has one at a 128-byte aligned
+address, which differs between pictures, and sets MAP_EN in the DESC_PUSH of
+that picture. Some maps have rows on both sides of a 4 KB boundary. The
+expected stream and reconstruction come from the reference model with the
+same map bytes, and every check of the other top-level cases applies. At
+constant QP the runner also recomputes the QP of every macroblock in the
+model trace from the map bytes alone. Each case fails when its model run
+does not reach the targets in its row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Picture and conditions
+   * - ``map_region_176``, ``cabac_map_region_176``,
+       ``high_map_region_176``
+     - ``shapes_2ref_qp24``, 4 frames, under PROFILE 0, 1 and 2 (with
+       TRANSFORM_8X8), with a rectangle of negative offsets inside positive
+       ones, moving one column per picture. One picture takes offsets beyond
+       -51 and 51. The model must code QPs below and above the picture QP and
+       clip at 0 and 51
+   * - ``map_random_176``, ``cabac_map_random_176``
+     - ``shapes_2ref_qp24``, 4 frames at QP 30 with two-row slices, under
+       CAVLC and CABAC, with random bytes from -128 to 127 on every
+       macroblock. The model must clip at both limits, take bytes beyond -51
+       and 51, and code P_Skip and coded_block_pattern 0 macroblocks with
+       offsets, so that the QP is predicted across macroblocks that code no
+       mb_qp_delta, also in slices that start in mid-picture
+   * - ``cbr_map_176``
+     - ``cbr_moving_176`` with a rectangle of negative offsets inside
+       positive ones, 32 frames. The model must code QPs below and above the
+       base QP, every 30-picture window must lie within 5%, and the buffer
+       must neither overflow nor underflow
+   * - ``cbr_refresh_map_neg_176``
+     - a moving scene at constant bit rate with REFRESH_EN and REFRESH_COLS
+       4, 12 frames, with an offset of -51 over rows 1 to 7 and of 4 below
+       and above them. The guard must
+       hold a negative offset at 0, and the decoder buffer must not overflow
+   * - ``map_queue_rows``
+     - ``pan_2ref_qp30``, 6 frames with ISP rows 9,000 cycles apart, with
+       descriptors pushed up to a full queue while rows arrive and maps on
+       frames 0, 2, 3 and 5 alone. Each picture must be coded with its own
+       map or none
+   * - ``map_strip_1920x32``
+     - ``strip_1920x32_pan``, 3 frames, whose map rows take 8 beats, with
+       offsets from -60 to 60 across the columns and random bytes at both
+       ends. The model must clip at both limits and take bytes beyond -51
+       and 51
+   * - ``cabac_map_escape``
+     - ``shapes_2ref_qp24``, 3 frames under the Main profile with ESCAPE
+       900 and an offset of -14 over rows 1 to 5. The model must escape a
+       macroblock that has an offset
+   * - ``map_err_slverr``, ``map_err_decerr``, ``map_err_late``
+     - ``shapes_2ref_qp24``, 3 frames, with SLVERR on map row 3, DECERR on
+       row 5 and row 4 held for 3,200 cycles, all in frame 1. They are
+       checked as the source read errors are, with read client 3 in
+       ERROR_INFO
+   * - ``map_unaligned``
+     - ``shapes_2ref_qp24``, 4 frames, whose frame 2 has MAP_EN and a map
+       address that is not a multiple of 128. That frame must not be coded,
+       CONFIG_ERROR and FRAME_DONE must be set, and the next frame must be
+       coded as usual
+
+``make test-slot_rc`` drives ``i_cand_offset`` and ``i_s1_offset`` of
+pv_slot_rc and checks ``o_qp_s3`` and ``o_qp_s1`` against the rate control
+of the model in the ``_map`` runs listed under "Constant bit rate and the
+escape". The other runs drive both offsets at 0 and keep their checks.
+
+``make test-mem`` runs a map client among 16 reads in flight, with its
+errors and late reads (``doc/mem.rst``, Verification).
 
 Features
 --------
