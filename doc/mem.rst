@@ -2,7 +2,7 @@ AXI manager (pv_mem)
 ====================
 
 pv_mem is the only AXI4 manager of the block. It takes burst requests from
-four read clients and two write clients, issues them on one 128-bit AXI4 port
+three read clients and two write clients, issues them on one 128-bit AXI4 port
 and returns the data and responses to the client that asked. Reads are granted
 earliest deadline first and are tracked until their last beat, so that a read
 that misses its slot or fails can be reported against the first macroblock
@@ -89,9 +89,6 @@ Clients
    * - ``RD_SRC``
      - read
      - ARID 2
-   * - ``RD_MAP``
-     - read
-     - ARID 3
    * - ``WR_REC``
      - write
      - AWID 0
@@ -112,12 +109,11 @@ whenever that stage has room, so you can present a request every cycle and it
 is taken in any cycle with ``valid`` and ``ready``. ``o_rd_ready`` never
 depends on the request in the same cycle.
 
-At most one request per cycle is granted from the heads of the four stages. The
+At most one request per cycle is granted from the heads of the three stages. The
 head with the smallest ``deadline - i_slot_num``, taken as a signed 16-bit
 difference, wins. Equal differences go to the lower client number (luma, then
-chroma, then source, then map), so a map row gives way to the source group
-that shares its deadline. The signed difference keeps the order correct
-across the wrap of the slot number. A grant also needs a free tracking entry and room in
+chroma, then source). The signed difference keeps the order correct across the
+wrap of the slot number. A grant also needs a free tracking entry and room in
 the AR stage. With ARREADY high, one read is issued every cycle, and ARVALID
 rises two cycles after the request is taken on an idle port.
 
@@ -250,20 +246,12 @@ an AXI4 memory model with a sparse byte memory, random read latency per burst,
 40% of cycles in which AR, R, AW, W and B are all withheld as if other masters
 held the bus, a further 10% random stall on every channel, and SLVERR and DECERR
 decided per beat by address range. The model checks the burst attributes, the
-4 KB rule and that no W beat comes before its AW. Four reader models and two
+4 KB rule and that no W beat comes before its AW. Three reader models and two
 writer models check every read beat against the memory model, the order per
 client, every error report with its timing and every write response. Written
 bytes are compared with the memory model at the end. The margin of a read is
 the number of cycles from the delivery of its last beat to the start of its
 deadline slot.
-
-The fourth reader stands for the QP map. It posts bursts of 1 to 8 beats from
-128-byte aligned addresses, due with the source or, as at priming, five slots
-ahead, and the test fails unless 16 reads are in flight with a map read among
-them. It also checks that a map read loses a deadline tie to the source and
-wins with an earlier deadline, and that a map read reports SLVERR, DECERR, a
-late read and a read late at its grant. The results below were measured
-before the map client was added.
 
 .. list-table:: Results over seeds 1 to 8 (``make test-mem`` runs seed 1)
    :header-rows: 1

@@ -236,8 +236,8 @@ Memory clients
 --------------
 
 Read clients are the luma window (ARID 0), the chroma window (ARID 1), the
-source (ARID 2) and the QP map of pv_slot (ARID 3). Write clients are the
-reconstruction (AWID 0) and the bitstream (AWID 1).
+source (ARID 2) and the QP map rows of pv_slot (ARID 3). Write clients are the reconstruction (AWID 0) and the
+bitstream (AWID 1).
 
 A read client raises ``pv_rd_req_t.valid`` with a 16-byte aligned address, a
 length of ``len + 1`` beats (1 to 16), the slot number by whose start the data
