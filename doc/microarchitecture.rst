@@ -580,7 +580,7 @@ QP map rows
 
 pv_slot reads the QP map of a picture whose ``pv_frame_t`` has ``map_en``
 set, as read client ``RD_MAP`` of pv_mem (``o_map_req``, ``i_map_ready``
-and ``i_map_beat``). Map row ``r`` is one request of ``ceil(MB_COLS / 16)``
+and ``i_map_beat``), in its module pv_slot_map. Map row ``r`` is one request of ``ceil(MB_COLS / 16)``
 beats from ``map_addr + 128 r``, with ``mb_idx`` set to ``r * MB_COLS``.
 A picture without ``map_en`` makes no request and gives every macroblock an
 offset of 0.
@@ -611,7 +611,10 @@ From S1 on the offset moves with its macroblock, and pv_slot_rc takes the
 offset of the S3 candidate on ``i_cand_offset``, which is stable while
 ``i_cand_valid`` is high. Two rows are enough, because an entry is read only
 as its macroblock enters S1, and the request for row ``r + 1`` comes when S1
-already holds a macroblock of row ``r``.
+already holds a macroblock of row ``r``. A frame cut by a read error can leave
+map bursts in flight when the next frame starts. pv_slot_map counts them at
+the frame start and drops their beats, so they never land in a row of the
+new frame.
 
 The register needs the whole row one cycle before the boundary, so a map row
 must be complete in pv_slot by cycle ``SLOT_CYCLES - 2`` of the slot before
@@ -628,8 +631,11 @@ pv_slot_rc gives ``Qs(n)`` on ``o_qp_s1`` and the final QP ``QP(n)`` on
 ``o_qp_s3``. It holds a negative ``i_cand_offset`` at 0 when the level of the
 candidate is at or above High, the compare that forces QP_MAX and P_Skip,
 and gives QP_MAX to a macroblock that the guard of an IDR picture forces,
-whatever its offset. The S1 history (``hist_qp_r``) and ``qp_sum_r`` take
-the base QP. With both offsets 0 every output is the same as without a map.
+whatever its offset. The offset is added and clipped after the registered
+base QP, in the boundary cycle, so the level pipeline and the cycles at
+which counts are taken do not move. The S1 history (``hist_qp_r``) and
+``qp_sum_r`` take the base QP. With both offsets 0 every output is the same
+as without a map.
 
 Token FIFO and coder
 --------------------

@@ -979,6 +979,18 @@ cover points of their own.
        delayed commits, refresh runs included), the
        top-level ``cbr_``, ``cabac_cbr_`` and ``high_cbr_`` cases
      - ``c_cbr_high``, ``c_cbr_refresh``
+   * - QP map: enable and address per descriptor, offsets clipped to the
+       limits of the mode, the guard over negative offsets, map reads with
+       their landing check and errors
+     - ``make test-ctl`` (DESC_MAP, MAP_EN per queued descriptor, the
+       alignment check with and without MAP_EN), ``make test-slot_map``
+       (requests of 1 to 8 beats, rows landing in the last allowed cycle,
+       late rows, beats of a cut frame dropped, and the QP of every stage),
+       ``make test-slot_rc`` (the ``_map`` runs), ``make test-mem`` (the
+       map client), ``make model-check`` (the map cases of the model) and
+       the top-level map cases
+     - ``c_map_qp_clip_low``, ``c_map_qp_clip_high``, ``c_map_guard_held``,
+       ``c_map_read_error``
 
 Design review rows
 ------------------
@@ -1085,6 +1097,14 @@ checks its fix.
      - ``make test-slot_rc`` (the refresh runs), top-level
        ``cbr_refresh_grain_176``
      - ``c_cbr_refresh``
+   * - Negative map offsets defeat the overflow guard
+     - ``make test-slot_rc`` (negative offsets at and above High in the
+       ``_map`` runs), top-level ``cbr_refresh_map_neg_176``
+     - ``c_map_guard_held``
+   * - The map enable and address are bound at different times
+     - ``make test-ctl`` (MAP_EN and the map address per queued
+       descriptor), top-level ``map_queue_rows``
+     - none
 
 Gaps
 ----
@@ -1112,7 +1132,7 @@ that no top-level case reaches are checked by unit tests:
 
 The cover points ``c_cbr_high``, ``c_cbr_refresh`` and
 ``c_empty_p16x16_after_intra`` were added after that run and have not been
-through ``make coverage`` yet.
+through ``make coverage`` yet, nor have the four cover points of the QP map.
 
 Among the top-level cases only ``high_cbr_refresh_moving_176`` codes Intra
 8x8 macroblocks beside inter neighbours under constrained intra prediction
