@@ -464,8 +464,9 @@ no RTL.
      - medium
      - MAP_EN is a bit of DESC_PUSH, and the map address is queued with the
        descriptor, so both belong to one picture
-     - ``make test-top`` case ``map_queue_rows`` (maps on some queued
-       descriptors and not on others, pushed while rows arrive)
+     - ``make test-ctl`` (MAP_EN and the map address per queued
+       descriptor) and ``make test-top`` case ``map_queue_rows`` (maps on
+       some queued descriptors and not on others, pushed while rows arrive)
    * - Checks that held: the map adds at most 128 bytes per macroblock row,
        one more burst in the first slot of a row (about 12.8 of the 16 read
        credits at 300 cycles of latency). A map burst never crosses 4 KB.
