@@ -832,9 +832,9 @@ first that applies of
 
 The third rule keeps a negative offset from lowering the QP while the buffer
 is near overflow, where the column macroblocks of a refresh run, which are
-never forced to P_Skip, would otherwise take it in full. A macroblock forced to P_Skip stays
-P_Skip whatever its offset. The rate control itself takes no offset.
-``Qs(n)`` and the mean ``Qm(j)`` take ``Qr``, which is QP_MAX for a
+never forced to P_Skip, would otherwise take it in full. A macroblock forced
+to P_Skip stays P_Skip whatever its offset. The rate control itself takes no
+offset. ``Qs(n)`` and the mean ``Qm(j)`` take ``Qr``, which is QP_MAX for a
 macroblock forced by the guard, and the counts ``M(m)`` are those of the
 macroblocks as coded.
 

@@ -569,21 +569,22 @@ The mean QP of a picture is formed after the picture ends. ``qp_sum_r`` and
 ``qp_count_r`` add up the base QP ``Qr(n)`` and the number of every
 macroblock that enters S3, and ``o_frame_end`` starts a restoring divide of
 ``qp_sum_r`` plus half of ``qp_count_r`` by ``qp_count_r``, which gives one
-bit of ``mean_qp_r`` per cycle for six cycles. The next picture cannot start within six cycles of the
-frame end, because at least the drain slots lie between them, and an
-assertion checks that the divide has ended when ``qp_floor_r`` takes it. The
-floor uses the mean of the picture before the first P picture of a refresh
-run, which is always the IDR picture that opened the run.
+bit of ``mean_qp_r`` per cycle for six cycles. The next picture cannot start
+within six cycles of the frame end, because at least the drain slots lie
+between them, and an assertion checks that the divide has ended when
+``qp_floor_r`` takes it. The floor uses the mean of the picture before the
+first P picture of a refresh run, which is always the IDR picture that
+opened the run.
 
 QP map rows
 -----------
 
 pv_slot reads the QP map of a picture whose ``pv_frame_t`` has ``map_en``
 set, as read client ``RD_MAP`` of pv_mem (``o_map_req``, ``i_map_ready``
-and ``i_map_beat``), in its module pv_slot_map. Map row ``r`` is one request of ``ceil(MB_COLS / 16)``
-beats from ``map_addr + 128 r``, with ``mb_idx`` set to ``r * MB_COLS``.
-A picture without ``map_en`` makes no request and gives every macroblock an
-offset of 0.
+and ``i_map_beat``), in its module pv_slot_map. Map row ``r`` is one request
+of ``ceil(MB_COLS / 16)`` beats from ``map_addr + 128 r``, with ``mb_idx``
+set to ``r * MB_COLS``. A picture without ``map_en`` makes no request and
+gives every macroblock an offset of 0.
 
 .. list-table::
    :header-rows: 1
