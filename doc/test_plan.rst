@@ -724,8 +724,14 @@ that picture. Some maps have rows on both sides of a 4 KB boundary. The
 expected stream and reconstruction come from the reference model with the
 same map bytes, and every check of the other top-level cases applies. At
 constant QP the runner also recomputes the QP of every macroblock in the
-model trace from the map bytes alone. Each case fails when its model run
-does not reach the targets in its row.
+model trace from the map bytes alone, and in pictures that are not cut it
+compares the QP of every macroblock record of the RTL with the model. It
+checks from the AXI log that every map row of a picture with MAP_EN is read
+once, with its own address and length, no earlier than its first macroblock
+reaches the prefetch stage, and that no map is read without MAP_EN. It
+prints the smallest landing margin, counted to the cycle three before the
+slot in which the first macroblock of the row enters S1. Each case fails
+when its model run does not reach the targets in its row.
 
 .. list-table::
    :header-rows: 1
