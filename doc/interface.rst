@@ -484,8 +484,8 @@ The block reads map row ``r`` as one burst of ``ceil(MB_COLS / 16)`` beats
 every later row in the slot in which macroblock ``(r, 0)`` is prefetched, two
 slots before it enters the integer search. The deadline of a map row is the
 slot in which macroblock ``(r, 0)`` enters the integer search, as for the
-first source group of the row, but the map row must land three cycles
-earlier. Its last beat must be accepted on R at least three cycles before
+first source group of the row, but the map row must land four cycles
+earlier. Its last beat must be accepted on R at least four cycles before
 that slot starts, or the read is late. The map adds at most 128 bytes per
 macroblock row to the bus.
 

@@ -618,9 +618,10 @@ the frame start and drops their beats, so they never land in a row of the
 new frame.
 
 The register needs the whole row one cycle before the boundary, so a map row
-must be complete in pv_slot by cycle ``SLOT_CYCLES - 2`` of the slot before
-the one in which ``(r, 0)`` enters S1. Its last R beat must then be accepted
-at least three cycles before that slot starts. pv_mem would pass a later
+must be complete in pv_slot in cycle ``SLOT_CYCLES - 2`` of the slot before
+the one in which ``(r, 0)`` enters S1, so its last beat must reach pv_slot by
+cycle ``SLOT_CYCLES - 3``. pv_mem passes a beat on one cycle after R, so the
+last R beat must be accepted at least four cycles before that slot starts. pv_mem would pass a later
 beat up to the slot start, so pv_slot checks the row itself. A row that is
 not complete in that cycle is reported as a read error with kind
 ``ERR_LATE``, client ``RD_MAP`` and ``mb_idx`` ``r * MB_COLS``, merged with
