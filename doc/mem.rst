@@ -2,7 +2,7 @@ AXI manager (pv_mem)
 ====================
 
 pv_mem is the only AXI4 manager of the block. It takes burst requests from
-three read clients and two write clients, issues them on one 128-bit AXI4 port
+four read clients and two write clients, issues them on one 128-bit AXI4 port
 and returns the data and responses to the client that asked. Reads are granted
 earliest deadline first and are tracked until their last beat, so that a read
 that misses its slot or fails can be reported against the first macroblock
@@ -89,6 +89,9 @@ Clients
    * - ``RD_SRC``
      - read
      - ARID 2
+   * - ``RD_MAP``
+     - read
+     - ARID 3
    * - ``WR_REC``
      - write
      - AWID 0
@@ -109,10 +112,10 @@ whenever that stage has room, so you can present a request every cycle and it
 is taken in any cycle with ``valid`` and ``ready``. ``o_rd_ready`` never
 depends on the request in the same cycle.
 
-At most one request per cycle is granted from the heads of the three stages. The
+At most one request per cycle is granted from the heads of the four stages. The
 head with the smallest ``deadline - i_slot_num``, taken as a signed 16-bit
 difference, wins. Equal differences go to the lower client number (luma, then
-chroma, then source). The signed difference keeps the order correct across the
+chroma, then source, then the QP map), so a map read loses a tie with a source read. The signed difference keeps the order correct across the
 wrap of the slot number. A grant also needs a free tracking entry and room in
 the AR stage. With ARREADY high, one read is issued every cycle, and ARVALID
 rises two cycles after the request is taken on an idle port.
@@ -246,40 +249,51 @@ an AXI4 memory model with a sparse byte memory, random read latency per burst,
 40% of cycles in which AR, R, AW, W and B are all withheld as if other masters
 held the bus, a further 10% random stall on every channel, and SLVERR and DECERR
 decided per beat by address range. The model checks the burst attributes, the
-4 KB rule and that no W beat comes before its AW. Three reader models and two
+4 KB rule and that no W beat comes before its AW. Four reader models and two
 writer models check every read beat against the memory model, the order per
 client, every error report with its timing and every write response. Written
 bytes are compared with the memory model at the end. The margin of a read is
 the number of cycles from the delivery of its last beat to the start of its
-deadline slot.
+deadline slot. The map client reads like pv_slot does, in bursts of 1 to 8 beats
+from 128-byte aligned rows, due with the source or, as at priming,
+``PRIME_SLOTS`` slots ahead.
 
 .. list-table:: Results over seeds 1 to 8 (``make test-mem`` runs seed 1)
    :header-rows: 1
 
    * - Check
      - Result
-   * - grant order with credits exhausted, deadlines across the slot number
-       wrap and with ties
+   * - grant order of all four clients with credits exhausted, deadlines
+       across the slot number wrap and with ties, map against source
      - order as specified
    * - AR rate, idle bus, zero latency
-     - 180 reads in 180 cycles
+     - 240 reads in 240 cycles
    * - load per slot with two references (14 luma bursts of 16 beats, 14
-       chroma and 3 source bursts of 8 beats, 4 reconstruction bursts of 24
-       beats in total, one bitstream burst of 1 to 16 beats), 800-cycle slots,
-       deadline two slots after the request
-     - no read late. Worst margin 596 to 731 cycles at 0 to 300 cycles of
-       latency, 535 to 573 cycles at 300 cycles
+       chroma and 3 source bursts of 8 beats, one map burst of 1 to 8 beats,
+       4 reconstruction bursts of 24 beats in total, one bitstream burst of 1
+       to 16 beats), 800-cycle slots, deadline two slots after the request
+     - no read late. Worst margin 554 to 727 cycles at 0 to 300 cycles of
+       latency, 528 to 556 cycles at 300 cycles
    * - reads in flight
-     - at most 16
-   * - three reads late at one slot start
+     - at most 16, and 16 with a map read among them for 2,840 to 3,421
+       cycles of the load phases
+   * - four reads late at one slot start
      - one report, with the smallest ``mb_idx``
    * - late read that later fails, read late at its grant
      - both reports as specified
+   * - map read late that later fails with SLVERR, map read with DECERR, map
+       read late at its grant
+     - four reports, each with client 3
    * - reset with 16 reads in flight at 300 cycles of latency
-     - stale responses dropped, last one 637 to 719 cycles after release
-   * - read and write presented from reset release
-     - both taken in cycle ``QUIET_CYCLES``
+     - stale responses dropped, last one 649 to 717 cycles after release
+   * - luma read, map read and write presented from reset release
+     - all three taken in cycle ``QUIET_CYCLES``
 
-No SymbiYosys proof has been run on the ``FORMAL`` assertions yet. They were
-only read into Yosys, where they elaborate. Timing at 400 MHz has not been
-checked by synthesis.
+The ``FORMAL`` assertions and the harness checks of ``dv/formal/fv_mem.sv``
+are proved with four read clients by the ``mem_credit``, ``mem_route_rd``,
+``mem_route_wr`` and ``mem_route`` jobs of ``make formal``
+(``dv/formal/README.rst``). With four read clients, ``make synth UNIT=pv_mem``
+gives 14,527 cells, 2,178 flops and +961 ps of setup slack at the slow corner,
+on the path from ``i_slot_num`` through the deadline ranking to
+``entry_deadline_r``. The layout in ``syn/README.rst`` is of the unit with
+three read clients.

@@ -234,8 +234,8 @@ prefetch slot fills column ``c+8``.
 Memory clients
 --------------
 
-Read clients are the luma window (ARID 0), the chroma window (ARID 1) and the
-source (ARID 2). Write clients are the reconstruction (AWID 0) and the
+Read clients are the luma window (ARID 0), the chroma window (ARID 1), the
+source (ARID 2) and the QP map rows of pv_slot (ARID 3). Write clients are the reconstruction (AWID 0) and the
 bitstream (AWID 1).
 
 A read client raises ``pv_rd_req_t.valid`` with a 16-byte aligned address, a
