@@ -71,6 +71,14 @@ module pv_mem
     $error("QUIET_CYCLES must be at least 1");
   end
 
+  // Find a read beat to any client, for the quiet period checks
+  function automatic logic any_rd_beat(input pv_rd_beat_t [NUM_RD_CLIENTS-1:0] beats);
+    logic found;
+    found = 1'b0;
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) found = found || beats[c].valid;
+    return found;
+  endfunction
+
   logic [QUIET_W-1:0] quiet_count_r;
   logic               awake_r;
   logic               run_r;
@@ -157,14 +165,6 @@ module pv_mem
       .i_axi_bready   (bready)
   );
 
-  // Note a read beat to any client for the quiet period checks
-  logic rd_beat_any;
-
-  always_comb begin
-    rd_beat_any = 1'b0;
-    for (int c = 0; c < NUM_RD_CLIENTS; c++) rd_beat_any = rd_beat_any || o_rd_beat[c].valid;
-  end
-
 `ifdef FORMAL
   // Quiet period checks
   always_ff @(posedge i_clk) begin
@@ -172,7 +172,7 @@ module pv_mem
       assert (!o_axi_arvalid && !o_axi_awvalid);
       assert ((o_rd_ready == '0) && (o_wr_ready == '0) && !o_rd_err.valid);
       assert (!o_wr_rsp[0].valid && !o_wr_rsp[1].valid);
-      assert (!rd_beat_any);
+      assert (!any_rd_beat(o_rd_beat));
       assert (u_rd.chk_idle && u_wr.chk_idle);
     end
   end
@@ -193,9 +193,16 @@ module pv_mem
 
   property p_quiet_no_delivery;
     @(posedge i_clk) disable iff (!i_rst_n)
-      !run_r |-> (o_wr_rsp[0].valid == 1'b0) && (o_wr_rsp[1].valid == 1'b0) && !rd_beat_any;
+      !run_r |-> (o_wr_rsp[0].valid == 1'b0) && (o_wr_rsp[1].valid == 1'b0);
   endproperty
   assert property (p_quiet_no_delivery);
+
+  property p_quiet_no_beat;
+    @(posedge i_clk) disable iff (!i_rst_n) !run_r |-> !any_rd_beat(
+        o_rd_beat
+    );
+  endproperty
+  assert property (p_quiet_no_beat);
 
   // Both paths stay empty from reset to the end of the quiet period
   property p_quiet_idle;
