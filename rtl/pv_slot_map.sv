@@ -79,7 +79,7 @@ module pv_slot_map
   map_offset_t                   off_s2_r;
   pv_rd_err_t                    late_r;
 
-  assign len = BURST_LEN_W'((i_mb_cols - mb_col_t'(1)) >> 4);
+  assign len = BURST_LEN_W'((i_mb_cols - mb_col_t'(1)) >> $clog2(BEAT_BYTES));
   assign row_start = enable_r && i_pre_start && i_pre_valid && i_pre_col == '0 && i_pre_row != '0;
 
   // Keep the map of the picture
