@@ -44,7 +44,7 @@ FILE_TESTS = {
     "pv_cabac_put": "test-cabac",
     "pv_intra_bins": "test-bins",
     "pv_intra_i8": "test-intra8",
-    "pv_slot_map": "test-slot_map",
+    "pv_slot_map": "test-slot",
     "pv_slot_rc": "test-slot_rc",
     "pv_xfm_blk8": "test-xfm8",
 }
