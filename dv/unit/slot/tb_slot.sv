@@ -180,6 +180,8 @@ module tb_slot;
   int                 req_row = -1;
   int                 req_deadline_slot = 0;
   longint             map_err_cycle = -1;
+  bit                 merge_source = 1'b0;
+  longint             merge_cycle = -1;
   err_kind_e          map_err_kind = ERR_NONE;
   int                 map_err_mb = 0;
 
@@ -489,6 +491,7 @@ module tb_slot;
     injected_force++;
     map_late_rows++;
     kill_from(late_mb);
+    if (merge_source) merge_cycle = cycle + 1;
     $display("[%0d] map row %0d not complete in slot %0d", cycle, row, frame_slot);
   endtask
 
@@ -808,6 +811,16 @@ module tb_slot;
         apply_action(make_action(
                      frame_slot, int'(slot_cycle), ACT_RD_ERR, map_err_mb, map_err_kind, RD_MAP));
         map_err_cycle = -1;
+      end
+
+      // Source error for the macroblock before a late map row, in the cycle of the late report,
+      // which the lower macroblock wins
+      if (merge_cycle == cycle) begin
+        apply_action(make_action(
+                     frame_slot, int'(slot_cycle), ACT_RD_ERR, late_mb - 1, ERR_SLVERR, RD_SRC));
+        late_mb = -1;
+        injected_force--;
+        merge_cycle = -1;
       end
     end
   end
@@ -1211,6 +1224,15 @@ module tb_slot;
     actions.push_back(make_action(25, 600, ACT_ROWS, 2));
     actions.push_back(make_action(50, 600, ACT_ROWS, 3));
     run_frame("16x3 map, longer slot, rows late", 16, 3, 1, 1000, 1'b0, 1);
+
+    // Map row 2 late in the cycle of a source error for the macroblock before it
+    plan_map(32'h0040_0C00, 0);
+    plan_mode[2] = MAP_LATE_CYCLE;
+    merge_source = 1'b1;
+    late_rows = map_late_rows;
+    run_frame("11x4 map row 2 late beside a source error", 11, 4, 2, 800, 1'b0, 4);
+    merge_source = 1'b0;
+    check(map_late_rows == late_rows + 1, "map row 2 not found late beside the source error");
 
     check(map_requests > 0 && map_beats > 0 && qp_low > 0 && qp_high > 0 && offset_clamped > 0,
           "map frames reached no clipped QP or limited offset");
