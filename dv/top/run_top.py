@@ -26,6 +26,7 @@ import gen_cases  # noqa: E402
 import high_cases  # noqa: E402
 import intra4_cases  # noqa: E402
 import irq_cases  # noqa: E402
+import map_cases  # noqa: E402
 import mode_cases  # noqa: E402
 import pv_bucket  # noqa: E402
 import pv_slice_loss  # noqa: E402
@@ -124,7 +125,9 @@ SEARCH_ROWS = 3
 COVERAGE_FILE = "+verilator+coverage+file+"
 
 # Read faults whose frame is cut before the first macroblock that uses the failed burst
-READ_FAULTS = ("source", "late", "window", "chroma_window")
+MAP_FAULTS = ("map", "map_late")
+READ_FAULTS = ("source", "late", "window", "chroma_window") + MAP_FAULTS
+RD_MAP = 3
 WINDOW_COLS = 6
 SOURCE_GROUP_MBS = 8
 
@@ -318,6 +321,11 @@ GENERATOR.update({entry[0]: entry for entry in mode_cases.CASES})
 # Interrupt clears in the cycle of an event, for every cause the top level can raise
 CASES += irq_cases.TOP_CASES
 GENERATOR.update({entry[0]: entry for entry in irq_cases.CASES})
+
+# Region-of-interest QP maps. The expected stream comes from the sequence model with each
+# picture's map, and a picture whose map address is rejected is left out of its plan.
+CASES += map_cases.TOP_CASES
+GENERATOR.update({entry[0]: entry for entry in map_cases.CASES})
 
 # Cycle of a timed write against the start pulse the testbench logs. The shadowed registers are
 # copied when the frame starts, three cycles before the pulse (interface document, "Frames").
@@ -539,6 +547,13 @@ def fault_plusargs(fault, values, stride, frame_bytes, expected):
     cols = values["MB_COLS"]
     frame = fault["frame"]
     args = [f"+err_resp={fault.get('resp', 2)}"]
+    if fault["kind"] in MAP_FAULTS:
+        low, high, _ = map_cases.fault_range(fault, cols)
+        if fault["kind"] == "map_late":
+            return [f"+late_rd_lo={low:x}", f"+late_rd_hi={high:x}",
+                    f"+late_cycles={fault['cycles']}", "+late_count=1", f"+late_rd_id={RD_MAP}"]
+        return args + [f"+err_rd_lo={low:x}", f"+err_rd_hi={high:x}", "+err_rd_count=1",
+                       f"+err_rd_id={RD_MAP}"]
     if fault["kind"] in ("source", "late"):
         line = (SRC_BASE + frame * frame_bytes + (16 * fault["row"] + 5) * stride
                 + 16 * SOURCE_GROUP_MBS * fault.get("group", 0))
@@ -580,7 +595,8 @@ def check_stream(rtl_data, expected, failed, fault_kind, reasons):
                 reasons.append(f"frame {frame}: stream differs from the model")
                 return present
             index += len(picture)
-            present.append(frame)
+            if picture:
+                present.append(frame)
             continue
 
         # A dropped bitstream leaves a prefix of the model's NAL units. A read or reconstruction
@@ -870,6 +886,8 @@ def first_failed_mb(fault, mb_cols):
     """First macroblock that uses the failed burst, from the window and source schedules"""
     if fault["kind"] in ("source", "late"):
         return fault["row"] * mb_cols + SOURCE_GROUP_MBS * fault.get("group", 0)
+    if fault["kind"] in MAP_FAULTS:
+        return fault["row"] * mb_cols
 
     # A reference tile first enters the window of the row SEARCH_ROWS above it, and the
     # macroblock WINDOW_COLS to its left is the first in that row to reach it
@@ -1029,7 +1047,16 @@ def run_case(case, args, folder=None, phase=0):
         frame_values = frame_registers(regs, changes, count, width, height, ring_size)
         with open(os.path.join(work, "model_regs.json"), "w") as f:
             json.dump(values, f)
-    while not changes:
+    maps = None
+    if "map" in case:
+        maps = map_cases.frame_maps(case, values["MB_COLS"], values["MB_ROWS"], count)
+        write_map_files(work, case, maps, count)
+        pictures, recons, found, error = map_model(case, work, values, yuv_path, count, force,
+                                                   failed, args.model_cache)
+        if error:
+            return reasons + [error], None
+        reasons += found
+    while not changes and maps is None:
         model, error = run_model(work, "model", values, yuv_path, width, height, count,
                                  force | {k + 1 for k in failed if k + 1 < count},
                                  args.model_cache)
@@ -1056,7 +1083,9 @@ def run_case(case, args, folder=None, phase=0):
         failed.add(too_big[0])
     if case.get("abandon") and not failed:
         reasons.append("no NAL unit of the case fills the ring")
-    if case.get("sequence") or changes:
+    if maps is not None:
+        pass
+    elif case.get("sequence") or changes:
         plan = [{"regs": expected_regs if change and k >= change["at"] else frame_values[k],
                  "input": yuv_path, "width": width, "height": height, "index": k,
                  "force_idr": k in force} for k in range(count)]
@@ -1088,6 +1117,8 @@ def run_case(case, args, folder=None, phase=0):
         plan = [{"regs": values, "input": yuv_path, "width": width, "height": height, "index": k,
                  "force_idr": k in force, "stop_mb": stop if k == fault["frame"] else None}
                 for k in range(count)]
+        if maps is not None:
+            plan = map_plan(case, values, yuv_path, count, force, maps, stop=(fault["frame"], stop))
         cut, error = run_sequence_model(work, "model_cut", plan, args.model_cache)
         if error:
             return reasons + [error], None
@@ -1118,6 +1149,8 @@ def run_case(case, args, folder=None, phase=0):
         sim.append(f"+meet_list={os.path.join(work, 'meet.txt')}")
     if case.get("bad_desc"):
         sim.append("+bad_desc=1")
+    if maps is not None:
+        sim += [f"+map_list={os.path.join(work, 'maps.txt')}", f"+map_base={map_cases.MAP_BASE:x}"]
     if case.get("slow_row"):
         slow = case["slow_row"]
         sim += [f"+slow_frame={slow['frame']}", f"+slow_row={slow['row']}",
@@ -1215,7 +1248,7 @@ def run_case(case, args, folder=None, phase=0):
     crops = ((height, width), ((height + 1) // 2, (width + 1) // 2),
              ((height + 1) // 2, (width + 1) // 2))
     for k in range(count):
-        if k in failed:
+        if k in failed or recons[k] is None:
             continue
         path = os.path.join(work, f"rec_{k}.bin")
         if not os.path.exists(path):
@@ -1246,7 +1279,7 @@ def run_case(case, args, folder=None, phase=0):
     # Final bins of every macroblock against the model's own coder
     if values["PROFILE"] in (1, 2) and not failed and not cut and not change:
         check_bins(os.path.join(work, "timing.txt"),
-                   os.path.join(work, "model_sequence_trace.jsonl" if changes
+                   os.path.join(work, "model_sequence_trace.jsonl" if changes or maps is not None
                                 else "model_trace.jsonl"), reasons)
 
     # Exact slots and row latency
@@ -1274,7 +1307,89 @@ def run_case(case, args, folder=None, phase=0):
         missing += drained
         if missing:
             reasons.append(f"run does not reach {', '.join(missing)}")
+
+    # Map bursts against the descriptors, and how early each map row landed
+    if maps is not None:
+        coded = [k for k in range(count) if k not in failed and recons[k] is not None]
+        cut_row = ((fault["frame"], fault["row"]) if fault and fault["kind"] in MAP_FAULTS
+                   else None)
+        problems, margin = map_cases.check_reads(os.path.join(work, "timing.txt"), case, count,
+                                                 mb_cols, mb_rows, coded, cut_row)
+        reasons += ["map reads: " + problem for problem in problems]
+        print(f"[{name}] map rows landed at least {margin} cycles before they were due", flush=True)
+    if case.get("queue_full"):
+        status = open(os.path.join(work, "sim_status.txt")).read()
+        level = re.search(r"desc_level_max (\d+)", status)
+        if not level or int(level.group(1)) != 4:
+            reasons.append("the descriptor queue never held four descriptors "
+                           f"({level.group(1) if level else 'no level'} at most)")
     return reasons, worst
+
+
+def write_map_files(work, case, maps, count):
+    """Map memory image and the DESC_MAP value and MAP_EN of every descriptor"""
+    with open(os.path.join(work, "maps.bin"), "wb") as f:
+        f.write(map_cases.memory_image(case, maps, count))
+    with open(os.path.join(work, "maps.txt"), "w") as f:
+        for address, enabled in map_cases.descriptors(case, count):
+            f.write(f"{address:x} {enabled}\n")
+
+
+def map_plan(case, values, yuv_path, count, force, maps, failed=(), stop=None):
+    """Sequence plan of a map case, each picture with its own map and the rejected one left out
+
+    A picture after a failed one is IDR. stop gives the picture and macroblock of a cut.
+    """
+    rejected = map_cases.unaligned_frame(case)
+    width, height = GENERATOR[case["name"]][1]
+    plan = []
+    for k in range(count):
+        if k == rejected:
+            continue
+        entry = {"regs": values, "input": yuv_path, "width": width, "height": height, "index": k,
+                 "force_idr": k in force or k - 1 in failed}
+        if stop is not None:
+            entry["stop_mb"] = stop[1] if k == stop[0] else None
+        if k in maps:
+            entry["qp_map"] = maps[k].tolist()
+        plan.append(entry)
+    return plan
+
+
+def map_model(case, work, values, yuv_path, count, force, failed, cache):
+    """Expected pictures and reconstructions of a map case, and what its model run misses
+
+    The rejected picture gets no NAL unit and no reconstruction.
+    """
+    name = case_name(case)
+    width, height = GENERATOR[case["name"]][1]
+    maps = map_cases.frame_maps(case, values["MB_COLS"], values["MB_ROWS"], count)
+    plan = map_plan(case, values, yuv_path, count, force, maps, failed)
+    sequence, error = run_sequence_model(work, "model_sequence", plan, cache, trace=True)
+    if error:
+        return None, None, [], error
+    pictures = [split_nals(picture) for picture in sequence[0]]
+    recons = list(sequence[1])
+    rejected = map_cases.unaligned_frame(case)
+    if rejected is not None and rejected < count:
+        pictures.insert(rejected, [])
+        recons.insert(rejected, None)
+    if len(pictures) != count:
+        return None, None, [], f"model sequence holds {len(pictures)} pictures, {count} expected"
+
+    # Targets of the generator case, then the map's own
+    with open(os.path.join(work, "model_regs.json"), "w") as f:
+        json.dump(values, f)
+    reasons = check_targets(case, work, width, height, "model_sequence_trace.jsonl",
+                            "model_sequence.264")
+    with open(os.path.join(work, "model_sequence_trace.jsonl")) as f:
+        trace = [json.loads(line) for line in f]
+    frame_index = [k for k in range(count) if k != rejected]
+    reasons += map_cases.check_model_qp(name, trace, maps, values, frame_index)
+    missing = map_cases.missing(name, trace, maps, values, frame_index)
+    if missing:
+        reasons.append(f"model trace does not reach {', '.join(missing)}")
+    return pictures, recons, reasons, None
 
 
 def run_meet_case(case, args):
@@ -1321,7 +1436,7 @@ def run_meet_case(case, args):
 
 def check_rate(case, name, work, values, pictures, rtl_stream, reasons):
     """Bucket and 30-frame windows of the RTL stream, and the features the model run reaches"""
-    sequence = case.get("sequence") or case.get("changes")
+    sequence = case.get("sequence") or case.get("changes") or case.get("map")
     with open(os.path.join(work, "model_sequence_trace.jsonl" if sequence
                            else "model_trace.jsonl")) as f:
         trace = [json.loads(line) for line in f]
@@ -1369,6 +1484,17 @@ def run_model_only(case, args):
     values, _, _ = field_regs(regs, width, height, ring_size)
     force = {k for k in force_idr if k < count}
     print(f"[{name}] running the reference model", flush=True)
+
+    # Code a map case through the sequence model with its maps, as run_case does
+    if "map" in case:
+        pictures, _, reasons, error = map_model(case, work, values, yuv_path, count, force,
+                                                set(), args.model_cache)
+        if error:
+            return [error], None
+        if case.get("rate"):
+            stream = open(os.path.join(work, "model_sequence.264"), "rb").read()
+            check_rate(case, name, work, values, pictures, stream, reasons)
+        return reasons, None
 
     # Code a case with register changes through the sequence model, as run_case does
     changes = list(case.get("changes", []))

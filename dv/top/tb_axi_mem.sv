@@ -72,6 +72,8 @@ module tb_axi_mem #(
   longint unsigned late_rd_hi = 0;
   int unsigned late_cycles = 0;
   int unsigned late_count = 1;
+  int err_rd_id = -1;
+  int late_rd_id = -1;
   int unsigned trace = 0;
 
   // Injected faults so far
@@ -116,6 +118,8 @@ module tb_axi_mem #(
     void'($value$plusargs("late_rd_hi=%h", late_rd_hi));
     void'($value$plusargs("late_cycles=%d", late_cycles));
     void'($value$plusargs("late_count=%d", late_count));
+    void'($value$plusargs("err_rd_id=%d", err_rd_id));
+    void'($value$plusargs("late_rd_id=%d", late_rd_id));
     void'($value$plusargs("trace_axi=%d", trace));
     foreach (last_due[i]) last_due[i] = 0;
     read_busy = 1'b0;
@@ -178,14 +182,16 @@ module tb_axi_mem #(
       burst.beats = int'(arlen) + 1;
       burst.due = cycle + longint'($urandom_range(max_latency, min_latency));
       // Hold back one burst. Later bursts of its ID wait behind it, as AXI ordering requires
-      if (longint'(araddr) >= late_rd_lo && longint'(araddr) < late_rd_hi && rd_delayed < late_count) begin
+      if (longint'(araddr) >= late_rd_lo && longint'(araddr) < late_rd_hi && rd_delayed < late_count &&
+          (late_rd_id < 0 || int'(arid) == late_rd_id)) begin
         burst.due = cycle + longint'(late_cycles);
         rd_delayed++;
         $display("mem: cycle %0d read at %h held for %0d cycles", cycle, araddr, late_cycles);
       end
       if (burst.due <= last_due[arid]) burst.due = last_due[arid] + 1;
       last_due[arid] = burst.due;
-      burst.resp = inject(longint'(araddr), err_rd_lo, err_rd_hi, err_rd_count, rd_failed, "read");
+      burst.resp = (err_rd_id < 0 || int'(arid) == err_rd_id) ?
+          inject(longint'(araddr), err_rd_lo, err_rd_hi, err_rd_count, rd_failed, "read") : 2'b00;
       if (arsize != 3'd4) fail("ARSIZE not 16 bytes");
       if (arburst != 2'b01) fail("ARBURST not INCR");
       if (araddr[3:0] != 4'h0) fail("ARADDR not beat aligned");

@@ -193,6 +193,11 @@ module tb_top;
   int unsigned start_frame[$];
   int start_offset[$];
   string start_file[$];
+  string map_list = "";
+  longint unsigned map_base = 64'h00C0_0000;
+  longint unsigned map_addr[$];
+  logic map_en[$];
+  int unsigned desc_level_max = 0;
 
   longint unsigned cycle = 0;
   int unsigned pushed = 0;
@@ -249,6 +254,28 @@ module tb_top;
     if (frame_list != "") return list_rec_bytes[frame];
     return rec_bytes;
   endfunction
+
+  // Descriptor map fields; a map address that is not a multiple of 128 makes the frame rejected
+  function automatic logic frame_map_en(int unsigned frame);
+    return frame < map_en.size() ? map_en[frame] : 1'b0;
+  endfunction
+
+  function automatic logic frame_rejected(int unsigned frame);
+    return frame_map_en(frame) && map_addr[frame] % MAP_ROW_BYTES != 0;
+  endfunction
+
+  // Reconstruction buffer of a frame, counting only the frames before it that start
+  function automatic longint unsigned frame_rec_base(int unsigned frame);
+    int unsigned started;
+    started = 0;
+    for (int unsigned k = 0; k < frame; k++) if (!frame_rejected(k)) started++;
+    return rec_base[started % 3];
+  endfunction
+
+  task automatic dump_frame(int unsigned frame);
+    if (frame_rejected(frame)) return;
+    dump_memory($sformatf("%s/rec_%0d.bin", out_dir, frame), frame_rec_base(frame), frame_rec_bytes(frame));
+  endtask
 
   task automatic read_frame_list(string path);
     int fd;
@@ -319,6 +346,20 @@ module tb_top;
     end
     $fclose(fd);
     $display("tb: %0d writes at a frame start listed in %s", start_frame.size(), path);
+  endtask
+
+  // Read the map field of every descriptor, one a line: DESC_MAP value and MAP_EN
+  task automatic read_map_list(string path);
+    int fd;
+    longint unsigned address;
+    int unsigned enable;
+    fd = open_input(path);
+    while ($fscanf(fd, "%h %d\n", address, enable) == 2) begin
+      map_addr.push_back(address);
+      map_en.push_back(enable != 0);
+    end
+    $fclose(fd);
+    $display("tb: %0d descriptor maps listed in %s", map_addr.size(), path);
   endtask
 
   // APB transfers, driven on the falling edge
@@ -884,6 +925,11 @@ module tb_top;
         $fwrite(timing_fd, "REC %0d kind %0d ref %0d cbp %0d qp %0d i16 %0d chroma %0d\n",
                 probe_rec.mb_idx, probe_rec.kind, probe_rec.ref_idx[0], probe_rec.cbp, probe_rec.qp, probe_rec.i16_mode,
                 probe_rec.chroma_mode);
+
+      // Map bursts, with their beat count, and the last beat of each
+      if (arvalid && arready && arid == AXI_ID_W'(RD_MAP))
+        $fwrite(timing_fd, "MAPREAD %0d %h %0d\n", cycle, araddr, int'(arlen) + 1);
+      if (rvalid && rready && rlast && rid == AXI_ID_W'(RD_MAP)) $fwrite(timing_fd, "MAPLAST %0d\n", cycle);
     end
   end
 
@@ -930,9 +976,16 @@ module tb_top;
         if (value[2:0] < 3'd4 && !(change_frames.size() != 0 && pushed == change_frames[0])) begin
           apb_write(REG_DESC_LUMA, 32'(frame_luma(pushed)));
           apb_write(REG_DESC_CHROMA, 32'(frame_chroma(pushed)));
-          apb_write(REG_DESC_PUSH, 32'((force_idr_mask >> pushed) & 1));
+          if (pushed < map_addr.size()) apb_write(REG_DESC_MAP, 32'(map_addr[pushed]));
+          apb_write(REG_DESC_PUSH, 32'((force_idr_mask >> pushed) & 1) | 32'(frame_map_en(pushed)) << DESC_PUSH_MAP_EN);
           pushed++;
           $display("tb: cycle %0d queued frame %0d", cycle, pushed - 1);
+
+          // Note how full the queue got
+          if (map_list != "") begin
+            apb_read(REG_DESC_LEVEL, value);
+            if (value[2:0] > desc_level_max) desc_level_max = value[2:0];
+          end
         end
       end else if (bad_desc != 0 && pushed == total_frames) begin
         // Queue a last frame whose luma address is not a multiple of 128, which must be rejected
@@ -961,10 +1014,7 @@ module tb_top;
       end
       while (last_frames_done < frames_done) begin
         $display("tb: cycle %0d frame %0d done", cycle, last_frames_done);
-        if (last_frames_done >= 1) begin
-          dump_memory($sformatf("%s/rec_%0d.bin", out_dir, last_frames_done - 1),
-                      rec_base[(last_frames_done - 1) % 3], frame_rec_bytes(last_frames_done - 1));
-        end
+        if (last_frames_done >= 1) dump_frame(last_frames_done - 1);
         last_frames_done++;
       end
 
@@ -1001,8 +1051,7 @@ module tb_top;
     check(meet_next == meet_frame.size(), $sformatf("run ended after %0d of %0d clear windows", meet_next,
                                                     meet_frame.size()));
     irq_meet_finish();
-    dump_memory($sformatf("%s/rec_%0d.bin", out_dir, total_frames - 1), rec_base[(total_frames - 1) % 3],
-                frame_rec_bytes(total_frames - 1));
+    dump_frame(total_frames - 1);
     completed = 1'b1;
   endtask
 
@@ -1047,14 +1096,18 @@ module tb_top;
     void'($value$plusargs("bad_desc=%d", bad_desc));
     void'($value$plusargs("hold_from=%d", hold_from));
     void'($value$plusargs("start_list=%s", start_list));
+    void'($value$plusargs("map_list=%s", map_list));
+    void'($value$plusargs("map_base=%h", map_base));
     if (frame_list != "") read_frame_list(frame_list);
     if (change_list != "") read_change_list(change_list);
     if (meet_list != "") read_meet_list(meet_list);
     if (start_list != "") read_start_list(start_list);
+    if (map_list != "") read_map_list(map_list);
 
     timing_fd = $fopen({out_dir, "/timing.txt"}, "w");
     events_fd = $fopen({out_dir, "/events.txt"}, "w");
     load_file({case_dir, "/source.bin"}, src_base);
+    if (map_list != "") load_file({case_dir, "/maps.bin"}, map_base);
     row_toggle = toggle_high[0];
 
     // Reset the block and the memory together
@@ -1104,6 +1157,7 @@ module tb_top;
     status_fd = $fopen({out_dir, "/sim_status.txt"}, "w");
     $fwrite(status_fd, "cycles %0d\nfailures %0d\nmax_reads_in_flight %0d\nread_beats %0d\nwrite_beats %0d\n",
             cycle, failures, u_mem.max_reads_in_flight, u_mem.rd_beats, u_mem.wr_beats);
+    $fwrite(status_fd, "desc_level_max %0d\n", desc_level_max);
     $fclose(status_fd);
     if (failures == 0 && completed) $display("SIM DONE cycles=%0d", cycle);
     else $display("TEST FAILED: %0d testbench checks failed", failures);
