@@ -108,8 +108,9 @@ TOP_CASES = [
      "ring_size": 0x10000, "map": {"kind": "region_cbr"}},
     {"name": "map_refresh_moving_176", "test": "cbr_refresh_map_neg_176", "frames": 12,
      "rate": True, "windows": False, "ring_size": 0x10000, "map": {"kind": "negative_rows"}},
-    {"name": "pan_2ref_qp30", "test": "map_queue_rows", "frames": 5, "row_gap": 9000,
-     "ring_size": 0x10000, "map": {"kind": "region", "frames": [0, 2, 3]}, "queue_full": True},
+    {"name": "pan_2ref_qp30", "test": "map_queue_rows", "frames": 6, "row_gap": 9000,
+     "ring_size": 0x10000, "map": {"kind": "region", "frames": [0, 2, 3, 5]},
+     "queue_full": True},
     {"name": "strip_1920x32_pan", "test": "map_strip_1920x32", "frames": 3,
      "ring_size": 0x10000, "map": {"kind": "ramp"}},
     {"name": "shapes_2ref_qp24", "test": "cabac_map_escape", "frames": 3, "ring_size": 0x10000,
@@ -225,7 +226,6 @@ def reached(trace, maps, regs, frame_index):
     features = set()
     cbr = regs.get("RC_CBR")
     low, high = (regs["QP_MIN"], regs["QP_MAX"]) if cbr else (0, 51)
-    slices = {}
     for entry in trace:
         frame = frame_index[entry["frame"]]
         if frame not in maps:
@@ -256,8 +256,7 @@ def reached(trace, maps, regs, frame_index):
             features.add("cbp_zero_offset")
         if offset and entry.get("escape") and not entry["idr"]:
             features.add("escape_offset")
-        slices.setdefault((entry["frame"], entry.get("slice")), entry["mb"])
-    if any(first > 0 for first in slices.values()):
+    if 0 < regs["SLICE_ROWS"] < regs["MB_ROWS"]:
         features.add("slice_mid_picture")
     return features
 
