@@ -1316,7 +1316,9 @@ def run_case(case, args, folder=None, phase=0):
         problems, margin = map_cases.check_reads(os.path.join(work, "timing.txt"), case, count,
                                                  mb_cols, mb_rows, coded, cut_row)
         reasons += ["map reads: " + problem for problem in problems]
-        print(f"[{name}] map rows landed at least {margin} cycles before they were due", flush=True)
+        if margin is not None:
+            print(f"[{name}] map rows landed at least {margin} cycles before they were due",
+                  flush=True)
     if case.get("queue_full"):
         status = open(os.path.join(work, "sim_status.txt")).read()
         level = re.search(r"desc_level_max (\d+)", status)
