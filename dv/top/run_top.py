@@ -1319,6 +1319,13 @@ def run_case(case, args, folder=None, phase=0):
         if margin is not None:
             print(f"[{name}] map rows landed at least {margin} cycles before they were due",
                   flush=True)
+        if not failed:
+            with open(os.path.join(work, "model_sequence_trace.jsonl")) as f:
+                trace = [json.loads(line) for line in f]
+            frame_index = [k for k in range(count) if k != map_cases.unaligned_frame(case)]
+            reasons += ["record QP: " + problem for problem in
+                        map_cases.check_record_qp(os.path.join(work, "timing.txt"), trace,
+                                                  frame_index)]
     if case.get("queue_full"):
         status = open(os.path.join(work, "sim_status.txt")).read()
         level = re.search(r"desc_level_max (\d+)", status)

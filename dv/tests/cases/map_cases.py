@@ -343,3 +343,24 @@ def check_reads(path, case, count, cols, rows, coded, cut=None):
                 spare = due - 3 - last
                 margin = spare if margin is None else min(margin, spare)
     return problems, margin
+
+
+def check_record_qp(timing_path, trace, frame_index):
+    """QP of every macroblock record of the run against the QP a decoder gives it in the model
+    run, in coding order, for runs without a cut picture"""
+    seen = []
+    for line in open(timing_path).read().splitlines():
+        parts = line.split()
+        if parts[0] == "RESET":
+            seen = []
+        elif parts[0] == "REC":
+            seen.append(int(parts[parts.index("qp") + 1]))
+    if len(seen) != len(trace):
+        return [f"{len(seen)} macroblock records, the model codes {len(trace)}"]
+    wrong = [(frame_index[entry["frame"]], entry["mb"], entry["deblock_qp"], qp)
+             for entry, qp in zip(trace, seen) if qp != entry["deblock_qp"]]
+    if wrong:
+        frame, mb, want, got = wrong[0]
+        return [f"frame {frame} macroblock {mb} recorded with QP {got}, model {want} "
+                f"({len(wrong)} macroblocks differ)"]
+    return []
