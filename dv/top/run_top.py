@@ -548,7 +548,7 @@ def fault_plusargs(fault, values, stride, frame_bytes, expected):
     frame = fault["frame"]
     args = [f"+err_resp={fault.get('resp', 2)}"]
     if fault["kind"] in MAP_FAULTS:
-        low, high, _ = map_cases.fault_range(fault, cols)
+        low, high = map_cases.fault_range(fault)
         if fault["kind"] == "map_late":
             return [f"+late_rd_lo={low:x}", f"+late_rd_hi={high:x}",
                     f"+late_cycles={fault['cycles']}", "+late_count=1", f"+late_rd_id={RD_MAP}"]

@@ -195,10 +195,10 @@ def clamp(values):
     return np.clip(values, -OFFSET_MAX, OFFSET_MAX)
 
 
-def fault_range(fault, cols):
-    """Address range of the failed map row and the number of beats its burst holds"""
+def fault_range(fault):
+    """Address range of the failed map row"""
     low = map_address(fault["frame"]) + ROW_BYTES * fault["row"]
-    return low, low + ROW_BYTES, (cols + 15) // 16
+    return low, low + ROW_BYTES
 
 
 def check_model_qp(name, trace, maps, regs, frame_index):
