@@ -729,7 +729,7 @@ compares the QP of every macroblock record of the RTL with the model. It
 checks from the AXI log that every map row of a picture with MAP_EN is read
 once, with its own address and length, no earlier than its first macroblock
 reaches the prefetch stage, and that no map is read without MAP_EN. It
-prints the smallest landing margin, counted to the cycle three before the
+prints the smallest landing margin, counted to the cycle four before the
 slot in which the first macroblock of the row enters S1. Each case fails
 when its model run does not reach the targets in its row.
 

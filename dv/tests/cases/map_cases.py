@@ -291,7 +291,7 @@ def check_reads(path, case, count, cols, rows, coded, cut=None):
 
     coded lists the pictures coded in full, and cut gives (picture, row) of a failed map row.
     Returns the problems and the smallest number of cycles by which a map row landed before
-    the cycle three before the slot in which its first macroblock enters S1.
+    the cycle four before the slot in which its first macroblock enters S1.
     """
     log = timing_lines(path)
     problems = []
@@ -340,7 +340,7 @@ def check_reads(path, case, count, cols, rows, coded, cut=None):
                                 f"cycle {earliest} when its first macroblock reaches prefetch")
             due = entries.get(row * cols)
             if due is not None and last is not None:
-                spare = due - 3 - last
+                spare = due - 4 - last
                 margin = spare if margin is None else min(margin, spare)
     return problems, margin
 
