@@ -7,7 +7,8 @@ clocks in each of four pipeline stages, so the latency from a source row to its
 slice does not depend on the picture. One 400 MHz clock runs the pipeline, the
 AXI4 manager and the APB registers.
 
-This is release 1.0. Every feature in the table below is built and tested at
+This is release 1.0 with the region-of-interest QP map, the first of the
+later features. Every feature in the table below is built and tested at
 the top level, the whole block is synthesized and timed, and every unit has a
 layout, whole or as its sub-modules. The measured results give the make target
 of each figure, and the known issues list every miss and everything not run.
@@ -110,6 +111,7 @@ describe each flow in full.
 | Constant bit rate: a leaky bucket of the coded picture buffer, a QP per macroblock, forced P_Skip and QP_MAX near overflow, filler data near underflow | built; the QP of macroblock `n` follows the counts of macroblocks up to `n-2` and the exact sizes of pictures up to two back. With rolling intra refresh, the IDR picture that begins a refresh run takes QP_MAX above the upper bound of the working level, its first P picture starts no lower than the IDR picture's mean QP less QP_I - QP_P, and the P pictures of the run aim at the level that the first pictures leave, held between the middle of the buffer and one picture's target above it, instead of paying the IDR picture's excess back (`doc/algorithm.rst`, Rate control) |
 | I_PCM escape on coder backlog under CABAC | built; every Main- and High-profile top-level case whose pictures are complete compares the final bins and coder cycles of each macroblock with the model |
 | Run-time mode changes between pictures while rows arrive: slot length, search range, reference count, slice height, deblocking controls, constant QP and constant bit rate, QP limits, dead zones, escape watermark, 8x8 transform, picture size, profile, intra refresh | built, in the `mode_*`, `high_mode_*`, `cabac_mode_*`, `resize_*` and `refresh_mode_change_*` top-level cases; `mode_write_at_frame_start` writes a register in the cycle a frame starts and in the cycle before |
+| Region-of-interest QP map: a signed QP offset per macroblock, read from a map of one 128-byte row per macroblock row, enabled per picture by MAP_EN in the DESC_PUSH write that also queues the map address from DESC_MAP | built; entries beyond ±51 are taken as ±51, the QP is clipped to 0 to 51 at constant QP and to QP_MIN to QP_MAX at constant bit rate, and the overflow guard wins (a forced P_Skip or QP_MAX stays, a negative offset counts as 0 while the level is at or above the High mark). One burst of up to 8 beats per macroblock row (ARID 3) under the deadline of the row's first source group; a failed, late or unaligned map ends or rejects the picture as a source error or an invalid configuration does (`doc/interface.rst`, QP map; `doc/algorithm.rst`, Rate control). In the `*map*` top-level cases, `make test-slot`, `make test-slot_map`, `make test-slot_rc`, `make test-mem` and `make test-ctl` |
 | Rolling intra refresh: a column of REFRESH_COLS intra macroblock columns moving one step per picture, constrained_intra_pred_flag, horizontal vector limits that keep refreshed macroblocks inside the refreshed area of each reference | built; `refresh_pan_176` and `cabac_refresh_pan_176` remove a slice after the sweep starts and check that every picture after the next sweep decodes equal to the complete stream |
 
 The interface document (`doc/interface.rst`) specifies the ports, registers,
@@ -123,24 +125,24 @@ memory formats, timing and error outcomes. The algorithm specification
 | Stage time per macroblock | exactly SLOT_CYCLES | exactly the slot in force (800, or 1,000 in the `mode_*` cases, also when it changes between pictures) for every macroblock and stage, in every top-level case, at 0 to 300 cycles of read latency with 40% of bus cycles withheld | `make test-top` |
 | Row latency, last macroblock of a slice entering S1 to the slice committed to the ring | 6 slots + 4,000 cycles (8,800 cycles at 800) | at most 3,307 cycles in the Baseline cases (`cbr_moving_176`) and 4,611 cycles in the Main-profile cases (`cabac_zero_words_noise`), with the I_PCM escape at its reset watermark. `cabac_strip_1920x32_rows` takes 3,278 cycles. The High-profile cases take at most 3,383 cycles (`high_inter8_pan_2ref`) and the refresh cases at most 3,362 (`high_refresh_pan_176`). The mode-change cases take at most 4,098 cycles (`high_mode_slot_search_transform`) against 8,800 at SLOT_CYCLES 800 and 10,000 at 1,000 | `make coverage` and `make test-top` (the same runner and checks) |
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
-| Reads in flight | at most 16 | at most 16 | `make test-mem`, `make test-top` |
+| Reads in flight | at most 16 | at most 16, with the QP map client among the four read clients and in flight with 15 others | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 99.0% of branches, and 107 of 110 cover points hit in the latest clean-clone run (`dv/coverage/README.rst`, Measured figures) | `make coverage` |
-| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +186 ps (pv_xfm), +280 ps (pv_cabac), +552 ps (pv_ime), +587 ps (pv_fme), +600 ps (pv_slot), +696 ps (pv_win), +901 ps (pv_dbf), +913 ps (pv_syn), +1,007 ps (pv_intra), +1,058 ps (pv_mem), +1,173 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
-| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +135 ps and no negative slack on the joined netlist of 1,535,526 cells (178,741 flops, 427 register file macros, 316,567 um2), paths between units +682 ps; every one of the ten worst path groups lies in pv_xfm, eight of them in the quantizer multipliers and shifts. The join holds the netlists of pv_slot, pv_intra, pv_syn, pv_xfm and pv_ime from before the changes of this release, whose own runs are in the row above (pv_xfm then had 390,247 cells and +135 ps) (`syn/README.rst`, Whole block) | `make synth` |
+| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +186 ps (pv_xfm), +280 ps (pv_cabac), +497 ps (pv_slot), +552 ps (pv_ime), +587 ps (pv_fme), +696 ps (pv_win), +901 ps (pv_dbf), +913 ps (pv_syn), +961 ps (pv_mem), +1,007 ps (pv_intra), +1,105 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
+| Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +135 ps and no negative slack on the joined netlist of 1,535,526 cells (178,741 flops, 427 register file macros, 316,567 um2), paths between units +682 ps; every one of the ten worst path groups lies in pv_xfm, eight of them in the quantizer multipliers and shifts. The join holds the netlists of pv_slot, pv_ctl, pv_mem, pv_intra, pv_syn, pv_xfm and pv_ime from before their later changes (the QP map among them), whose own runs are in the row above (pv_xfm then had 390,247 cells and +135 ps) (`syn/README.rst`, Whole block) | `make synth` |
 | Gate-level reset check from X | every control output known after reset | every AXI valid and ready output, `o_apb_pready`, `o_apb_pslverr` and `o_irq` known at the end of reset and in 200 idle cycles, and the ID register read back, in Icarus on the whole-block netlist of 1,535,526 cells | `make gate` |
 | Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of each of the eleven units in place of its RTL, and with those of pv_slot, pv_ctl, pv_mem, pv_cabac and pv_syn together, with the stream and logs of the RTL run; not run on the whole-block netlist (see known issues) | `make gate-top GATE_UNITS=...` |
 | Proofs of ordering, exclusive ownership, credits, routing, coder range and outstanding bits, and the absence of start code emulation | every job passes | 11 of 11 SymbiYosys jobs pass: the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr prove by k-induction, mem_route is bounded at 12 steps and token_fifo at 24 (`dv/formal/README.rst`) | `make formal` |
-| Mutants: one-line RTL faults against the test that should catch them | every row killed, proved equivalent or waived (two waivers at most) | 132 rows (deliberate test bugs, each applied to a copy of the RTL): 126 killed by their test, 4 proved equivalent with eqy (rows 4, 41, 66 and 97) and 2 waived (rows 5 and 14) | `make mutants` |
+| Mutants: one-line RTL faults against the test that should catch them | every row killed, proved equivalent or waived (two waivers at most) | 143 rows (deliberate test bugs, each applied to a copy of the RTL): 136 killed by their test, 5 proved equivalent with eqy (rows 4, 41, 66, 97 and 151) and 2 waived (rows 5 and 14) | `make mutants` |
 | CI run, `make ci` on 8 cores | half an hour and 10,000 s of processor time | missed: 2,100 s of wall time and 10,900 s of processor time (coverage 8,192 s, mutants 1,969 s, model-check 516 s, formal 158 s, elab 56 s, lint 9 s) in a clean-clone run beside synthesis and layout runs, with 91 top-level cases, 18 unit tests, 132 mutant rows and 11 proofs; seven long cases have since moved to the plain build (see known issues, `dv/coverage/README.rst`, CI time) | `.ci/run` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (152,931 bins in 152,931 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
 | Layout at 400 MHz: every net routed, no router violation, no negative slack at WC and BC | pass per unit | four units laid out whole pass: `pv_slot` (18,981 of 18,981 nets, no violation, WC setup +265 ps, BC hold +13.6 ps), `pv_ctl` (17,241 nets, +733 ps, +14.4 ps), `pv_mem` (16,838 nets, +502 ps, +16.1 ps) and `pv_syn` (58,334 nets, +600 ps, +13.5 ps). The other seven units are laid out as sub-modules, three of them narrowed by a parameter for layout, each of which passes alone: `pv_fme_satd` of pv_fme (7,703 nets, +1,110 ps, +15.0 ps); `pv_xfm_mc` (13,470 nets, +1,100 ps, +15.6 ps), `pv_xfm_quant` at 2 of 16 lanes (5,454 nets, +130 ps, +16.0 ps) and `pv_xfm_quant8` at 2 of 16 lanes (6,833 nets, +454 ps, +15.7 ps) of pv_xfm; `pv_ime_sad41` of pv_ime (18,371 nets, +1,108 ps, +13.0 ps); `pv_intra_sad` (4,648 nets, +1,273 ps, +16.6 ps), `pv_intra_pred` (27,840 nets, +804 ps, +14.7 ps) and `pv_intra_bins` (28,062 nets, +946 ps, +16.6 ps) of pv_intra; `pv_win_fetch` as luma fetch (4,162 nets, +854 ps, +18.3 ps) and as chroma fetch (4,337 nets, +728 ps, +17.2 ps) and `pv_win_chroma` (11,042 nets, +492 ps, +13.2 ps) of pv_win; `pv_dbf_filter` of pv_dbf (4,031 nets, +1,112 ps, +14.7 ps); and `pv_cabac_arith` (2,262 nets, +1,013 ps, +18.6 ps), `pv_cabac_put` (4,143 nets, +310 ps, +17.4 ps) and `pv_cabac_coder` at 16 of 294 contexts (30,899 nets, +565 ps, +15.1 ps) of pv_cabac. What these leave out is in the known issues (`syn/README.rst`, Layout) | `make pnr UNIT=<unit or sub-module>`, as listed in `syn/README.rst`, Layout |
-| Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | worst 30-picture window +1.57% in `cbr_still_176`, -1.61% in `cabac_cbr_still_176`, -4.17% in `cbr_moving_176`, -3.14% in `cabac_cbr_moving_176`, -4.64% in `cbr_cut_176`, -3.55% in `cabac_cbr_cut_176` and -3.36% in `high_cbr_moving_176`. With rolling intra refresh the worst window is the one from picture 0: +3.30% in `cbr_refresh_moving_176`, +3.22% in `cabac_cbr_refresh_moving_176`, +3.15% in `high_cbr_refresh_moving_176`, +3.78% in `cbr_refresh_detailed_176` and +3.30% in `cbr_refresh_cut_176` | `make test-top` |
-| Coded picture buffer at constant bit rate | no overflow or underflow | none in the twenty-one constant-bit-rate cases, checked by an independent bucket fed from the NAL sizes of the RTL stream; the lowest decoder-buffer level is 2,824 bits (`cabac_cbr_guard_cut_176`), and 24,560 of 100,000 bits among the refresh cases (`cbr_refresh_detailed_176`) | `make test-top` |
+| Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | worst 30-picture window +1.57% in `cbr_still_176`, -1.61% in `cabac_cbr_still_176`, -4.17% in `cbr_moving_176`, -3.14% in `cabac_cbr_moving_176`, -4.64% in `cbr_cut_176`, -3.55% in `cabac_cbr_cut_176` and -3.36% in `high_cbr_moving_176`. With rolling intra refresh the worst window is the one from picture 0: +3.30% in `cbr_refresh_moving_176`, +3.22% in `cabac_cbr_refresh_moving_176`, +3.15% in `high_cbr_refresh_moving_176`, +3.78% in `cbr_refresh_detailed_176` and +3.30% in `cbr_refresh_cut_176`. With a QP map over every picture, -4.55% in `cbr_map_176` (from picture 2) | `make test-top` |
+| Coded picture buffer at constant bit rate | no overflow or underflow | none in the twenty-three constant-bit-rate cases, checked by an independent bucket fed from the NAL sizes of the RTL stream, two of them with a QP map (`cbr_refresh_map_neg_176` holds a -51 region over most rows with intra refresh, and stays at or below 80,000 of 160,000 bits with 617 forced skips); the lowest decoder-buffer level is 2,824 bits (`cabac_cbr_guard_cut_176`), and 24,560 of 100,000 bits among the refresh cases (`cbr_refresh_detailed_176`) | `make test-top` |
 
-The QP, forced skip, filler and picture sizes of the rate control also match the reference model in `make test-slot_rc`. The area of every
+The QP, forced skip, filler and picture sizes of the rate control also match the reference model in `make test-slot_rc`, which drives QP map offsets over -51 to 51 in three of its eighteen runs (85,146 checks over 289 pictures, 9,820 of them QP checks with an offset). In the fourteen QP map cases the QP of every macroblock record of the RTL equals the model's. The area of every
 unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 
 ## Known issues
@@ -148,7 +150,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Item | Reason |
 |---|---|
 | QP_MIN target of `cbr_cut_176` | the case expects the model run to reach QP_MIN 24 in its 12 still pictures, but the lowest QP is 25, so the case is listed as failed. Its stream equals the model and its windows are inside 5% (-4.64%, the closest to the limit of the seven 32-frame cases inside it, together with -4.17% in `cbr_moving_176`). The margin left comes from the size of the first IDR picture, coded at the configured starting QP, against the IDR picture at frame 30 |
-| Rate control | pv_slot_rc is synthesized only as part of pv_slot, whose worst path (+600 ps) runs from `i_ring_wrptr` to the picture sizes of the rate control. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` checks the rate control of every profile against the model in fifteen runs, refresh runs with the QP floor among them, but the bin count of a coded macroblock that feeds it is checked at the top level alone |
+| Rate control | pv_slot_rc is synthesized only as part of pv_slot, whose worst path (+600 ps) runs from `i_ring_wrptr` to the picture sizes of the rate control. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` checks the rate control of every profile against the model in eighteen runs, refresh runs with the QP floor and runs with QP map offsets among them, but the bin count of a coded macroblock that feeds it is checked at the top level alone |
 | Bin count comparison | the top-level runner compares the bin count of every macroblock only in Main- and High-profile cases whose pictures are not cut, dropped or changed, so `cabac_err_src_late` and `cabac_err_src_slverr_row_wait` are not compared. The bin count of a coded macroblock, its mb_qp_delta bins included, is checked only at the top level, because the pv_intra testbench checks the bin count of I_PCM macroblocks alone |
 | Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact, but the case counts as failed. The same strip at QP 39 (`cabac_rate60_strip_1920x32_qp39`) reaches the target and passes with a worst row latency of 3,306 cycles |
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
