@@ -131,7 +131,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +186 ps (pv_xfm), +280 ps (pv_cabac), +497 ps (pv_slot), +552 ps (pv_ime), +587 ps (pv_fme), +696 ps (pv_win), +901 ps (pv_dbf), +913 ps (pv_syn), +961 ps (pv_mem), +1,007 ps (pv_intra), +1,105 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +135 ps and no negative slack on the joined netlist of 1,535,526 cells (178,741 flops, 427 register file macros, 316,567 um2), paths between units +682 ps; every one of the ten worst path groups lies in pv_xfm, eight of them in the quantizer multipliers and shifts. The join holds the netlists of pv_slot, pv_ctl, pv_mem, pv_intra, pv_syn, pv_xfm and pv_ime from before their later changes (the QP map among them), whose own runs are in the row above (pv_xfm then had 390,247 cells and +135 ps) (`syn/README.rst`, Whole block) | `make synth` |
 | Gate-level reset check from X | every control output known after reset | every AXI valid and ready output, `o_apb_pready`, `o_apb_pslverr` and `o_irq` known at the end of reset and in 200 idle cycles, and the ID register read back, in Icarus on the whole-block netlist of 1,535,526 cells | `make gate` |
-| Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of each of the eleven units in place of its RTL, and with those of pv_slot, pv_ctl, pv_mem, pv_cabac and pv_syn together, with the stream and logs of the RTL run; not run on the whole-block netlist (see known issues) | `make gate-top GATE_UNITS=...` |
+| Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of each of the eleven units in place of its RTL, with those of pv_slot, pv_ctl, pv_mem, pv_cabac and pv_syn together, and with those of pv_slot, pv_ctl and pv_mem with the QP map together, with the stream and logs of the RTL run; not run on the whole-block netlist (see known issues) | `make gate-top GATE_UNITS=...` |
 | Proofs of ordering, exclusive ownership, credits, routing, coder range and outstanding bits, and the absence of start code emulation | every job passes | 11 of 11 SymbiYosys jobs pass: the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr prove by k-induction, mem_route is bounded at 12 steps and token_fifo at 24 (`dv/formal/README.rst`) | `make formal` |
 | Mutants: one-line RTL faults against the test that should catch them | every row killed, proved equivalent or waived (two waivers at most) | 143 rows (deliberate test bugs, each applied to a copy of the RTL): 136 killed by their test, 5 proved equivalent with eqy (rows 4, 41, 66, 97 and 151) and 2 waived (rows 5 and 14) | `make mutants` |
 | CI run, `make ci` on 8 cores | half an hour and 10,000 s of processor time | missed: 2,100 s of wall time and 10,900 s of processor time (coverage 8,192 s, mutants 1,969 s, model-check 516 s, formal 158 s, elab 56 s, lint 9 s) in a clean-clone run beside synthesis and layout runs, with 91 top-level cases, 18 unit tests, 132 mutant rows and 11 proofs; seven long cases have since moved to the plain build (see known issues, `dv/coverage/README.rst`, CI time) | `.ci/run` |
@@ -156,7 +156,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
 | Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules, and rows 93 to 112 on pv_xfm, pv_xfm_chroma, pv_xfm_engine4 and pv_intra after the chroma moved into the Intra 4x4 loop and the 4x4 engine moved out of pv_xfm into pv_xfm_engine4. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows. Row 103 is killed only by its own test of pv_xfm_chroma alone (`dv/mutants/tests/chroma_store`), because pv_xfm never drives the store that way. Rows 95 and 96 left the table when pv_intra stopped sending the intra chroma rows before the pass, rows 113 to 116 were drawn on the changed lines of pv_intra, 117 and 118 on the Intra 8x8 neighbour lines of pv_syn, and 119 to 141 on the working level and QP floor of pv_slot_rc (rows 126, 130 and 132 left as gone). The eqy proof of row 97 covers the whole of pv_intra and takes about 90 to 120 s of processor time |
 | Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr are proved by k-induction, so the read and write routing of pv_mem holds across request-tag wraps, 16 reads in flight and 16 outstanding writes per client. The check that RLAST comes on the beat its burst length gives (`r_last_ok`) is covered only by the bounded mem_route job (12 steps), because with the order-slot invariants it needs, the induction step gave no answer within 15 minutes. The carry and first-bit rules of the CABAC engine are checked in simulation only (`dv/formal/README.rst`) |
-| Gate-level checks | `make gate` passes on the whole-block netlist, but its Icarus run peaks at 15.8 GB, so it runs only on a machine with about 17 GB free. `make gate-top` runs the 64x32 case with chosen unit netlists in place of their RTL (`GATE_UNITS`), and it passes with the netlist of each of the eleven units alone. The builds of the two largest, pv_ime and pv_xfm, take 30 and 46 minutes at 7.2 and 7.4 GB. The netlists of pv_slot, pv_intra and pv_syn in these runs are of their RTL before the changes of this release, and those of pv_ime and pv_xfm of the RTL before their layout parameters and the move of the 8x8 quantizer into `pv_xfm_quant8`. The case has not been run on the whole-block netlist, which neither simulator would finish on these machines (`syn/README.rst`, Gate-level check). These Verilator runs take the flop from a plain model of `DFFHQx4_ASAP7_75t_R` (`dv/gate/asap7_flops.v`), because with the table primitive of the library a flop fed from another flop can take its new value at the same edge in Verilator |
+| Gate-level checks | `make gate` passes on the whole-block netlist, but its Icarus run peaks at 15.8 GB, so it runs only on a machine with about 17 GB free. `make gate-top` runs the 64x32 case with chosen unit netlists in place of their RTL (`GATE_UNITS`), and it passes with the netlist of each of the eleven units alone. The builds of the two largest, pv_ime and pv_xfm, take 30 and 46 minutes at 7.2 and 7.4 GB. The netlists of pv_slot, pv_intra and pv_syn in these runs are of their RTL before the changes of this release, except one run of pv_slot, pv_ctl and pv_mem together with the QP map, whose case codes no map, and those of pv_ime and pv_xfm of the RTL before their layout parameters and the move of the 8x8 quantizer into `pv_xfm_quant8`. The case has not been run on the whole-block netlist, which neither simulator would finish on these machines (`syn/README.rst`, Gate-level check). These Verilator runs take the flop from a plain model of `DFFHQx4_ASAP7_75t_R` (`dv/gate/asap7_flops.v`), because with the table primitive of the library a flop fed from another flop can take its new value at the same edge in Verilator |
 | Token FIFO | order and fill level are checked by an assertion against a reference queue in every run that contains pv_cabac, by a small banked FIFO in `make test-cabac`, and by `token_fifo`, a 24-step bounded check of a 16-entry shape in 4 groups under 2 branches (`make formal`). With stage and mark invariants the induction step gave no answer within 4 minutes, so no unbounded proof exists. `o_empty` of pv_cabac_fifo can be high for a few cycles while entries are still in the read tree, after direct pushes filled the output buffer. No entry is lost. `make test-cabac` measures the cost: 1 or 2 cycles when pops follow 8 direct pushes, and up to 7 idle coder cycles per picture in directed pictures that pause the token stream after a context load; the random and Main-profile token streams of the same test show none (`doc/microarchitecture.rst`, token FIFO) |
 | cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
