@@ -127,14 +127,14 @@ memory formats, timing and error outcomes. The algorithm specification
 | Macroblock 0 entering S1 after frame start | PRIME_SLOTS slots | exactly 4,000 cycles | `make test-top` |
 | Reads in flight | at most 16 | at most 16, with the QP map client among the four read clients and in flight with 15 others | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
-| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 99.0% of branches, and 107 of 110 cover points hit in the latest clean-clone run (`dv/coverage/README.rst`, Measured figures) | `make coverage` |
+| Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 99.0% of branches, and 111 of 114 cover points (the four of the QP map among them) hit in the latest clean-clone run (`dv/coverage/README.rst`, Measured figures) | `make coverage` |
 | Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +186 ps (pv_xfm), +280 ps (pv_cabac), +497 ps (pv_slot), +552 ps (pv_ime), +587 ps (pv_fme), +696 ps (pv_win), +901 ps (pv_dbf), +913 ps (pv_syn), +961 ps (pv_mem), +1,007 ps (pv_intra), +1,105 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +135 ps and no negative slack on the joined netlist of 1,535,526 cells (178,741 flops, 427 register file macros, 316,567 um2), paths between units +682 ps; every one of the ten worst path groups lies in pv_xfm, eight of them in the quantizer multipliers and shifts. The join holds the netlists of pv_slot, pv_ctl, pv_mem, pv_intra, pv_syn, pv_xfm and pv_ime from before their later changes (the QP map among them), whose own runs are in the row above (pv_xfm then had 390,247 cells and +135 ps) (`syn/README.rst`, Whole block) | `make synth` |
 | Gate-level reset check from X | every control output known after reset | every AXI valid and ready output, `o_apb_pready`, `o_apb_pslverr` and `o_irq` known at the end of reset and in 200 idle cycles, and the ID register read back, in Icarus on the whole-block netlist of 1,535,526 cells | `make gate` |
 | Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of each of the eleven units in place of its RTL, with those of pv_slot, pv_ctl, pv_mem, pv_cabac and pv_syn together, and with those of pv_slot, pv_ctl and pv_mem with the QP map together, with the stream and logs of the RTL run; not run on the whole-block netlist (see known issues) | `make gate-top GATE_UNITS=...` |
 | Proofs of ordering, exclusive ownership, credits, routing, coder range and outstanding bits, and the absence of start code emulation | every job passes | 11 of 11 SymbiYosys jobs pass: the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr prove by k-induction, mem_route is bounded at 12 steps and token_fifo at 24 (`dv/formal/README.rst`) | `make formal` |
 | Mutants: one-line RTL faults against the test that should catch them | every row killed, proved equivalent or waived (two waivers at most) | 143 rows (deliberate test bugs, each applied to a copy of the RTL): 136 killed by their test, 5 proved equivalent with eqy (rows 4, 41, 66, 97 and 151) and 2 waived (rows 5 and 14) | `make mutants` |
-| CI run, `make ci` on 8 cores | half an hour and 10,000 s of processor time | missed: 2,100 s of wall time and 10,900 s of processor time (coverage 8,192 s, mutants 1,969 s, model-check 516 s, formal 158 s, elab 56 s, lint 9 s) in a clean-clone run beside synthesis and layout runs, with 91 top-level cases, 18 unit tests, 132 mutant rows and 11 proofs; seven long cases have since moved to the plain build (see known issues, `dv/coverage/README.rst`, CI time) | `.ci/run` |
+| CI run, `make ci` on 8 cores | half an hour and 10,000 s of processor time | 1,724 s of wall time (met) and 10,560 s of processor time (missed; coverage 7,558 s, mutants 2,129 s, model-check 515 s, formal 288 s, elab 58 s, lint 12 s) in a clean-clone run beside a layout run, with 105 top-level cases, 19 unit tests, 143 mutant rows and 11 proofs (see known issues, `dv/coverage/README.rst`, CI time) | `.ci/run` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (152,931 bins in 152,931 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
@@ -166,6 +166,6 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Interrupt clears at the top level | the `irq_meet_*` cases clear ROW_DONE, FRAME_DONE, RING_NEAR_FULL, BUS_ERROR, DEADLINE_MISS, CONFIG_ERROR and FRAME_ABANDONED in the cycle of one of their events, and every bit stays set. Each case runs twice, with its clears on even and then on odd cycles, and a cause needs an event in the cycle of a clear in one of the two runs. SLOT_OVERRUN needs a hardware fault and is checked in `make test-ctl` only. DEADLINE_MISS events are not counted on their own, because the reads queued behind a late read also miss their deadlines |
-| CI time | the clean-clone run of this release took 2,100 s of wall time and 10,900 s of processor time, against the aims of half an hour and 10,000 s, while synthesis and layout runs shared the machine. The seven new refresh-run rate-control cases add about 1,400 s of simulation; they have since moved to the plain build, and the run with them there had not finished when these figures were written |
+| CI time | the latest clean-clone run took 10,560 s of processor time against the aim of 10,000 s; its wall time, 1,724 s, meets the half hour. Moving long cases that reach nothing new to the plain build (the seven refresh-run cases, then `cbr_map_176`) brought it down from 10,900 s, but the QP map added 14 top-level cases, 11 mutant rows and 7 model checks. On two cores it is about 88 minutes per core, inside CI's limit of 120 minutes |
 | QP map | pv_slot reads the map offset of the macroblock that enters S1 from a register loaded in the cycle before the slot boundary, so a map row must land four cycles before the slot in which its first macroblock enters S1, one cycle earlier than pv_mem's deadline for the other reads, and pv_slot reports a later row as a late read itself (`doc/interface.rst`, QP map). The two map rows of 120 offsets take 1,680 flops and raise pv_slot from 15,343 to 27,324 cells; its layout has +124 ps where it had +265 ps, on the same rate-control path. The QP properties of pv_slot_rc are checked in simulation only, and `slot_order` ties the map off. The gate-level case codes no map. `cbr_map_176` lands its worst window at -4.55%, near the 5% limit. pv_slot_map has a testbench of its own (`make test-slot_map`) beside `make test-slot`, which holds the map frames that its mutant rows run against |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
