@@ -138,7 +138,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (152,931 bins in 152,931 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
-| Layout at 400 MHz: every net routed, no router violation, no negative slack at WC and BC | pass per unit | four units laid out whole pass: `pv_slot` with the QP map rows (33,721 of 33,721 nets, no violation, WC setup +124 ps, BC hold +12.9 ps), `pv_ctl` with the map descriptor (18,908 nets, +765 ps, +14.0 ps), `pv_mem` with the map client (19,290 nets, +476 ps, +14.7 ps) and `pv_syn` (58,334 nets, +600 ps, +13.5 ps). The other seven units are laid out as sub-modules, four of them narrowed by a parameter for layout, each of which passes alone: `pv_fme_satd` of pv_fme (7,703 nets, +1,110 ps, +15.0 ps); `pv_xfm_mc` (13,470 nets, +1,100 ps, +15.6 ps), `pv_xfm_quant` at 2 of 16 lanes (5,454 nets, +130 ps, +16.0 ps) and `pv_xfm_quant8` at 2 of 16 lanes (6,833 nets, +454 ps, +15.7 ps) of pv_xfm; `pv_ime_sad41` (18,371 nets, +1,108 ps, +13.0 ps) and `pv_ime_coarse` with its difference units at 1 of 16 lanes (`pv_ime_coarse_diff`, 28,373 nets, +365 ps, +15.9 ps) of pv_ime; `pv_intra_sad` (4,648 nets, +1,273 ps, +16.6 ps), `pv_intra_pred` (27,840 nets, +804 ps, +14.7 ps) and `pv_intra_bins` (28,062 nets, +946 ps, +16.6 ps) of pv_intra; `pv_win_fetch` as luma fetch (4,162 nets, +854 ps, +18.3 ps) and as chroma fetch (4,337 nets, +728 ps, +17.2 ps) and `pv_win_chroma` (11,042 nets, +492 ps, +13.2 ps) of pv_win; `pv_dbf_filter` of pv_dbf (4,031 nets, +1,112 ps, +14.7 ps); and `pv_cabac_arith` (2,262 nets, +1,013 ps, +18.6 ps), `pv_cabac_put` (4,143 nets, +310 ps, +17.4 ps) and `pv_cabac_coder` at 16 of 294 contexts (30,899 nets, +565 ps, +15.1 ps) of pv_cabac. What these leave out is in the known issues (`syn/README.rst`, Layout) | `make pnr UNIT=<unit or sub-module>`, as listed in `syn/README.rst`, Layout |
+| Layout at 400 MHz: every net routed, no router violation, no negative slack at WC and BC | pass per unit | four units laid out whole pass: `pv_slot` with the QP map rows (33,721 of 33,721 nets, no violation, WC setup +124 ps, BC hold +12.9 ps), `pv_ctl` with the map descriptor (18,908 nets, +765 ps, +14.0 ps), `pv_mem` with the map client (19,290 nets, +476 ps, +14.7 ps) and `pv_syn` (58,334 nets, +600 ps, +13.5 ps). The other seven units are laid out as sub-modules, four of them narrowed by a parameter for layout, each of which passes alone: `pv_fme_satd` (7,703 nets, +1,110 ps, +15.0 ps) and `pv_fme_skip` at 10 % utilization (2,671 nets, +455 ps, +13.0 ps) of pv_fme; `pv_xfm_mc` (13,470 nets, +1,100 ps, +15.6 ps), `pv_xfm_quant` at 2 of 16 lanes (5,454 nets, +130 ps, +16.0 ps) and `pv_xfm_quant8` at 2 of 16 lanes (6,833 nets, +454 ps, +15.7 ps) of pv_xfm; `pv_ime_sad41` (18,371 nets, +1,108 ps, +13.0 ps) and `pv_ime_coarse` with its difference units at 1 of 16 lanes (`pv_ime_coarse_diff`, 28,373 nets, +365 ps, +15.9 ps) of pv_ime; `pv_intra_sad` (4,648 nets, +1,273 ps, +16.6 ps), `pv_intra_pred` (27,840 nets, +804 ps, +14.7 ps) and `pv_intra_bins` (28,062 nets, +946 ps, +16.6 ps) of pv_intra; `pv_win_fetch` as luma fetch (4,162 nets, +854 ps, +18.3 ps) and as chroma fetch (4,337 nets, +728 ps, +17.2 ps) and `pv_win_chroma` (11,042 nets, +492 ps, +13.2 ps) of pv_win; `pv_dbf_filter` (4,031 nets, +1,112 ps, +14.7 ps) and `pv_dbf_wbuf` (13,707 nets, +1,145 ps, +16.0 ps) of pv_dbf; and `pv_cabac_arith` (2,262 nets, +1,013 ps, +18.6 ps), `pv_cabac_put` (4,143 nets, +310 ps, +17.4 ps) and `pv_cabac_coder` at 16 of 294 contexts (30,899 nets, +565 ps, +15.1 ps) of pv_cabac. What these leave out is in the known issues (`syn/README.rst`, Layout) | `make pnr UNIT=<unit or sub-module>`, as listed in `syn/README.rst`, Layout |
 | Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | worst 30-picture window +1.57% in `cbr_still_176`, -1.61% in `cabac_cbr_still_176`, -4.17% in `cbr_moving_176`, -3.14% in `cabac_cbr_moving_176`, -4.64% in `cbr_cut_176`, -3.55% in `cabac_cbr_cut_176` and -3.36% in `high_cbr_moving_176`. With rolling intra refresh the worst window is the one from picture 0: +3.30% in `cbr_refresh_moving_176`, +3.22% in `cabac_cbr_refresh_moving_176`, +3.15% in `high_cbr_refresh_moving_176`, +3.78% in `cbr_refresh_detailed_176` and +3.30% in `cbr_refresh_cut_176`. With a QP map over every picture, -4.55% in `cbr_map_176` (from picture 2) | `make test-top` |
 | Coded picture buffer at constant bit rate | no overflow or underflow | none in the twenty-three constant-bit-rate cases, checked by an independent bucket fed from the NAL sizes of the RTL stream, two of them with a QP map (`cbr_refresh_map_neg_176` holds a -51 region over most rows with intra refresh, and stays at or below 80,000 of 160,000 bits with 617 forced skips); the lowest decoder-buffer level is 2,824 bits (`cabac_cbr_guard_cut_176`), and 24,560 of 100,000 bits among the refresh cases (`cbr_refresh_detailed_176`) | `make test-top` |
 
@@ -160,7 +160,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Token FIFO | order and fill level are checked by an assertion against a reference queue in every run that contains pv_cabac, by a small banked FIFO in `make test-cabac`, and by `token_fifo`, a 24-step bounded check of a 16-entry shape in 4 groups under 2 branches (`make formal`). With stage and mark invariants the induction step gave no answer within 4 minutes, so no unbounded proof exists. `o_empty` of pv_cabac_fifo can be high for a few cycles while entries are still in the read tree, after direct pushes filled the output buffer. No entry is lost. `make test-cabac` measures the cost: 1 or 2 cycles when pops follow 8 direct pushes, and up to 7 idle coder cycles per picture in directed pictures that pause the token stream after a context load; the random and Main-profile token streams of the same test show none (`doc/microarchitecture.rst`, token FIFO) |
 | cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
-| Layout | `pv_slot`, `pv_ctl`, `pv_mem` and `pv_syn` are laid out whole; the `pv_syn` layout is of its RTL before the constrained Intra 8x8 mode prediction, a change of two lines whose synthesis gives +913 ps. The other seven units are larger than one machine routes (60,000 cells take about 18 GB), so each is laid out as sub-modules, four of them narrowed by a parameter that only layout runs set and whose default is the unit's logic (`CONTEXTS` of `pv_cabac_coder`, `LANES` of `pv_xfm_quant`, `pv_xfm_quant8` and `pv_ime_coarse`). These layouts hold the worst synthesis paths of pv_win (`pv_win_chroma`), pv_intra (`pv_intra_bins`, and `pv_intra_pred` for its generator paths) and pv_cabac (the token handshake to the record FIFO pop, inside `pv_cabac_coder`). The worst path of pv_ime, from the coarse search through its difference units to `rowsum_r`, is held by `syn/pv_ime_coarse_diff.sv` at 1 of 16 lanes, whose shared nets carry a sixteenth of their load, so its slack (+365 ps) does not carry over to the full search (+552 ps after synthesis of pv_ime). The worst paths of pv_fme and pv_dbf are not held: `pv_fme_skip` and `pv_dbf_wbuf` have no layout. The quantizers of pv_xfm are laid out with 2 of 16 lanes, so their select and scale-table nets carry an eighth of the full load and their paths are 31 and 34 cells deep against 46 in the unit; their slack (+454 and +130 ps) does not carry over to the full quantizers, whose worst path in the synthesis of pv_xfm is at +186 ps. `pv_intra_i4` did not fit its 5,165 ports on the die edge at 40 % utilization and was stopped by the operating system in the detailed router at 12.3 GB at 18 %. A sub-module with RAM macros needs router memory for the die its macros set (`pv_win_chroma`, 9,123 cells, 7.5 GB). Nearly every flop of a unit takes a hold buffer at the fast corner, because the 50 ps clock uncertainty applies to hold as well, so `syn/pnr_repair.tcl` raises the flow's repair limit to half the cell count by wrapping its repair procedure |
+| Layout | `pv_slot`, `pv_ctl`, `pv_mem` and `pv_syn` are laid out whole; the `pv_syn` layout is of its RTL before the constrained Intra 8x8 mode prediction, a change of two lines whose synthesis gives +913 ps. The other seven units are larger than one machine routes (60,000 cells take about 18 GB), so each is laid out as sub-modules, four of them narrowed by a parameter that only layout runs set and whose default is the unit's logic (`CONTEXTS` of `pv_cabac_coder`, `LANES` of `pv_xfm_quant`, `pv_xfm_quant8` and `pv_ime_coarse`). These layouts hold the worst synthesis paths of pv_win (`pv_win_chroma`), pv_intra (`pv_intra_bins`, and `pv_intra_pred` for its generator paths) and pv_cabac (the token handshake to the record FIFO pop, inside `pv_cabac_coder`). The worst path of pv_ime, from the coarse search through its difference units to `rowsum_r`, is held by `syn/pv_ime_coarse_diff.sv` at 1 of 16 lanes, whose shared nets carry a sixteenth of their load, so its slack (+365 ps) does not carry over to the full search (+552 ps after synthesis of pv_ime). The worst paths of pv_fme and pv_dbf end in `pv_fme_skip` and `pv_dbf_wbuf`, whose layouts hold those ends but start the paths at their own input ports instead of the unit inputs. The quantizers of pv_xfm are laid out with 2 of 16 lanes, so their select and scale-table nets carry an eighth of the full load and their paths are 31 and 34 cells deep against 46 in the unit; their slack (+454 and +130 ps) does not carry over to the full quantizers, whose worst path in the synthesis of pv_xfm is at +186 ps. `pv_intra_i4` did not fit its 5,165 ports on the die edge at 40 % utilization and was stopped by the operating system in the detailed router at 12.3 GB at 18 %. A sub-module with RAM macros needs router memory for the die its macros set (`pv_win_chroma`, 9,123 cells, 7.5 GB). Nearly every flop of a unit takes a hold buffer at the fast corner, because the 50 ps clock uncertainty applies to hold as well, so `syn/pnr_repair.tcl` raises the flow's repair limit to half the cell count by wrapping its repair procedure |
 | 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 621). With it, `pv_xfm_engine8` takes 162,781 cells and 18,218 flops at sign-off settings (`make synth UNIT=pv_xfm`, `syn/README.rst` Area), and the netlist holds one instance of `pv_xfm_blk8`; about 2,560 of the flops delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
 | Intra 8x8 with intra refresh | `make test-intra` reaches the column-edge rule of Intra 8x8 block 1 in 59 macroblocks (18 in mode 1, 22 in mode 6, 19 in mode 8) beside an available left neighbour and in 45 (16, 15 and 14) beside a hidden inter left neighbour, and fails below 10 in a mode of either group. `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require the rule to be reached |
 | Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). |
