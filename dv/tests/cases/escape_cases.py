@@ -159,16 +159,24 @@ def missing_targets(name, trace, stream, mb_count):
     return [target for target in wanted if target not in features]
 
 
+TIMING_KINDS = ('FRAMESTART', 'SLOT', 'ROWDONE', 'S1', 'S4', 'MAPREAD', 'MAPLAST')
+
+
 def timing_events(timing_path):
-    """Frame starts, slot starts and slice commits of a timing log by cycle, and the S1 and S4
-    entries as (cycle, macroblock)"""
-    events = {'FRAMESTART': [], 'SLOT': [], 'ROWDONE': [], 'S1': [], 'S4': []}
+    """Frame starts, slot starts, slice commits and last map beats of a timing log by cycle, the
+    S1 and S4 entries as (cycle, macroblock) and the map bursts as (cycle, address, beats), all
+    from the last reset on"""
+    events = {kind: [] for kind in TIMING_KINDS}
     for line in open(timing_path).read().splitlines():
         parts = line.split()
-        if parts[0] in ('FRAMESTART', 'SLOT', 'ROWDONE'):
+        if parts[0] == 'RESET':
+            events = {kind: [] for kind in TIMING_KINDS}
+        elif parts[0] in ('FRAMESTART', 'SLOT', 'ROWDONE', 'MAPLAST'):
             events[parts[0]].append(int(parts[1]))
         elif parts[0] in ('S1', 'S4'):
             events[parts[0]].append((int(parts[2]), int(parts[1])))
+        elif parts[0] == 'MAPREAD':
+            events['MAPREAD'].append((int(parts[1]), int(parts[2], 16), int(parts[3])))
     return events
 
 

@@ -2,6 +2,7 @@
 
 import numpy as np
 
+import escape_cases
 import gen_cases
 import rc_cases
 
@@ -267,25 +268,6 @@ def missing(name, trace, maps, regs, frame_index):
     return [target for target in wanted if target not in found]
 
 
-def timing_lines(path):
-    """Map bursts (cycle, address, beats), their last beats, frame starts and S1 entries of a
-    timing log"""
-    out = {"reads": [], "lasts": [], "starts": [], "s1": []}
-    for line in open(path).read().splitlines():
-        parts = line.split()
-        if parts[0] == "RESET":
-            out = {"reads": [], "lasts": [], "starts": [], "s1": []}
-        elif parts[0] == "MAPREAD":
-            out["reads"].append((int(parts[1]), int(parts[2], 16), int(parts[3])))
-        elif parts[0] == "MAPLAST":
-            out["lasts"].append(int(parts[1]))
-        elif parts[0] == "FRAMESTART":
-            out["starts"].append(int(parts[1]))
-        elif parts[0] == "S1":
-            out["s1"].append((int(parts[2]), int(parts[1])))
-    return out
-
-
 def check_reads(path, case, count, cols, rows, coded, cut=None):
     """Map bursts of the timing log against the descriptors and the prefetch schedule
 
@@ -293,7 +275,7 @@ def check_reads(path, case, count, cols, rows, coded, cut=None):
     Returns the problems and the smallest number of cycles by which a map row landed before
     the cycle four before the slot in which its first macroblock enters S1.
     """
-    log = timing_lines(path)
+    log = escape_cases.timing_events(path)
     problems = []
     beats = (cols + 15) // 16
     owners = {}
@@ -303,14 +285,14 @@ def check_reads(path, case, count, cols, rows, coded, cut=None):
 
     # Attribute every burst to its picture and row
     seen = {}
-    for index, (cycle, address, length) in enumerate(log["reads"]):
+    for index, (cycle, address, length) in enumerate(log["MAPREAD"]):
         owner = owners.get(address)
         if owner is None or not owner[2]:
             problems.append(f"map read at {address:x} (cycle {cycle}) outside every enabled map")
             continue
         if length != beats:
             problems.append(f"map read at {address:x} of {length} beats, {beats} expected")
-        last = log["lasts"][index] if index < len(log["lasts"]) else None
+        last = log["MAPLAST"][index] if index < len(log["MAPLAST"]) else None
         seen.setdefault(owner[0], []).append((owner[1], cycle, last))
     with_map = set(map_frames(case, count)) - {unaligned_frame(case)}
     for frame in range(count):
@@ -328,11 +310,11 @@ def check_reads(path, case, count, cols, rows, coded, cut=None):
     # Each row is asked for once its first macroblock is in the prefetch stage, so its burst
     # comes no earlier than the S1 entry of the macroblock two before it, or the frame start
     accepted = [k for k in range(count) if k != unaligned_frame(case)]
-    windows = list(zip(log["starts"], log["starts"][1:] + [float("inf")]))
+    windows = list(zip(log["FRAMESTART"], log["FRAMESTART"][1:] + [float("inf")]))
     margin = None
     for number, (begin, end) in enumerate(windows[:len(accepted)]):
         frame = accepted[number]
-        entries = {mb: cycle for cycle, mb in log["s1"] if begin <= cycle < end}
+        entries = {mb: cycle for cycle, mb in log["S1"] if begin <= cycle < end}
         for row, cycle, last in seen.get(frame, []):
             earliest = begin - 3 if row == 0 else entries.get(row * cols - 2)
             if earliest is not None and cycle < earliest:
