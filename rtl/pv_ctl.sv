@@ -34,7 +34,8 @@ module pv_ctl
     input  logic       [          31:0] i_ring_wrptr,
     input  logic       [          31:0] i_last_frame_bits,
     output logic       [          31:0] o_ring_rdptr,
-    output logic                        o_enable
+    output logic                        o_enable,
+    output logic                        o_ring_restart
 );
 
   // Writable registers, shadowed words first
@@ -246,6 +247,8 @@ module pv_ctl
   logic         [            31:0]       ring_size_r;
   logic                                  enable_q_r;
   logic                                  enable_rise;
+  logic         [            31:0]       ring_base_now;
+  logic         [            31:0]       ring_size_now;
   cfg_words_t                            cand_words_r;
   cfg_words_t                            shadow_words_r;
   // Only the checked fields of the candidate are read, the rest go out through the shadow
@@ -269,6 +272,7 @@ module pv_ctl
   logic                                  desc_push;
   logic                                  desc_pop;
   logic                                  desc_full;
+  logic                                  desc_full_access;
   logic                                  desc_empty;
   logic         [DESC_COUNT_W-1:0]       desc_count;
 
@@ -353,6 +357,10 @@ module pv_ctl
     endcase
   end
 
+  // Find the queue full at the end of the access phase
+  // No push falls in a setup phase, and a take in the access phase frees an entry for the push.
+  assign desc_full_access = desc_full && !desc_pop && issue_state_r != ISSUE_CHECK;
+
   // Register read data and errors in the setup phase
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -362,8 +370,9 @@ module pv_ctl
     end else begin
       pready_r <= 1'b1;
       if (apb_setup) begin
-        prdata_r  <= i_apb_pwrite ? '0 : read_data;
-        pslverr_r <= !addr_mapped || (i_apb_pwrite && i_apb_paddr == REG_DESC_PUSH && desc_full);
+        prdata_r <= i_apb_pwrite ? '0 : read_data;
+        pslverr_r <= !addr_mapped ||
+                     (i_apb_pwrite && i_apb_paddr == REG_DESC_PUSH && desc_full_access);
       end
     end
   end
@@ -386,7 +395,10 @@ module pv_ctl
   end
 
   // Sample the ring when ENABLE rises
-  assign enable_rise = regs_r[W_CTRL][0] && !enable_q_r;
+  // A frame can be issued in the cycle of the rise, so it takes the ring from the registers.
+  assign enable_rise   = regs_r[W_CTRL][0] && !enable_q_r;
+  assign ring_base_now = enable_rise ? regs_r[W_RING_BASE] : ring_base_r;
+  assign ring_size_now = enable_rise ? regs_r[W_RING_SIZE] : ring_size_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -403,6 +415,7 @@ module pv_ctl
   end
 
   assign o_enable = regs_r[W_CTRL][0];
+  assign o_ring_restart = enable_rise;
   assign o_ring_rdptr = regs_r[W_RING_RDPTR];
 
   // Descriptor queue
@@ -418,8 +431,9 @@ module pv_ctl
   end
 
   pv_fifo #(
-      .WIDTH(DESC_W),
-      .DEPTH(DESC_DEPTH)
+      .WIDTH    (DESC_W),
+      .DEPTH    (DESC_DEPTH),
+      .POP_FREES(1'b1)
   ) u_desc_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -460,7 +474,11 @@ module pv_ctl
         ISSUE_IDLE: begin
           if (issue_start) begin
             cand_words_r <= {
-              regs_r[W_RC_MB], regs_r[W_RC_INIT], ring_size_r, ring_base_r, regs_r[W_REC_BASE2:0]
+              regs_r[W_RC_MB],
+              regs_r[W_RC_INIT],
+              ring_size_now,
+              ring_base_now,
+              regs_r[W_REC_BASE2:0]
             };
             cand_desc_r <= desc_head;
             issue_state_r <= ISSUE_CHECK;
@@ -728,9 +746,17 @@ module pv_ctl
   assert property (p_cfg_stable);
 
   property p_no_push_when_full;
-    @(posedge i_clk) disable iff (!i_rst_n) desc_push |-> !desc_full;
+    @(posedge i_clk) disable iff (!i_rst_n) desc_push |-> !desc_full || desc_pop;
   endproperty
   assert property (p_no_push_when_full);
+
+  // Refuse a push only when it finds the queue full
+  property p_push_error_full;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      apb_access && i_apb_pwrite && i_apb_paddr == REG_DESC_PUSH |->
+      o_apb_pslverr == (desc_full && !desc_pop);
+  endproperty
+  assert property (p_push_error_full);
 
   property p_pop_not_empty;
     @(posedge i_clk) disable iff (!i_rst_n) desc_pop |-> !desc_empty;

@@ -1,10 +1,11 @@
 // Synchronous FIFO
 module pv_fifo #(
-    parameter  int unsigned WIDTH   = 32,
-    parameter  int unsigned DEPTH   = 16,
-    parameter  bit          USE_RAM = (DEPTH * WIDTH > 4096),
-    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH     = 32,
+    parameter  int unsigned DEPTH     = 16,
+    parameter  bit          USE_RAM   = (DEPTH * WIDTH > 4096),
+    parameter  bit          POP_FREES = 1'b0,
+    localparam int unsigned ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W   = $clog2(DEPTH + 1)
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -24,7 +25,8 @@ module pv_fifo #(
   logic               pop;
 
   // Accept only legal transfers
-  assign push = i_push && !o_full;
+  // With POP_FREES a full queue takes a push in the cycle of a pop.
+  assign push = i_push && (!o_full || (POP_FREES && i_pop));
   assign pop  = i_pop && !o_empty;
 
   // Count every entry from its push to its pop
@@ -97,6 +99,11 @@ module pv_fifo #(
 `endif
 
   end else begin : g_ram
+    // The skid entries count on a free RAM entry for every push
+    if (POP_FREES) begin : g_pop_frees_flops_only
+      $error("pv_fifo: POP_FREES needs the flop queue");
+    end
+
     // The RAM read takes a cycle, so up to SKID entries wait in registers in front of it.
     // Reads are issued from registered state only, which keeps i_pop off the macro pins and
     // needs three entries to hide the latency.
@@ -241,7 +248,7 @@ module pv_fifo #(
 `ifndef SYNTHESIS
   // Overflow and underflow
   property p_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full;
+    @(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full || (POP_FREES && i_pop);
   endproperty
   assert property (p_no_overflow);
 

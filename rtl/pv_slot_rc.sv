@@ -32,6 +32,7 @@ module pv_slot_rc
     input  mb_idx_t                    i_bins_idx,
     // Picture sizes from the ring
     input  logic        [        31:0] i_ring_wrptr,
+    input  logic                       i_ring_restart,
     input  logic                       i_bs_frame_done,
     output logic        [FILLER_W-1:0] o_filler_bytes,
     output logic                       o_hold_start,
@@ -145,7 +146,8 @@ module pv_slot_rc
       frame_bytes_r     <= '0;
       last_frame_bits_r <= '0;
     end else begin
-      prev_wrptr_r  <= i_ring_wrptr;
+      // The ring writer clears its pointer after a restart, which is no wrap
+      prev_wrptr_r  <= i_ring_restart ? '0 : i_ring_wrptr;
       frame_bytes_r <= i_bs_frame_done ? '0 : frame_bytes;
       if (i_bs_frame_done) begin
         last_frame_bits_r <= size_bits;

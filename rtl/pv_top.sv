@@ -72,6 +72,7 @@ module pv_top
   logic                  enable;
   pv_events_t            events;
   logic [31:0]           ring_wrptr;
+  logic                  ring_restart;
   logic [31:0]           ring_rdptr;
 
   // Slot timing
@@ -209,7 +210,8 @@ module pv_top
     .i_ring_wrptr    (ring_wrptr),
     .i_last_frame_bits(last_frame_bits),
     .o_ring_rdptr    (ring_rdptr),
-    .o_enable        (enable)
+    .o_enable        (enable),
+    .o_ring_restart  (ring_restart)
   );
 
   pv_slot u_slot (
@@ -249,6 +251,7 @@ module pv_top
     .i_mb_bits_valid(mb_bits_valid),
     .i_mb_bits      (mb_bits),
     .i_ring_wrptr   (ring_wrptr),
+    .i_ring_restart (ring_restart),
     .o_s2_force_skip(s2_force_skip),
     .o_filler_bytes (filler_bytes),
     .o_last_frame_bits(last_frame_bits),

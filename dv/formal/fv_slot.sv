@@ -257,6 +257,7 @@ module fv_slot
       .o_escape         (),
       .i_coder_final    ('0),
       .i_ring_wrptr     ('0),
+      .i_ring_restart   (1'b0),
       .o_s2_force_skip  (),
       .o_filler_bytes   (),
       .o_last_frame_bits(),

@@ -47,6 +47,7 @@ module tb_ctl;
   logic       [          31:0] last_frame_bits = '0;
   logic       [          31:0] ring_rdptr;
   logic                        enable;
+  logic                        ring_restart;
 
   int                          errors = 0;
   int                          checks = 0;
@@ -107,7 +108,8 @@ module tb_ctl;
       .i_ring_wrptr    (ring_wrptr),
       .i_last_frame_bits(last_frame_bits),
       .o_ring_rdptr    (ring_rdptr),
-      .o_enable        (enable)
+      .o_enable        (enable),
+      .o_ring_restart  (ring_restart)
   );
 
   // Capture the configuration in the cycle after each frame start

@@ -242,6 +242,7 @@ module tb_slot;
       .i_mb_bits_valid(1'b0),
       .i_mb_bits      (16'd0),
       .i_ring_wrptr   (32'd0),
+      .i_ring_restart (1'b0),
       .o_s2_force_skip(),
       .o_filler_bytes (),
       .o_last_frame_bits(),

@@ -135,6 +135,7 @@ module tb_slot_rc;
       .i_bins_pcm       (bins_pcm),
       .i_bins_idx       (bins_idx),
       .i_ring_wrptr     (ring_wrptr),
+      .i_ring_restart   (1'b0),
       .i_bs_frame_done  (bs_frame_done),
       .o_filler_bytes   (filler_bytes),
       .o_hold_start     (hold_start),
