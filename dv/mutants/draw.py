@@ -55,7 +55,7 @@ DECLARATION = re.compile(
     r"^(logic|wire|reg|bit|byte|int|integer|shortint|longint|input|output|inout|localparam|parameter"
     r"|typedef|genvar|import|module|endmodule|function|endfunction|task|endtask|struct|enum|package"
     r"|automatic|static|const|var|signed|unsigned)\b")
-TYPED_DECLARATION = re.compile(r"^\w+(::\w+)?\s+(\[[^\]]*\]\s*)*\w+\s*(\[[^\]]*\]\s*)*(;|,|=[^=])")
+TYPED_DECLARATION = re.compile(r"^(?!assign\b)\w+(::\w+)?\s+(\[[^\]]*\]\s*)*\w+\s*(\[[^\]]*\]\s*)*(;|,|=[^=])")
 SKIPPED_STATEMENT = re.compile(r"^(for|foreach|while|repeat|always\w*|initial|final|generate|endgenerate"
                                r"|assert|assume|cover|property|endproperty|sequence|endsequence)\b")
 CONTROL_WORDS = {
