@@ -36,7 +36,7 @@ Every port is synchronous to ``i_clk`` except ``i_isp_row_toggle``.
    * - ``i_apb_paddr``
      - in
      - 12
-     - byte address, bits 1:0 ignored
+     - byte address
    * - ``i_apb_pwdata``, ``o_apb_prdata``
      - in, out
      - 32
@@ -98,10 +98,15 @@ APB
 ---
 
 Every access completes with zero wait states: ``o_apb_pready`` is high in the
-access phase. ``o_apb_pslverr`` is raised for an address outside the register
-map, for an address that is not a multiple of 4, and for a write to DESC_PUSH while the descriptor queue is full, which is
-then dropped. Writes to read-only registers are ignored without error. The byte
-enables apply to every writable register except DESC_PUSH.
+access phase. A read returns the register as it stands in the setup phase, and
+a write takes effect at the end of the access phase. ``o_apb_pslverr`` is
+raised for an address outside the register map, for an address that is not a
+multiple of 4, and for a write to DESC_PUSH when the descriptor queue would
+still be full at the end of its access phase. Such a write is dropped. A
+descriptor taken by a starting frame in the access phase, or in the cycle
+before it, frees an entry for the push. Writes to read-only registers are
+ignored without error. The byte enables apply to every writable register
+except DESC_PUSH.
 
 Registers
 ---------
@@ -127,7 +132,8 @@ IDR picture with a new SPS and PPS.
      - CTRL
      - RW
      - [0] ENABLE (0). Setting it makes the next frame IDR, samples RING_BASE
-       and RING_SIZE and sets the ring write pointer to 0
+       and RING_SIZE and sets the ring write pointer to 0. A frame that starts
+       in the cycle in which ENABLE is set uses the ring sampled then
    * - 0x008
      - STATUS
      - RO
@@ -149,11 +155,13 @@ IDR picture with a new SPS and PPS.
      - RO
      - [12:0] macroblock, [14:13] read client (0 luma window, 1 chroma
        window, 2 source, 3 QP map), [17:16] kind of the last read error
-       (1 SLVERR, 2 DECERR, 3 late)
+       (1 SLVERR, 2 DECERR, 3 late). Holds the last read error reported,
+       which can be a read queued behind the one that ended the slice
    * - 0x01C
      - FRAME_COUNT
      - RO
-     - frames ended, coded or not (0)
+     - frames whose last macroblock has left the pipeline, and rejected
+       frames (0)
    * - 0x020
      - PIC_SIZE
      - RW, shadowed, IDR
@@ -270,7 +278,8 @@ IDR picture with a new SPS and PPS.
    * - 0x0A0
      - LAST_FRAME_BITS
      - RO
-     - bits of the last committed frame (0)
+     - ``A(k)`` of the algorithm specification for the last picture whose
+       NAL units have all been committed (0)
    * - 0x0A4
      - ROW_DONE_COUNT
      - RO
@@ -285,6 +294,9 @@ IDR picture with a new SPS and PPS.
      - RW, shadowed
      - [19:0] MB_TARGET, bits per macroblock in sixteenths, at least 1 (0);
        [28:24] GAIN_SHIFT, one QP step per ``2^GAIN_SHIFT`` bits of level (12)
+
+Bits outside the listed fields read 0 and ignore writes. A register without
+fields holds all 32 bits.
 
 Interrupts
 ----------
@@ -307,13 +319,15 @@ or above.
      - a slice's last NAL unit is committed to the ring
    * - 1
      - FRAME_DONE
-     - a frame ends, coded, abandoned or rejected
+     - a frame's last NAL unit is committed or dropped, a frame is cut by an
+       error, or a frame is rejected
    * - 2
      - RING_NEAR_FULL
      - used ring bytes reach RING_NEAR_FULL
    * - 3
      - BUS_ERROR
-     - SLVERR or DECERR on any read or write
+     - SLVERR or DECERR on any read or write, or a full reconstruction write
+       buffer
    * - 4
      - DEADLINE_MISS
      - a read had not landed by its deadline
@@ -495,14 +509,16 @@ Memory formats
 Source pictures are NV12: a luma plane at DESC_LUMA and an interleaved CbCr
 plane at DESC_CHROMA, both with SRC_STRIDE bytes per line. The visible size is
 the coded size (16 times MB_COLS by 16 times MB_ROWS) less the cropping. Lines
-and columns beyond the visible size are never read, and the encoder repeats the
-last visible line and column in their place.
+below the visible picture are never read. Columns are read in 16-byte beats, so
+the columns cropped at the right edge are read as well, inside SRC_STRIDE. The
+encoder repeats the last visible line and column in place of the cropped ones.
 
 Reconstruction buffers hold macroblock tiles in raster order. For tile ``t =
 row * MB_COLS + col`` the luma tile (16 lines of 16 bytes) is at
 ``REC_BASEk + 256 t`` and the chroma tile (8 lines of 8 interleaved Cb, Cr
 pairs) at ``REC_BASEk + 256 N + 128 t``, where ``N = MB_COLS * MB_ROWS``. Frame
-``j`` after ENABLE writes buffer ``j mod 3``, counting only frames that start.
+``j`` after reset writes buffer ``j mod 3``, counting only frames that start.
+Setting ENABLE does not restart the count.
 Reference 0 is the previous frame's buffer and reference 1 the one before.
 
 A QP map holds one row of 128 bytes per macroblock row, row ``r`` at the
@@ -575,8 +591,7 @@ Concurrent requests
        next two cycles, while the copy is checked, applies from the next frame
        too
    * - DESC_PUSH in the cycle a descriptor is taken by a starting frame
-     - Both happen. The push succeeds when the queue is full before the take
-       only if the take frees the entry first, which it does
+     - Both happen. The take frees an entry for the push, as given under APB
    * - A toggle and a ROW_CREDIT write in one cycle
      - The written value plus one
    * - A toggle and a frame end in one cycle
