@@ -54,10 +54,12 @@ picture (picture size, cropping, profile, level, 8x8 transform, chroma QP
 offset, REFRESH_EN); or the previous picture ended with an error. Every other picture is a P picture with P slices.
 
 ``frame_num`` is 0 at an IDR and increases by one per picture modulo 16.
-``idr_pic_id`` increases by one per IDR picture modulo 65,536, from 0. Every
-picture is a reference (nal_ref_idc 3). A P picture uses ``min(NUM_REFS,
-pictures coded since the IDR)`` active references: reference 0 is the previous
-picture and reference 1 the one before.
+``idr_pic_id`` increases by one per IDR picture modulo 65,536, from 0 after
+reset, and on across ENABLE. Two consecutive IDR pictures therefore differ in
+it, as ITU-T Rec. H.264 clause 7.4.3 requires. Every picture is a reference
+(nal_ref_idc 3). A P picture uses ``min(NUM_REFS, pictures coded since the
+IDR)`` active references: reference 0 is the previous picture and reference 1
+the one before.
 
 A picture is divided into slices of SLICE_ROWS macroblock rows (0 means one
 slice), the last slice taking the rows that remain. A macroblock's upper
@@ -684,8 +686,9 @@ Parameters. ``C`` is RC_CPB, ``T`` is RC_TARGET, ``I`` is RC_INIT, ``t`` is
 RC_MB.MB_TARGET (bits per macroblock in sixteenths) and ``s`` is
 RC_MB.GAIN_SHIFT, all from the shadowed configuration of the picture being
 coded. Every value computed at the start of picture ``k`` uses the parameters
-of picture ``k``, the step from ``X(k-2)`` to ``X(k-1)`` included. The
-marks are ``Mid = C >> 1``, ``High = C - (C >> 3)``, ``Low = C >> 3``,
+of picture ``k``, the step from ``X(k-2)`` to ``X(k-1)`` included.
+``X(0)`` takes RC_INIT of the first picture of the run. The marks are
+``Mid = C >> 1``, ``High = C - (C >> 3)``, ``Low = C >> 3``,
 ``Top = min(Mid + T, (Mid + High) >> 1)`` and ``Fill = max(Low, Aim(k) - (T >>
 1))``, where ``Aim(k)`` is the level that picture ``k`` aims at (below), and
 the distances from it are ``Near = T >> 2`` and ``Far = 2 * T``.
@@ -918,10 +921,11 @@ slices num_ref_idx_active_override_flag, 1 with
 num_ref_idx_l0_active_minus1 when two references are active, else 0;
 ref_pic_list_modification_flag_l0 0; dec_ref_pic_marking with
 no_output_of_prior_pics_flag 0 and long_term_reference_flag 0 in IDR pictures,
-adaptive_ref_pic_marking_mode_flag 0 otherwise; slice_qp_delta equal to the
-picture QP minus 26; disable_deblocking_filter_idc, then unless it is 1
-slice_alpha_c0_offset_div2 and slice_beta_offset_div2. The NAL unit type is 5
-for IDR slices and 1 otherwise.
+adaptive_ref_pic_marking_mode_flag 0 otherwise; slice_qp_delta equal to
+SliceQPY minus 26, where SliceQPY is the QP of the slice's first macroblock;
+disable_deblocking_filter_idc, then unless it is 1 slice_alpha_c0_offset_div2
+and slice_beta_offset_div2. The NAL unit type is 5 for IDR slices and 1
+otherwise.
 
 Macroblock layer: P slices code runs of P_Skip macroblocks with mb_skip_run,
 including a final run before the end of the slice. mb_type (P_8x8ref0 is never
