@@ -1485,6 +1485,12 @@ resets under traffic and an access in the first cycle after each reset, and
 the flags, count and head are compared in every cycle. The ``fifo_order``
 proof (see ``dv/formal/README.rst``) covers order and count for all time.
 
+``pv_ram_sp`` is a synchronous single-port RAM built on ``pv_ram_1r1w``,
+with one address ``i_addr``. It writes ``i_wr_data`` at an edge with
+``i_en`` and ``i_wr`` high, and its ``o_rd_data`` appears after an edge with
+``i_en`` high and ``i_wr`` low and holds while ``i_en`` is low. No unit of
+pv_top instantiates it, and ``rtl/pv_top.f`` lists it with the other sources.
+
 Reset
 -----
 
