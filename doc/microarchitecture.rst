@@ -1418,11 +1418,15 @@ pointer. A read and a write of one RAM address never fall in the same cycle.
      - exactly ``o_count == 0``, so ``o_data`` holds the head whenever an
        entry is stored
    * - ``o_full``
-     - exactly ``o_count == DEPTH``. A pop in a full cycle does not make room
-       for a push in the same cycle
+     - exactly ``o_count == DEPTH``. A pop in a full cycle makes room for a
+       push in the same cycle only with ``POP_FREES`` set
    * - push while full, pop while empty
      - ignored by the FIFO and flagged by an assertion, so the users must never
-       do either
+       do either, except a push beside a pop with ``POP_FREES`` set
+   * - ``POP_FREES``
+     - set only in pv_ctl, whose descriptor queue takes a DESC_PUSH in the
+       cycle a starting frame takes the head of a full queue. It needs the flop
+       array, and elaboration stops with an error where a RAM would be used
    * - reset
      - synchronous, empties the FIFO without clearing the array. A push in the
        first cycle after reset is taken
