@@ -709,11 +709,22 @@ the stepped QP.
        above. The QP must be clipped at 0 and 51 and must reach values
        outside QP_MIN 20 and QP_MAX 40, which apply only at constant bit
        rate
+   * - ``cavlc_ring``, ``main_ring``, ``cavlc_ring_wide``
+     - 0, 1, 0
+     - 5 of 11x9
+     - each run sets ENABLE again, so the testbench raises ``i_ring_restart``
+       for one cycle and clears the write pointer in the next. The runs move
+       from the 1 MB ring to an 8 KB ring, keep that ring and move to a 64 KB
+       ring, and each restart must find the pointer after a wrap and at least
+       1,024 bytes from either end. The new run is checked as a fresh run of
+       the model, so LAST_FRAME_BITS of its first picture must be eight times
+       its bytes and the level from its third picture on must take that
+       size. The last picture is empty and needs filler in the CAVLC runs
 
 With GAIN_SHIFT 0 every level within 11 bits of Mid has its own QP, so in the
 ``_fine`` runs the QP of macroblock 0 shows the start level exactly, and an
 error of one bit in a count, in the seven eighths or in the exact size changes
-a QP. In the last run the testbench made 66,023 checks over 226 pictures.
+a QP. In the last run the testbench made 89,710 checks over 304 pictures.
 
 QP map
 ------

@@ -120,6 +120,15 @@ CONST_PLAN = [(True, 1.0), (False, 1.0), (False, 1.0, {'QP_P': 0}), (False, 1.0,
               (False, 1.0, {'QP_P': 46}), (False, 1.0, {'QP_P': 27})]
 CONST_NEEDS = ['map_clip_low', 'map_clip_high', 'map_outside_limits', 'map_range']
 
+# Ring runs, each begun by setting ENABLE again, which clears the ring write pointer. The first
+# moves from the 1 MB ring of the runs before it to a ring of 8 KB that its pictures wrap, the
+# second keeps that ring and the third moves to a ring of 64 KB. Each restart must find the
+# pointer after a wrap and far from 0, where a size taken across the restart is far off, and the
+# empty last picture of the CAVLC runs needs filler.
+SMALL_RING_BYTES = 8192
+RING_PLAN = [(True, 1.5), (False, 1.0), (False, 1.0), (False, 0.5), (False, 0.0)]
+RING_NEEDS = ['ring_wrapped', 'ring_far']
+
 
 def map_offsets(seed, macroblocks):
     """Offsets of the macroblocks of one picture: stretches of one value, from the ends and 0
@@ -194,10 +203,15 @@ class Vectors:
         self.pictures = 0
         self.failures = []
         self.previous = None
+        self.ring = RING_BYTES
+        self.pointer = 0
+        self.wraps = 0
 
-    def start_run(self, name, profile, cols, rows, regs, ring, map_seed=None, cbr=True):
-        """Start a run; with map_seed every macroblock takes an offset, and cbr clear codes the
-        run at constant QP"""
+    def start_run(self, name, profile, cols, rows, regs, ring, map_seed=None, cbr=True,
+                  ring_restart=False):
+        """Start a run; with map_seed every macroblock takes an offset, cbr clear codes the
+        run at constant QP, and ring_restart sets ENABLE again, which moves the ring write pointer
+        to 0"""
         self.name = name
         self.profile = profile
         self.cols = cols
@@ -205,10 +219,10 @@ class Vectors:
         self.regs = dict(regs)
         self.rate = pv_rate.RateControl() if cbr else None
         self.map_seed = map_seed
-        self.lines.append('R %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d' % (
+        self.lines.append('R %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d' % (
             name, profile, cols, rows, regs['RC_CPB'], regs['RC_TARGET'], regs['RC_INIT'],
             regs['MB_TARGET'], regs['GAIN_SHIFT'], regs['QP_I'], regs['QP_P'], regs['QP_MIN'],
-            regs['QP_MAX'], ring, int(cbr)))
+            regs['QP_MAX'], ring, int(cbr), int(ring_restart)))
         self.stats = {'forced': 0, 'qp_max': 0, 'filler': 0, 'pcm': 0, 'clipped': 0,
                       'shown': 0, 'idr_qps': [], 'aims': [], 'top_guard': 0, 'aim_top': 0,
                       'aim_mid': 0, 'aim_inside': 0, 'aim_moved': 0, 'aim_reset': 0,
@@ -216,7 +230,22 @@ class Vectors:
                       'floor_raised': 0, 'floor_below': 0, 'floor_rounded': 0, 'floors': [],
                       'map_clip_low': 0, 'map_clip_high': 0, 'map_s1_clip_low': 0,
                       'map_s1_clip_high': 0, 'map_guard': 0, 'map_forced_max': 0,
-                      'map_forced_top': 0, 'map_outside_limits': 0, 'map_offsets': set()}
+                      'map_forced_top': 0, 'map_outside_limits': 0, 'map_offsets': set(),
+                      'ring_wrapped': 0, 'ring_far': 0}
+
+        # Clear the ring write pointer at a restart, noting where the run before left it
+        if ring_restart:
+            far = 1024 <= self.pointer <= self.ring - 1024
+            print('rc_vectors: run %s sets ENABLE again with the pointer at %d of a ring of %d '
+                  'bytes after %d wraps, in a ring of %d bytes'
+                  % (name, self.pointer, self.ring, self.wraps, ring))
+            self.stats['ring_wrapped'] = int(self.wraps > 0)
+            self.stats['ring_far'] = int(far)
+            self.pointer = 0
+            self.wraps = 0
+        elif ring < self.ring:
+            self.failures.append('%s shrinks the ring without a restart' % name)
+        self.ring = ring
         self.carried = self.previous is not None and self.previous[1] != self.previous[2]
         self.last_qps = []
 
@@ -374,6 +403,15 @@ class Vectors:
         self.lines += ['M %d %d %d %d %d %d %d %d %d' % m for m in macroblocks]
         self.pictures += 1
 
+        # Move the ring write pointer past the picture
+        if stream_bytes + units >= self.ring:
+            self.failures.append('%s picture %d: %d bytes do not fit a ring of %d bytes'
+                                 % (self.name, self.pictures - 1, stream_bytes + units, self.ring))
+        self.pointer += stream_bytes + units
+        if self.pointer >= self.ring:
+            self.pointer -= self.ring
+            self.wraps += 1
+
     def end_run(self, needs):
         stats = self.stats
         idr_qps = stats['idr_qps']
@@ -381,7 +419,8 @@ class Vectors:
         reached = {'forced': stats['forced'] > 0, 'qp_max': stats['qp_max'] > 0,
                    'filler': stats['filler'] > 0, 'floor': floors > 0, 'pcm': stats['pcm'] > 0,
                    'shown': stats['shown'] >= 8}
-        reached.update({need: stats[need] > 0 for need in REFRESH_NEEDS + RESTART_NEEDS})
+        reached.update({need: stats[need] > 0
+                        for need in REFRESH_NEEDS + RESTART_NEEDS + RING_NEEDS})
         reached.update({need: stats[need] > 0 for need in MAP_REFRESH_NEEDS + CONST_NEEDS
                         if need.startswith('map_') and need != 'map_range'})
         reached['map_range'] = {-51, 51} <= stats['map_offsets'] and len(stats['map_offsets']) > 60
@@ -421,11 +460,11 @@ class Vectors:
 
 
 def cavlc_run(vectors, name, seed, plan, bins_port, regs=REGS, ring=RING_BYTES, needs=None,
-              map_seed=None, cbr=True):
+              map_seed=None, cbr=True, ring_restart=False):
     """PROFILE 0 counts, with random bin counts on the bins port when bins_port is set"""
     rng = random.Random(seed)
     other = random.Random(seed + 1000)
-    vectors.start_run(name, 0, COLS, ROWS, regs, ring, map_seed, cbr)
+    vectors.start_run(name, 0, COLS, ROWS, regs, ring, map_seed, cbr, ring_restart)
     for idr, scale, *changes in plan:
         if changes:
             vectors.change(changes[0])
@@ -457,10 +496,10 @@ def stream_size(rng, macroblocks, idr):
 
 
 def cabac_run(vectors, name, profile, seed, cols, rows, regs, plan, ring, bins_range, needs,
-              map_seed=None):
+              map_seed=None, ring_restart=False):
     """Random bin counts around the plan, some I_PCM, and CAVLC counts on the unused port"""
     rng = random.Random(seed)
-    vectors.start_run(name, profile, cols, rows, regs, ring, map_seed)
+    vectors.start_run(name, profile, cols, rows, regs, ring, map_seed, ring_restart=ring_restart)
     for idr, scale, *changes in plan:
         if changes:
             vectors.change(changes[0])
@@ -569,6 +608,14 @@ def main():
               CONST_NEEDS, map_seed=64, cbr=False)
     cabac_run(vectors, 'main_refresh_map', 1, 65, COLS, ROWS, REGS, REFRESH_PLAN,
               WIDE_RING_BYTES, (), MAP_REFRESH_NEEDS, map_seed=66)
+
+    # Ring runs, each after ENABLE is set again
+    cavlc_run(vectors, 'cavlc_ring', 67, RING_PLAN, False, REGS, SMALL_RING_BYTES,
+              RING_NEEDS + ['filler'], ring_restart=True)
+    cabac_run(vectors, 'main_ring', 1, 71, COLS, ROWS, REGS, RING_PLAN, SMALL_RING_BYTES, (),
+              RING_NEEDS, ring_restart=True)
+    cavlc_run(vectors, 'cavlc_ring_wide', 73, RING_PLAN, False, REGS, RING_BYTES,
+              RING_NEEDS + ['filler'], ring_restart=True)
     with open(os.path.join(out, 'rc_vectors.txt'), 'w') as f:
         f.write('\n'.join(vectors.lines) + '\n')
     print('rc_vectors: %d pictures in %d runs' % (

@@ -13,7 +13,7 @@ module tb_slot_rc;
   localparam longint WATCHDOG_CYCLES = 64'd120_000_000;
 
   // Words of a run, a picture and a macroblock in the vector arrays
-  localparam int RUN_WORDS = 15;
+  localparam int RUN_WORDS = 16;
   localparam int RUN_PROFILE = 0;
   localparam int RUN_COLS = 1;
   localparam int RUN_ROWS = 2;
@@ -28,7 +28,8 @@ module tb_slot_rc;
   localparam int RUN_QP_MAX = 11;
   localparam int RUN_RING = 12;
   localparam int RUN_CBR = 13;
-  localparam int RUN_FIRST = 14;
+  localparam int RUN_RING_RESTART = 14;
+  localparam int RUN_FIRST = 15;
 
   localparam int PIC_WORDS = 16;
   localparam int PIC_IDR = 0;
@@ -82,6 +83,7 @@ module tb_slot_rc;
   logic                       bins_pcm = 1'b0;
   mb_idx_t                    bins_idx = '0;
   logic        [        31:0] ring_wrptr = '0;
+  logic                       ring_restart = 1'b0;
   logic                       bs_frame_done = 1'b0;
   logic        [FILLER_W-1:0] filler_bytes;
   logic                       hold_start;
@@ -135,7 +137,7 @@ module tb_slot_rc;
       .i_bins_pcm       (bins_pcm),
       .i_bins_idx       (bins_idx),
       .i_ring_wrptr     (ring_wrptr),
-      .i_ring_restart   (1'b0),
+      .i_ring_restart   (ring_restart),
       .i_bs_frame_done  (bs_frame_done),
       .o_filler_bytes   (filler_bytes),
       .o_hold_start     (hold_start),
@@ -239,7 +241,7 @@ module tb_slot_rc;
       if (tag == "R") begin
         fields = $fscanf(
             fd,
-            "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+            "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
             name,
             values[0],
             values[1],
@@ -254,14 +256,15 @@ module tb_slot_rc;
             values[10],
             values[11],
             values[12],
-            values[13]
+            values[13],
+            values[14]
         );
-        if (fields != 15) fail_load($sformatf("run line %0d has %0d fields", runs, fields));
+        if (fields != 16) fail_load($sformatf("run line %0d has %0d fields", runs, fields));
         if (runs >= MAX_RUNS) fail_load($sformatf("more than %0d runs", MAX_RUNS));
         if (values[1] <= 0 || values[2] <= 0 || values[1] * values[2] > MAX_MB) begin
           fail_load($sformatf("%0dx%0d macroblocks do not fit", values[1], values[2]));
         end
-        if (runs > 0 && values[12] < run_word(runs - 1, RUN_RING)) begin
+        if (runs > 0 && values[14] == 0 && values[12] < run_word(runs - 1, RUN_RING)) begin
           fail_load($sformatf("run %s has a smaller ring than the run before", name));
         end
         for (int i = 0; i < RUN_FIRST; i++) runs_data[runs*RUN_WORDS+i] = values[i];
@@ -377,9 +380,11 @@ module tb_slot_rc;
     end
   endtask
 
-  // Commit each picture to the ring after its delay, in two pointer steps
+  // Commit each picture to the ring after its delay, in two pointer steps, and clear the
+  // pointer in the cycle after a ring restart
   always @(posedge clk) begin
     bs_frame_done <= 1'b0;
+    if (ring_restart) ring_wrptr <= '0;
     if (committed < ended && cycle == due_at(committed) - 20) begin
       ring_wrptr <=
           32'((longint'(ring_wrptr) + longint'(pic_word(committed, PIC_STREAM) / 2)) % ring_bytes);
@@ -412,6 +417,19 @@ module tb_slot_rc;
       sizes_seen++;
     end
   end
+
+  // Set ENABLE again, which raises the ring restart for one cycle and then clears the pointer
+  task automatic restart_ring();
+    check(committed == ended, $sformatf(
+          "ring restart with %0d pictures not committed", ended - committed));
+    $display("[%0d] ring restart at write pointer %0d, into a ring of %0d bytes", cycle,
+             ring_wrptr, ring_bytes);
+    ring_restart = 1'b1;
+    @(negedge clk);
+    ring_restart = 1'b0;
+    @(negedge clk);
+    check(ring_wrptr == '0, $sformatf("write pointer %0d after the ring restart", ring_wrptr));
+  endtask
 
   // Run one picture through the positions of pv_slot, with random bubbles
   task automatic run_picture(input int k, input logic restart);
@@ -588,6 +606,7 @@ module tb_slot_rc;
         repeat (SLOT) @(negedge clk);
         run = int'(pic_word(k, PIC_RUN));
         apply_run(run);
+        if (run_word(run, RUN_RING_RESTART) != 0) restart_ring();
         restart = 1'b1;
       end
 
