@@ -567,6 +567,17 @@ that moves from below the threshold to it. In the last ``make test-ctl`` run
 receives as events, and four cycles after the pointer moved for
 RING_NEAR_FULL.
 
+``make test-ctl`` also sets ENABLE while a credited frame waits in the queue,
+once after reset and once after RING_BASE and RING_SIZE were changed with
+ENABLE clear, and the frame must be accepted with the ring that this write
+sampled. Throughout the run ``o_ring_restart`` must be high in the first
+cycle in which ENABLE reads 1 after reading 0, and in no other cycle. For the
+queue, the testbench fills it, starts a frame with one toggle and places a
+DESC_PUSH at each cycle from four before to four after the take, which is the
+copy cycle two cycles before ``o_frame_go``. A push before the take must get
+PSLVERR, and a push in the take cycle or later must be accepted and its
+descriptor coded after the other three.
+
 Constant bit rate and the escape
 --------------------------------
 

@@ -8,6 +8,7 @@ module tb_ctl;
   localparam int ACC_RW = 1;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int MAP_DESCS = 10;
+  localparam int TAKE_SWEEP = 4;
 
   // Valid frame configuration used as the base of every case
   localparam logic [31:0] GOOD_STRIDE = 32'd256;
@@ -19,6 +20,10 @@ module tb_ctl;
   localparam logic [31:0] GOOD_LUMA = 32'h3000_0000;
   localparam logic [31:0] GOOD_CHROMA = 32'h3000_8000;
   localparam logic [31:0] GOOD_MAP = 32'h3001_0000;
+  localparam logic [31:0] FIRST_RING_BASE = 32'h3000_0000;
+  localparam logic [31:0] FIRST_RING_SIZE = 32'h0001_0000;
+  localparam logic [31:0] SECOND_RING_BASE = 32'h3020_0000;
+  localparam logic [31:0] SECOND_RING_SIZE = 32'h0000_6000;
   localparam logic [31:0] PUSH_FORCE_IDR = 32'(1 << DESC_PUSH_FORCE_IDR);
   localparam logic [31:0] PUSH_MAP_EN = 32'(1 << DESC_PUSH_MAP_EN);
 
@@ -57,6 +62,12 @@ module tb_ctl;
   pv_frame_t                   go_frame;
   logic                        go_seen_q = 1'b0;
   logic       [           7:0] cleared_with_event = '0;
+  longint                      access_cycle = 0;
+  longint                      go_cycle = 0;
+  logic                        enable_model = 1'b0;
+  logic                        enable_model_q = 1'b0;
+  int                          restart_pulses = 0;
+  longint                      restart_cycle = 0;
 
   // Register table from the C header
   int                          num_regs = 0;
@@ -122,6 +133,25 @@ module tb_ctl;
     end
   end
 
+  // Follow ENABLE from the CTRL writes, which reset clears
+  always @(posedge clk) if (!rst_n) enable_model = 1'b0;
+
+  // Expect o_ring_restart in exactly the first cycle of each ENABLE rise, and note each start
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (ring_restart) begin
+        restart_pulses++;
+        restart_cycle = cycle;
+      end
+      if (ring_restart !== (enable_model && !enable_model_q))
+        check(1'b0, $sformatf(
+              "o_ring_restart %b with ENABLE %b after %b", ring_restart, enable_model,
+              enable_model_q));
+      if (frame_go) go_cycle = cycle;
+    end
+    enable_model_q = enable_model;
+  end
+
   // Stop a hung run
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -155,6 +185,7 @@ module tb_ctl;
     pstrb = write ? strobe : 4'h0;
     @(negedge clk);
     penable = 1'b1;
+    access_cycle = cycle;
     wait_states = 0;
     #1;
     while (!pready) begin
@@ -168,6 +199,7 @@ module tb_ctl;
     err   = pslverr;
     @(posedge clk);
     #1;
+    if (write && address == REG_CTRL && strobe[0] && rst_n) enable_model = data[0];
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -1497,6 +1529,244 @@ module tb_ctl;
     check_refresh(1'b1, 3, 11, "refresh on P");
   endtask
 
+  // Program the valid 4x2 configuration of the ring cases with the first ring
+  task automatic setup_small();
+    apb_write(REG_PIC_SIZE, 32'h0002_0004);
+    apb_write(REG_CODING, 32'h0000_2800);
+    apb_write(REG_SRC_STRIDE, 32'd128);
+    apb_write(REG_REC_BASE0, 32'h2000_0000);
+    apb_write(REG_REC_BASE1, 32'h2010_0000);
+    apb_write(REG_REC_BASE2, 32'h2020_0000);
+    apb_write(REG_RING_BASE, FIRST_RING_BASE);
+    apb_write(REG_RING_SIZE, FIRST_RING_SIZE);
+    apb_write(REG_RING_RDPTR, 32'h0);
+  endtask
+
+  // Queue one descriptor of the 4x2 picture and credit both of its rows
+  task automatic queue_small();
+    apb_write(REG_ROW_CREDIT, 32'd2);
+    apb_write(REG_DESC_LUMA, GOOD_LUMA);
+    apb_write(REG_DESC_CHROMA, GOOD_CHROMA);
+    apb_write(REG_DESC_PUSH, 32'h0);
+  endtask
+
+  // Set ENABLE and expect one o_ring_restart pulse in the cycle after the access phase
+  task automatic enable_restart(input string what);
+    int pulses;
+    pulses = restart_pulses;
+    apb_write(REG_CTRL, 32'h1);
+    tick(2);
+    check(restart_pulses == pulses + 1 && restart_cycle == access_cycle + 1, $sformatf(
+          "%s: %0d o_ring_restart pulses, the last in cycle %0d, expected one in cycle %0d", what,
+          restart_pulses - pulses, restart_cycle, access_cycle + 1));
+  endtask
+
+  // Wait for a frame start with the request held, then check that it carries the ring
+  task automatic expect_ring_start(input int start_count, input logic [31:0] ring_base,
+                                   input logic [31:0] ring_size, input string what);
+    logic [31:0] status;
+    for (int i = 0; i < 30 && go_count == start_count; i++) tick(1);
+    frame_req = 1'b0;
+    tick(1);
+    check(go_count == start_count + 1, $sformatf("%s: frame not accepted", what));
+    apb_read(REG_IRQ_STATUS, status);
+    check(status == 32'h0, $sformatf("%s: IRQ_STATUS 0x%02x, expected 0", what, status));
+
+    // Compare the ring only for an accepted frame, because go_cfg holds an older one otherwise
+    if (go_count == start_count + 1) begin
+      check(go_frame.idr, $sformatf("%s: first frame after ENABLE is not IDR", what));
+      check(go_cfg.ring_base == ring_base && go_cfg.ring_size == ring_size, $sformatf(
+            "%s: ring 0x%08x size 0x%05x, expected 0x%08x size 0x%05x", what, go_cfg.ring_base,
+            go_cfg.ring_size, ring_base, ring_size));
+      $display("[%0d] %s: accepted with ring 0x%08x size 0x%05x", cycle, what, go_cfg.ring_base,
+               go_cfg.ring_size);
+    end
+    tick(3);
+    frame_end = 1'b1;
+    tick(1);
+    frame_end = 1'b0;
+    tick(2);
+  endtask
+
+  task automatic test_enable_ring();
+    int start_count;
+    int pulses;
+    $display("[%0d] frame started by the ENABLE write takes the ring it samples", cycle);
+
+    // Queue and credit the frame, then enable
+    do_reset();
+    setup_small();
+    queue_small();
+    start_count = go_count;
+    @(negedge clk);
+    frame_req = 1'b1;
+    tick(10);
+    check(go_count == start_count, "frame started before ENABLE");
+    enable_restart("ENABLE after the queued frame");
+    expect_ring_start(start_count, FIRST_RING_BASE, FIRST_RING_SIZE,
+                      "frame queued before the ENABLE");
+
+    // Code one frame with the first ring, then wait disabled with the next one queued
+    do_reset();
+    setup_small();
+    enable_restart("ENABLE for the first ring");
+    queue_small();
+    start_count = go_count;
+    @(negedge clk);
+    frame_req = 1'b1;
+    expect_ring_start(start_count, FIRST_RING_BASE, FIRST_RING_SIZE, "frame on the first ring");
+    pulses = restart_pulses;
+    apb_write(REG_CTRL, 32'h0);
+    queue_small();
+    start_count = go_count;
+    @(negedge clk);
+    frame_req = 1'b1;
+    tick(10);
+    check(go_count == start_count, "frame started while ENABLE was clear");
+
+    // Move the ring and enable again
+    apb_write(REG_RING_BASE, SECOND_RING_BASE);
+    apb_write(REG_RING_SIZE, SECOND_RING_SIZE);
+    check(restart_pulses == pulses, "o_ring_restart without an ENABLE rise");
+    enable_restart("ENABLE for the second ring");
+    expect_ring_start(start_count, SECOND_RING_BASE, SECOND_RING_SIZE,
+                      "frame queued while disabled");
+
+    // Write ENABLE again while it is set
+    pulses = restart_pulses;
+    apb_write(REG_CTRL, 32'h1);
+    tick(3);
+    check(restart_pulses == pulses, "o_ring_restart from a CTRL write that left ENABLE set");
+  endtask
+
+  // Enable with no credit, fill the queue and hold the frame request
+  task automatic setup_full_queue();
+    do_reset();
+    setup_good();
+    for (int i = 0; i < 4; i++) begin
+      apb_write(REG_DESC_LUMA, GOOD_LUMA + 32'h0001_0000 * i);
+      apb_write(REG_DESC_PUSH, 32'h0);
+    end
+    apb_write(REG_DESC_LUMA, GOOD_LUMA + 32'h0004_0000);
+    tick(3);
+    expect_reg(REG_DESC_LEVEL, 32'd4, "queue full before the take");
+    @(negedge clk);
+    frame_req = 1'b1;
+    tick(4);
+  endtask
+
+  // Give one row credit and place one write with its access phase offset cycles from the
+  // take. The take is the copy cycle, two cycles before o_frame_go.
+  task automatic write_around_take(input int take_delay, input int offset,
+                                   input logic [APB_ADDR_W-1:0] address, input logic [31:0] data,
+                                   input string what, output logic err);
+    int toggle_wait;
+    int write_wait;
+    int start_count;
+    longint base;
+    longint write_cycle;
+    logic [31:0] rdata;
+    start_count = go_count;
+
+    // Delay whichever comes first, because apb_xfer reaches its access phase two cycles on
+    toggle_wait = (take_delay + offset < 2) ? 2 - take_delay - offset : 0;
+    write_wait  = toggle_wait + take_delay + offset - 2;
+    @(negedge clk);
+    base = cycle;
+    fork
+      begin
+        repeat (toggle_wait) @(negedge clk);
+        row_toggle = ~row_toggle;
+      end
+      begin
+        repeat (write_wait) @(negedge clk);
+        apb_xfer(1'b1, address, data, 4'hF, rdata, err);
+        write_cycle = access_cycle;
+      end
+      begin
+        for (int i = 0; i < 40 && !frame_go; i++) @(negedge clk);
+        @(negedge clk);
+        frame_req = 1'b0;
+      end
+    join
+    tick(2);
+    check(go_count == start_count + 1, $sformatf("%s: frame did not start", what));
+    check(go_cycle - 2 == base + toggle_wait + take_delay, $sformatf(
+          "%s: take in cycle %0d, expected %0d", what, go_cycle - 2, base + toggle_wait + take_delay
+          ));
+    check(write_cycle - (go_cycle - 2) == offset, $sformatf(
+          "%s: access phase %0d cycles from the take, expected %0d", what,
+          write_cycle - (go_cycle - 2), offset));
+  endtask
+
+  task automatic test_push_at_take();
+    int start_count;
+    longint toggle_cycle;
+    int take_delay;
+    logic err;
+    logic [31:0] status;
+    string what;
+    $display("[%0d] DESC_PUSH around the take from a full queue", cycle);
+
+    // Find the take from the toggle through o_frame_go
+    setup_full_queue();
+    start_count = go_count;
+    @(negedge clk);
+    toggle_cycle = cycle;
+    row_toggle   = ~row_toggle;
+    for (int i = 0; i < 40 && go_count == start_count; i++) tick(1);
+    frame_req = 1'b0;
+    check(go_count == start_count + 1, "no frame start after one row credit");
+    take_delay = int'(go_cycle - 2 - toggle_cycle);
+    $display("[%0d] descriptor taken %0d cycles after the toggle", cycle, take_delay);
+
+    // Confirm the copy cycle by a register write just before it and in it
+    setup_full_queue();
+    write_around_take(take_delay, -1, REG_QP, 32'h0000_2020, "QP write before the copy", err);
+    check(go_cfg.qp_i == 6'd32, $sformatf(
+          "QP write a cycle before the copy: frame QP_I %0d, expected 32", go_cfg.qp_i));
+    setup_full_queue();
+    write_around_take(take_delay, 0, REG_QP, 32'h0000_2020, "QP write in the copy cycle", err);
+    check(go_cfg.qp_i == 6'd28, $sformatf(
+          "QP write in the copy cycle: frame QP_I %0d, expected 28", go_cfg.qp_i));
+
+    // Push at each cycle around the take
+    for (int offset = -TAKE_SWEEP; offset <= TAKE_SWEEP; offset++) begin
+      what = $sformatf("push %0d cycles from the take", offset);
+      setup_full_queue();
+      write_around_take(take_delay, offset, REG_DESC_PUSH, 32'h0, what, err);
+      check(err == (offset < 0), $sformatf("%s: PSLVERR %0b, expected %0b", what, err, offset < 0));
+      check(go_frame.src_luma == GOOD_LUMA, $sformatf(
+            "%s: first frame took luma %08x, expected %08x", what, go_frame.src_luma, GOOD_LUMA));
+      expect_reg(REG_DESC_LEVEL, (offset < 0) ? 32'd3 : 32'd4, {what, ": DESC_LEVEL"});
+      apb_read(REG_STATUS, status);
+      check(status[6:4] == ((offset < 0) ? 3'd3 : 3'd4), $sformatf(
+            "%s: STATUS DESC_LEVEL %0d", what, status[6:4]));
+      $display("[%0d] %s: PSLVERR %0b, %0d descriptors queued", cycle, what, err, status[6:4]);
+
+      // Drain the queue in order
+      tick(3);
+      frame_end = 1'b1;
+      tick(1);
+      frame_end = 1'b0;
+      tick(2);
+      apb_write(REG_ROW_CREDIT, 32'd200);
+      for (int i = 1; i < 4; i++) begin
+        issue_queued(GOOD_LUMA + 32'h0001_0000 * i, 32'h0, 32'h0, 1'b0, $sformatf(
+                     "%s, descriptor %0d", what, i));
+      end
+      if (offset >= 0)
+        issue_queued(GOOD_LUMA + 32'h0004_0000, 32'h0, 32'h0, 1'b0, {what, ", pushed descriptor"});
+      expect_reg(REG_DESC_LEVEL, 32'd0, {what, ": queue empty after the drain"});
+      start_count = go_count;
+      @(negedge clk);
+      frame_req = 1'b1;
+      tick(12);
+      frame_req = 1'b0;
+      check(go_count == start_count, $sformatf("%s: frame started from an empty queue", what));
+    end
+  endtask
+
   initial begin
     $display("[%0d] tb_ctl starting", cycle);
     load_table();
@@ -1516,6 +1786,8 @@ module tb_ctl;
     test_reset_mid_traffic();
     test_ring();
     test_irq_clear_race();
+    test_enable_ring();
+    test_push_at_take();
     tick(5);
     $display("[%0d] %0d checks, %0d errors", cycle, checks, errors);
     if (errors == 0) $display("TEST PASSED");
