@@ -573,8 +573,8 @@ ENABLE clear, and the frame must be accepted with the ring that this write
 sampled. Throughout the run ``o_ring_restart`` must be high in the first
 cycle in which ENABLE reads 1 after reading 0, and in no other cycle. For the
 queue, the testbench fills it, starts a frame with one toggle and places a
-DESC_PUSH at each cycle from four before to four after the take, which is the
-copy cycle two cycles before ``o_frame_go``. A push before the take must get
+DESC_PUSH at each cycle from four before to four after the take, the cycle of
+``o_frame_go`` in which the descriptor leaves the queue. A push before the take must get
 PSLVERR, and a push in the take cycle or later must be accepted and its
 descriptor coded after the other three.
 

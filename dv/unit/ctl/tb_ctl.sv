@@ -1655,9 +1655,11 @@ module tb_ctl;
     tick(4);
   endtask
 
-  // Give one row credit and place one write with its access phase offset cycles from the
-  // take. The take is the copy cycle, two cycles before o_frame_go.
-  task automatic write_around_take(input int take_delay, input int offset,
+  // Give one row credit and place one write with its access phase offset cycles from a
+  // reference cycle take_delay cycles after the toggle and go_lag cycles before o_frame_go.
+  // The registers are copied two cycles before o_frame_go and the descriptor leaves the
+  // queue in the cycle of o_frame_go.
+  task automatic write_around_take(input int take_delay, input int go_lag, input int offset,
                                    input logic [APB_ADDR_W-1:0] address, input logic [31:0] data,
                                    input string what, output logic err);
     int toggle_wait;
@@ -1691,24 +1693,25 @@ module tb_ctl;
     join
     tick(2);
     check(go_count == start_count + 1, $sformatf("%s: frame did not start", what));
-    check(go_cycle - 2 == base + toggle_wait + take_delay, $sformatf(
-          "%s: take in cycle %0d, expected %0d", what, go_cycle - 2, base + toggle_wait + take_delay
-          ));
-    check(write_cycle - (go_cycle - 2) == offset, $sformatf(
-          "%s: access phase %0d cycles from the take, expected %0d", what,
-          write_cycle - (go_cycle - 2), offset));
+    check(go_cycle - go_lag == base + toggle_wait + take_delay, $sformatf(
+          "%s: reference cycle %0d, expected %0d", what, go_cycle - go_lag,
+          base + toggle_wait + take_delay));
+    check(write_cycle - (go_cycle - go_lag) == offset, $sformatf(
+          "%s: access phase %0d cycles from the reference cycle, expected %0d", what,
+          write_cycle - (go_cycle - go_lag), offset));
   endtask
 
   task automatic test_push_at_take();
     int start_count;
     longint toggle_cycle;
+    int copy_delay;
     int take_delay;
     logic err;
     logic [31:0] status;
     string what;
     $display("[%0d] DESC_PUSH around the take from a full queue", cycle);
 
-    // Find the take from the toggle through o_frame_go
+    // Find the copy and the take from the toggle through o_frame_go
     setup_full_queue();
     start_count = go_count;
     @(negedge clk);
@@ -1717,16 +1720,18 @@ module tb_ctl;
     for (int i = 0; i < 40 && go_count == start_count; i++) tick(1);
     frame_req = 1'b0;
     check(go_count == start_count + 1, "no frame start after one row credit");
-    take_delay = int'(go_cycle - 2 - toggle_cycle);
-    $display("[%0d] descriptor taken %0d cycles after the toggle", cycle, take_delay);
+    copy_delay = int'(go_cycle - 2 - toggle_cycle);
+    take_delay = copy_delay + 2;
+    $display("[%0d] registers copied %0d and descriptor taken %0d cycles after the toggle", cycle,
+             copy_delay, take_delay);
 
     // Confirm the copy cycle by a register write just before it and in it
     setup_full_queue();
-    write_around_take(take_delay, -1, REG_QP, 32'h0000_2020, "QP write before the copy", err);
+    write_around_take(copy_delay, 2, -1, REG_QP, 32'h0000_2020, "QP write before the copy", err);
     check(go_cfg.qp_i == 6'd32, $sformatf(
           "QP write a cycle before the copy: frame QP_I %0d, expected 32", go_cfg.qp_i));
     setup_full_queue();
-    write_around_take(take_delay, 0, REG_QP, 32'h0000_2020, "QP write in the copy cycle", err);
+    write_around_take(copy_delay, 2, 0, REG_QP, 32'h0000_2020, "QP write in the copy cycle", err);
     check(go_cfg.qp_i == 6'd28, $sformatf(
           "QP write in the copy cycle: frame QP_I %0d, expected 28", go_cfg.qp_i));
 
@@ -1734,7 +1739,7 @@ module tb_ctl;
     for (int offset = -TAKE_SWEEP; offset <= TAKE_SWEEP; offset++) begin
       what = $sformatf("push %0d cycles from the take", offset);
       setup_full_queue();
-      write_around_take(take_delay, offset, REG_DESC_PUSH, 32'h0, what, err);
+      write_around_take(take_delay, 0, offset, REG_DESC_PUSH, 32'h0, what, err);
       check(err == (offset < 0), $sformatf("%s: PSLVERR %0b, expected %0b", what, err, offset < 0));
       check(go_frame.src_luma == GOOD_LUMA, $sformatf(
             "%s: first frame took luma %08x, expected %08x", what, go_frame.src_luma, GOOD_LUMA));
