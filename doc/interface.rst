@@ -351,7 +351,9 @@ descriptor is queued, the previous frame's last macroblock has left the
 pipeline at least two slots earlier, and the row credit is at least 1. At that
 point the shadowed registers are copied. The copy is checked in the next
 cycle, and the frame is accepted or rejected in the cycle after that, so the
-first slot of an accepted frame starts three cycles after the copy. A frame whose
+first slot of an accepted frame starts three cycles after the copy. The
+descriptor leaves the queue in the cycle in which the frame is accepted or
+rejected, and DESC_LEVEL shows it from the next cycle. A frame whose
 configuration is invalid is not coded: its descriptor is removed, its rows are
 subtracted from the credit, and CONFIG_ERROR and FRAME_DONE are set. The
 configuration is invalid when a field lies outside the range in the register
