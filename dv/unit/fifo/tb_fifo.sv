@@ -1,7 +1,7 @@
 // FIFO testbench
 module tb_fifo;
 
-  localparam int unsigned CHECKERS = 7;
+  localparam int unsigned CHECKERS = 9;
   localparam int unsigned CYCLES = 100000;
   localparam int unsigned WATCHDOG_CYCLES = CYCLES + 1000;
 
@@ -77,6 +77,28 @@ module tb_fifo;
       .i_clk(i_clk),
       .o_done(done[6]),
       .o_errors(errors[6])
+  );
+
+  // Check a push beside a pop into a full queue, the shape of the descriptor queue too
+  tb_fifo_check #(
+      .WIDTH    (12),
+      .DEPTH    (4),
+      .POP_FREES(1'b1),
+      .CYCLES   (CYCLES)
+  ) u_pop_frees (
+      .i_clk(i_clk),
+      .o_done(done[7]),
+      .o_errors(errors[7])
+  );
+  tb_fifo_check #(
+      .WIDTH    (9),
+      .DEPTH    (1),
+      .POP_FREES(1'b1),
+      .CYCLES   (CYCLES)
+  ) u_pop_frees_single (
+      .i_clk(i_clk),
+      .o_done(done[8]),
+      .o_errors(errors[8])
   );
 
   initial begin

@@ -1,10 +1,11 @@
 // FIFO checker
 module tb_fifo_check #(
-    parameter  int unsigned WIDTH   = 32,
-    parameter  int unsigned DEPTH   = 16,
-    parameter  bit          USE_RAM = (DEPTH * WIDTH > 4096),
-    parameter  int unsigned CYCLES  = 20000,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH     = 32,
+    parameter  int unsigned DEPTH     = 16,
+    parameter  bit          USE_RAM   = (DEPTH * WIDTH > 4096),
+    parameter  bit          POP_FREES = 1'b0,
+    parameter  int unsigned CYCLES    = 20000,
+    localparam int unsigned COUNT_W   = $clog2(DEPTH + 1)
 ) (
     input  logic i_clk,
     output logic o_done,
@@ -39,6 +40,7 @@ module tb_fifo_check #(
   int                        stream_cycles;
   int                        stream_pops;
   int                        full_cycles;
+  int                        full_swaps;
   int                        empty_cycles;
   int                        checks;
   int                        levels_missed;
@@ -46,9 +48,10 @@ module tb_fifo_check #(
   int unsigned               pop_percent   [PROFILES];
 
   pv_fifo #(
-      .WIDTH  (WIDTH),
-      .DEPTH  (DEPTH),
-      .USE_RAM(USE_RAM)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH),
+      .USE_RAM(USE_RAM),
+      .POP_FREES(POP_FREES)
   ) u_dut (
       .i_clk  (i_clk),
       .i_rst_n(rst_n),
@@ -100,7 +103,8 @@ module tb_fifo_check #(
     push_percent = '{100, 90, 20, 50, 100, 0};
     pop_percent = '{100, 20, 90, 50, 0, 100};
 
-    name = $sformatf("%0dx%0d %s", DEPTH, WIDTH, USE_RAM ? "RAM" : "flops");
+    name = $sformatf("%0dx%0d %s%s", DEPTH, WIDTH, USE_RAM ? "RAM" : "flops",
+                     POP_FREES ? " with POP_FREES" : "");
     o_done = 1'b0;
     o_errors = 0;
     rst_n = 1'b0;
@@ -120,6 +124,7 @@ module tb_fifo_check #(
     stream_cycles = 0;
     stream_pops = 0;
     full_cycles = 0;
+    full_swaps = 0;
     empty_cycles = 0;
     checks = 0;
     for (int level = 0; level <= int'(DEPTH); level++) both_seen[level] = 1'b0;
@@ -157,14 +162,14 @@ module tb_fifo_check #(
       end
 
       rst_n = 1'b1;
-      push = (model.size() < int'(DEPTH)) && chance(push_percent[profile]);
       pop = (model.size() > 0) && chance(pop_percent[profile]);
+      push = (model.size() < int'(DEPTH) || (POP_FREES && pop)) && chance(push_percent[profile]);
       push_data = random_word();
 
       // Stream on the flags of the FIFO itself, so a bubble shows as a missed pop
       if (profile == 0) begin
-        push = (model.size() < int'(DEPTH)) && !full;
         pop  = (model.size() > 0) && !empty;
+        push = (model.size() < int'(DEPTH) || (POP_FREES && pop)) && (!full || (POP_FREES && pop));
       end
 
       // Push in the first cycle after a reset and pop in the second
@@ -179,6 +184,7 @@ module tb_fifo_check #(
       since_reset++;
 
       if (push && pop) both_seen[model.size()] = 1'b1;
+      if (push && pop && model.size() == int'(DEPTH)) full_swaps++;
       if (profile == 0 && model.size() > 0) begin
         stream_cycles++;
         if (pop) stream_pops++;
@@ -203,6 +209,8 @@ module tb_fifo_check #(
     if (levels_missed != 0)
       report($sformatf("push and pop together missed at %0d levels", levels_missed));
     if (full_cycles == 0 || empty_cycles == 0) report("never full or never empty");
+    if (POP_FREES && full_swaps == 0) report("never pushed beside a pop while full");
+    if (!POP_FREES && full_swaps != 0) report("pushed while full");
     if (resets_busy < int'(MIN_RESETS) || first_pushes < int'(MIN_RESETS) || first_pops == 0) begin
       report($sformatf(
              "%0d resets under traffic, %0d pushes and %0d pops after reset",
@@ -217,6 +225,7 @@ module tb_fifo_check #(
 
     $display("tb_fifo: %s done, %0d pushes, %0d pops, %0d checks, %0d full and %0d empty cycles",
              name, pushes, pops, checks, full_cycles, empty_cycles);
+    if (POP_FREES) $display("tb_fifo: %s %0d pushes beside a pop while full", name, full_swaps);
     $display(
         "tb_fifo: %s %0d resets (%0d under traffic), %0d pops in %0d streaming cycles, %0d errors",
         name, resets, resets_busy, stream_pops, stream_cycles, o_errors);
