@@ -422,9 +422,10 @@ def main():
     known_path = HERE.parent / "known_failures.txt"
     if known_path.exists():
         for line in known_path.read_text().splitlines():
-            name, _, reason = line.partition(" ")
-            if name.startswith("mutants/"):
-                known[name.split("/", 1)[1]] = reason.strip()
+            fields = [field.strip() for field in line.split(" | ", 2)]
+            if (len(fields) == 3 and fields[0].startswith("mutants/")
+                    and re.fullmatch(fields[1], "survived")):
+                known[fields[0].split("/", 1)[1]] = fields[2]
     for row in rows:
         if results[row["id"]][0] == "survived" and row["id"] in known:
             results[row["id"]] = ("known survivor", known[row["id"]], results[row["id"]][2])

@@ -1712,6 +1712,54 @@ def record_durations(path, seconds):
         os.replace(path + ".new", path)
 
 
+def read_known_failures(path):
+    """Listed cases, each with the patterns of the reasons it is expected to fail with"""
+    known = {}
+    if not os.path.exists(path):
+        return known
+    for number, line in enumerate(open(path), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split(" | ", 2)]
+        if len(fields) != 3 or not all(fields):
+            print(f"FAIL {path}:{number}: expected 'test | reason pattern | note'", flush=True)
+            sys.exit(1)
+        known.setdefault(fields[0], []).append(re.compile(fields[1]))
+    return known
+
+
+def report(test, reasons, worst, patterns):
+    """Print the result of a case with every reason, and return PASS, FAIL or KNOWN FAIL
+
+    A listed pattern covers a reason only when it matches the whole reason text. A listed case
+    fails when any other reason appears, and also when a listed reason no longer appears, so
+    that the listing is taken out once the case passes and a later return of the reason fails.
+    """
+    expected = [reason for reason in reasons
+                if any(pattern.fullmatch(reason) for pattern in patterns)]
+    unexpected = [reason for reason in reasons if reason not in expected]
+    absent = [pattern.pattern for pattern in patterns
+              if not any(pattern.fullmatch(reason) for reason in reasons)]
+    if not reasons and not patterns:
+        latency = f", worst row latency {worst} cycles" if worst is not None else ""
+        print(f"PASS {test}{latency}", flush=True)
+        return "PASS"
+    if not unexpected and not absent:
+        print(f"KNOWN FAIL {test}: {expected[0]}", flush=True)
+        for reason in expected[1:]:
+            print(f"  {reason}", flush=True)
+        return "KNOWN FAIL"
+
+    # List the other reasons first, then the listed reasons found and those no longer found
+    lines = unexpected + [f"listed in dv/known_failures.txt: {reason}" for reason in expected]
+    lines += [f"listed in dv/known_failures.txt, but no reason matches '{pattern}'"
+              for pattern in absent]
+    print(f"FAIL {test}: {lines[0]}", flush=True)
+    for line in lines[1:]:
+        print(f"  {line}", flush=True)
+    return "FAIL"
+
+
 def timed(function, case, args):
     start = time.time()
     outcome = function(case, args)
@@ -1740,14 +1788,7 @@ def main():
         for case in longest_first(cases, durations_path):
             print(case_name(case))
         return
-    known = {}
-    known_path = os.path.join(ROOT, "dv", "known_failures.txt")
-    if os.path.exists(known_path):
-        for line in open(known_path):
-            line = line.strip()
-            if line and not line.startswith("#"):
-                test, _, reason = line.partition(" ")
-                known[test] = reason.strip()
+    known = read_known_failures(os.path.join(ROOT, "dv", "known_failures.txt"))
     selected = [case for case in cases if not args.only or case_name(case) in args.only]
     if args.only:
         missing = set(args.only) - {case_name(case) for case in selected}
@@ -1776,16 +1817,10 @@ def main():
     for case in selected:
         test = "top/" + case_name(case)
         reasons, worst = outcomes[case_name(case)]
-        latency = f", worst row latency {worst} cycles" if worst is not None else ""
-        if not reasons:
-            passed += 1
-            print(f"PASS {test}{latency}", flush=True)
-        elif test in known:
-            known_failed += 1
-            print(f"KNOWN FAIL {test}: {reasons[0]} ({len(reasons)} problems; listed: {known[test]})")
-        else:
-            failed += 1
-            print(f"FAIL {test}: " + "; ".join(reasons[:4]), flush=True)
+        result = report(test, reasons, worst, known.get(test, []))
+        passed += result == "PASS"
+        failed += result == "FAIL"
+        known_failed += result == "KNOWN FAIL"
     if RATE_FIGURES:
         with open(os.path.join(args.build, "rc_report.txt"), "w") as f:
             for test, figures in sorted(RATE_FIGURES.items()):
