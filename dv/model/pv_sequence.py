@@ -89,22 +89,27 @@ def encode_cut_picture(encoder, planes, stop_mb, force_idr=False, qp_map=None):
     return stream
 
 
-def reconfigure(encoder, regs):
-    """Apply a new register set at a frame start; returns the encoder and whether IDR follows"""
+def reconfigure(encoder, regs, enable=False):
+    """Apply a new register set at a frame start; returns the encoder and whether IDR follows
+
+    enable marks the first frame after ENABLE is set again, which starts a new rate-control run.
+    """
     fresh = Encoder(regs)
     changed = any(fresh.regs[name] != encoder.regs[name] for name in IDR_FIELDS)
     for name in SEQUENCE_STATE:
         setattr(fresh, name, getattr(encoder, name))
 
-    # Continue a rate-control run while RC_CBR stays set
-    if fresh.rate is not None and encoder.rate is not None:
+    # Continue a rate-control run while RC_CBR stays set and ENABLE stays set
+    if fresh.rate is not None and encoder.rate is not None and not enable:
         fresh.rate = encoder.rate
     return fresh, changed
 
 
 def encode_sequence(plan, trace=None):
-    """Code a list of frames, each a dict with regs, planes and optional force_idr, stop_mb and
-    qp_map (the signed map bytes, MB_ROWS x MB_COLS, of a picture coded with MAP_EN)
+    """Code a list of frames, each a dict with regs, planes and optional force_idr, stop_mb,
+    qp_map (the signed map bytes, MB_ROWS x MB_COLS, of a picture coded with MAP_EN) and enable
+    (the first frame after ENABLE is cleared and set again, which is IDR and starts a new
+    rate-control run while idr_pic_id goes on)
 
     Returns one entry per frame: (stream bytes, reconstruction or None for a cut frame). A list
     passed as trace receives the trace entries of every frame that is not cut.
@@ -113,11 +118,11 @@ def encode_sequence(plan, trace=None):
     after_cut = False
     out = []
     for index, frame in enumerate(plan):
-        force = bool(frame.get('force_idr')) or after_cut
+        force = bool(frame.get('force_idr')) or after_cut or bool(frame.get('enable'))
         if encoder is None:
             encoder = Encoder(frame['regs'])
         else:
-            encoder, changed = reconfigure(encoder, frame['regs'])
+            encoder, changed = reconfigure(encoder, frame['regs'], bool(frame.get('enable')))
             force = force or changed
         width, height = visible_size(encoder.regs)
         if frame['planes'][0].shape != (height, width):
@@ -155,7 +160,7 @@ def main(argv=None):
     parser = argparse.ArgumentParser(prog='pv_sequence.py')
     parser.add_argument('--plan', required=True,
                         help='JSON list of frames: regs, input, width, height, index, '
-                             'optional force_idr, stop_mb and qp_map')
+                             'optional force_idr, stop_mb, qp_map and enable')
     parser.add_argument('--out', required=True, help='stream of the whole sequence')
     parser.add_argument('--pictures', required=True,
                         help='JSON list of each frame\'s byte range in the stream')
