@@ -428,6 +428,18 @@ Top-level cases
        by the toggle of its first row. QP_P 36 is written in the cycle
        frame 2 starts, so it applies from frame 3, and QP_P 22 one cycle
        before frame 4 starts, so it applies from frame 4
+   * - ``enable_after_queue``
+     - 64x32, 2 frames, QP 28. At start-up frame 0 is queued and its rows
+       credited before ENABLE is set, with the ring at 0xE00000. The frame
+       must be accepted and coded into that ring from offset 0
+   * - ``cbr_enable_new_ring``
+     - 64x32, 6 frames of a moving scene at constant bit rate (8,000 bits a
+       frame). Frames 0 to 2 wrap a 4 KB ring. ENABLE is then cleared, frame
+       3 is queued and credited, the ring is moved to an 8 KB one at
+       0xE00000 and ENABLE is set. Frames 3 to 5 must equal a new
+       rate-control run of the model that goes on with idr_pic_id, and
+       LAST_FRAME_BITS and RING_WRPTR after every frame must match the bytes
+       read from the ring
 
 Read errors and mode changes
 ----------------------------

@@ -28,7 +28,7 @@ DEFAULT_CASES = ('sprites_2ref_qp20', 'cabac_sprites_2ref_qp20', 'high_inter8_pa
 def model_only(case):
     """Cases whose model run is one encode of the generator input, as run_top --model-only"""
     return not ('resize' in case or 'fault' in case or 'change' in case or 'changes' in case
-                or case.get('abandon'))
+                or case.get('abandon') or case.get('enable'))
 
 
 def timed_encode(case, model, build):

@@ -1089,6 +1089,10 @@ def run_case(case, args, folder=None, phase=0):
         plan = [{"regs": expected_regs if change and k >= change["at"] else frame_values[k],
                  "input": yuv_path, "width": width, "height": height, "index": k,
                  "force_idr": k in force} for k in range(count)]
+
+        # Start a new run at every frame after the first that setting ENABLE starts
+        for first, _, _ in enable_runs(case)[1:]:
+            plan[first]["enable"] = True
         sequence, error = run_sequence_model(work, "model_sequence", plan, args.model_cache,
                                              trace=True)
         if error:
@@ -1151,6 +1155,11 @@ def run_case(case, args, folder=None, phase=0):
         sim.append("+bad_desc=1")
     if maps is not None:
         sim += [f"+map_list={os.path.join(work, 'maps.txt')}", f"+map_base={map_cases.MAP_BASE:x}"]
+    if case.get("enable"):
+        with open(os.path.join(work, "enable.txt"), "w") as f:
+            for entry in case["enable"]:
+                f.write(f"{entry['at']} {entry['ring_base']:x} {entry['ring_size']:x}\n")
+        sim.append(f"+enable_list={os.path.join(work, 'enable.txt')}")
     if case.get("slow_row"):
         slow = case["slow_row"]
         sim += [f"+slow_frame={slow['frame']}", f"+slow_row={slow['row']}",
@@ -1205,6 +1214,8 @@ def run_case(case, args, folder=None, phase=0):
         check_sequence_stream(rtl_stream, cut[0], reasons)
     if ring_size < 0x4000 and not case.get("abandon") and len(rtl_stream) <= ring_size:
         reasons.append(f"stream of {len(rtl_stream)} bytes never wrapped the ring")
+    if case.get("enable"):
+        check_enable(case, name, work, reasons)
     if case.get("rate"):
         check_rate(case, name, work, values, pictures, rtl_stream, reasons)
 
@@ -1291,6 +1302,8 @@ def run_case(case, args, folder=None, phase=0):
         slots = [v["SLOT_CYCLES"] for v in frame_values]
         slices = [frame_slices(v) for v in frame_values]
         check_row_credit(os.path.join(work, "timing.txt"), slots, [mb_cols] * count, reasons)
+    elif case.get("enable"):
+        check_row_credit(os.path.join(work, "timing.txt"), slots, [mb_cols] * count, reasons)
     worst = check_timing(os.path.join(work, "timing.txt"), slots, slices, reasons,
                          partial=bool(failed))
     if cut:
@@ -1333,6 +1346,60 @@ def run_case(case, args, folder=None, phase=0):
             reasons.append("the descriptor queue never held four descriptors "
                            f"({level.group(1) if level else 'no level'} at most)")
     return reasons, worst
+
+
+def enable_runs(case):
+    """First frame, end and ring size of every run between two settings of ENABLE"""
+    ring_sizes = {0: case.get("ring_size", 0x4000)}
+    ring_sizes.update({entry["at"]: entry["ring_size"] for entry in case.get("enable", [])})
+    firsts = sorted(ring_sizes)
+    return [(first, end, ring_sizes[first])
+            for first, end in zip(firsts, firsts[1:] + [case["frames"]])]
+
+
+def check_enable(case, name, work, reasons):
+    """LAST_FRAME_BITS and RING_WRPTR after every picture against the bytes read from its ring
+
+    The testbench drains each picture before it queues the next, so the bytes drained in
+    between are the picture's own. Each run writes its own ring from offset 0, so the pointer
+    counts the bytes of the run.
+    """
+    logged = {}
+    for line in open(os.path.join(work, "events.txt")).read().splitlines():
+        parts = line.split()
+        if parts[0] == "BITS":
+            logged[int(parts[1])] = tuple(int(value) for value in parts[2:5])
+    sizes = []
+    drained = 0
+    for k in range(case["frames"]):
+        if k in logged:
+            sizes.append(logged[k][2] - drained)
+            drained = logged[k][2]
+        else:
+            sizes.append(None)
+    runs = enable_runs(case)
+    for first, end, ring_size in runs:
+        used = 0
+        for k in range(first, end):
+            if sizes[k] is None:
+                reasons.append(f"frame {k}: LAST_FRAME_BITS not read")
+                break
+            used += sizes[k]
+            bits, wrptr, _ = logged[k]
+            print(f"[{name}] frame {k}: {sizes[k]} bytes in the ring, LAST_FRAME_BITS {bits}, "
+                  f"RING_WRPTR {wrptr}", flush=True)
+            if bits != 8 * sizes[k]:
+                reasons.append(f"frame {k}: LAST_FRAME_BITS {bits}, {8 * sizes[k]} expected from "
+                               f"its {sizes[k]} bytes in the ring")
+            if wrptr != used % ring_size:
+                reasons.append(f"frame {k}: RING_WRPTR {wrptr}, {used % ring_size} expected after "
+                               f"{used} bytes of the run")
+
+    # The ring left behind must have wrapped, so that the old write pointer lies inside it
+    first_run = sum(size or 0 for size in sizes[:runs[1][0]]) if len(runs) > 1 else 0
+    if len(runs) > 1 and first_run <= runs[0][2]:
+        reasons.append(f"the first run wrote {first_run} bytes and never wrapped its ring of "
+                       f"{runs[0][2]}")
 
 
 def write_map_files(work, case, maps, count):
@@ -1454,14 +1521,17 @@ def check_rate(case, name, work, values, pictures, rtl_stream, reasons):
     if missing:
         reasons.append(f"model run does not reach {', '.join(missing)}")
 
-    # Check the bucket with the picture sizes as the RTL committed them
+    # Check the bucket with the picture sizes as the RTL committed them, each run from RC_INIT
     sizes = pv_bucket.picture_bits(rtl_stream)
     if len(sizes) != case["frames"]:
         reasons.append(f"bucket: {len(sizes)} pictures in the RTL stream, {case['frames']} expected")
-    problems, figures = pv_bucket.check(sizes, values["RC_TARGET"], values["RC_CPB"],
-                                        values["RC_CPB"] - values["RC_INIT"],
-                                        windows=case.get("windows", True))
-    reasons += ["bucket: " + problem for problem in problems]
+    runs = enable_runs(case)
+    for first, end, _ in runs:
+        problems, figures = pv_bucket.check(sizes[first:end], values["RC_TARGET"], values["RC_CPB"],
+                                            values["RC_CPB"] - values["RC_INIT"],
+                                            windows=case.get("windows", True))
+        run = f"frames {first} to {end - 1}: " if len(runs) > 1 else ""
+        reasons += ["bucket: " + run + problem for problem in problems]
     steps = [abs(b["qp"] - a["qp"]) for a, b in zip(trace, trace[1:])
              if a["frame"] == b["frame"] and not b["idr"]]
     RATE_FIGURES[name] = (pv_bucket.summary(figures, values["RC_CPB"])
@@ -1477,8 +1547,9 @@ def run_model_only(case, args):
     bucket and windows of the model stream"""
     name = case_name(case)
     if ("resize" in case or "fault" in case or ("change" in case and not case.get("sequence"))
-            or case.get("abandon")):
-        return ["the model-only run covers cases without faults, resizes or spliced changes"], None
+            or case.get("abandon") or case.get("enable")):
+        return ["the model-only run covers cases without faults, resizes, spliced changes or "
+                "restarts"], None
     work = os.path.join(args.build, name)
     os.makedirs(work, exist_ok=True)
     _, size, _, source, extra, force_idr = GENERATOR[case["name"]]

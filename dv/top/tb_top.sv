@@ -198,6 +198,12 @@ module tb_top;
   longint unsigned map_addr[$];
   logic map_en[$];
   int unsigned desc_level_max = 0;
+  string enable_list = "";
+  int unsigned enable_frame[$];
+  longint unsigned enable_ring_base[$];
+  longint unsigned enable_ring_size[$];
+  bit dumped[int unsigned];
+  longint unsigned drained = 0;
 
   longint unsigned cycle = 0;
   int unsigned pushed = 0;
@@ -264,17 +270,27 @@ module tb_top;
     return frame_map_en(frame) && map_addr[frame] % MAP_ROW_BYTES != 0;
   endfunction
 
-  // Reconstruction buffer of a frame, counting only the frames before it that start
+  // Index of the ENABLE write that starts a frame, or -1 when the frame is queued with ENABLE set
+  function automatic int enable_index(int unsigned frame);
+    foreach (enable_frame[k]) if (enable_frame[k] == frame) return k;
+    return -1;
+  endfunction
+
+  // Reconstruction buffer of a frame, counting only the frames that start after the last ENABLE
   function automatic longint unsigned frame_rec_base(int unsigned frame);
     int unsigned started;
+    int unsigned first;
     started = 0;
-    for (int unsigned k = 0; k < frame; k++) if (!frame_rejected(k)) started++;
+    first = 0;
+    foreach (enable_frame[k]) if (enable_frame[k] <= frame && enable_frame[k] > first) first = enable_frame[k];
+    for (int unsigned k = first; k < frame; k++) if (!frame_rejected(k)) started++;
     return rec_base[started % 3];
   endfunction
 
   task automatic dump_frame(int unsigned frame);
-    if (frame_rejected(frame)) return;
+    if (frame_rejected(frame) || dumped.exists(frame)) return;
     dump_memory($sformatf("%s/rec_%0d.bin", out_dir, frame), frame_rec_base(frame), frame_rec_bytes(frame));
+    dumped[frame] = 1'b1;
   endtask
 
   task automatic read_frame_list(string path);
@@ -346,6 +362,22 @@ module tb_top;
     end
     $fclose(fd);
     $display("tb: %0d writes at a frame start listed in %s", start_frame.size(), path);
+  endtask
+
+  // Read the frames started by setting ENABLE, one a line: frame, RING_BASE and RING_SIZE
+  task automatic read_enable_list(string path);
+    int fd;
+    int unsigned frame;
+    longint unsigned base;
+    longint unsigned size;
+    fd = open_input(path);
+    while ($fscanf(fd, "%d %h %h\n", frame, base, size) == 3) begin
+      enable_frame.push_back(frame);
+      enable_ring_base.push_back(base);
+      enable_ring_size.push_back(size);
+    end
+    $fclose(fd);
+    $display("tb: %0d frames started by ENABLE listed in %s", enable_frame.size(), path);
   endtask
 
   // Read the map field of every descriptor, one a line: DESC_MAP value and MAP_EN
@@ -453,6 +485,7 @@ module tb_top;
     while (rdptr != wrptr) begin
       check(!u_mem.poisoned.exists(ring_base + rdptr), $sformatf("ring byte %h published after a failed write", rdptr));
       $fwrite(stream_fd, "%c", mem_byte(ring_base + rdptr));
+      drained++;
       rdptr = (rdptr + 1 == 32'(ring_size)) ? 0 : rdptr + 1;
     end
   endtask
@@ -891,6 +924,7 @@ module tb_top;
       my_generation = generation;
       for (int unsigned frame = 0; frame < num_frames + extra_frames + bad_desc && my_generation == generation; frame++) begin
         wait (pushed > frame || my_generation != generation);
+        if (enable_index(frame) >= 0) continue;
         for (int unsigned row = 0; row < frame_rows(frame) && my_generation == generation; row++) begin
           if (row == 0 && hold_from != 0 && frame >= hold_from) begin
             wait (released > frame || my_generation != generation);
@@ -933,6 +967,73 @@ module tb_top;
     end
   end
 
+  // Wait until the bus has been quiet for the given number of cycles
+  task automatic wait_quiet(int unsigned cycles);
+    longint unsigned quiet;
+    quiet = 0;
+    while (quiet < cycles) begin
+      @(posedge clk);
+      quiet = (awvalid || wvalid || u_mem.bresp_queue.size() != 0) ? 0 : quiet + 1;
+    end
+  endtask
+
+  // Drain an ended frame once its last NAL unit has landed, and log LAST_FRAME_BITS, RING_WRPTR and
+  // the bytes drained so far.
+  // The quiet period exceeds the row latency limit, and the drain repeats while a full ring held
+  // writes back, so a late slice or filler cannot follow the read.
+  task automatic settle_frame(int unsigned frame, int stream_fd, ref logic [31:0] rdptr);
+    logic [31:0] wrptr;
+    logic [31:0] bits;
+    do begin
+      wait_quiet(8000);
+      apb_read(REG_RING_WRPTR, wrptr);
+      drain_ring(stream_fd, rdptr, wrptr);
+      apb_write(REG_RING_RDPTR, rdptr);
+      wait_quiet(8000);
+      apb_read(REG_RING_WRPTR, wrptr);
+    end while (wrptr != rdptr);
+    apb_read(REG_LAST_FRAME_BITS, bits);
+    $fwrite(events_fd, "BITS %0d %0d %0d %0d\n", frame, bits, wrptr, drained);
+    $display("tb: cycle %0d frame %0d settled, LAST_FRAME_BITS %0d, RING_WRPTR %0d", cycle, frame, bits, wrptr);
+  endtask
+
+  // Queue and credit a frame with ENABLE clear, move the ring and set ENABLE, which starts the frame.
+  // At start-up the ring is written first and ENABLE is still clear from reset.
+  task automatic enable_start(int unsigned frame, ref logic [31:0] rdptr);
+    int index;
+    index = enable_index(frame);
+    if (frame != 0) begin
+      apb_write(REG_CTRL, 32'h0);
+      $display("tb: cycle %0d ENABLE cleared", cycle);
+    end else begin
+      apb_write(REG_RING_BASE, 32'(enable_ring_base[index]));
+      apb_write(REG_RING_SIZE, 32'(enable_ring_size[index]));
+      apb_write(REG_RING_RDPTR, 32'h0);
+    end
+
+    // Credit every row of the frame at once, then queue it
+    apb_write(REG_ROW_CREDIT, frame_rows(frame));
+    for (int unsigned row = 0; row < frame_rows(frame); row++)
+      $fwrite(timing_fd, "TOGGLE %0d %0d %0d\n", frame, row, cycle);
+    apb_write(REG_DESC_LUMA, 32'(frame_luma(frame)));
+    apb_write(REG_DESC_CHROMA, 32'(frame_chroma(frame)));
+    apb_write(REG_DESC_PUSH, 32'((force_idr_mask >> frame) & 1));
+    pushed++;
+    $display("tb: cycle %0d queued frame %0d with %0d rows credited", cycle, frame, frame_rows(frame));
+
+    // Move the ring and start
+    if (frame != 0) begin
+      apb_write(REG_RING_BASE, 32'(enable_ring_base[index]));
+      apb_write(REG_RING_SIZE, 32'(enable_ring_size[index]));
+      apb_write(REG_RING_RDPTR, 32'h0);
+    end
+    apb_write(REG_CTRL, 32'h1);
+    ring_base = enable_ring_base[index];
+    ring_size = enable_ring_size[index];
+    rdptr = 0;
+    $display("tb: cycle %0d ENABLE set with the ring at %h, %0d bytes", cycle, ring_base, ring_size);
+  endtask
+
   // Software: program, queue frames, drain the ring, collect reconstructions
   task automatic run_software(int stream_fd, output logic completed);
     logic [31:0] value;
@@ -958,12 +1059,29 @@ module tb_top;
     if (ring_near_full != 0) apb_write(REG_RING_NEAR_FULL, ring_near_full);
     apb_write(REG_IRQ_ENABLE, irq_enable);
     apb_write(REG_RING_RDPTR, 32'h0);
-    apb_write(REG_CTRL, 32'h1);
     rdptr = 0;
+    if (enable_index(0) >= 0) enable_start(0, rdptr);
+    else apb_write(REG_CTRL, 32'h1);
     last_frames_done = 0;
     while (1) begin
-      // Queue frames while there is room
-      if (pushed < total_frames) begin
+      // With ENABLE cleared and set between frames, queue each frame once the one before has settled
+      if (enable_frame.size() != 0) begin
+        apb_read(REG_FRAME_COUNT, value);
+        if (pushed < total_frames && value >= pushed) begin
+          if (pushed > 0) settle_frame(pushed - 1, stream_fd, rdptr);
+          if (enable_index(pushed) >= 0) begin
+            // Save the last reconstruction of the run first, because the rotation starts again
+            dump_frame(pushed - 1);
+            enable_start(pushed, rdptr);
+          end else begin
+            apb_write(REG_DESC_LUMA, 32'(frame_luma(pushed)));
+            apb_write(REG_DESC_CHROMA, 32'(frame_chroma(pushed)));
+            apb_write(REG_DESC_PUSH, 32'((force_idr_mask >> pushed) & 1));
+            pushed++;
+            $display("tb: cycle %0d queued frame %0d", cycle, pushed - 1);
+          end
+        end
+      end else if (pushed < total_frames) begin
         apb_read(REG_DESC_LEVEL, value);
 
         // Hold this descriptor until every earlier frame has started, so the new values apply from it on
@@ -1041,6 +1159,7 @@ module tb_top;
     end
     apb_read(REG_RING_WRPTR, wrptr);
     drain_ring(stream_fd, rdptr, wrptr);
+    if (enable_frame.size() != 0) settle_frame(total_frames - 1, stream_fd, rdptr);
     if (irq_check != 0) begin
       irq_service(frames_done, stream_fd, rdptr);
       if (hammer_active != 0) irq_hammer_finish();
@@ -1098,11 +1217,13 @@ module tb_top;
     void'($value$plusargs("start_list=%s", start_list));
     void'($value$plusargs("map_list=%s", map_list));
     void'($value$plusargs("map_base=%h", map_base));
+    void'($value$plusargs("enable_list=%s", enable_list));
     if (frame_list != "") read_frame_list(frame_list);
     if (change_list != "") read_change_list(change_list);
     if (meet_list != "") read_meet_list(meet_list);
     if (start_list != "") read_start_list(start_list);
     if (map_list != "") read_map_list(map_list);
+    if (enable_list != "") read_enable_list(enable_list);
 
     timing_fd = $fopen({out_dir, "/timing.txt"}, "w");
     events_fd = $fopen({out_dir, "/events.txt"}, "w");

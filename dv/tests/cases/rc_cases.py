@@ -155,6 +155,7 @@ RC_TARGETS = {
     'cbr_guard_cut_176': ('forced_skip', 'qp_max'),
     'cbr_refresh_detailed_176': ('qp_max',),
     'cbr_refresh_grain_176': ('filler',),
+    'cbr_enable_new_ring': ('filler',),
 }
 RC_TARGETS.update({'cabac_' + name: targets for name, targets in RC_TARGETS.items()})
 
