@@ -429,9 +429,13 @@ Top-level cases
        frame 2 starts, so it applies from frame 3, and QP_P 22 one cycle
        before frame 4 starts, so it applies from frame 4
    * - ``enable_after_queue``
-     - 64x32, 2 frames, QP 28. At start-up frame 0 is queued and its rows
+     - 64x32, 4 frames, QP 28. At start-up frame 0 is queued and its rows
        credited before ENABLE is set, with the ring at 0xE00000. The frame
-       must be accepted and coded into that ring from offset 0
+       must be accepted and coded into that ring from offset 0. After frame
+       1, ENABLE is cleared, frame 2 is queued and credited, the ring is
+       moved to 0xE40000 and ENABLE is set, so frames 2 and 3 must be coded
+       into the new ring from offset 0, and frame 2 must write reconstruction
+       buffer 2, because the count of started frames goes on across ENABLE
    * - ``cbr_enable_new_ring``
      - 64x32, 6 frames of a moving scene at constant bit rate (8,000 bits a
        frame). Frames 0 to 2 wrap a 4 KB ring. ENABLE is then cleared, frame

@@ -1395,9 +1395,10 @@ def check_enable(case, name, work, reasons):
                 reasons.append(f"frame {k}: RING_WRPTR {wrptr}, {used % ring_size} expected after "
                                f"{used} bytes of the run")
 
-    # The ring left behind must have wrapped, so that the old write pointer lies inside it
+    # The ring that a rate-control run leaves behind must have wrapped, so that the bucket of the
+    # next run would see a wrap if the move of the write pointer to 0 were taken for one
     first_run = sum(size or 0 for size in sizes[:runs[1][0]]) if len(runs) > 1 else 0
-    if len(runs) > 1 and first_run <= runs[0][2]:
+    if case.get("rate") and len(runs) > 1 and first_run <= runs[0][2]:
         reasons.append(f"the first run wrote {first_run} bytes and never wrapped its ring of "
                        f"{runs[0][2]}")
 

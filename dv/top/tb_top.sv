@@ -276,14 +276,11 @@ module tb_top;
     return -1;
   endfunction
 
-  // Reconstruction buffer of a frame, counting only the frames that start after the last ENABLE
+  // Reconstruction buffer of a frame, counting the frames that start after reset
   function automatic longint unsigned frame_rec_base(int unsigned frame);
     int unsigned started;
-    int unsigned first;
     started = 0;
-    first = 0;
-    foreach (enable_frame[k]) if (enable_frame[k] <= frame && enable_frame[k] > first) first = enable_frame[k];
-    for (int unsigned k = first; k < frame; k++) if (!frame_rejected(k)) started++;
+    for (int unsigned k = 0; k < frame; k++) if (!frame_rejected(k)) started++;
     return rec_base[started % 3];
   endfunction
 

@@ -105,18 +105,20 @@ TOP_CASES += [
 ]
 
 # Pictures started by setting ENABLE, both at 64x32. The first case queues and credits its first
-# picture at start-up and sets ENABLE last. The second codes three pictures at constant bit rate
+# picture at start-up and sets ENABLE last, then codes one more picture, clears ENABLE, queues the
+# third, moves the ring and sets ENABLE again. The second codes three pictures at constant bit rate
 # into a 4 KB ring, which they wrap, then clears ENABLE, queues and credits the fourth picture,
 # moves the ring and sets ENABLE again, so the last three pictures are a new rate-control run.
 TINY = (64, 32)
 CASES += [
-    ('enable_gradient_64x32', TINY, 2, ('gradients',), {'QP_I': 28, 'QP_P': 28}, []),
+    ('enable_gradient_64x32', TINY, 4, ('gradients',), {'QP_I': 28, 'QP_P': 28}, []),
     ('enable_cbr_moving_64x32', TINY, 6, ('moving', 50, (2, 1)),
      rc_cases.cbr_regs(TINY, 8000, 8, {'QP_MIN': 10, 'RC_CPB': 64000, 'RC_INIT': 8000}), []),
 ]
 TOP_CASES += [
-    {"name": "enable_gradient_64x32", "test": "enable_after_queue", "frames": 2,
-     "sequence": True, "enable": [{"at": 0, "ring_base": 0x00E0_0000, "ring_size": 0x2000}]},
+    {"name": "enable_gradient_64x32", "test": "enable_after_queue", "frames": 4,
+     "sequence": True, "enable": [{"at": 0, "ring_base": 0x00E0_0000, "ring_size": 0x2000},
+                                  {"at": 2, "ring_base": 0x00E4_0000, "ring_size": 0x1000}]},
     {"name": "enable_cbr_moving_64x32", "test": "cbr_enable_new_ring", "frames": 6,
      "sequence": True, "rate": True, "windows": False, "ring_size": 0x1000,
      "enable": [{"at": 3, "ring_base": 0x00E0_0000, "ring_size": 0x2000}]},
