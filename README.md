@@ -128,21 +128,21 @@ memory formats, timing and error outcomes. The algorithm specification
 | Reads in flight | at most 16 | at most 16, with the QP map client among the four read clients and in flight with 15 others | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 99.0% of branches, and 111 of 114 cover points (the four of the QP map among them) hit in the latest clean-clone run (`dv/coverage/README.rst`, Measured figures) | `make coverage` |
-| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +186 ps (pv_xfm), +280 ps (pv_cabac), +497 ps (pv_slot), +552 ps (pv_ime), +587 ps (pv_fme), +696 ps (pv_win), +901 ps (pv_dbf), +913 ps (pv_syn), +961 ps (pv_mem), +1,007 ps (pv_intra), +1,105 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
+| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +186 ps (pv_xfm), +280 ps (pv_cabac), +552 ps (pv_ime), +583 ps (pv_slot), +587 ps (pv_fme), +696 ps (pv_win), +901 ps (pv_dbf), +913 ps (pv_syn), +961 ps (pv_mem), +1,007 ps (pv_intra), +1,228 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +135 ps and no negative slack on the joined netlist of 1,535,526 cells (178,741 flops, 427 register file macros, 316,567 um2), paths between units +682 ps; every one of the ten worst path groups lies in pv_xfm, eight of them in the quantizer multipliers and shifts. The join holds the netlists of pv_slot, pv_ctl, pv_mem, pv_intra, pv_syn, pv_xfm and pv_ime from before their later changes (the QP map among them), whose own runs are in the row above (pv_xfm then had 390,247 cells and +135 ps) (`syn/README.rst`, Whole block) | `make synth` |
 | Gate-level reset check from X | every control output known after reset | every AXI valid and ready output, `o_apb_pready`, `o_apb_pslverr` and `o_irq` known at the end of reset and in 200 idle cycles, and the ID register read back, in Icarus on the whole-block netlist of 1,535,526 cells | `make gate` |
-| Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of each of the eleven units in place of its RTL, with those of pv_slot, pv_ctl, pv_mem, pv_cabac and pv_syn together, and with those of pv_slot, pv_ctl and pv_mem with the QP map together, with the stream and logs of the RTL run; not run on the whole-block netlist (see known issues) | `make gate-top GATE_UNITS=...` |
+| Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of each of the eleven units in place of its RTL, with those of pv_slot, pv_ctl, pv_mem, pv_cabac and pv_syn together, with those of pv_slot, pv_ctl and pv_mem with the QP map together, and with those of the present pv_slot and pv_ctl together, with the stream and logs of the RTL run; not run on the whole-block netlist (see known issues) | `make gate-top GATE_UNITS=...` |
 | Proofs of ordering, exclusive ownership, credits, routing, coder range and outstanding bits, and the absence of start code emulation | every job passes | 11 of 11 SymbiYosys jobs pass: the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr prove by k-induction, mem_route is bounded at 12 steps and token_fifo at 24 (`dv/formal/README.rst`) | `make formal` |
 | Mutants: one-line RTL faults against the test that should catch them | every row killed, proved equivalent or waived (two waivers at most) | 143 rows (deliberate test bugs, each applied to a copy of the RTL): 136 killed by their test, 5 proved equivalent with eqy (rows 4, 41, 66, 97 and 151) and 2 waived (rows 5 and 14) | `make mutants` |
 | CI run, `make ci` on 8 cores | half an hour and 10,000 s of processor time | 1,724 s of wall time (met) and 10,560 s of processor time (missed; coverage 7,558 s, mutants 2,129 s, model-check 515 s, formal 288 s, elab 58 s, lint 12 s) in a clean-clone run beside a layout run, with 105 top-level cases, 19 unit tests, 143 mutant rows and 11 proofs (see known issues, `dv/coverage/README.rst`, CI time) | `.ci/run` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (152,931 bins in 152,931 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
-| Layout at 400 MHz: every net routed, no router violation, no negative slack at WC and BC | pass per unit | four units laid out whole pass: `pv_slot` with the QP map rows (33,721 of 33,721 nets, no violation, WC setup +124 ps, BC hold +12.9 ps), `pv_ctl` with the map descriptor (18,908 nets, +765 ps, +14.0 ps), `pv_mem` with the map client (19,290 nets, +476 ps, +14.7 ps) and `pv_syn` (58,334 nets, +600 ps, +13.5 ps). The other seven units are laid out as sub-modules, four of them narrowed by a parameter for layout, each of which passes alone: `pv_fme_satd` (7,703 nets, +1,110 ps, +15.0 ps) and `pv_fme_skip` at 10 % utilization (2,671 nets, +455 ps, +13.0 ps) of pv_fme; `pv_xfm_mc` (13,470 nets, +1,100 ps, +15.6 ps), `pv_xfm_quant` at 2 of 16 lanes (5,454 nets, +130 ps, +16.0 ps) and `pv_xfm_quant8` at 2 of 16 lanes (6,833 nets, +454 ps, +15.7 ps) of pv_xfm; `pv_ime_sad41` (18,371 nets, +1,108 ps, +13.0 ps) and `pv_ime_coarse` with its difference units at 1 of 16 lanes (`pv_ime_coarse_diff`, 28,373 nets, +365 ps, +15.9 ps) of pv_ime; `pv_intra_sad` (4,648 nets, +1,273 ps, +16.6 ps), `pv_intra_pred` (27,840 nets, +804 ps, +14.7 ps) and `pv_intra_bins` (28,062 nets, +946 ps, +16.6 ps) of pv_intra; `pv_win_fetch` as luma fetch (4,162 nets, +854 ps, +18.3 ps) and as chroma fetch (4,337 nets, +728 ps, +17.2 ps) and `pv_win_chroma` (11,042 nets, +492 ps, +13.2 ps) of pv_win; `pv_dbf_filter` (4,031 nets, +1,112 ps, +14.7 ps) and `pv_dbf_wbuf` (13,707 nets, +1,145 ps, +16.0 ps) of pv_dbf; and `pv_cabac_arith` (2,262 nets, +1,013 ps, +18.6 ps), `pv_cabac_put` (4,143 nets, +310 ps, +17.4 ps) and `pv_cabac_coder` at 16 of 294 contexts (30,899 nets, +565 ps, +15.1 ps) of pv_cabac. What these leave out is in the known issues (`syn/README.rst`, Layout) | `make pnr UNIT=<unit or sub-module>`, as listed in `syn/README.rst`, Layout |
+| Layout at 400 MHz: every net routed, no router violation, no negative slack at WC and BC | pass per unit | four units laid out whole pass: `pv_slot` with the QP map rows (34,174 of 34,174 nets, no violation, WC setup +158 ps, BC hold +14.7 ps), `pv_ctl` with the map descriptor (18,836 nets, +818 ps, +15.2 ps), `pv_mem` with the map client (19,290 nets, +476 ps, +14.7 ps) and `pv_syn` (58,334 nets, +600 ps, +13.5 ps). The other seven units are laid out as sub-modules, four of them narrowed by a parameter for layout, each of which passes alone: `pv_fme_satd` (7,703 nets, +1,110 ps, +15.0 ps) and `pv_fme_skip` at 10 % utilization (2,671 nets, +455 ps, +13.0 ps) of pv_fme; `pv_xfm_mc` (13,470 nets, +1,100 ps, +15.6 ps), `pv_xfm_quant` at 2 of 16 lanes (5,454 nets, +130 ps, +16.0 ps) and `pv_xfm_quant8` at 2 of 16 lanes (6,833 nets, +454 ps, +15.7 ps) of pv_xfm; `pv_ime_sad41` (18,371 nets, +1,108 ps, +13.0 ps) and `pv_ime_coarse` with its difference units at 1 of 16 lanes (`pv_ime_coarse_diff`, 28,373 nets, +365 ps, +15.9 ps) of pv_ime; `pv_intra_sad` (4,648 nets, +1,273 ps, +16.6 ps), `pv_intra_pred` (27,840 nets, +804 ps, +14.7 ps) and `pv_intra_bins` (28,062 nets, +946 ps, +16.6 ps) of pv_intra; `pv_win_fetch` as luma fetch (4,162 nets, +854 ps, +18.3 ps) and as chroma fetch (4,337 nets, +728 ps, +17.2 ps) and `pv_win_chroma` (11,042 nets, +492 ps, +13.2 ps) of pv_win; `pv_dbf_filter` (4,031 nets, +1,112 ps, +14.7 ps) and `pv_dbf_wbuf` (13,707 nets, +1,145 ps, +16.0 ps) of pv_dbf; and `pv_cabac_arith` (2,262 nets, +1,013 ps, +18.6 ps), `pv_cabac_put` (4,143 nets, +310 ps, +17.4 ps) and `pv_cabac_coder` at 16 of 294 contexts (30,899 nets, +565 ps, +15.1 ps) of pv_cabac. What these leave out is in the known issues (`syn/README.rst`, Layout) | `make pnr UNIT=<unit or sub-module>`, as listed in `syn/README.rst`, Layout |
 | Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | worst 30-picture window +1.57% in `cbr_still_176`, -1.61% in `cabac_cbr_still_176`, -4.17% in `cbr_moving_176`, -3.14% in `cabac_cbr_moving_176`, -4.64% in `cbr_cut_176`, -3.55% in `cabac_cbr_cut_176` and -3.36% in `high_cbr_moving_176`. With rolling intra refresh the worst window is the one from picture 0: +3.30% in `cbr_refresh_moving_176`, +3.22% in `cabac_cbr_refresh_moving_176`, +3.15% in `high_cbr_refresh_moving_176`, +3.78% in `cbr_refresh_detailed_176` and +3.30% in `cbr_refresh_cut_176`. With a QP map over every picture, -4.55% in `cbr_map_176` (from picture 2) | `make test-top` |
 | Coded picture buffer at constant bit rate | no overflow or underflow | none in the twenty-three constant-bit-rate cases, checked by an independent bucket fed from the NAL sizes of the RTL stream, two of them with a QP map (`cbr_refresh_map_neg_176` holds a -51 region over most rows with intra refresh, and stays at or below 80,000 of 160,000 bits with 617 forced skips); the lowest decoder-buffer level is 2,824 bits (`cabac_cbr_guard_cut_176`), and 24,560 of 100,000 bits among the refresh cases (`cbr_refresh_detailed_176`) | `make test-top` |
 
-The QP, forced skip, filler and picture sizes of the rate control also match the reference model in `make test-slot_rc`, which drives QP map offsets over -51 to 51 in three of its eighteen runs (85,146 checks over 289 pictures, 9,820 of them QP checks with an offset). In the fourteen QP map cases the QP of every macroblock record of the RTL equals the model's. The area of every
+The QP, forced skip, filler and picture sizes of the rate control also match the reference model in `make test-slot_rc`, which drives QP map offsets over -51 to 51 in three of its twenty-one runs and sets ENABLE again into a used ring in three (89,710 checks over 304 pictures, 9,820 of them QP checks with an offset). In the fourteen QP map cases the QP of every macroblock record of the RTL equals the model's. The area of every
 unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 
 ## Known issues
@@ -150,13 +150,13 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Item | Reason |
 |---|---|
 | QP_MIN target of `cbr_cut_176` | the case expects the model run to reach QP_MIN 24 in its 12 still pictures, but the lowest QP is 25. `dv/known_failures.txt` lists the case for this missed target only, so any other check that fails still fails the case. Its stream equals the model and its windows are inside 5% (-4.64%, the closest to the limit of the seven 32-frame cases inside it, together with -4.17% in `cbr_moving_176`). The margin left comes from the size of the first IDR picture, coded at the configured starting QP, against the IDR picture at frame 30 |
-| Rate control | pv_slot_rc is synthesized only as part of pv_slot, whose worst path (+497 ps) runs from `i_ring_wrptr` to the picture sizes of the rate control. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` checks the rate control of every profile against the model in eighteen runs, refresh runs with the QP floor and runs with QP map offsets among them, but the bin count of a coded macroblock that feeds it is checked at the top level alone |
+| Rate control | pv_slot_rc is synthesized only as part of pv_slot, whose worst path (+583 ps) runs from `i_ring_wrptr` to the picture sizes of the rate control. The forced skip in pv_fme is reached only by the top-level CBR cases, not by the pv_fme testbench. With PROFILE 1 and 2 the macroblock count is seven eighths of the bin count (the model streams take 0.65 to 0.88 bits per bin), so the start level of a picture can be off by the error of that factor until the exact size two pictures later corrects it. `make test-slot_rc` checks the rate control of every profile against the model in twenty-one runs, refresh runs with the QP floor, runs with QP map offsets and runs that set ENABLE again into a used ring among them, but the bin count of a coded macroblock that feeds it is checked at the top level alone |
 | Bin count comparison | the top-level runner compares the bin count of every macroblock only in Main- and High-profile cases whose pictures are not cut, dropped or changed, so `cabac_err_src_late` and `cabac_err_src_slverr_row_wait` are not compared. The bin count of a coded macroblock, its mb_qp_delta bins included, is checked only at the top level, because the pv_intra testbench checks the bin count of I_PCM macroblocks alone |
 | Rate target of `cabac_rate60_strip_1920x32` | the model run codes 123.8 bits per macroblock, just above the 98 to 122.5 bits of its `rate_60` target, since Intra 4x4 changed the mode choice. The RTL stream is bit-exact. `dv/known_failures.txt` lists the case for the missed `rate_60` target only, so any other check that fails still fails the case. The same strip at QP 39 (`cabac_rate60_strip_1920x32_qp39`) reaches the target and passes with a worst row latency of 3,306 cycles |
 | Mutant 14 | waived as equivalent under the slot schedule (`dv/mutants/waivers.tsv`). A k-induction proof (`dv/mutants/proofs/14_left.sby`, run by hand) shows that its left column equals the design's outside the reconstruction rows, but that no reader takes the column in those cycles follows from the S3 schedule and its assertions, not from a proof |
-| Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules, and rows 93 to 112 on pv_xfm, pv_xfm_chroma, pv_xfm_engine4 and pv_intra after the chroma moved into the Intra 4x4 loop and the 4x4 engine moved out of pv_xfm into pv_xfm_engine4. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows. Row 103 is killed only by its own test of pv_xfm_chroma alone (`dv/mutants/tests/chroma_store`), because pv_xfm never drives the store that way. Rows 95 and 96 left the table when pv_intra stopped sending the intra chroma rows before the pass, rows 113 to 116 were drawn on the changed lines of pv_intra, 117 and 118 on the Intra 8x8 neighbour lines of pv_syn, 119 to 141 on the working level and QP floor of pv_slot_rc (rows 126, 130 and 132 left as gone), and 142 to 152 on the QP map lines of pv_ctl, pv_mem, pv_slot, pv_slot_map and pv_slot_rc (row 151, which holds a zero offset as well as a negative one, proved equivalent). The eqy proof of row 97 covers the whole of pv_intra and takes about 90 to 120 s of processor time |
+| Mutation table | rows 45 to 92 were drawn on every module that had none, including the rebuilt pv_fifo and the reworked S3 modules, and rows 93 to 112 on pv_xfm, pv_xfm_chroma, pv_xfm_engine4 and pv_intra after the chroma moved into the Intra 4x4 loop and the 4x4 engine moved out of pv_xfm into pv_xfm_engine4. Every row is killed or proved equivalent with eqy, except rows 5 and 14, the two waivers the table allows. Row 103 is killed only by its own test of pv_xfm_chroma alone (`dv/mutants/tests/chroma_store`), because pv_xfm never drives the store that way. Rows 95 and 96 left the table when pv_intra stopped sending the intra chroma rows before the pass, rows 113 to 116 were drawn on the changed lines of pv_intra, 117 and 118 on the Intra 8x8 neighbour lines of pv_syn, 119 to 141 on the working level and QP floor of pv_slot_rc (rows 126, 130 and 132 left as gone), 142 to 152 on the QP map lines of pv_ctl, pv_mem, pv_slot, pv_slot_map and pv_slot_rc (row 151, which holds a zero offset as well as a negative one, proved equivalent), and 153 to 159 on the changed lines of pv_ctl, pv_fifo and pv_slot_rc that take the ring at ENABLE, accept a DESC_PUSH beside a take and clear the previous write pointer at a ring restart. Rows 1 to 152 were drawn while `draw.py` took every continuous assignment for a declaration, so none of them lies on an `assign` line; from row 153 on such lines are drawn too, but no row has been added on the `assign` lines of the earlier RTL. The eqy proof of row 97 covers the whole of pv_intra and takes about 90 to 120 s of processor time |
 | Formal proofs | the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), and slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr are proved by k-induction, so the read and write routing of pv_mem holds across request-tag wraps, 16 reads in flight and 16 outstanding writes per client. The check that RLAST comes on the beat its burst length gives (`r_last_ok`) is covered only by the bounded mem_route job (12 steps), because with the order-slot invariants it needs, the induction step gave no answer within 15 minutes. The carry and first-bit rules of the CABAC engine are checked in simulation only (`dv/formal/README.rst`) |
-| Gate-level checks | `make gate` passes on the whole-block netlist, but its Icarus run peaks at 15.8 GB, so it runs only on a machine with about 17 GB free. `make gate-top` runs the 64x32 case with chosen unit netlists in place of their RTL (`GATE_UNITS`), and it passes with the netlist of each of the eleven units alone. The builds of the two largest, pv_ime and pv_xfm, take 30 and 46 minutes at 7.2 and 7.4 GB. The netlists of pv_slot, pv_intra and pv_syn in these runs are of their RTL before the changes of this release, except one run of pv_slot, pv_ctl and pv_mem together with the QP map, whose case codes no map, and those of pv_ime and pv_xfm of the RTL before their layout parameters and the move of the 8x8 quantizer into `pv_xfm_quant8`. The case has not been run on the whole-block netlist, which neither simulator would finish on these machines (`syn/README.rst`, Gate-level check). These Verilator runs take the flop from a plain model of `DFFHQx4_ASAP7_75t_R` (`dv/gate/asap7_flops.v`), because with the table primitive of the library a flop fed from another flop can take its new value at the same edge in Verilator |
+| Gate-level checks | `make gate` passes on the whole-block netlist, but its Icarus run peaks at 15.8 GB, so it runs only on a machine with about 17 GB free. `make gate-top` runs the 64x32 case with chosen unit netlists in place of their RTL (`GATE_UNITS`), and it passes with the netlist of each of the eleven units alone. The builds of the two largest, pv_ime and pv_xfm, take 30 and 46 minutes at 7.2 and 7.4 GB. The netlists of pv_slot, pv_intra and pv_syn in these runs are of their RTL before the changes of this release, except one run of pv_slot, pv_ctl and pv_mem together with the QP map and one of the present pv_slot and pv_ctl together, whose case codes no map and sets ENABLE once, and those of pv_ime and pv_xfm of the RTL before their layout parameters and the move of the 8x8 quantizer into `pv_xfm_quant8`. The case has not been run on the whole-block netlist, which neither simulator would finish on these machines (`syn/README.rst`, Gate-level check). These Verilator runs take the flop from a plain model of `DFFHQx4_ASAP7_75t_R` (`dv/gate/asap7_flops.v`), because with the table primitive of the library a flop fed from another flop can take its new value at the same edge in Verilator |
 | Token FIFO | order and fill level are checked by an assertion against a reference queue in every run that contains pv_cabac, by a small banked FIFO in `make test-cabac`, and by `token_fifo`, a 24-step bounded check of a 16-entry shape in 4 groups under 2 branches (`make formal`). With stage and mark invariants the induction step gave no answer within 4 minutes, so no unbounded proof exists. `o_empty` of pv_cabac_fifo can be high for a few cycles while entries are still in the read tree, after direct pushes filled the output buffer. No entry is lost. `make test-cabac` measures the cost: 1 or 2 cycles when pops follow 8 direct pushes, and up to 7 idle coder cycles per picture in directed pictures that pause the token stream after a context load; the random and Main-profile token streams of the same test show none (`doc/microarchitecture.rst`, token FIFO) |
 | cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
@@ -167,5 +167,5 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Interrupt clears at the top level | the `irq_meet_*` cases clear ROW_DONE, FRAME_DONE, RING_NEAR_FULL, BUS_ERROR, DEADLINE_MISS, CONFIG_ERROR and FRAME_ABANDONED in the cycle of one of their events, and every bit stays set. Each case runs twice, with its clears on even and then on odd cycles, and a cause needs an event in the cycle of a clear in one of the two runs. SLOT_OVERRUN needs a hardware fault and is checked in `make test-ctl` only. DEADLINE_MISS events are not counted on their own, because the reads queued behind a late read also miss their deadlines |
 | CI time | the latest clean-clone run took 10,560 s of processor time against the aim of 10,000 s; its wall time, 1,724 s, meets the half hour. Moving long cases that reach nothing new to the plain build (the seven refresh-run cases, then `cbr_map_176`) brought it down from 10,900 s, but the QP map added 14 top-level cases, 11 mutant rows and 7 model checks. On two cores it is about 88 minutes per core, inside CI's limit of 120 minutes |
-| QP map | pv_slot reads the map offset of the macroblock that enters S1 from a register loaded in the cycle before the slot boundary, so the last R beat of a map row must be accepted four cycles before the slot in which its first macroblock enters S1, where pv_mem lets the other reads take their last beat up to the last cycle before their slot, and pv_slot reports a later map row as a late read itself (`doc/interface.rst`, QP map). The two map rows of 120 offsets take 1,680 flops and raise pv_slot from 15,343 to 27,324 cells; its layout has +124 ps where it had +265 ps, on the same rate-control path. The QP properties of pv_slot_rc are checked in simulation only, and `slot_order` ties the map off. The gate-level case codes no map. `cbr_map_176` lands its worst window at -4.55%, near the 5% limit. pv_slot_map has a testbench of its own (`make test-slot_map`) beside `make test-slot`, which holds the map frames that its mutant rows run against |
+| QP map | pv_slot reads the map offset of the macroblock that enters S1 from a register loaded in the cycle before the slot boundary, so the last R beat of a map row must be accepted four cycles before the slot in which its first macroblock enters S1, where pv_mem lets the other reads take their last beat up to the last cycle before their slot, and pv_slot reports a later map row as a late read itself (`doc/interface.rst`, QP map). The two map rows of 120 offsets take 1,680 of the 3,361 flops of pv_slot (27,415 cells after synthesis), whose layout has +158 ps on the rate-control path from `i_ring_wrptr`. The QP properties of pv_slot_rc are checked in simulation only, and `slot_order` ties the map off. The gate-level case codes no map. `cbr_map_176` lands its worst window at -4.55%, near the 5% limit. pv_slot_map has a testbench of its own (`make test-slot_map`) beside `make test-slot`, which holds the map frames that its mutant rows run against |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
