@@ -1067,7 +1067,7 @@ module tb_top;
         if (pushed < total_frames && value >= pushed) begin
           if (pushed > 0) settle_frame(pushed - 1, stream_fd, rdptr);
           if (enable_index(pushed) >= 0) begin
-            // Save the last reconstruction of the run first, because the rotation starts again
+            // Save the last reconstruction of the run before the next run writes the buffers
             dump_frame(pushed - 1);
             enable_start(pushed, rdptr);
           end else begin
