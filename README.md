@@ -128,7 +128,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Reads in flight | at most 16 | at most 16, with the QP map client among the four read clients and in flight with 15 others | `make test-mem`, `make test-top` |
 | Stale responses after reset at 300 cycles of latency, 40% withheld | inside the quiet period | last one after 719 cycles, quiet period 1,024 | `make test-mem` |
 | Line and branch coverage, with the exclusions of `dv/coverage/exclusions.txt` | 90% each | 99.6% of lines, 99.0% of branches, and 111 of 114 cover points (the four of the QP map among them) hit in the latest clean-clone run (`dv/coverage/README.rst`, Measured figures) | `make coverage` |
-| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +186 ps (pv_xfm), +280 ps (pv_cabac), +552 ps (pv_ime), +583 ps (pv_slot), +587 ps (pv_fme), +696 ps (pv_win), +901 ps (pv_dbf), +913 ps (pv_syn), +961 ps (pv_mem), +1,007 ps (pv_intra), +1,228 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
+| Setup slack at 400 MHz, slow corner, after synthesis, per unit at sign-off settings (RAM macros, no mock memories, no raised memory limit) | 0 ps or more | +186 ps (pv_xfm), +187 ps (pv_cabac), +552 ps (pv_ime), +583 ps (pv_slot), +587 ps (pv_fme), +696 ps (pv_win), +913 ps (pv_syn), +928 ps (pv_dbf), +1,007 ps (pv_intra), +1,057 ps (pv_mem), +1,228 ps (pv_ctl); no negative slack in any unit (`syn/README.rst`, Results) | `make synth UNIT=...` |
 | Whole block at 400 MHz, slow corner, after synthesis | 0 ps or more | +135 ps and no negative slack on the joined netlist of 1,535,526 cells (178,741 flops, 427 register file macros, 316,567 um2), paths between units +682 ps; every one of the ten worst path groups lies in pv_xfm, eight of them in the quantizer multipliers and shifts. The join holds the netlists of pv_slot, pv_ctl, pv_mem, pv_intra, pv_syn, pv_xfm and pv_ime from before their later changes (the QP map among them), whose own runs are in the row above (pv_xfm then had 390,247 cells and +135 ps) (`syn/README.rst`, Whole block) | `make synth` |
 | Gate-level reset check from X | every control output known after reset | every AXI valid and ready output, `o_apb_pready`, `o_apb_pslverr` and `o_irq` known at the end of reset and in 200 idle cycles, and the ID register read back, in Icarus on the whole-block netlist of 1,535,526 cells | `make gate` |
 | Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of each of the eleven units in place of its RTL, with those of pv_slot, pv_ctl, pv_mem, pv_cabac and pv_syn together, with those of pv_slot, pv_ctl and pv_mem with the QP map together, and with those of the present pv_slot and pv_ctl together, with the stream and logs of the RTL run; not run on the whole-block netlist (see known issues) | `make gate-top GATE_UNITS=...` |
@@ -160,7 +160,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Token FIFO | order and fill level are checked by an assertion against a reference queue in every run that contains pv_cabac, by a small banked FIFO in `make test-cabac`, and by `token_fifo`, a 24-step bounded check of a 16-entry shape in 4 groups under 2 branches (`make formal`). With stage and mark invariants the induction step gave no answer within 4 minutes, so no unbounded proof exists. `o_empty` of pv_cabac_fifo can be high for a few cycles while entries are still in the read tree, after direct pushes filled the output buffer. No entry is lost. `make test-cabac` measures the cost: 1 or 2 cycles when pops follow 8 direct pushes, and up to 7 idle coder cycles per picture in directed pictures that pause the token stream after a context load; the random and Main-profile token streams of the same test show none (`doc/microarchitecture.rst`, token FIFO) |
 | cabac_zero_words | checked byte for byte in `make test-cabac` on two dense token pictures (452 and 7 words) and at the top level in `cabac_zero_words_noise`, whose P slices end with zero words that ffmpeg decodes. No case reaches them in a picture cut by an error |
 | CABAC tables | the cabac_init_idc 1 and 2 columns of the context table are not checked by any decoded stream, because the encoder always signals cabac_init_idc 0 |
-| Layout | `pv_slot`, `pv_ctl`, `pv_mem` and `pv_syn` are laid out whole; the `pv_syn` layout is of its RTL before the constrained Intra 8x8 mode prediction, a change of two lines whose synthesis gives +913 ps. The layouts of `pv_mem`, `pv_dbf_wbuf`, `pv_cabac_coder` and the other users of `pv_fifo` were not run again after it took the `POP_FREES` parameter, whose default of 0 leaves their push logic the same expression (`i_push && !o_full` once the constant is folded), and no equivalence check of their netlists was run. The other seven units are larger than one machine routes (60,000 cells take about 18 GB), so each is laid out as sub-modules, four of them narrowed by a parameter that only layout runs set and whose default is the unit's logic (`CONTEXTS` of `pv_cabac_coder`, `LANES` of `pv_xfm_quant`, `pv_xfm_quant8` and `pv_ime_coarse`). These layouts hold the worst synthesis paths of pv_win (`pv_win_chroma`), pv_intra (`pv_intra_bins`, and `pv_intra_pred` for its generator paths) and pv_cabac (the token handshake to the record FIFO pop, inside `pv_cabac_coder`). The worst path of pv_ime, from the coarse search through its difference units to `rowsum_r`, is held by `syn/pv_ime_coarse_diff.sv` at 1 of 16 lanes, whose shared nets carry a sixteenth of their load, so its slack (+365 ps) does not carry over to the full search (+552 ps after synthesis of pv_ime). The worst paths of pv_fme and pv_dbf end in `pv_fme_skip` and `pv_dbf_wbuf`, whose layouts hold those ends but start the paths at their own input ports instead of the unit inputs. The quantizers of pv_xfm are laid out with 2 of 16 lanes, so their select and scale-table nets carry an eighth of the full load and their paths are 31 and 34 cells deep against 46 in the unit; their slack (+454 and +130 ps) does not carry over to the full quantizers, whose worst path in the synthesis of pv_xfm is at +186 ps. `pv_intra_i4` did not fit its 5,165 ports on the die edge at 40 % utilization and was stopped by the operating system in the detailed router at 12.3 GB at 18 %. A sub-module with RAM macros needs router memory for the die its macros set (`pv_win_chroma`, 9,123 cells, 7.5 GB). Nearly every flop of a unit takes a hold buffer at the fast corner, because the 50 ps clock uncertainty applies to hold as well, so `syn/pnr_repair.tcl` raises the flow's repair limit to half the cell count by wrapping its repair procedure |
+| Layout | `pv_slot`, `pv_ctl`, `pv_mem` and `pv_syn` are laid out whole; the `pv_syn` layout is of its RTL before the constrained Intra 8x8 mode prediction, a change of two lines whose synthesis gives +913 ps. The layouts of `pv_mem`, `pv_dbf_wbuf` and `pv_cabac_coder`, which hold `pv_fifo`, were not run again after `pv_fifo` took the `POP_FREES` parameter. With its default of 0 the RTL of `pv_mem`, `pv_dbf_wbuf`, `pv_cabac_coder` and `pv_cabac_ring` was proved equivalent by eqy (SAT partitions, depth 5, run by hand outside the make targets) to the RTL of commit b7ec0a3 that those layouts were made from, but their synthesis now gives other netlists (`pv_mem` 14,906 cells where the laid-out netlist had 14,527), so the layouts are of equivalent logic in a different netlist. The other seven units are larger than one machine routes (60,000 cells take about 18 GB), so each is laid out as sub-modules, four of them narrowed by a parameter that only layout runs set and whose default is the unit's logic (`CONTEXTS` of `pv_cabac_coder`, `LANES` of `pv_xfm_quant`, `pv_xfm_quant8` and `pv_ime_coarse`). These layouts hold the worst synthesis paths of pv_win (`pv_win_chroma`), pv_intra (`pv_intra_bins`, and `pv_intra_pred` for its generator paths) and pv_cabac (the token handshake to the record FIFO pop, inside `pv_cabac_coder`). The worst path of pv_ime, from the coarse search through its difference units to `rowsum_r`, is held by `syn/pv_ime_coarse_diff.sv` at 1 of 16 lanes, whose shared nets carry a sixteenth of their load, so its slack (+365 ps) does not carry over to the full search (+552 ps after synthesis of pv_ime). The worst paths of pv_fme and pv_dbf end in `pv_fme_skip` and `pv_dbf_wbuf`, whose layouts hold those ends but start the paths at their own input ports instead of the unit inputs. The quantizers of pv_xfm are laid out with 2 of 16 lanes, so their select and scale-table nets carry an eighth of the full load and their paths are 31 and 34 cells deep against 46 in the unit; their slack (+454 and +130 ps) does not carry over to the full quantizers, whose worst path in the synthesis of pv_xfm is at +186 ps. `pv_intra_i4` did not fit its 5,165 ports on the die edge at 40 % utilization and was stopped by the operating system in the detailed router at 12.3 GB at 18 %. A sub-module with RAM macros needs router memory for the die its macros set (`pv_win_chroma`, 9,123 cells, 7.5 GB). Nearly every flop of a unit takes a hold buffer at the fast corner, because the 50 ps clock uncertainty applies to hold as well, so `syn/pnr_repair.tcl` raises the flow's repair limit to half the cell count by wrapping its repair procedure |
 | 8x8 transform engine | `pv_xfm_blk8` is instantiated once and shared. It stays at 16 samples per cycle, because 8 would miss the Intra 8x8 loop's reconstruction deadline by one cycle and the coding pass's level deadline (cycle 621). With it, `pv_xfm_engine8` takes 162,781 cells and 18,218 flops at sign-off settings (`make synth UNIT=pv_xfm`, `syn/README.rst` Area), and the netlist holds one instance of `pv_xfm_blk8`; about 2,560 of the flops delay the prediction and the inverse path is 32 bits wide, and no narrowing of those has been tried |
 | Intra 8x8 with intra refresh | `make test-intra` reaches the column-edge rule of Intra 8x8 block 1 in 59 macroblocks (18 in mode 1, 22 in mode 6, 19 in mode 8) beside an available left neighbour and in 45 (16, 15 and 14) beside a hidden inter left neighbour, and fails below 10 in a mode of either group. `high_refresh_pan_176` runs High with rolling intra refresh at the top level, but does not require the rule to be reached |
 | Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). |
