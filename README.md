@@ -168,4 +168,5 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Interrupt clears at the top level | the `irq_meet_*` cases clear ROW_DONE, FRAME_DONE, RING_NEAR_FULL, BUS_ERROR, DEADLINE_MISS, CONFIG_ERROR and FRAME_ABANDONED in the cycle of one of their events, and every bit stays set. Each case runs twice, with its clears on even and then on odd cycles, and a cause needs an event in the cycle of a clear in one of the two runs. SLOT_OVERRUN needs a hardware fault and is checked in `make test-ctl` only. DEADLINE_MISS events are not counted on their own, because the reads queued behind a late read also miss their deadlines |
 | CI time | the latest clean-clone run took 10,560 s of processor time against the aim of 10,000 s; its wall time, 1,724 s, meets the half hour. Moving long cases that reach nothing new to the plain build (the seven refresh-run cases, then `cbr_map_176`) brought it down from 10,900 s, but the QP map added 14 top-level cases, 11 mutant rows and 7 model checks. On two cores it is about 88 minutes per core, inside CI's limit of 120 minutes |
 | QP map | pv_slot reads the map offset of the macroblock that enters S1 from a register loaded in the cycle before the slot boundary, so the last R beat of a map row must be accepted four cycles before the slot in which its first macroblock enters S1, where pv_mem lets the other reads take their last beat up to the last cycle before their slot, and pv_slot reports a later map row as a late read itself (`doc/interface.rst`, QP map). The two map rows of 120 offsets take 1,680 of the 3,361 flops of pv_slot (27,415 cells after synthesis), whose layout has +158 ps on the rate-control path from `i_ring_wrptr`. The QP properties of pv_slot_rc are checked in simulation only, and `slot_order` ties the map off. The gate-level case codes no map. `cbr_map_176` lands its worst window at -4.55%, near the 5% limit. pv_slot_map has a testbench of its own (`make test-slot_map`) beside `make test-slot`, which holds the map frames that its mutant rows run against |
+| ENABLE set again | clearing ENABLE only stops new frames from starting. The interface specification does not say what happens when ENABLE is set again while a frame is still in the pipeline or its NAL units are still being committed, where the ring write pointer restarts at 0 under them. `enable_after_queue`, `cbr_enable_new_ring` and the ring runs of `make test-slot_rc` set it again only after every NAL unit before it has been committed |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
