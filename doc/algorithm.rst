@@ -983,7 +983,7 @@ not listed keep the values of the tables above.
      - 0 in every P slice, after dec_ref_pic_marking
 
 Slice data begins with cabac_alignment_one_bit up to the byte boundary. The
-contexts are initialized from the picture QP (SliceQPY) and cabac_init_idc
+contexts are initialized from SliceQPY and cabac_init_idc
 (clause 9.3.1.1). In P slices every macroblock begins with mb_skip_flag, and a
 P_Skip macroblock codes nothing else. Every macroblock, skipped or not, ends
 with end_of_slice_flag, which is 1 after the last macroblock of the slice only.

@@ -1481,9 +1481,10 @@ the current one).
      - 12,481
      - 6,334
 
-``make test-fifo`` runs seven shapes against a reference queue: 5x8 and 1x65
-in flops, 4x16 and 9x16 on the RAM wrapper in flops, and 32x145, 128x129 and
-300x50 on register file macros. Each sees random pushes and pops at full
+``make test-fifo`` runs nine shapes against a reference queue: 5x8 and 1x65
+in flops, 4x16 and 9x16 on the RAM wrapper in flops, 32x145, 128x129 and
+300x50 on register file macros, and 4x12 and 1x9 in flops with
+``POP_FREES``, which also push beside a pop into a full queue. Each sees random pushes and pops at full
 rate, full and empty phases, a push and a pop together at every fill level,
 resets under traffic and an access in the first cycle after each reset, and
 the flags, count and head are compared in every cycle. The ``fifo_order``
