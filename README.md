@@ -136,7 +136,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Mutants: one-line RTL faults against the test that should catch them | every row killed, proved equivalent or waived (two waivers at most) | 143 rows (deliberate test bugs, each applied to a copy of the RTL): 136 killed by their test, 5 proved equivalent with eqy (rows 4, 41, 66, 97 and 151) and 2 waived (rows 5 and 14) | `make mutants` |
 | CI run, `make ci` on 8 cores | half an hour and 10,000 s of processor time | 1,724 s of wall time (met) and 10,560 s of processor time (missed; coverage 7,558 s, mutants 2,129 s, model-check 515 s, formal 288 s, elab 58 s, lint 12 s) in a clean-clone run beside a layout run, with 105 top-level cases, 19 unit tests, 143 mutant rows and 11 proofs (see known issues, `dv/coverage/README.rst`, CI time) | `.ci/run` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (152,931 bins in 152,931 cycles) | `make test-cabac` |
-| Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in seven shapes, in flops and on register file macros | `make test-fifo` |
+| Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in nine shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
 | Layout at 400 MHz: every net routed, no router violation, no negative slack at WC and BC | pass per unit | four units laid out whole pass: `pv_slot` with the QP map rows (34,174 of 34,174 nets, no violation, WC setup +158 ps, BC hold +14.7 ps), `pv_ctl` with the map descriptor (18,836 nets, +818 ps, +15.2 ps), `pv_mem` with the map client (19,290 nets, +476 ps, +14.7 ps) and `pv_syn` (58,334 nets, +600 ps, +13.5 ps). The other seven units are laid out as sub-modules, four of them narrowed by a parameter for layout, each of which passes alone: `pv_fme_satd` (7,703 nets, +1,110 ps, +15.0 ps) and `pv_fme_skip` at 10 % utilization (2,671 nets, +455 ps, +13.0 ps) of pv_fme; `pv_xfm_mc` (13,470 nets, +1,100 ps, +15.6 ps), `pv_xfm_quant` at 2 of 16 lanes (5,454 nets, +130 ps, +16.0 ps) and `pv_xfm_quant8` at 2 of 16 lanes (6,833 nets, +454 ps, +15.7 ps) of pv_xfm; `pv_ime_sad41` (18,371 nets, +1,108 ps, +13.0 ps) and `pv_ime_coarse` with its difference units at 1 of 16 lanes (`pv_ime_coarse_diff`, 28,373 nets, +365 ps, +15.9 ps) of pv_ime; `pv_intra_sad` (4,648 nets, +1,273 ps, +16.6 ps), `pv_intra_pred` (27,840 nets, +804 ps, +14.7 ps) and `pv_intra_bins` (28,062 nets, +946 ps, +16.6 ps) of pv_intra; `pv_win_fetch` as luma fetch (4,162 nets, +854 ps, +18.3 ps) and as chroma fetch (4,337 nets, +728 ps, +17.2 ps) and `pv_win_chroma` (11,042 nets, +492 ps, +13.2 ps) of pv_win; `pv_dbf_filter` (4,031 nets, +1,112 ps, +14.7 ps) and `pv_dbf_wbuf` (13,707 nets, +1,145 ps, +16.0 ps) of pv_dbf; and `pv_cabac_arith` (2,262 nets, +1,013 ps, +18.6 ps), `pv_cabac_put` (4,143 nets, +310 ps, +17.4 ps) and `pv_cabac_coder` at 16 of 294 contexts (30,899 nets, +565 ps, +15.1 ps) of pv_cabac. What these leave out is in the known issues (`syn/README.rst`, Layout) | `make pnr UNIT=<unit or sub-module>`, as listed in `syn/README.rst`, Layout |
 | Bits in any 30 pictures at constant bit rate | within 5% of 30 times RC_TARGET | worst 30-picture window +1.57% in `cbr_still_176`, -1.61% in `cabac_cbr_still_176`, -4.17% in `cbr_moving_176`, -3.14% in `cabac_cbr_moving_176`, -4.64% in `cbr_cut_176`, -3.55% in `cabac_cbr_cut_176` and -3.36% in `high_cbr_moving_176`. With rolling intra refresh the worst window is the one from picture 0: +3.30% in `cbr_refresh_moving_176`, +3.22% in `cabac_cbr_refresh_moving_176`, +3.15% in `high_cbr_refresh_moving_176`, +3.78% in `cbr_refresh_detailed_176` and +3.30% in `cbr_refresh_cut_176`. With a QP map over every picture, -4.55% in `cbr_map_176` (from picture 2) | `make test-top` |
