@@ -134,7 +134,7 @@ memory formats, timing and error outcomes. The algorithm specification
 | Top-level case on synthesized netlists | same checks as the RTL run | `gradient_64x32_qp28` passes with the netlist of each of the eleven units in place of its RTL, with those of pv_slot, pv_ctl, pv_mem, pv_cabac and pv_syn together, with those of pv_slot, pv_ctl and pv_mem with the QP map together, and with those of the present pv_slot and pv_ctl together, with the stream and logs of the RTL run; not run on the whole-block netlist (see known issues) | `make gate-top GATE_UNITS=...` |
 | Proofs of ordering, exclusive ownership, credits, routing, coder range and outstanding bits, and the absence of start code emulation | every job passes | 11 of 11 SymbiYosys jobs pass: the NAL packer, CABAC engine and pv_fifo proofs are unbounded (`abc pdr`), slot_order, slot_errors, mem_credit, ring_commit, mem_route_rd and mem_route_wr prove by k-induction, mem_route is bounded at 12 steps and token_fifo at 24 (`dv/formal/README.rst`) | `make formal` |
 | Mutants: one-line RTL faults against the test that should catch them | every row killed, proved equivalent or waived (two waivers at most) | 143 rows (deliberate test bugs, each applied to a copy of the RTL): 136 killed by their test, 5 proved equivalent with eqy (rows 4, 41, 66, 97 and 151) and 2 waived (rows 5 and 14) | `make mutants` |
-| CI run, `make ci` on 8 cores | half an hour and 10,000 s of processor time | 1,724 s of wall time (met) and 10,560 s of processor time (missed; coverage 7,558 s, mutants 2,129 s, model-check 515 s, formal 288 s, elab 58 s, lint 12 s) in a clean-clone run beside a layout run, with 105 top-level cases, 19 unit tests, 143 mutant rows and 11 proofs (see known issues, `dv/coverage/README.rst`, CI time) | `.ci/run` |
+| CI run, `make ci` on 8 cores | half an hour and 10,000 s of processor time | 2,454 s of wall time and 16,939 s of processor time (both missed; coverage 12,107 s, mutants 3,349 s, model-check 913 s, formal 478 s, elab 79 s, lint 13 s) in a clean-clone run on an otherwise idle machine, with 107 top-level cases, 19 unit tests, 150 mutant rows and 11 proofs (see known issues, `dv/coverage/README.rst`, CI time) | `.ci/run` |
 | CABAC coder rate while it holds element, block or coefficient tokens and the packer does not hold it back | one bin per cycle | 1.000 bins per cycle (152,931 bins in 152,931 cycles) | `make test-cabac` |
 | Shared FIFO rate | one push and one pop per cycle | one entry per cycle at every fill level in nine shapes, in flops and on register file macros | `make test-fifo` |
 | Difference units in pv_ime | 1,024 shared by the coarse and fine searches | 1,024 in the netlist | `make synth UNIT=pv_ime` |
@@ -166,7 +166,7 @@ unit and of every sub-module over 20,000 cells is in `syn/README.rst` (Area).
 | Intra luma in the coding pass | the pass codes the luma of an Intra 4x4 or Intra 8x8 macroblock again on the same engines instead of taking the loop's levels. This costs no cycles, because the pass length is set by the I_PCM fill and the record by the escape exchange, but keeping the loop's results would need a store of 256 levels and 256 reconstructed samples (5,376 bits). |
 | Intra 4x4 checks | the model's cross-check of Intra 4x4 was written from the same reading of the algorithm specification as the model, and it does not recompute the cost of an Intra 4x4 candidate that lost or fell back to I_PCM |
 | Interrupt clears at the top level | the `irq_meet_*` cases clear ROW_DONE, FRAME_DONE, RING_NEAR_FULL, BUS_ERROR, DEADLINE_MISS, CONFIG_ERROR and FRAME_ABANDONED in the cycle of one of their events, and every bit stays set. Each case runs twice, with its clears on even and then on odd cycles, and a cause needs an event in the cycle of a clear in one of the two runs. SLOT_OVERRUN needs a hardware fault and is checked in `make test-ctl` only. DEADLINE_MISS events are not counted on their own, because the reads queued behind a late read also miss their deadlines |
-| CI time | the latest clean-clone run took 10,560 s of processor time against the aim of 10,000 s; its wall time, 1,724 s, meets the half hour. Moving long cases that reach nothing new to the plain build (the seven refresh-run cases, then `cbr_map_176`) brought it down from 10,900 s, but the QP map added 14 top-level cases, 11 mutant rows and 7 model checks. On two cores it is about 88 minutes per core, inside CI's limit of 120 minutes |
+| CI time | the latest clean-clone run took 2,454 s of wall time and 16,939 s of processor time against the aims of half an hour and 10,000 s. Every step, `make formal` with its unchanged proofs included, took about 1.6 times the processor time of the run before (10,560 s), so most of the rise is the speed of this machine. On two cores of this speed the run would take about 141 minutes per core, beyond CI's limit of 120 minutes, so CI fits only on a machine with more cores or a faster one until the top-level and mutant runs are cut down |
 | QP map | pv_slot reads the map offset of the macroblock that enters S1 from a register loaded in the cycle before the slot boundary, so the last R beat of a map row must be accepted four cycles before the slot in which its first macroblock enters S1, where pv_mem lets the other reads take their last beat up to the last cycle before their slot, and pv_slot reports a later map row as a late read itself (`doc/interface.rst`, QP map). The two map rows of 120 offsets take 1,680 of the 3,361 flops of pv_slot (27,415 cells after synthesis), whose layout has +158 ps on the rate-control path from `i_ring_wrptr`. The QP properties of pv_slot_rc are checked in simulation only, and `slot_order` ties the map off. The gate-level case codes no map. `cbr_map_176` lands its worst window at -4.55%, near the 5% limit. pv_slot_map has a testbench of its own (`make test-slot_map`) beside `make test-slot`, which holds the map frames that its mutant rows run against |
 | ENABLE set again | clearing ENABLE only stops new frames from starting. The interface specification does not say what happens when ENABLE is set again while a frame is still in the pipeline or its NAL units are still being committed, where the ring write pointer restarts at 0 under them. `enable_after_queue`, `cbr_enable_new_ring` and the ring runs of `make test-slot_rc` set it again only after every NAL unit before it has been committed |
 | Model | `dv/model/pv_sequence.py` repeats the picture bookkeeping of the encoder for runs with register changes and cut pictures; a change to one must be followed in the other |
