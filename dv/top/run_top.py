@@ -1301,8 +1301,7 @@ def run_case(case, args, folder=None, phase=0):
     if changes:
         slots = [v["SLOT_CYCLES"] for v in frame_values]
         slices = [frame_slices(v) for v in frame_values]
-        check_row_credit(os.path.join(work, "timing.txt"), slots, [mb_cols] * count, reasons)
-    elif case.get("enable"):
+    if changes or case.get("enable"):
         check_row_credit(os.path.join(work, "timing.txt"), slots, [mb_cols] * count, reasons)
     worst = check_timing(os.path.join(work, "timing.txt"), slots, slices, reasons,
                          partial=bool(failed))
